@@ -1,0 +1,138 @@
+==========================================
+Malkoha-HN Microarchitecture: Unit Interfaces
+==========================================
+
+1 Overview
+==========
+
+The slice is one clock domain. ``mhn_top`` synchronizes the reset through ``mhn_rst_sync`` and wires
+seven units by name: ``mhn_req_in``, ``mhn_trk`` (which contains ``mhn_haz``), ``mhn_dir``,
+``mhn_snp``, ``mhn_dat``, ``mhn_axi`` and ``mhn_csr``. The types of every net below are declared in
+``mhn_pkg``. This document defines the unit boundaries. The behaviour seen at the slice ports is
+defined in the specification (Malkoha-HN Interface Specification).
+
+All unit-to-unit handshakes follow the same rule. A transfer takes place in a cycle in which valid
+and ready are both high. Valid never depends on ready. Unless stated otherwise, ready may depend
+combinationally on the payload. A signal described as a pulse is valid for one cycle and has no
+ready; its receiver must take it.
+
+While reset is asserted, every valid and ready output of every unit is low.
+
+2 Intake to trackers
+====================
+
+The table below lists the nets between ``mhn_req_in`` and ``mhn_trk``.
+
+===================== ========= ==================================================================
+Net                   Direction Meaning
+===================== ========= ==================================================================
+``trk_req_free``      trk > req Registered. Bit i is high while tracker i is idle. The bit of a
+                                tracker allocated in cycle t is low from cycle t+1.
+``req_trk_alloc``     req > trk Pulse in I1: allocates tracker ``trk`` to the request. Only an
+                                index whose free bit is high in that cycle may be used, at most one
+                                a cycle.
+``req_trk_rsp*``      req > trk RetryAck, CreditGrant and error Comp from intake, valid/ready into
+                                the RSP out arbiter in ``mhn_trk``.
+===================== ========= ==================================================================
+
+``mhn_req_in`` owns the reservation count and the per-requester owed and granted credit counts.
+A tracker is free for an uncredited request only while the number of free trackers exceeds the
+number of reserved trackers.
+
+3 Trackers to directory
+=======================
+
+``trk_dir_req`` is a valid/ready request for one directory operation. Ready is combinational in the
+same cycle and is low while the port is taken by a write, a scrub or a higher-priority operation, or
+while an earlier operation on the same set is between its read and its write. An operation accepted
+in cycle t is in D0 in cycle t+1, D1 in t+2, D2 in t+3 and D3 in t+4.
+
+``trk_dir_kill`` in cycle t+1 cancels the operation accepted in cycle t. A cancelled operation writes
+nothing and returns no response. Trackers use it when the hazard search in the acceptance cycle finds
+the request chained behind another on the same line.
+
+``dir_trk_rsp`` is a pulse in D3, exactly once for every operation that was not cancelled. Its
+``result`` is one of:
+
+============== =====================================================================================
+Result         Meaning
+============== =====================================================================================
+DIR_RES_DONE   The flow in ``flow`` was decided and its new state will be written in D4. ``loc`` is
+               where the line now lives (``loc.valid`` is low when the new state is INV).
+               ``prior`` is the state before the update (INV on a miss).
+DIR_RES_PARK   A miss found no eligible way. Nothing is written. The tracker must request the
+               lookup again after a way lock is released or a tracker completes.
+DIR_RES_WAIT   The line is pinned by a back-invalidation. Nothing is written. The tracker requests
+               the lookup again when the pin is released.
+============== =====================================================================================
+
+``flow`` is ``mhn_pkg::flow_decode(opcode, prior, src_id)``, the single flow table of the slice.
+
+``trk_dir_lock[i]`` is registered in ``mhn_trk``. It holds tracker i's location and set from the
+cycle after its DONE response until the cycle after it completes. The directory builds its lock
+mask in D2 from every entry whose set matches.
+
+4 Trackers to snoop engine
+==========================
+
+``snp_trk_free_jobs`` is the registered number of free job slots. ``mhn_trk`` issues a lookup only
+while the number of its operations in D0 to D3, plus jobs it holds for sending, is below that count,
+so a DONE response that needs a snoop job never waits. ``trk_snp_job`` (valid/ready) carries the
+prior state, the requester and its TxnID. Jobs with ``TGT_NONE`` are never sent.
+
+``mhn_snp`` expands a job one target per cycle, skips the requester only for ``TGT_ALL_BUT_R``, and
+skips every core in ``csr_offline_mask``. Active jobs are served round-robin. A SNP flit carries
+``txn_id`` = tracker index, ``src_id`` = the slice node ID, the line address rebuilt with the slice
+index, and for SnpSharedFwd and SnpUniqueFwd ``fwd_nid`` and ``fwd_txn_id`` = requester and its TxnID.
+
+``mhn_snp`` counts responses per tracker: SnpResp and SnpRespFwded from RSP in, and
+``dat_trk_evt`` events of kind ``DEV_SNOOP_DATA``. Once the fan-out of a job is finished and every
+snoop sent has its response, ``snp_trk_done`` pulses once with the merged result. A job that reaches
+no target completes with no response. Completions that fall in one cycle are queued. A snoop
+response for a tracker with no outstanding snoop is reported on ``snp_csr_unexp`` and dropped.
+
+5 Trackers to data buffer
+=========================
+
+The table below lists the nets between ``mhn_trk`` and ``mhn_dat``.
+
+===================== ========= ==================================================================
+Net                   Direction Meaning
+===================== ========= ==================================================================
+``trk_dat_alloc*``    trk > dat Reserves a buffer line for tracker ``trk_dat_alloc_trk``. Ready is
+                                high while a line is free, ``dat_trk_alloc_line`` names it.
+``dat_trk_evt``       dat > trk Pulse when a whole message (both beats) is in a reserved line:
+                                write data, snoop data, or memory read data. Also read by
+                                ``mhn_snp``. At most one a cycle.
+``trk_dat_send*``     trk > dat Sends a line on DAT out as CompData with the given header. With
+                                ``free_line`` set the tracker gives the line up after the send.
+``trk_dat_free*``     trk > dat Pulse: the tracker gives its line up without sending it.
+``dat_trk_rid``       dat > trk Combinational lookup of the tracker that owns an AXI R beat.
+``trk_dat_rhdr``      trk > dat Answer in the same cycle: buffer line, or CompData header for a
+                                beat that streams to DAT out through the skid register.
+===================== ========= ==================================================================
+
+DAT in flits and R beats find their line by tracker index: a line is owned by the tracker that
+reserved it, and DAT in carries that index as DBID (write data) or as the snoop TxnID (snoop data).
+A line is free once its tracker has given it up and no send or memory write of it is pending.
+A DAT in flit that matches no reserved line is reported on ``dat_csr_unexp`` and dropped.
+
+6 Trackers to memory master
+===========================
+
+``trk_axi_ar`` (valid/ready) asks for a read of one line with ARID = tracker index. Ready is low while
+the line has an outstanding write, until its BRESP.
+
+``trk_axi_aw`` (valid/ready) enters a write of a buffer line in the outstanding-write table. Ready
+means the write is entered: this is the point at which a flow that writes memory may release its
+line. In the same cycle ``mhn_axi`` pushes the buffer line on ``axi_dat_wq``, and AW is issued in
+the order of entry, so W data leaves ``mhn_dat`` in AW order. With ``want_bresp`` set the BRESP
+returns on ``axi_trk_b``. Otherwise a write error is reported on ``axi_csr_werr``.
+
+7 Registers
+===========
+
+``csr_req_open`` rises when ``dir_csr_scrub_done`` is first seen after reset; REQ stays closed until
+then. ``csr_offline_mask`` goes to intake and to the snoop engine. The event ports
+(``*_csr_unexp``, ``req_csr_err``, ``axi_csr_werr``, ``dir_csr_ecc``) are pulses that the registers
+log and turn into interrupt status bits.

@@ -1,0 +1,859 @@
+// ============================================================================
+// mhn_pkg.sv : Malkoha-HN shared types, parameters and flow table
+// ============================================================================
+
+package mhn_pkg;
+
+  // ==========================================================================
+  // Build configuration
+  // ==========================================================================
+
+`ifdef MHN_CFG_PNR
+  localparam int NUM_SETS = 256;
+  localparam int NUM_WAYS = 16;
+  localparam int NUM_TRK  = 16;
+  localparam int NUM_VIC  = 16;
+`elsif MHN_CFG_PROOF
+  localparam int NUM_SETS = 4;
+  localparam int NUM_WAYS = 2;
+  localparam int NUM_TRK  = 4;
+  localparam int NUM_VIC  = 4;
+`else
+  localparam int NUM_SETS = 2048;
+  localparam int NUM_WAYS = 16;
+  localparam int NUM_TRK  = 64;
+  localparam int NUM_VIC  = 64;
+`endif
+
+  localparam int SET_W = $clog2(NUM_SETS);
+  localparam int WAY_W = (NUM_WAYS > 1) ? $clog2(NUM_WAYS) : 1;
+  localparam int TRK_W = $clog2(NUM_TRK);
+  localparam int VIC_W = $clog2(NUM_VIC);
+
+  localparam int NUM_BINV     = 8;
+  localparam int BINV_W       = 3;
+  localparam int NUM_DATBUF   = 8;
+  localparam int DATBUF_W     = 3;
+  localparam int NUM_WID      = 16;
+  localparam int NUM_RETIRE   = 8;
+  localparam int NUM_SNP_JOBS = 8;
+  localparam int SNP_JOB_W    = 3;
+
+  // ==========================================================================
+  // Nodes and identifiers
+  // ==========================================================================
+
+  localparam int NODE_W    = 7;
+  localparam int NUM_CORES = 64;
+  localparam int NUM_IO    = 8;
+  localparam int NUM_REQ   = NUM_CORES + NUM_IO;
+  localparam int CORE_W    = 6;
+  localparam int REQ_IDX_W = 7;
+  localparam int TXN_W     = 8;
+  localparam int DBID_W    = 8;
+
+  // Snoop TxnIDs at or above this value belong to back-invalidation slots
+  localparam int SNP_TXN_BINV_BASE = 64;
+
+  typedef logic [NODE_W-1:0] node_id_t;
+  typedef logic [TXN_W-1:0] txn_id_t;
+  typedef logic [DBID_W-1:0] dbid_t;
+  typedef logic [CORE_W-1:0] core_id_t;
+  typedef logic [TRK_W-1:0] trk_idx_t;
+
+  // ==========================================================================
+  // Addresses
+  // ==========================================================================
+
+  localparam int PA_W       = 48;
+  localparam int LINE_OFS_W = 6;
+  localparam int SLICE_W    = 5;
+  // Stored line key is PA[47:11]; PA[10:6] is rebuilt from the slice index
+  localparam int LINE_W     = PA_W - LINE_OFS_W - SLICE_W;
+  localparam int TAG_W      = LINE_W - SET_W;
+  localparam int LINE_PA_W  = PA_W - LINE_OFS_W;
+
+  typedef logic [PA_W-1:0] pa_t;
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [SET_W-1:0] set_idx_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [SLICE_W-1:0] slice_idx_t;
+
+  function automatic slice_idx_t line_fold(line_t line);
+    logic [39:0] padded;
+    slice_idx_t  fold;
+    padded = {{(40 - LINE_W) {1'b0}}, line};
+    fold   = '0;
+    for (int group = 0; group < 8; group++) begin
+      fold = fold ^ padded[group*SLICE_W+:SLICE_W];
+    end
+    return fold;
+  endfunction
+
+  function automatic slice_idx_t pa_slice(pa_t addr);
+    return addr[LINE_OFS_W+:SLICE_W] ^ line_fold(addr[PA_W-1-:LINE_W]);
+  endfunction
+
+  function automatic line_t pa_line(pa_t addr);
+    return addr[PA_W-1-:LINE_W];
+  endfunction
+
+  function automatic pa_t line_pa(line_t line, slice_idx_t slice);
+    return {line, slice ^ line_fold(line), {LINE_OFS_W{1'b0}}};
+  endfunction
+
+  function automatic set_idx_t line_set(line_t line);
+    return line[SET_W-1:0];
+  endfunction
+
+  function automatic tag_t line_tag(line_t line);
+    return line[LINE_W-1:SET_W];
+  endfunction
+
+  // ==========================================================================
+  // Opcodes
+  // ==========================================================================
+
+  typedef enum logic [4:0] {
+    REQ_READ_SHARED       = 5'h01,
+    REQ_READ_UNIQUE       = 5'h02,
+    REQ_CLEAN_UNIQUE      = 5'h03,
+    REQ_MAKE_UNIQUE       = 5'h04,
+    REQ_EVICT             = 5'h05,
+    REQ_WRITE_BACK_FULL   = 5'h06,
+    REQ_READ_ONCE         = 5'h07,
+    REQ_WRITE_UNIQUE_FULL = 5'h08,
+    REQ_WRITE_UNIQUE_PTL  = 5'h09,
+    REQ_ATOMIC_STORE      = 5'h0a,
+    REQ_ATOMIC_LOAD       = 5'h0b,
+    REQ_ATOMIC_SWAP       = 5'h0c,
+    REQ_ATOMIC_COMPARE    = 5'h0d
+  } req_op_e;
+
+  typedef enum logic [2:0] {
+    SNP_NONE        = 3'h0,
+    SNP_ONCE        = 3'h1,
+    SNP_UNIQUE      = 3'h2,
+    SNP_INVALIDATE  = 3'h3,
+    SNP_SHARED_FWD  = 3'h4,
+    SNP_UNIQUE_FWD  = 3'h5
+  } snp_op_e;
+
+  // Home to requester and requester to home share one encoding space
+  typedef enum logic [3:0] {
+    RSP_COMP          = 4'h1,
+    RSP_COMP_DBID     = 4'h2,
+    RSP_DBID          = 4'h3,
+    RSP_RETRY_ACK     = 4'h4,
+    RSP_CREDIT_GRANT  = 4'h5,
+    RSP_COMP_ACK      = 4'h8,
+    RSP_SNP_RESP      = 4'h9,
+    RSP_SNP_RESP_FWDED = 4'ha
+  } rsp_op_e;
+
+  typedef enum logic [2:0] {
+    DAT_COMP_DATA          = 3'h1,
+    DAT_SNP_RESP_DATA      = 3'h2,
+    DAT_SNP_RESP_DATA_FWDED = 3'h3,
+    DAT_COPY_BACK_WR_DATA  = 3'h4,
+    DAT_NON_COPY_BACK_WR_DATA = 3'h5
+  } dat_op_e;
+
+  // Cache state carried in Resp fields
+  typedef enum logic [2:0] {
+    ST_I  = 3'h0,
+    ST_SC = 3'h1,
+    ST_UC = 3'h2,
+    ST_UD = 3'h3,
+    ST_SD = 3'h4
+  } cstate_e;
+
+  typedef enum logic [1:0] {
+    ERR_OK    = 2'h0,
+    ERR_DERR  = 2'h2,
+    ERR_NDERR = 2'h3
+  } resp_err_e;
+
+  typedef enum logic [2:0] {
+    AMO_ADD  = 3'h0,
+    AMO_CLR  = 3'h1,
+    AMO_SET  = 3'h2,
+    AMO_EOR  = 3'h3,
+    AMO_SMAX = 3'h4,
+    AMO_SMIN = 3'h5,
+    AMO_UMAX = 3'h6,
+    AMO_UMIN = 3'h7
+  } amo_op_e;
+
+  // ==========================================================================
+  // Flits
+  // ==========================================================================
+
+  localparam int DATA_W = 256;
+  localparam int BE_W   = DATA_W / 8;
+
+  typedef struct packed {
+    node_id_t   tgt_id;
+    node_id_t   src_id;
+    txn_id_t    txn_id;
+    req_op_e    opcode;
+    pa_t        addr;
+    logic [2:0] size;
+    amo_op_e    amo_op;
+    logic       credited;
+  } req_flit_t;
+
+  typedef struct packed {
+    node_id_t                tgt_id;
+    node_id_t                src_id;
+    txn_id_t                 txn_id;
+    snp_op_e                 opcode;
+    logic [LINE_PA_W-1:0]    addr;
+    node_id_t                fwd_nid;
+    txn_id_t                 fwd_txn_id;
+  } snp_flit_t;
+
+  typedef struct packed {
+    node_id_t  tgt_id;
+    node_id_t  src_id;
+    txn_id_t   txn_id;
+    rsp_op_e   opcode;
+    dbid_t     dbid;
+    cstate_e   resp;
+    logic      pass_dirty;
+    resp_err_e err;
+  } rsp_flit_t;
+
+  typedef struct packed {
+    node_id_t          tgt_id;
+    node_id_t          src_id;
+    txn_id_t           txn_id;
+    dat_op_e           opcode;
+    dbid_t             dbid;
+    cstate_e           resp;
+    logic              pass_dirty;
+    resp_err_e         err;
+    logic              data_id;
+    logic [BE_W-1:0]   be;
+    logic [DATA_W-1:0] data;
+  } dat_flit_t;
+
+  // ==========================================================================
+  // AXI4 master
+  // ==========================================================================
+
+  localparam int AXI_ID_W   = 6;
+  localparam int AXI_ADDR_W = 48;
+  localparam int AXI_DATA_W = 256;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+
+  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // ==========================================================================
+  // APB4 slave
+  // ==========================================================================
+
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+
+  // ==========================================================================
+  // Directory entry
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    FMT_INV    = 3'h0,
+    FMT_EX     = 3'h1,
+    FMT_SH1    = 3'h2,
+    FMT_SH2    = 3'h3,
+    FMT_SH3    = 3'h4,
+    FMT_COARSE = 3'h5
+  } fmt_e;
+
+  localparam int SHR_W      = 18;
+  localparam int GROUPS     = 16;
+  localparam int GROUP_SIZE = 4;
+
+  typedef logic [SHR_W-1:0] sharers_t;
+
+  typedef struct packed {
+    fmt_e     fmt;
+    sharers_t sharers;
+  } state_t;
+
+  typedef struct packed {
+    tag_t     tag;
+    fmt_e     fmt;
+    sharers_t sharers;
+  } entry_t;
+
+  localparam int ENTRY_DATA_W = $bits(entry_t);
+  localparam int ECC_W        = 7;
+  localparam int ENTRY_W      = ENTRY_DATA_W + ECC_W;
+  localparam int PLRU_W       = NUM_WAYS - 1;
+  localparam int ROW_W        = NUM_WAYS * ENTRY_W + PLRU_W;
+
+  typedef struct packed {
+    logic [ECC_W-1:0] check;
+    entry_t           entry;
+  } coded_entry_t;
+
+  typedef struct packed {
+    logic [PLRU_W-1:0]                   plru;
+    coded_entry_t [NUM_WAYS-1:0]         ways;
+  } dir_row_t;
+
+  // Victim entry
+  typedef enum logic [1:0] {
+    VIC_FREE     = 2'h0,
+    VIC_VALID    = 2'h1,
+    VIC_DRAINING = 2'h2
+  } vic_state_e;
+
+  typedef struct packed {
+    vic_state_e vstate;
+    line_t      line;
+    fmt_e       fmt;
+    sharers_t   sharers;
+  } vic_entry_t;
+
+  // Location of a line held by a tracker
+  typedef struct packed {
+    logic                                        valid;
+    logic                                        in_vic;
+    logic [((VIC_W > WAY_W) ? VIC_W : WAY_W)-1:0] index;
+  } loc_t;
+
+  // ==========================================================================
+  // Entry helpers
+  // ==========================================================================
+
+  function automatic core_id_t shr_ptr(sharers_t sharers, int slot);
+    return sharers[slot*CORE_W+:CORE_W];
+  endfunction
+
+  function automatic logic [GROUPS-1:0] shr_groups(state_t state);
+    logic [GROUPS-1:0] groups;
+    groups = '0;
+    unique case (state.fmt)
+      FMT_EX, FMT_SH1: groups[shr_ptr(state.sharers, 0)[CORE_W-1:2]] = 1'b1;
+      FMT_SH2: begin
+        groups[shr_ptr(state.sharers, 0)[CORE_W-1:2]] = 1'b1;
+        groups[shr_ptr(state.sharers, 1)[CORE_W-1:2]] = 1'b1;
+      end
+      FMT_SH3: begin
+        groups[shr_ptr(state.sharers, 0)[CORE_W-1:2]] = 1'b1;
+        groups[shr_ptr(state.sharers, 1)[CORE_W-1:2]] = 1'b1;
+        groups[shr_ptr(state.sharers, 2)[CORE_W-1:2]] = 1'b1;
+      end
+      FMT_COARSE: groups = state.sharers[GROUPS-1:0];
+      default: groups = '0;
+    endcase
+    return groups;
+  endfunction
+
+  // Precise pointer match; COARSE never counts as listing a core
+  function automatic logic shr_lists_ptr(state_t state, core_id_t core);
+    logic hit;
+    hit = 1'b0;
+    unique case (state.fmt)
+      FMT_EX, FMT_SH1: hit = (shr_ptr(state.sharers, 0) == core);
+      FMT_SH2: hit = (shr_ptr(state.sharers, 0) == core) || (shr_ptr(state.sharers, 1) == core);
+      FMT_SH3:
+      hit = (shr_ptr(state.sharers, 0) == core) || (shr_ptr(state.sharers, 1) == core) ||
+          (shr_ptr(state.sharers, 2) == core);
+      default: hit = 1'b0;
+    endcase
+    return hit;
+  endfunction
+
+  // May the entry cover this core (pointer match or marked coarse group)
+  function automatic logic shr_covers(state_t state, core_id_t core);
+    logic [GROUPS-1:0] groups;
+    groups = state.sharers[GROUPS-1:0];
+    if (state.fmt == FMT_COARSE) begin
+      return groups[core[CORE_W-1:2]];
+    end
+    return shr_lists_ptr(state, core);
+  endfunction
+
+  function automatic state_t st_ex(core_id_t owner);
+    state_t state;
+    state.fmt     = FMT_EX;
+    state.sharers = {{(SHR_W - CORE_W) {1'b0}}, owner};
+    return state;
+  endfunction
+
+  // Add a sharer to a shared or coarse entry
+  function automatic state_t shr_add(state_t state, core_id_t core);
+    state_t            next;
+    logic [GROUPS-1:0] groups;
+    next = state;
+    if (shr_covers(state, core)) begin
+      return next;
+    end
+    unique case (state.fmt)
+      FMT_SH1: begin
+        next.fmt              = FMT_SH2;
+        next.sharers[11:6]    = core;
+      end
+      FMT_SH2: begin
+        next.fmt              = FMT_SH3;
+        next.sharers[17:12]   = core;
+      end
+      FMT_SH3: begin
+        next.fmt                    = FMT_COARSE;
+        groups                      = shr_groups(state);
+        groups[core[CORE_W-1:2]]    = 1'b1;
+        next.sharers                = {{(SHR_W - GROUPS) {1'b0}}, groups};
+      end
+      FMT_COARSE: begin
+        groups                   = state.sharers[GROUPS-1:0];
+        groups[core[CORE_W-1:2]] = 1'b1;
+        next.sharers             = {{(SHR_W - GROUPS) {1'b0}}, groups};
+      end
+      default: begin
+        next.fmt     = FMT_SH1;
+        next.sharers = {{(SHR_W - CORE_W) {1'b0}}, core};
+      end
+    endcase
+    return next;
+  endfunction
+
+  // Remove a core from pointer formats; COARSE is left unchanged
+  function automatic state_t shr_remove(state_t state, core_id_t core);
+    state_t   next;
+    core_id_t ptr0;
+    core_id_t ptr1;
+    core_id_t ptr2;
+    next = state;
+    ptr0 = shr_ptr(state.sharers, 0);
+    ptr1 = shr_ptr(state.sharers, 1);
+    ptr2 = shr_ptr(state.sharers, 2);
+    unique case (state.fmt)
+      FMT_EX, FMT_SH1: begin
+        if (ptr0 == core) begin
+          next.fmt     = FMT_INV;
+          next.sharers = '0;
+        end
+      end
+      FMT_SH2: begin
+        if (ptr0 == core) begin
+          next.fmt     = FMT_SH1;
+          next.sharers = {{(SHR_W - CORE_W) {1'b0}}, ptr1};
+        end else if (ptr1 == core) begin
+          next.fmt     = FMT_SH1;
+          next.sharers = {{(SHR_W - CORE_W) {1'b0}}, ptr0};
+        end
+      end
+      FMT_SH3: begin
+        if (ptr0 == core) begin
+          next.fmt     = FMT_SH2;
+          next.sharers = {{(SHR_W - 2 * CORE_W) {1'b0}}, ptr2, ptr1};
+        end else if (ptr1 == core) begin
+          next.fmt     = FMT_SH2;
+          next.sharers = {{(SHR_W - 2 * CORE_W) {1'b0}}, ptr2, ptr0};
+        end else if (ptr2 == core) begin
+          next.fmt     = FMT_SH2;
+          next.sharers = {{(SHR_W - 2 * CORE_W) {1'b0}}, ptr1, ptr0};
+        end
+      end
+      default: next = state;
+    endcase
+    return next;
+  endfunction
+
+  // ==========================================================================
+  // Flow table
+  // ==========================================================================
+
+  // Which cores a snoop job reaches
+  typedef enum logic [1:0] {
+    TGT_NONE      = 2'h0,
+    TGT_OWNER     = 2'h1,
+    TGT_ALL_BUT_R = 2'h2,
+    TGT_ALL       = 2'h3
+  } snp_tgt_e;
+
+  // Memory read of a flow
+  typedef enum logic [1:0] {
+    MRD_NONE     = 2'h0,
+    MRD_DIRECT   = 2'h1,
+    MRD_BUFFERED = 2'h2,
+    MRD_IF_NODATA = 2'h3
+  } mem_read_e;
+
+  // First response to the requester
+  typedef enum logic [2:0] {
+    RSP1_COMP_DATA = 3'h0,
+    RSP1_COMP      = 3'h1,
+    RSP1_COMP_DBID = 3'h2,
+    RSP1_DBID      = 3'h3,
+    RSP1_FWD       = 3'h4
+  } first_rsp_e;
+
+  typedef struct packed {
+    state_t     next;
+    snp_op_e    snp_op;
+    snp_tgt_e   snp_tgt;
+    logic       snp_owner_data;
+    mem_read_e  mem_read;
+    cstate_e    grant;
+    first_rsp_e first_rsp;
+    logic       wait_comp_ack;
+    logic       data_from_req;
+    logic       mem_write;
+  } flow_t;
+
+  function automatic logic op_is_atomic(req_op_e opcode);
+    return (opcode == REQ_ATOMIC_STORE) || (opcode == REQ_ATOMIC_LOAD) ||
+        (opcode == REQ_ATOMIC_SWAP) || (opcode == REQ_ATOMIC_COMPARE);
+  endfunction
+
+  function automatic logic op_is_io(req_op_e opcode);
+    return (opcode == REQ_READ_ONCE) || (opcode == REQ_WRITE_UNIQUE_FULL) ||
+        (opcode == REQ_WRITE_UNIQUE_PTL) || op_is_atomic(opcode);
+  endfunction
+
+  function automatic logic op_is_core(req_op_e opcode);
+    return (opcode == REQ_READ_SHARED) || (opcode == REQ_READ_UNIQUE) ||
+        (opcode == REQ_CLEAN_UNIQUE) || (opcode == REQ_MAKE_UNIQUE) || (opcode == REQ_EVICT) ||
+        (opcode == REQ_WRITE_BACK_FULL);
+  endfunction
+
+  // The directory pipeline and the trackers both take their decisions from here
+  function automatic flow_t flow_decode(req_op_e opcode, state_t prior, node_id_t requester);
+    flow_t    flow;
+    core_id_t core;
+    logic     present;
+    logic     own_ex;
+    logic     other_ex;
+    logic     shared;
+
+    core     = requester[CORE_W-1:0];
+    present  = (prior.fmt != FMT_INV);
+    own_ex   = (prior.fmt == FMT_EX) && (shr_ptr(prior.sharers, 0) == core);
+    other_ex = (prior.fmt == FMT_EX) && !own_ex;
+    shared   = present && (prior.fmt != FMT_EX);
+
+    flow.next           = prior;
+    flow.snp_op         = SNP_NONE;
+    flow.snp_tgt        = TGT_NONE;
+    flow.snp_owner_data = 1'b0;
+    flow.mem_read       = MRD_NONE;
+    flow.grant          = ST_I;
+    flow.first_rsp      = RSP1_COMP;
+    flow.wait_comp_ack  = 1'b0;
+    flow.data_from_req  = 1'b0;
+    flow.mem_write      = 1'b0;
+
+    unique case (opcode)
+      REQ_READ_SHARED: begin
+        flow.wait_comp_ack = 1'b1;
+        if (other_ex) begin
+          flow.snp_op         = SNP_SHARED_FWD;
+          flow.snp_tgt        = TGT_OWNER;
+          flow.snp_owner_data = 1'b1;
+          flow.mem_read       = MRD_IF_NODATA;
+          flow.grant          = ST_SC;
+          flow.first_rsp      = RSP1_FWD;
+          flow.next           = shr_add(
+              state_t'{fmt: FMT_SH1, sharers: prior.sharers}, core
+          );
+        end else if (shared) begin
+          flow.mem_read  = MRD_DIRECT;
+          flow.grant     = ST_SC;
+          flow.first_rsp = RSP1_COMP_DATA;
+          flow.next      = shr_add(prior, core);
+        end else begin
+          flow.mem_read  = MRD_DIRECT;
+          flow.grant     = ST_UC;
+          flow.first_rsp = RSP1_COMP_DATA;
+          flow.next      = st_ex(core);
+        end
+      end
+
+      REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: begin
+        flow.wait_comp_ack = 1'b1;
+        flow.grant         = ST_UC;
+        flow.next          = st_ex(core);
+        if (opcode == REQ_CLEAN_UNIQUE && shr_lists_ptr(prior, core)) begin
+          // Only a pointer match may skip the data; a COARSE group bit proves nothing
+          flow.first_rsp = RSP1_COMP;
+          if (!own_ex) begin
+            flow.snp_op  = SNP_INVALIDATE;
+            flow.snp_tgt = TGT_ALL_BUT_R;
+          end
+        end else if (other_ex) begin
+          flow.snp_op         = SNP_UNIQUE_FWD;
+          flow.snp_tgt        = TGT_OWNER;
+          flow.snp_owner_data = 1'b0;
+          flow.mem_read       = MRD_IF_NODATA;
+          flow.first_rsp      = RSP1_FWD;
+        end else if (shared) begin
+          flow.snp_op    = SNP_INVALIDATE;
+          flow.snp_tgt   = TGT_ALL_BUT_R;
+          flow.mem_read  = MRD_BUFFERED;
+          flow.first_rsp = RSP1_COMP_DATA;
+        end else begin
+          flow.mem_read  = MRD_DIRECT;
+          flow.first_rsp = RSP1_COMP_DATA;
+        end
+      end
+
+      REQ_MAKE_UNIQUE: begin
+        flow.wait_comp_ack = 1'b1;
+        flow.grant         = ST_UC;
+        flow.first_rsp     = RSP1_COMP;
+        flow.next          = st_ex(core);
+        if (present && !own_ex) begin
+          flow.snp_op  = SNP_INVALIDATE;
+          flow.snp_tgt = TGT_ALL_BUT_R;
+        end
+      end
+
+      REQ_EVICT: begin
+        flow.first_rsp = RSP1_COMP;
+        flow.next      = shr_remove(prior, core);
+      end
+
+      REQ_WRITE_BACK_FULL: begin
+        flow.first_rsp     = RSP1_COMP_DBID;
+        flow.data_from_req = 1'b1;
+        flow.mem_write     = 1'b1;
+        flow.next          = shr_remove(prior, core);
+      end
+
+      REQ_READ_ONCE: begin
+        flow.grant     = ST_I;
+        flow.first_rsp = RSP1_COMP_DATA;
+        if (prior.fmt == FMT_EX) begin
+          flow.snp_op         = SNP_ONCE;
+          flow.snp_tgt        = TGT_OWNER;
+          flow.snp_owner_data = 1'b1;
+          flow.mem_read       = MRD_IF_NODATA;
+        end else begin
+          flow.mem_read = MRD_DIRECT;
+        end
+      end
+
+      REQ_WRITE_UNIQUE_FULL: begin
+        flow.first_rsp     = RSP1_DBID;
+        flow.data_from_req = 1'b1;
+        flow.mem_write     = 1'b1;
+        flow.next          = state_t'{fmt: FMT_INV, sharers: '0};
+        if (present) begin
+          flow.snp_op  = SNP_INVALIDATE;
+          flow.snp_tgt = TGT_ALL;
+        end
+      end
+
+      REQ_WRITE_UNIQUE_PTL: begin
+        flow.first_rsp     = RSP1_DBID;
+        flow.data_from_req = 1'b1;
+        flow.mem_write     = 1'b1;
+        flow.next          = state_t'{fmt: FMT_INV, sharers: '0};
+        if (prior.fmt == FMT_EX) begin
+          flow.snp_op         = SNP_UNIQUE;
+          flow.snp_tgt        = TGT_OWNER;
+          flow.snp_owner_data = 1'b1;
+        end else if (present) begin
+          flow.snp_op  = SNP_INVALIDATE;
+          flow.snp_tgt = TGT_ALL;
+        end
+      end
+
+      REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: begin
+        flow.first_rsp     = RSP1_DBID;
+        flow.data_from_req = 1'b1;
+        flow.mem_write     = 1'b1;
+        flow.mem_read      = MRD_IF_NODATA;
+        flow.next          = state_t'{fmt: FMT_INV, sharers: '0};
+        if (prior.fmt == FMT_EX) begin
+          flow.snp_op         = SNP_UNIQUE;
+          flow.snp_tgt        = TGT_OWNER;
+          flow.snp_owner_data = 1'b1;
+        end else if (present) begin
+          flow.snp_op  = SNP_INVALIDATE;
+          flow.snp_tgt = TGT_ALL;
+        end
+      end
+
+      default: flow.first_rsp = RSP1_COMP;
+    endcase
+    return flow;
+  endfunction
+
+  // ==========================================================================
+  // Unit interfaces
+  // ==========================================================================
+
+  // Intake to trackers, valid in I1
+  typedef struct packed {
+    logic      valid;
+    trk_idx_t  trk;
+    req_op_e   opcode;
+    node_id_t  src_id;
+    txn_id_t   txn_id;
+    line_t     line;
+    logic [LINE_OFS_W-1:0] offset;
+    logic [2:0] size;
+    amo_op_e   amo_op;
+  } req_trk_alloc_t;
+
+  // Intake response (RetryAck, CreditGrant, error Comp)
+  typedef struct packed {
+    node_id_t  tgt_id;
+    txn_id_t   txn_id;
+    rsp_op_e   opcode;
+    resp_err_e err;
+  } req_rsp_t;
+
+  // Directory operation kinds
+  typedef enum logic [1:0] {
+    DIR_OP_LOOKUP    = 2'h0,
+    DIR_OP_REINSTALL = 2'h1,
+    DIR_OP_CLEAR     = 2'h2,
+    DIR_OP_PURGE     = 2'h3
+  } dir_op_e;
+
+  // Tracker to directory port
+  typedef struct packed {
+    dir_op_e  op;
+    trk_idx_t trk;
+    req_op_e  opcode;
+    node_id_t src_id;
+    line_t    line;
+    logic     replay;
+  } trk_dir_req_t;
+
+  // Directory decision of one operation, valid in D3
+  typedef enum logic [1:0] {
+    DIR_RES_DONE = 2'h0,
+    DIR_RES_PARK = 2'h1,
+    DIR_RES_WAIT = 2'h2
+  } dir_res_e;
+
+  typedef struct packed {
+    trk_idx_t trk;
+    dir_res_e result;
+    logic     hit;
+    loc_t     loc;
+    state_t   prior;
+    flow_t    flow;
+  } dir_trk_rsp_t;
+
+  // Snoop job, one per tracker at most
+  typedef struct packed {
+    trk_idx_t trk;
+    snp_op_e  snp_op;
+    snp_tgt_e snp_tgt;
+    state_t   prior;
+    node_id_t req_id;
+    txn_id_t  req_txn;
+    line_t    line;
+  } trk_snp_job_t;
+
+  // Merged snoop result of one tracker
+  typedef struct packed {
+    trk_idx_t trk;
+    logic     any_fwded;
+    logic     any_data;
+    logic     any_dirty;
+    cstate_e  owner_final;
+  } snp_trk_done_t;
+
+  // Data buffer event
+  typedef enum logic [1:0] {
+    DEV_WRITE_DATA = 2'h0,
+    DEV_SNOOP_DATA = 2'h1,
+    DEV_MEM_DATA   = 2'h2
+  } dat_evt_e;
+
+  typedef struct packed {
+    trk_idx_t                trk;
+    dat_evt_e                kind;
+    cstate_e                 resp;
+    logic                    pass_dirty;
+    logic                    fwded;
+    resp_err_e               err;
+  } dat_trk_evt_t;
+
+  // Buffer line sent on DAT out
+  typedef struct packed {
+    logic [DATBUF_W-1:0] line;
+    node_id_t            tgt_id;
+    txn_id_t             txn_id;
+    dbid_t               dbid;
+    cstate_e             resp;
+    resp_err_e           err;
+    logic                free_line;
+  } trk_dat_send_t;
+
+  // Header of memory read data streamed to DAT out, looked up by ARID
+  typedef struct packed {
+    logic                to_buffer;
+    logic [DATBUF_W-1:0] line;
+    node_id_t            tgt_id;
+    txn_id_t             txn_id;
+    cstate_e             resp;
+  } trk_dat_rhdr_t;
+
+  // Memory read and write requests
+  typedef struct packed {
+    trk_idx_t trk;
+    line_t    line;
+  } trk_axi_ar_t;
+
+  typedef struct packed {
+    trk_idx_t            trk;
+    line_t               line;
+    logic [DATBUF_W-1:0] buf_line;
+    logic                want_bresp;
+  } trk_axi_aw_t;
+
+  typedef struct packed {
+    trk_idx_t  trk;
+    resp_err_e err;
+  } axi_trk_b_t;
+
+  // Location and set of each tracker, for the way locks
+  typedef struct packed {
+    loc_t     loc;
+    set_idx_t set;
+  } trk_lock_t;
+
+  // Uncorrectable directory entry
+  typedef struct packed {
+    set_idx_t             set;
+    logic [WAY_W-1:0]     way;
+  } dir_ecc_log_t;
+
+  // Error events logged by the registers
+  typedef enum logic [2:0] {
+    REQERR_OPCODE   = 3'h0,
+    REQERR_CLASS    = 3'h1,
+    REQERR_SOURCE   = 3'h2,
+    REQERR_ADDRESS  = 3'h3,
+    REQERR_ATOMIC   = 3'h4,
+    REQERR_CREDIT   = 3'h5,
+    REQERR_OFFLINE  = 3'h6
+  } req_err_e;
+
+  typedef struct packed {
+    req_err_e kind;
+    node_id_t src_id;
+    req_op_e  opcode;
+    pa_t      addr;
+  } req_err_log_t;
+
+  typedef struct packed {
+    logic     is_dat;
+    node_id_t src_id;
+    txn_id_t  txn_id;
+    logic [3:0] opcode;
+  } unexp_log_t;
+
+endpackage
