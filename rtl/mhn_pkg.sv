@@ -90,6 +90,8 @@ package mhn_pkg;
     return fold;
   endfunction
 
+  // Field extractors read only part of their argument by design
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic slice_idx_t pa_slice(pa_t addr);
     return addr[LINE_OFS_W+:SLICE_W] ^ line_fold(addr[PA_W-1-:LINE_W]);
   endfunction
@@ -109,6 +111,7 @@ package mhn_pkg;
   function automatic tag_t line_tag(line_t line);
     return line[LINE_W-1:SET_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Opcodes
@@ -523,7 +526,9 @@ package mhn_pkg;
         (opcode == REQ_WRITE_BACK_FULL);
   endfunction
 
-  // The directory pipeline and the trackers both take their decisions from here
+  // The directory pipeline and the trackers both take their decisions from here.
+  // Only cores cache, so the top bit of the requester ID is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic flow_t flow_decode(req_op_e opcode, state_t prior, node_id_t requester);
     flow_t    flow;
     core_id_t core;
@@ -685,6 +690,7 @@ package mhn_pkg;
     endcase
     return flow;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Unit interfaces

@@ -1,0 +1,11 @@
+rtl/common/mhn_secded_pkg.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/common/mhn_sp_ram.sv
+rtl/common/mhn_secded_enc.sv
+rtl/common/mhn_secded_dec.sv
+rtl/common/mhn_plru_tree.sv
+rtl/common/mhn_rr_arb.sv
+rtl/common/mhn_fifo.sv
+rtl/common/mhn_skid.sv
+rtl/common/mhn_rst_sync.sv

@@ -1,0 +1,199 @@
+// ============================================================================
+// mhn_sp_ram.sv : Single-port RAM wrapper over ASAP7 macros
+// ============================================================================
+
+module mhn_sp_ram #(
+    parameter int DEPTH           = 2048,
+    parameter int WIDTH           = 879,
+    parameter bit REGISTER_INPUTS = 1'b0,
+    parameter int ADDRESS_WIDTH   = $clog2(DEPTH)
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     access_enable,
+    input  logic                     access_write,
+    input  logic [ADDRESS_WIDTH-1:0] access_address,
+    input  logic [        WIDTH-1:0] access_data,
+    output logic [        WIDTH-1:0] read_data
+);
+
+  // --------------------------------------------------------------------------
+  // Array selection
+  // --------------------------------------------------------------------------
+
+  localparam int FlopLimitBits = 4096;
+  localparam bit UseFlops = (DEPTH * WIDTH) < FlopLimitBits;
+  localparam bit UseDeepMacro = !UseFlops && (DEPTH == 2048);
+  localparam bit UseWideMacro = !UseFlops && (DEPTH == 256);
+  localparam int TileWidth = UseDeepMacro ? 39 : (UseWideMacro ? 256 : WIDTH);
+  localparam int Tiles = (WIDTH + TileWidth - 1) / TileWidth;
+  localparam int PaddedWidth = Tiles * TileWidth;
+
+  if (!UseFlops && !UseDeepMacro && !UseWideMacro) begin : gen_unsupported
+    $error("mhn_sp_ram: no macro tiling for DEPTH %0d x WIDTH %0d", DEPTH, WIDTH);
+  end
+
+  // --------------------------------------------------------------------------
+  // Optional input stage
+  // --------------------------------------------------------------------------
+
+  logic                     array_enable;
+  logic                     array_write;
+  logic [ADDRESS_WIDTH-1:0] array_address;
+  logic [        WIDTH-1:0] array_data;
+
+  if (REGISTER_INPUTS) begin : gen_input_stage
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        array_enable <= 1'b0;
+        array_write  <= 1'b0;
+      end else begin
+        array_enable <= access_enable;
+        array_write  <= access_write;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (access_enable) begin
+        array_address <= access_address;
+        array_data    <= access_data;
+      end
+    end
+  end else begin : gen_direct
+    assign array_enable  = access_enable;
+    assign array_write   = access_write;
+    assign array_address = access_address;
+    assign array_data    = access_data;
+
+    // Reset only feeds the input stage
+    logic unused_rst_n;
+    assign unused_rst_n = rst_n;
+  end
+
+  // --------------------------------------------------------------------------
+  // Testbench access to the array
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Rows are read and written through events so that every tile takes part.
+  // One process at a time may call these tasks, and not at time 0, when the
+  // tile processes may not yet wait on the events.
+  logic [ADDRESS_WIDTH-1:0] backdoor_row;
+  logic [  PaddedWidth-1:0] backdoor_data;
+  int                       backdoor_done;
+  event                     backdoor_write_event;
+  event                     backdoor_read_event;
+
+  task automatic backdoor_write(input logic [ADDRESS_WIDTH-1:0] row,
+                                input logic [WIDTH-1:0] row_data);
+    backdoor_row  = row;
+    backdoor_data = PaddedWidth'(row_data);
+    backdoor_done = 0;
+    ->backdoor_write_event;
+    wait (backdoor_done == Tiles);
+  endtask
+
+  task automatic backdoor_read(input logic [ADDRESS_WIDTH-1:0] row,
+                               output logic [WIDTH-1:0] row_data);
+    backdoor_row  = row;
+    backdoor_done = 0;
+    ->backdoor_read_event;
+    wait (backdoor_done == Tiles);
+    row_data = backdoor_data[WIDTH-1:0];
+  endtask
+`endif
+
+  // --------------------------------------------------------------------------
+  // Storage
+  // --------------------------------------------------------------------------
+
+  logic [PaddedWidth-1:0] padded_write_data;
+  logic [PaddedWidth-1:0] padded_read_data;
+
+  assign padded_write_data = PaddedWidth'(array_data);
+  assign read_data         = padded_read_data[WIDTH-1:0];
+
+  if (UseFlops) begin : gen_flops
+    logic [WIDTH-1:0] storage[DEPTH];
+    logic [WIDTH-1:0] read_data_q;
+
+    // A plain always block, because the testbench access writes the same array
+    always @(posedge clk) begin
+      if (array_enable && array_write) begin
+        storage[array_address] <= array_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (array_enable && !array_write) begin
+        read_data_q <= storage[array_address];
+      end
+    end
+
+    assign padded_read_data = read_data_q;
+
+`ifndef SYNTHESIS
+    always @(backdoor_write_event) begin
+      storage[backdoor_row] = backdoor_data[WIDTH-1:0];
+      backdoor_done++;
+    end
+
+    always @(backdoor_read_event) begin
+      backdoor_data = PaddedWidth'(storage[backdoor_row]);
+      backdoor_done++;
+    end
+`endif
+  end else begin : gen_macros
+    for (genvar tile = 0; tile < Tiles; tile++) begin : gen_tile
+      if (UseDeepMacro) begin : gen_deep
+        fakeram7_2048x39 u_macro (
+            .clk    (clk),
+            .rd_out (padded_read_data[tile*TileWidth+:TileWidth]),
+            .we_in  (array_write),
+            .ce_in  (array_enable),
+            .addr_in(array_address),
+            .wd_in  (padded_write_data[tile*TileWidth+:TileWidth])
+        );
+
+`ifndef SYNTHESIS
+        always @(backdoor_write_event) begin
+          u_macro.mem[backdoor_row] = backdoor_data[tile*TileWidth+:TileWidth];
+          backdoor_done++;
+        end
+
+        always @(backdoor_read_event) begin
+          backdoor_data[tile*TileWidth+:TileWidth] = u_macro.mem[backdoor_row];
+          backdoor_done++;
+        end
+`endif
+      end else begin : gen_wide
+        fakeram7_256x256 u_macro (
+            .clk    (clk),
+            .rd_out (padded_read_data[tile*TileWidth+:TileWidth]),
+            .we_in  (array_write),
+            .ce_in  (array_enable),
+            .addr_in(array_address),
+            .wd_in  (padded_write_data[tile*TileWidth+:TileWidth])
+        );
+
+`ifndef SYNTHESIS
+        always @(backdoor_write_event) begin
+          u_macro.mem[backdoor_row] = backdoor_data[tile*TileWidth+:TileWidth];
+          backdoor_done++;
+        end
+
+        always @(backdoor_read_event) begin
+          backdoor_data[tile*TileWidth+:TileWidth] = u_macro.mem[backdoor_row];
+          backdoor_done++;
+        end
+`endif
+      end
+    end
+  end
+
+  if (PaddedWidth > WIDTH) begin : gen_padding
+    logic unused_padding;
+    assign unused_padding = ^padded_read_data[PaddedWidth-1:WIDTH];
+  end
+
+endmodule
