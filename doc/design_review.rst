@@ -1,0 +1,113 @@
+===========================
+Malkoha-HN Design Review
+===========================
+
+=====================================================================================================
+1 Review of the architecture
+=====================================================================================================
+
+The architecture was reviewed from the requirements and the plan alone, by working concrete cases
+through it: ordinary operation, then limits, errors and mode changes, then the budgets and targets.
+Every finding below has a case that fails under the plan as first written. The fixes are part of the
+architecture and of the Malkoha-HN Interface Specification. Tests marked "(planned)" are not written
+yet.
+
+The findings of the first review are listed in the table below.
+
+==== ============================================ ======== =========================================== ===================================
+ID   Failing case                                 Severity Fix                                         Covered by
+==== ============================================ ======== =========================================== ===================================
+R1   ReadShared forwarded from a dirty EX owner.  high     A tracker completes only when CompAck,      ``fwd_late_dirty`` (planned), and
+     The requester's CompAck arrives first, the            every snoop response and any snoop data     random runs with independent mesh
+     tracker frees, a queued read gets stale               are in and the data's memory write is       delays per flit
+     memory, and the late snoop response lands in          entered (specification 6.9)
+     the reused tracker.
+R2   Two demotions in different sets, one cycle   high     Every victim change is decided in D3 in     ``vic_last_entry_race`` (planned),
+     apart, both claim the last free victim                pipeline order, entries matched by          ``vic_purge_draining`` (planned),
+     entry, and a line is lost. Also a                     operations in flight count as locked, and   SVA on victim entry ownership
+     back-invalidation picks an entry matched              the purge edits only valid, non-draining
+     in D1, and a purge rewrites a draining                entries
+     entry.
+R3   Victim directory disabled, 8 ways pinned by  high     Lookups that hit a pinned way wait and      ``ovf_disabled`` (planned),
+     back-invalidation and 8 locked. The next              replay, parked trackers wake on slot        ``hot_set_pinned`` (planned) with
+     miss parks with nothing to wake it. A hit on          completion or lock release, replays go      the cycle watchdog
+     a pinned way is erased by the later clear.            first, and a freed way or entry is
+                                                           reserved for its parked tracker
+R4   60% occupancy with uniform lines. Demoted    high     Refill of a freed way from the victim       ``ovf_ratio`` (planned), which
+     lines only return on a hit, so about 80% of           directory in the same row write, and        reports both counts and the ratio.
+     demotions become back-invalidations                   back-invalidation on demand so all 64       An estimate still gives about 0.45
+     against a target of 20%.                              entries are used. The size stays 64.        against 0.2, so the target may miss.
+R5   A read miss holds a tracker 105 to 120       medium   Release points as early as correctness      ``throughput`` (planned), which
+     cycles, so the mean occupancy is 41 to 47             allows. The throughput test states its      reports the accepted rate, RetryAck
+     trackers and the tail reaches 64, giving              mesh latency and outstanding limit.         count and TRK_HWM
+     RetryAcks at 0.45 requests per cycle.
+R6   Three rows in the pipeline, 137 bits per     high     Two rows in the pipeline, old sharers       make synth with a flip-flop count per
+     tracker, and operand and slot storage come            passed to the snoop engine, and a budget    unit (planned)
+     to about 27,100 of 28,000 flip-flops.                 counted from the fields
+R7   D3 holds hit detect, hit-way select, new     medium   Way select, free way, masked PLRU and free  make synth timing at 384 MHz
+     entry, SECDED encode and row placement:               victim entry move to D2, and the encode     (planned), ``lat_zero_load``
+     about 28 gate levels, 2.75 ns against 2.6.            moves to D4. ARVALID stays at cycle 6.      (planned)
+R8   ReadUnique on a COARSE entry with all 16     medium   Such a read reserves a buffer line before   ``coarse_fanout_reads`` (planned)
+     groups sends 63 snoops. Memory data returns           its AR and its data waits there. Snoop
+     first, RREADY drops, and every other read             jobs are served round-robin.
+     stalls.
+R9   Core 5 in a marked COARSE group holds SC     high     The requester is skipped only in the flows  ``amo_from_sharer`` (planned)
+     and sends AtomicStore. The fan-out skips              marked "all but r". Atomics snoop it.
+     the requester, which keeps a stale,
+     untracked copy.
+R10  Core 12 is owed a credit and goes offline.   high     Offline cancels owed credits and returns    ``retry_offline`` (planned) with the
+     Its reserved tracker is never used, and               reservations, and a credited request that   cycle watchdog
+     once all 64 are reserved every request is             fails a field check returns its
+     retried.                                              reservation
+R11  AtomicLoad add of 8 bytes. Operand and old   high     Operand and old line are held apart, both   ``amo_all_ops`` (planned) against the
+     line share one buffer line at the same                reserved before DBIDResp                    reference model, with the line from
+     offset, and one overwrites the other.                                                             memory and from a dirty owner
+R12  AtomicLoad sends CompData and frees its      high     Every flow that writes memory releases its  ``write_then_read_wid_full``
+     line while its write waits for a write ID.            line only after the write is entered in     (planned)
+     A chained ReadShared reads the old value.             the memory master
+R13  With a full victim directory each demotion   medium   A slot completes once responses are in and  ``ovf_ratio`` (planned), which
+     parks through a whole back-invalidation,              its write is entered, and every parked      reports the slot high-water mark
+     BRESP included, and only two run at once.             demotion starts its own, up to 8
+R14  A purge is started by APB in the first       medium   A purge start before the scrub is done is   ``purge_at_reset`` (planned)
+     cycle after reset and reads rows that still           refused and logged, and the scrub owns
+     hold power-up contents, retiring ways and             the directory port alone
+     raising false interrupts.
+==== ============================================ ======== =========================================== ===================================
+
+=====================================================================================================
+2 Second review of the plan
+=====================================================================================================
+
+A second review of the plan produced the cases below. Each fix is a rule of the specification.
+
+==== ============================================ ======== =========================================== ===================================
+ID   Failing case                                 Severity Fix                                         Covered by
+==== ============================================ ======== =========================================== ===================================
+C1   Core 5 sends CleanUnique from SC, and an     high     A COARSE entry counts as not listing the    ``clean_unique_coarse`` (planned),
+     earlier ReadUnique invalidates its copy.              requester. The flow invalidates all but r,  protocol model
+     Later reads make the entry COARSE with core           reads memory and returns CompData UC
+     5's group marked by core 4. A group match             (specification 6.4)
+     would give Comp without data and leave core
+     5 in UC with no data.
+C2   SnpOnce reaches a core with a dirty pending  high     SnpOnce leaves a pending writeback dirty.   ``wb_cross_snp_once`` (planned),
+     WriteBackFull. If the snoop marked it clean,          Only a snoop that passes the dirty data on  protocol model
+     the home would drop the writeback data and            or discards it for a full-line write may
+     memory would lose the last write.                     change the marking (specification 7.2)
+C3   WriteUniqueFull sends Comp before the        high     WriteUniqueFull and WriteUniquePtl send     ``write_unique_slow_snoop``
+     SnpInvalidate responses are in. A sharer              Comp, and release the line and tracker,     (planned), protocol model
+     still reads its old copy after the write              only after every snoop response and the
+     completed, and a late response could reach            write's BRESP (specification 6.6, 6.9)
+     a reused tracker.
+C4   A request waits behind a back-               high     Later requests to a line held by a tracker  ``binv_vs_request`` (planned),
+     invalidation slot. A later request to                 join the tail of that tracker's chain. A    protocol model
+     the line that matched the slot, not the               slot has successors only when no tracker
+     chain tail, could start its lookup with               holds the line (specification 8.7)
+     or ahead of the earlier one when the slot
+     completes.
+C5   A core sends ReadShared for a line while     high     A requester rule: no other request for a    requester checker in the testbench
+     its WriteBackFull of that line is being               line until its Evict or WriteBackFull has   (planned), protocol model
+     retried. The read is served first from                completed, retries included
+     stale memory, and the resent writeback then           (specification 5.2)
+     removes the core from the entry while it
+     holds the line.
+==== ============================================ ======== =========================================== ===================================

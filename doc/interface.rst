@@ -1,0 +1,1415 @@
+==================================
+Malkoha-HN Interface Specification
+==================================
+
+=====================================================================================================
+1 Overview
+=====================================================================================================
+
+Malkoha-HN is the home node for 1/32 of physical memory on a mesh of 64 caching cores and 8 I/O
+requesters. The slice is the point of coherence and serialization for the lines it owns. It tracks
+the lines held by the cores in a snoop-filter directory of 2,048 sets of 16 ways, with a 64-entry
+victim directory for set overflow, and removes or downgrades copies with snoops. It reads and writes
+memory through one AXI4 master and executes atomic operations at home. One design serves all 32
+positions on the mesh, and the slice index and node ID are strap pins.
+
+A request takes one of 64 trackers. Requests to the same line are served one at a time in the order
+in which they were accepted, and requests to different lines proceed in parallel. When every tracker
+is busy, a request is refused with RetryAck and resent later with a credit. Registers are reached
+through an APB4 slave, and one interrupt output reports errors.
+
+The slice runs on one clock (``clk``) with one active-low asynchronous reset (``rst_n``). This
+document defines what is seen at the ports and registers of ``mhn_top`` and is the reference for
+the transaction-level model and the tests.
+
+1.1 Configurations
+------------------
+
+One RTL source is built in the configurations below. The product configuration is the default. The
+others are selected by the macros ``MHN_CFG_PNR`` and ``MHN_CFG_PROOF``. The message set, the flows
+and the registers are the same in every configuration.
+
+==================== ============ ========== ============== =========================================
+Use                  Sets x ways  Trackers   Victim entries Notes
+==================== ============ ========== ============== =========================================
+Product, make synth  2048 x 16    64         64             23 macros of 2048 x 39 bits
+Layout (make pnr)    256 x 16     16         16             4 macros of 256 x 256 bits, 29-bit tag
+Formal proof         4 x 2        4          4              Directory held in flip-flops
+Protocol model       1 x 1        2          1              Three cores, one I/O requester, two lines
+==================== ============ ========== ============== =========================================
+
+In the reduced configurations the tracker index, and with it the DBID and the ARID, ranges over the
+smaller tracker count. Snoop TxnIDs of back-invalidation slots stay at 64 to 71.
+
+=====================================================================================================
+2 Ports
+=====================================================================================================
+
+Every input is sampled and every output changes on the rising edge of ``clk``. Directions are given
+from the slice.
+
+2.1 Clock, reset, straps and interrupt
+--------------------------------------
+
+The table below lists the clock, reset, strap and interrupt ports.
+
+==================== ===== ========= ==============================================================
+Port                 Width Direction Meaning
+==================== ===== ========= ==============================================================
+``clk``              1     in        Clock of the whole slice (384 MHz target)
+``rst_n``            1     in        Reset, active low, asserted asynchronously and released
+                                     through a two-stage synchronizer (section 12)
+``strap_slice_idx``  5     in        Slice index, the value of the address hash that this slice
+                                     owns. Static while out of reset.
+``strap_node_id``    7     in        Node ID of the slice on the mesh. Static while out of reset.
+``irq_err``          1     out       Error interrupt, active high, level (section 11)
+==================== ===== ========= ==============================================================
+
+2.2 Message channels
+--------------------
+
+The six message channels are listed below. Each has a valid, a ready and a flit whose layout is
+given in section 3.
+
+======================= ===== ========= ============================================================
+Port                    Width Direction Meaning
+======================= ===== ========= ============================================================
+``req_in_valid``        1     in        REQ: a request flit is offered
+``req_in_ready``        1     out       REQ: the slice takes the flit
+``req_in_flit``         82    in        REQ flit
+``snp_out_valid``       1     out       SNP: a snoop flit is offered
+``snp_out_ready``       1     in        SNP: the mesh takes the flit
+``snp_out_flit``        82    out       SNP flit
+``rsp_in_valid``        1     in        RSP in: a response flit is offered
+``rsp_in_ready``        1     out       RSP in: the slice takes the flit
+``rsp_in_flit``         40    in        RSP flit
+``rsp_out_valid``       1     out       RSP out: a response flit is offered
+``rsp_out_ready``       1     in        RSP out: the mesh takes the flit
+``rsp_out_flit``        40    out       RSP flit
+``dat_in_valid``        1     in        DAT in: a data flit is offered
+``dat_in_ready``        1     out       DAT in: the slice takes the flit
+``dat_in_flit``         328   in        DAT flit
+``dat_out_valid``       1     out       DAT out: a data flit is offered
+``dat_out_ready``       1     in        DAT out: the mesh takes the flit
+``dat_out_flit``        328   out       DAT flit
+======================= ===== ========= ============================================================
+
+A flit is transferred in a cycle in which valid and ready are both high. Once valid is asserted,
+the flit and valid stay unchanged until the transfer. Valid never depends on ready in the same
+cycle, and ready may depend on valid. The slice applies these rules to its outputs and relies on
+them at its inputs.
+
+From the first cycle after reset, ``rsp_in_ready`` and ``dat_in_ready`` are high in every cycle,
+because the slice reserves room for every response and data flit before it asks for it.
+``req_in_ready`` is low until the scrub is done (section 12), and afterwards only while a RetryAck
+or error Comp of an earlier request is waiting for RSP out. At most one request is taken per cycle.
+
+2.3 AXI4 master
+---------------
+
+The AXI4 master ports are listed below. The slice issues only full-line accesses: an INCR burst of
+two 32-byte beats at the line address, with bytes 0 to 31 of the line in the first beat.
+
+======================= ===== ========= ============================================================
+Port                    Width Direction Meaning
+======================= ===== ========= ============================================================
+``m_axi_awvalid``       1     out       Write address valid
+``m_axi_awready``       1     in        Write address ready
+``m_axi_awid``          6     out       Write ID, 0 to 15
+``m_axi_awaddr``        48    out       Line address, bits 5:0 zero
+``m_axi_awlen``         8     out       Constant 1 (two beats)
+``m_axi_awsize``        3     out       Constant 3'b101 (32 bytes)
+``m_axi_awburst``       2     out       Constant 2'b01 (INCR)
+``m_axi_awlock``        1     out       Constant 0
+``m_axi_awcache``       4     out       Constant 4'b0011 (normal, non-cacheable, bufferable)
+``m_axi_awprot``        3     out       Constant 3'b000
+``m_axi_awqos``         4     out       Constant 0
+``m_axi_wvalid``        1     out       Write data valid
+``m_axi_wready``        1     in        Write data ready
+``m_axi_wdata``         256   out       Write data
+``m_axi_wstrb``         32    out       Write strobes
+``m_axi_wlast``         1     out       High on the second beat
+``m_axi_bvalid``        1     in        Write response valid
+``m_axi_bready``        1     out       Write response ready
+``m_axi_bid``           6     in        Write response ID
+``m_axi_bresp``         2     in        Write response
+``m_axi_arvalid``       1     out       Read address valid
+``m_axi_arready``       1     in        Read address ready
+``m_axi_arid``          6     out       Read ID, the tracker index of the read (the DBID of its
+                                        request)
+``m_axi_araddr``        48    out       Line address, bits 5:0 zero
+``m_axi_arlen``         8     out       Constant 1 (two beats)
+``m_axi_arsize``        3     out       Constant 3'b101 (32 bytes)
+``m_axi_arburst``       2     out       Constant 2'b01 (INCR)
+``m_axi_arlock``        1     out       Constant 0
+``m_axi_arcache``       4     out       Constant 4'b0011 (normal, non-cacheable, bufferable)
+``m_axi_arprot``        3     out       Constant 3'b000
+``m_axi_arqos``         4     out       Constant 0
+``m_axi_rvalid``        1     in        Read data valid
+``m_axi_rready``        1     out       Read data ready
+``m_axi_rid``           6     in        Read data ID
+``m_axi_rdata``         256   in        Read data
+``m_axi_rresp``         2     in        Read response
+``m_axi_rlast``         1     in        High on the second beat
+======================= ===== ========= ============================================================
+
+W beats follow the order of the AW addresses. ``m_axi_wstrb`` is all ones except in a
+WriteUniquePtl that writes only the bytes of the request (section 6.6). The memory may interleave R
+beats of different IDs and must return the beats of one burst in order. ``m_axi_rready`` may be low
+while DAT out is stalled, and ``m_axi_bready`` may be low. EXOKAY is treated as OKAY. Section 8.8
+gives the order of accesses to one line.
+
+2.4 APB4 slave
+--------------
+
+The APB4 slave ports are listed below. Section 11 gives the registers.
+
+======================= ===== ========= ============================================================
+Port                    Width Direction Meaning
+======================= ===== ========= ============================================================
+``apb_psel``            1     in        Select
+``apb_penable``         1     in        Access phase
+``apb_pwrite``          1     in        Write (1) or read (0)
+``apb_paddr``           12    in        Byte address, bits 1:0 ignored
+``apb_pwdata``          32    in        Write data
+``apb_pstrb``           4     in        Write strobes, ignored (every write writes all 32 bits)
+``apb_pprot``           3     in        Protection, ignored
+``apb_pready``          1     out       High in every access phase, so no wait states
+``apb_prdata``          32    out       Read data, valid in the access phase of a read
+``apb_pslverr``         1     out       Always low
+======================= ===== ========= ============================================================
+
+=====================================================================================================
+3 Message set
+=====================================================================================================
+
+The slice exchanges messages with requesters on the six channels of section 2.2. REQ, RSP in and
+DAT in come from requesters, and SNP, RSP out and DAT out go to them. Every flit carries a 7-bit
+target node ID and a 7-bit source node ID. The slice puts ``strap_node_id`` in the source field of
+every flit it sends, and ignores the target field of flits it receives. A flit is a packed
+structure, and its fields are listed below from the most significant bit down.
+
+3.1 Opcodes
+-----------
+
+The request opcodes are listed in the table below. The class column gives the requesters that may
+send each opcode. Any other value is an undefined opcode.
+
+====== ================= ======== ==================================================================
+Code   Request           Class    Purpose
+====== ================= ======== ==================================================================
+0x01   ReadShared        core     Read a line to hold it in SC, or UC when no other core holds it
+0x02   ReadUnique        core     Read a line to hold it in UC
+0x03   CleanUnique       core     Upgrade a held SC copy to UC
+0x04   MakeUnique        core     Obtain UC without data, before a full-line write
+0x05   Evict             core     Report that a clean line (UC or SC) was dropped
+0x06   WriteBackFull     core     Write a dirty line (UD) back and drop it
+0x07   ReadOnce          I/O      Read a snapshot of a line without caching it
+0x08   WriteUniqueFull   I/O      Write a whole line
+0x09   WriteUniquePtl    I/O      Write the bytes of a line marked by byte enables
+0x0a   AtomicStore       any      Atomic operation at home, no value returned
+0x0b   AtomicLoad        any      Atomic operation at home, old value returned
+0x0c   AtomicSwap        any      Swap at home, old value returned
+0x0d   AtomicCompare     any      Compare and swap at home, old value returned
+====== ================= ======== ==================================================================
+
+The atomic operations of AtomicStore and AtomicLoad are selected by the ``amo_op`` field. The table
+below gives the codes. Operands and memory values are little-endian integers of the request size.
+
+====== ======== ================================================================================
+Code   Name     New memory value
+====== ======== ================================================================================
+0      ADD      old + operand, modulo 2^(8 x size in bytes)
+1      CLR      old AND NOT operand
+2      SET      old OR operand
+3      EOR      old XOR operand
+4      SMAX     the larger of old and operand as signed integers
+5      SMIN     the smaller of old and operand as signed integers
+6      UMAX     the larger of old and operand as unsigned integers
+7      UMIN     the smaller of old and operand as unsigned integers
+====== ======== ================================================================================
+
+AtomicSwap writes the operand and ignores ``amo_op``. AtomicCompare writes the swap value only when
+the old value equals the compare value, and ignores ``amo_op``.
+
+The snoop opcodes are listed in the table below. Snoops go to cores only. Section 7 gives what each
+snoop asks of a core in each state.
+
+====== ================= ===========================================================================
+Code   Snoop             Purpose
+====== ================= ===========================================================================
+0x1    SnpOnce           Return a copy of the line to home and keep the line unchanged
+0x2    SnpUnique         Invalidate the line and return dirty data to home
+0x3    SnpInvalidate     Invalidate the line without returning data
+0x4    SnpSharedFwd      Forward a copy in SC to the requester and keep at most SC
+0x5    SnpUniqueFwd      Forward the line with ownership to the requester and invalidate
+====== ================= ===========================================================================
+
+RSP in and RSP out share one opcode space, listed in the table below. A flit with an opcode that is
+not listed for its direction is unexpected (section 9.4).
+
+====== ================= ========= =================================================================
+Code   Response          Direction Purpose
+====== ================= ========= =================================================================
+0x1    Comp              out       Completion without data
+0x2    CompDBIDResp      out       Completion of WriteBackFull, asks for its data
+0x3    DBIDResp          out       Asks for the data of an I/O write or an atomic
+0x4    RetryAck          out       The request was not accepted and is owed a credit
+0x5    CreditGrant       out       One credit for a resent request
+0x8    CompAck           in        The requester received its completion
+0x9    SnpResp           in        Snoop response without data
+0xa    SnpRespFwded      in        Snoop response after forwarding data to the requester
+====== ================= ========= =================================================================
+
+The DAT opcodes are listed in the table below. CompData is sent by the slice and by a core that
+forwards data. The other opcodes are sent to the slice.
+
+====== ===================== ===================================================================
+Code   Data message          Purpose
+====== ===================== ===================================================================
+0x1    CompData              Completion with data, to a requester
+0x2    SnpRespData           Snoop response with data, to home
+0x3    SnpRespDataFwded      Snoop response with data after forwarding, to home
+0x4    CopyBackWrData        Data of a WriteBackFull
+0x5    NonCopyBackWrData     Data of a WriteUniqueFull, WriteUniquePtl or atomic request
+====== ===================== ===================================================================
+
+The cache state carried in the Resp field is encoded as in the table below. UC is the state that
+the architecture documents call E, and UD is M.
+
+====== ====== ==========================================================================
+Code   State  Meaning
+====== ====== ==========================================================================
+0      I      Invalid, or no copy held
+1      SC     Shared clean
+2      UC     Unique clean
+3      UD     Unique dirty
+4      SD     Shared dirty (never granted by the slice, read as dirty in CopyBackWrData)
+====== ====== ==========================================================================
+
+The error field takes the values below. The value 1 is not used.
+
+====== ====== ==========================================================================
+Code   Name   Meaning
+====== ====== ==========================================================================
+0      OK     No error
+2      DERR   Data error: the data of this flit is not valid
+3      NDERR  Non-data error: the request was not carried out, or memory decoded no target
+====== ====== ==========================================================================
+
+3.2 REQ flit
+------------
+
+A REQ flit is 82 bits wide with the fields below.
+
+=========== ======= ================================================================================
+Field       Bits    Meaning
+=========== ======= ================================================================================
+tgt_id      81:75   Target node (ignored by the slice)
+src_id      74:68   Requester node ID
+txn_id      67:60   Requester transaction ID
+opcode      59:55   Request opcode
+addr        54:7    Physical address PA[47:0]
+size        6:4     Atomic operand size as log2 of bytes
+amo_op      3:1     Atomic operation of AtomicStore and AtomicLoad
+credited    0       The request uses a granted credit
+=========== ======= ================================================================================
+
+The requester chooses ``txn_id``. It must be unique among the requester's transactions that have
+not completed, and the slice returns it in every response and CompData of the request. The slice
+does not check it.
+
+For every request other than an atomic, ``addr`` names the line by PA[47:6], PA[5:0] is ignored,
+and ``size`` and ``amo_op`` are ignored. For an atomic, ``addr`` is the byte address of the operand
+and must be aligned to the operand size. ``size`` is 0 to 3 (1 to 8 bytes) for AtomicStore,
+AtomicLoad and AtomicSwap, and 1 to 4 (2 to 16 bytes) for AtomicCompare, where it gives the size of
+the compare value and of the swap value each. Any other size, or an address that is not aligned, is
+an illegal atomic size or alignment (section 9.1).
+
+``credited`` is set only on a request that is resent after a RetryAck and uses a CreditGrant
+(section 5.3).
+
+3.3 SNP flit
+------------
+
+A SNP flit is 82 bits wide with the fields below.
+
+=========== ======= ================================================================================
+Field       Bits    Meaning
+=========== ======= ================================================================================
+tgt_id      81:75   Snooped core (0 to 63)
+src_id      74:68   Slice node ID
+txn_id      67:60   Snoop transaction ID: 0 to 63 is a tracker index, 64 to 71 is 64 plus a
+                    back-invalidation slot
+opcode      59:57   Snoop opcode
+addr        56:15   Line address PA[47:6]
+fwd_nid     14:8    SnpSharedFwd and SnpUniqueFwd: the requester to forward to
+fwd_txn_id  7:0     SnpSharedFwd and SnpUniqueFwd: the TxnID of that request
+=========== ======= ================================================================================
+
+``fwd_nid`` and ``fwd_txn_id`` carry no meaning in the other snoops and must be ignored. A core
+returns ``txn_id`` in its snoop response and, as the DBID, in a forwarded CompData.
+
+3.4 RSP flit
+------------
+
+A RSP flit is 40 bits wide with the fields below. RSP in and RSP out use the same layout.
+
+=========== ======= ================================================================================
+Field       Bits    Meaning
+=========== ======= ================================================================================
+tgt_id      39:33   Target node
+src_id      32:26   Source node
+txn_id      25:18   Transaction ID (see the table of field values)
+opcode      17:14   Response opcode
+dbid        13:6    Data buffer ID: the tracker index of the request at the slice
+resp        5:3     Cache state
+pass_dirty  2       The data or responsibility passed is dirty
+err         1:0     Error
+=========== ======= ================================================================================
+
+3.5 DAT flit
+------------
+
+A DAT flit is 328 bits wide with the fields below. DAT in and DAT out use the same layout.
+
+=========== ======= ================================================================================
+Field       Bits    Meaning
+=========== ======= ================================================================================
+tgt_id      327:321 Target node
+src_id      320:314 Source node
+txn_id      313:306 Transaction ID (see the table of field values)
+opcode      305:303 Data opcode
+dbid        302:295 Data buffer ID: the tracker index of the request at the slice
+resp        294:292 Cache state
+pass_dirty  291     The data is dirty and must be written to memory by the receiver of the
+                    responsibility
+err         290:289 Error of this flit
+data_id     288     Beat index: 0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
+be          287:256 Byte enables: bit k marks byte k of the beat as valid
+data        255:0   Beat data: byte k of the beat is data[8k+7:8k]
+=========== ======= ================================================================================
+
+A DAT message is two flits, one with ``data_id`` 0 and one with ``data_id`` 1, and every other field
+except ``err``, ``be`` and ``data`` is the same in both. The two flits may be sent in either order,
+and flits of different messages may be interleaved between them. This holds in both directions. A
+receiver must accept both orders and complete a message only when both flits are in.
+
+3.6 Field values of each message
+--------------------------------
+
+The table below gives the field values of every message the slice sends. In it, r is the requester,
+t the TxnID of the request, n the tracker index that the request holds, and b a back-invalidation
+slot. The slice sends ``pass_dirty`` 0 in every message.
+
+=============== ======== ======== ======== ======== ================== ==============================
+Message         tgt_id   txn_id   dbid     resp     err                Notes
+=============== ======== ======== ======== ======== ================== ==============================
+Comp            r        t        n        granted  OK, or the write   Granted state UC for
+                                           state    error of an I/O    CleanUnique and MakeUnique,
+                                                    write or atomic    I otherwise
+Comp (refusal)  r        t        0        I        NDERR              Answer to a failed field
+                                                                       check
+CompDBIDResp    r        t        n        I        OK
+DBIDResp        r        t        n        I        OK
+RetryAck        r        t        0        I        OK
+CreditGrant     r        0        0        I        OK                 Names no transaction
+CompData        r        t        n        granted  per flit           ``be`` all ones, or the
+                                           state    (section 9.2)      addressed bytes of an atomic
+Any snoop       core     n or     --       --       --                 ``addr`` is the line address
+                         64+b
+=============== ======== ======== ======== ======== ================== ==============================
+
+The granted state in CompData is UC or SC for ReadShared, UC for ReadUnique and CleanUnique, and I
+for ReadOnce and the atomics. An atomic CompData carries the old value in the bytes addressed by the
+request, with ``be`` set on exactly those bytes (``2^size`` bytes, also for AtomicCompare), and
+``be`` all zero in the other flit. Only bytes with ``be`` set carry defined data.
+
+The table below gives the field values of every message that the slice accepts. A requester sets
+``tgt_id`` to the slice node ID and ``src_id`` to its own node ID. In it, t is the TxnID of the
+request, n the DBID received from the slice, and s the TxnID of the snoop being answered.
+
+=================== ======= ===== ======== ========================= ========== =====================
+Message             txn_id  dbid  resp     pass_dirty                err        be
+=================== ======= ===== ======== ========================= ========== =====================
+CompAck             t       n     I        0                         OK         --
+SnpResp             s       0     final    0                         OK         --
+                                  state
+SnpRespFwded        s       0     final    0                         OK         --
+                                  state
+SnpRespData         s       0     final    1 if the data is dirty    OK         all ones
+                                  state
+SnpRespDataFwded    s       0     final    1 (the data is dirty)     OK         all ones
+                                  state
+CopyBackWrData      t       n     state    0                         OK         all ones
+                                  at send
+NonCopyBackWrData   t       n     I        0                         OK         see below
+=================== ======= ===== ======== ========================= ========== =====================
+
+The slice finds the tracker of a CompAck, CopyBackWrData or NonCopyBackWrData by its ``dbid``, and
+the tracker or back-invalidation slot of a snoop response by its ``txn_id``. It does not use the
+``txn_id`` of CompAck and write data, nor the ``err`` field of any flit it receives, and requesters
+send the values in the table.
+
+The ``resp`` of a snoop response is the state of the core after the snoop. The ``resp`` of
+CopyBackWrData is the state of the written-back line when the data is sent, after any snoop that
+crossed the writeback (section 7.2). UD or SD means the data is dirty and the slice writes it to
+memory. UC or SC means the data is clean, and I means the data is not valid. The slice writes
+neither to memory.
+
+NonCopyBackWrData of WriteUniqueFull has ``be`` all ones in both flits. For WriteUniquePtl, ``be``
+marks the bytes to write and may be zero in either flit. For AtomicStore, AtomicLoad and
+AtomicSwap, the operand sits in the addressed bytes of the flit whose ``data_id`` is PA[5], with
+``be`` set on exactly those bytes. For AtomicCompare, the compare value sits in the addressed bytes
+and the swap value at byte offset (PA[5:0] XOR ``2^size``) of the same beat, so ``be`` marks
+``2^(size+1)`` bytes. The other flit of an atomic operand has ``be`` all zero.
+
+A forwarded CompData is sent by the owner straight to the requester, with ``tgt_id`` = ``fwd_nid``,
+``txn_id`` = ``fwd_txn_id``, ``dbid`` = the snoop ``txn_id``, the forwarded state in ``resp``,
+``pass_dirty`` 1 when that state is UD, and ``be`` all ones. The requester cannot tell it from a
+CompData of the slice except by ``src_id``, and answers it with the same CompAck.
+
+=====================================================================================================
+4 Address mapping
+=====================================================================================================
+
+Physical addresses are 48 bits and lines are 64 bytes, so the line address is PA[47:6]. The slice
+that owns a line is given by a hash of the line address:
+
+* fold(PA) is the XOR of the 5-bit groups PA[15:11], PA[20:16], PA[25:21], PA[30:26], PA[35:31],
+  PA[40:36], PA[45:41] and PA[47:46] zero-extended to five bits.
+* The slice index is PA[10:6] XOR fold(PA).
+
+A slice owns the lines whose slice index equals ``strap_slice_idx``. Because PA[10:6] can be
+rebuilt from the slice index and PA[47:11] (PA[10:6] = ``strap_slice_idx`` XOR fold(PA)), the
+directory stores only PA[47:11]. Every snoop and AXI address that the slice sends is rebuilt this
+way, so it equals the address of the request. Each slice owns 2^37 lines.
+
+The worked example below is the address 0x0_4a21_07c0.
+
+================================= ============ =========================================
+Quantity                          Value        Note
+================================= ============ =========================================
+Line address PA[47:6]             0x128_841f   Carried in the SNP ``addr`` field
+PA[47:11]                         0x9_4420     Stored line key
+Groups PA[15:11] to PA[30:26]     0, 1, 17, 18 PA[47:31] is zero
+fold(PA)                          2            0 XOR 1 XOR 17 XOR 18
+PA[10:6]                          31
+Slice index                       29           31 XOR 2
+Set, product configuration        1056 (0x420) PA[21:11]
+Tag, product configuration        0x128        PA[47:22], 26 bits
+Set, layout configuration         32 (0x20)    PA[18:11]
+Tag, layout configuration         0x944        PA[47:19], 29 bits
+================================= ============ =========================================
+
+The set index is the low bits of PA[47:11] and the tag is the rest. The table below gives them for
+each configuration.
+
+==================== ====== ========== ================ ================
+Configuration        Sets   Set index  Tag              Entry data bits
+==================== ====== ========== ================ ================
+Product              2048   PA[21:11]  PA[47:22], 26    47
+Layout               256    PA[18:11]  PA[47:19], 29    50
+Formal proof         4      PA[12:11]  PA[47:13], 35    56
+==================== ====== ========== ================ ================
+
+=====================================================================================================
+5 Requesters
+=====================================================================================================
+
+5.1 Node IDs and classes
+------------------------
+
+A requester is named by its node ID, which is also its requester index. Nodes 0 to 63 are caching
+cores and nodes 64 to 71 are I/O requesters, which never cache a line. Any other source ID is not a
+requester. The testbench places the home slices at node 96 plus the slice index. Cores send the
+core opcodes and I/O requesters the I/O opcodes of section 3.1, and both may send atomics.
+
+A core holds a line in one of the states I, SC, UC and UD. The directory tracks cores only.
+
+5.2 Rules for requesters
+------------------------
+
+The slice relies on the rules below. The testbench requester checker checks each of them. What the
+slice does when a rule is broken is not specified, except where section 9 says otherwise.
+
+1. A requester accepts SNP, RSP and DAT flits without depending on the progress of its own
+   requests. It may hold ready low only for a bounded time.
+2. A core answers every snoop with exactly one response, as section 7 says. This holds while its
+   own request for the line is outstanding, and it answers from a pending writeback too.
+3. A core sends CompAck after it has received both flits of CompData, or the Comp, of a
+   ReadShared, ReadUnique, CleanUnique or MakeUnique. No other request gets a CompAck. A request
+   refused with a field-check error gets no CompAck and sends no data.
+4. A requester sends CopyBackWrData only after CompDBIDResp, and NonCopyBackWrData only after
+   DBIDResp, with the DBID it received. Each write data message is sent once, as two flits.
+5. A core sends no other request for a line from the moment it sends an Evict or WriteBackFull of
+   that line until that request has completed (Comp of the Evict received, or CopyBackWrData of the
+   WriteBackFull sent), including while the Evict or WriteBackFull is being retried.
+6. A core has at most one request outstanding for a line. I/O requesters may have several.
+7. A core sends ReadShared and ReadUnique from I, CleanUnique from SC, MakeUnique from I or SC,
+   Evict from UC or SC, and WriteBackFull from UD. It may also drop an SC or UC line without an
+   Evict, and the slice then treats it as a holder until a snoop or a later request says otherwise.
+8. A requester keeps its TxnIDs unique among its transactions that have not completed. A
+   transaction completes when its last message has been sent or received: CompAck sent, data sent,
+   or the final Comp or CompData received where no CompAck is due.
+9. A requester has at most 15 requests to a slice that were refused with RetryAck and are not yet
+   resent, so that its owed and granted credits at that slice never exceed 15 together.
+10. A requester sets ``credited`` only on a resent request, and only when it holds a granted
+    credit from that slice that it has not used.
+11. A core that software marks offline (section 11) has stopped sending requests and holds no line.
+
+5.3 Retry and credits
+---------------------
+
+A request that passes its field checks and finds a free tracker is accepted. The number of trackers
+is 64 (16 in the layout configuration). A tracker is free from the cycle after its transaction
+completes (section 6.9).
+
+An uncredited request is accepted only when the number of free trackers is larger than the number
+of reserved trackers. Otherwise it gets a RetryAck with its TxnID, takes no tracker, and one credit
+is owed to its requester. The requester keeps the request and resends it, with ``credited`` set,
+once it has received a CreditGrant.
+
+When a tracker becomes free while any requester is owed a credit, the tracker is reserved, one
+owed credit of the next owed requester in round-robin order becomes a granted credit, and a
+CreditGrant is sent to that requester. The round-robin order runs over node IDs 0 to 71 in
+increasing order, wrapping after 71, and starts after the requester granted last. After reset it
+starts at node 0. A requester with several owed credits gets one per turn.
+
+A credited request from a requester with a granted credit uses one granted credit and one reserved
+tracker, and is accepted. Every free tracker is reserved while any credit is owed, so an
+uncredited request is retried until every owed credit has been granted, even when trackers are
+idle. A credit may be used by any one of the requester's retried requests. Section 8.5 gives the
+order of retries and grants with the other events.
+
+=====================================================================================================
+6 Request flows
+=====================================================================================================
+
+Every accepted request makes one directory update when it reaches the head of its line's order
+(section 8.1). The update decides the snoops, the data source and the new directory entry from the
+opcode, the requester and the entry found. The tables in this section give these decisions for
+every request. Sections 9 and 14 give the cases that end in an error and the flows that are not
+built yet.
+
+6.1 Notation
+------------
+
+The directory entry of a line is INV when the line is in neither directory. Otherwise it is one of
+EX(c) for an owner c, SH1, SH2 or SH3 with one to three sharer pointers, or COARSE with a mask of
+groups of four cores (section 10). In the tables, r is the requester and o the owner of an EX entry
+other than r.
+
+A snoop to "all" goes to every core that the entry may cover: the pointers, or the four cores of
+each marked group of a COARSE entry. "All but r" is the same set without r. A snoop is never sent
+to a core that is marked offline, and such a core counts as having answered SnpResp I. The order of
+the snoops of one request is free. "Memory" is one AXI read of the line.
+
+"r added" turns SH1 into SH2, SH2 into SH3 and SH3 into COARSE (the groups of the three pointers
+and of r), and marks the group of r in a COARSE entry. It leaves the entry unchanged when r is
+already a pointer or its group is marked. "r removed" turns EX(r) and SH1(r) into INV, takes r out
+of an SH2 or SH3 entry, and leaves a COARSE entry and any entry that does not list r unchanged.
+
+In the columns "Requester sees", the messages are given in the order in which the requester
+receives or sends them. CompData is always two flits.
+
+6.2 ReadShared
+--------------
+
+A ReadShared is handled as in the table below.
+
+==================== ================= ================================== ======================== ============
+Entry before         Snoops            Data                               Requester sees           Entry after
+==================== ================= ================================== ======================== ============
+INV or EX(r)         none              memory                             CompData UC, CompAck     EX(r)
+SH1, SH2, SH3,       none              memory                             CompData SC, CompAck     r added
+COARSE
+EX(o)                SnpSharedFwd to o o forwards SC. If o answers        CompData SC (from o or   SH2(o, r)
+                                       SnpResp, memory.                   the slice), CompAck
+==================== ================= ================================== ======================== ============
+
+When o answers SnpSharedFwd with SnpRespDataFwded, its data is dirty and the slice writes it to
+memory. The SH2 entry holds o in pointer slot 0 and r in slot 1, and it is written whatever o
+answers.
+
+As an example, core 17 sends ReadShared for 0x0_4a21_07c0 with TxnID 0x2a to slice 29, and the entry
+is EX(9). The slice takes tracker n and sends SnpSharedFwd to 9 with ``addr`` 0x128_841f, ``txn_id``
+n, ``fwd_nid`` 17 and ``fwd_txn_id`` 0x2a. Core 9 sends CompData SC to 17 with ``txn_id`` 0x2a and
+``dbid`` n, and SnpRespFwded SC (or SnpRespDataFwded SC with ``pass_dirty`` 1 if its line was UD) to
+the slice. Core 17 sends CompAck with ``dbid`` n. The entry becomes SH2(9, 17).
+
+6.3 ReadUnique
+--------------
+
+A ReadUnique is handled as in the table below.
+
+==================== ================= ================================== ======================== ============
+Entry before         Snoops            Data                               Requester sees           Entry after
+==================== ================= ================================== ======================== ============
+INV or EX(r)         none              memory                             CompData UC, CompAck     EX(r)
+SH1, SH2, SH3,       SnpInvalidate to  memory, read in parallel with the  CompData UC, CompAck     EX(r)
+COARSE               all but r         snoops and sent after the last
+                                       snoop response
+EX(o)                SnpUniqueFwd to o o forwards UC, or UD with          CompData UC or UD (from  EX(r)
+                                       ``pass_dirty`` 1. If o answers     o or the slice), CompAck
+                                       SnpResp, memory.
+==================== ================= ================================== ======================== ============
+
+As a second example, core 17 sends ReadUnique for 0x0_4a21_07c0 and the entry is SH2(3, 9). The
+slice sends SnpInvalidate to 3 and 9 and reads the line. After both SnpResp I are in, it sends
+CompData UC to 17, and the entry becomes EX(17).
+
+6.4 CleanUnique and MakeUnique
+------------------------------
+
+A CleanUnique gives Comp without data only when the entry lists r by a pointer. A COARSE entry
+never counts as listing r, because its group mask cannot tell whether r still holds the line. The
+table below gives every case.
+
+==================== ================= ================================== ======================== ============
+Entry before         Snoops            Data                               Requester sees           Entry after
+==================== ================= ================================== ======================== ============
+EX(r)                none              none                               Comp UC, CompAck         EX(r)
+SH1, SH2 or SH3      SnpInvalidate to  none. Comp is sent after the last  Comp UC, CompAck         EX(r)
+listing r            all but r         snoop response.
+INV, COARSE, or      as ReadUnique     as ReadUnique                      CompData UC or UD,       EX(r)
+SH1 to SH3 not                                                            CompAck
+listing r
+EX(o)                as ReadUnique     as ReadUnique                      CompData UC or UD,       EX(r)
+                                                                          CompAck
+==================== ================= ================================== ======================== ============
+
+A core whose CleanUnique receives CompData installs that data in place of its own copy. A
+MakeUnique is handled as in the table below. Its requester writes the whole line afterwards, so
+SnpInvalidate discards a dirty copy held by o.
+
+==================== ================= ================================== ======================== ============
+Entry before         Snoops            Data                               Requester sees           Entry after
+==================== ================= ================================== ======================== ============
+INV or EX(r)         none              none                               Comp UC, CompAck         EX(r)
+any other            SnpInvalidate to  none. Comp is sent after the last  Comp UC, CompAck         EX(r)
+                     all but r         snoop response.
+==================== ================= ================================== ======================== ============
+
+6.5 Evict and WriteBackFull
+---------------------------
+
+Evict and WriteBackFull send no snoops. They are handled as in the table below, whatever the entry
+lists.
+
+==================== ================= ================================== ======================== ============
+Request              Snoops            Data                               Requester sees           Entry after
+==================== ================= ================================== ======================== ============
+Evict                none              none                               Comp I                   r removed
+WriteBackFull        none              CopyBackWrData, written to memory  CompDBIDResp, sends      r removed
+                                       when its ``resp`` is UD or SD      CopyBackWrData
+==================== ================= ================================== ======================== ============
+
+A WriteBackFull or Evict from a core that the entry does not list completes in the same way and
+leaves the entry unchanged. This happens when a snoop crossed it (section 7.2).
+
+6.6 I/O requests
+----------------
+
+ReadOnce returns a snapshot of the line and never allocates a directory entry. It gets no CompAck.
+It is handled as in the table below.
+
+==================== ================= ================================== ======================== ============
+Entry before         Snoops            Data                               Requester sees           Entry after
+==================== ================= ================================== ======================== ============
+EX(c), any owner     SnpOnce to c      the data of SnpRespData. If c      CompData I               unchanged
+                                       answers SnpResp, memory.
+any other            none              memory                             CompData I               unchanged
+==================== ================= ================================== ======================== ============
+
+WriteUniqueFull and WriteUniquePtl are handled as in the table below. In every case the requester
+receives DBIDResp, sends NonCopyBackWrData, and then receives Comp. The Comp is sent only after
+every snoop response is in and the memory write has its BRESP, and it carries the write error
+(section 9.3). The entry always becomes INV.
+
+==================== ================= ====================================================================
+Entry before         Snoops            Memory write
+==================== ================= ====================================================================
+WriteUniqueFull,     none              the whole line with strobes all ones
+INV
+WriteUniqueFull,     SnpInvalidate to  the whole line with strobes all ones. Dirty data of an owner is
+any other            all               discarded.
+WriteUniquePtl,      none              the bytes marked by ``be``, with those strobes
+INV
+WriteUniquePtl,      SnpInvalidate to  the bytes marked by ``be``, with those strobes
+SH1 to SH3, COARSE   all
+WriteUniquePtl,      SnpUnique to c    with dirty data from c, the whole line with the new bytes over c's
+EX(c)                                  data. Otherwise the bytes marked by ``be``.
+==================== ================= ====================================================================
+
+When c returns clean data to the SnpUnique of a WriteUniquePtl, the slice may write either the
+merged line or the new bytes alone, and the memory content is the same.
+
+6.7 Atomics
+-----------
+
+An atomic executes at home after every copy of the line, the requester's included, has been
+removed. The table below gives the snoops and the source of the old line. In every case the
+requester receives DBIDResp, sends the operand as NonCopyBackWrData, and then receives the final
+response, and the entry becomes INV.
+
+==================== =================================== =====================================
+Entry before         Snoops                              Old line
+==================== =================================== =====================================
+EX(c), c may be r    SnpUnique to c                      the data of SnpRespData from c, or
+                                                         memory if c answers SnpResp
+SH1 to SH3, COARSE   SnpInvalidate to all, r included    memory
+INV                  none                                memory
+==================== =================================== =====================================
+
+The memory read is issued after the last snoop response. The slice computes the new value of the
+addressed bytes (section 3.1) and writes the line to memory, with the new value in the addressed
+bytes and the old line elsewhere. AtomicCompare writes the line even when the compare fails, with
+its content unchanged. After the write's BRESP, AtomicStore gets Comp I and the other atomics get
+CompData I carrying the old value of the addressed bytes (section 3.6).
+
+6.8 Back-invalidation
+---------------------
+
+When a line must leave the directory to make room, because its set and the victim directory are
+full or the victim directory is disabled, the slice back-invalidates it. It sends SnpUnique to the
+owner of an EX entry, or SnpInvalidate to all cores of a shared or coarse entry, with ``txn_id`` 64
+plus the slot index (0 to 7). Dirty data from the owner (SnpRespData with ``pass_dirty`` 1) is
+written to memory. The line then has entry INV, and no requester message is sent. Up to 8
+back-invalidations run at once, and requests for the line wait until the back-invalidation has
+completed (section 8.7).
+
+6.9 Completion points
+---------------------
+
+A tracker completes, frees its line for the next request in order and becomes free for a new
+request, at the point given in the table below. A memory write is "entered" when the memory master
+has accepted it into its write queue, which is no later than its AW handshake.
+
+=============================================== ===================================================
+Request                                         The tracker completes when
+=============================================== ===================================================
+ReadShared, ReadUnique, CleanUnique, MakeUnique CompAck is received, every snoop response is in,
+                                                and the memory write of any dirty snoop data is
+                                                entered
+Evict                                           Comp has been sent
+WriteBackFull                                   both flits of CopyBackWrData are in, and their
+                                                memory write is entered when the data is dirty
+ReadOnce                                        both CompData flits have been sent and every
+                                                snoop response is in
+WriteUniqueFull, WriteUniquePtl, atomics        the final response has been sent (it follows every
+                                                snoop response and the BRESP of the write)
+=============================================== ===================================================
+
+A snoop response therefore never arrives for a tracker that has been reused. A back-invalidation
+slot completes when every snoop response is in and the memory write of any dirty data is entered.
+
+=====================================================================================================
+7 Snoops
+=====================================================================================================
+
+7.1 Responses
+-------------
+
+A core answers each snoop according to its state, as in the table below. "Forward" is a CompData
+sent straight to ``fwd_nid`` (section 3.6). Where two answers are given, either is legal. The final
+state is the state of the core after the snoop, and it is carried in ``resp`` of the response.
+
+============== ========== ====================================== ===================== ============
+Snoop          Core state Response to the slice                  Forward               Final state
+============== ========== ====================================== ===================== ============
+SnpOnce        I          SnpResp I                              none                  I
+SnpOnce        SC or UC   SnpRespData, ``pass_dirty`` 0, or      none                  unchanged
+                          SnpResp
+SnpOnce        UD         SnpRespData UD, ``pass_dirty`` 0       none                  UD
+SnpSharedFwd   I          SnpResp I                              none                  I
+SnpSharedFwd   UC         SnpRespFwded SC or I                   CompData SC           SC or I
+SnpSharedFwd   UD         SnpRespDataFwded SC or I,              CompData SC           SC or I
+                          ``pass_dirty`` 1
+SnpUniqueFwd   I          SnpResp I                              none                  I
+SnpUniqueFwd   UC         SnpRespFwded I                         CompData UC           I
+SnpUniqueFwd   UD         SnpRespFwded I                         CompData UD,          I
+                                                                 ``pass_dirty`` 1
+SnpUnique      I          SnpResp I                              none                  I
+SnpUnique      SC or UC   SnpResp I, or SnpRespData I with       none                  I
+                          ``pass_dirty`` 0
+SnpUnique      UD         SnpRespData I, ``pass_dirty`` 1        none                  I
+SnpInvalidate  any        SnpResp I                              none                  I
+============== ========== ====================================== ===================== ============
+
+The slice sends SnpOnce, SnpSharedFwd and SnpUniqueFwd only to the owner of an EX entry, so a core
+in SC does not receive them while the directory is correct. A core in SC that does receive one
+answers as if it were in UC. SnpInvalidate discards dirty data. It goes to a UD line only for a
+MakeUnique or WriteUniqueFull, which overwrite the whole line.
+
+The slice acts on each response as in the table below. A snoop response always counts toward the
+completion of the tracker or slot named by its ``txn_id``.
+
+====================== ==============================================================================
+Response               Action of the slice
+====================== ==============================================================================
+SnpResp                No data. If the flow needs the owner's data (ReadShared, ReadUnique or
+                       CleanUnique after a forwarding snoop, ReadOnce, atomics), the slice reads
+                       memory and sends CompData itself. The entry written by the request stands.
+SnpRespFwded           The requester has its data from the snooped core. No memory access.
+SnpRespData            With ``pass_dirty`` 1, the data is written to memory, merged under the new
+                       bytes for WriteUniquePtl and used as the old line for an atomic. With
+                       ``pass_dirty`` 0, the data is sent to a ReadOnce requester or used as the
+                       old line of an atomic, and memory is not written for it.
+SnpRespDataFwded       The data is written to memory.
+====================== ==============================================================================
+
+Data is legal only in answer to SnpOnce, SnpSharedFwd and SnpUnique, for which the slice reserves
+buffer room before it sends the snoop. A data response to SnpInvalidate or SnpUniqueFwd is dropped
+as unexpected (section 9.4), and the snoop then stays unanswered. Any other response that the
+tables do not allow is a requester error.
+
+When the owner answers SnpResp, because it dropped a clean line or its Evict crossed the snoop, the
+data comes from memory. The entry written by the request stands, because the directory may track a
+superset of the holders. For ReadShared the entry becomes SH2(o, r) although o holds nothing.
+
+7.2 Pending writebacks and evictions
+------------------------------------
+
+A core that has sent WriteBackFull and not yet sent its CopyBackWrData answers snoops as if it
+still held the line, in the state of the pending data. That state starts at UD. Each snoop changes
+it as in the table below, and CopyBackWrData carries the final state in ``resp``.
+
+============== =========================================================== ======================
+Snoop          Response and forward                                        Pending data after
+============== =========================================================== ======================
+SnpOnce        SnpRespData UD, ``pass_dirty`` 0                            UD, still dirty
+SnpSharedFwd   CompData SC forwarded, SnpRespDataFwded SC,                 SC, clean
+               ``pass_dirty`` 1
+SnpUniqueFwd   CompData UD forwarded with ``pass_dirty`` 1, SnpRespFwded I I
+SnpUnique      SnpRespData I, ``pass_dirty`` 1                             I
+SnpInvalidate  SnpResp I                                                   I
+============== =========================================================== ======================
+
+Only a snoop that passes the dirty data to memory or to a new owner, or that discards it for a
+full-line write, changes the pending data from dirty. SnpOnce never does. A pending line that is
+already SC answers later snoops as a line in SC.
+
+A core that has sent an Evict has already dropped its line, and answers every snoop with SnpResp I.
+
+=====================================================================================================
+8 Ordering
+=====================================================================================================
+
+8.1 Requests to one line
+------------------------
+
+Accepted requests to one line are served in the order of their REQ handshakes. Each request makes
+its directory update only after the request before it on that line has completed (section 6.9),
+and it sees the entry that the earlier request wrote. Requests to different lines are not ordered
+with each other, and their messages, snoops and memory accesses may interleave in any way.
+
+A request refused with RetryAck or with a field-check error has no place in the order. A resent
+request takes its place at the handshake of the resend, so later requests may overtake it.
+
+Messages on different channels, and messages of different transactions on one channel, have no
+defined order, except where a flow in section 6 orders them. Every read returns the data of the
+last write to its line in this order, whether that write is in memory, in the slice or in a core.
+
+8.2 Writeback or Evict crossing a snoop
+---------------------------------------
+
+A WriteBackFull or Evict and another request to the same line can meet in two orders:
+
+* The WriteBackFull or Evict is first. It completes, and removes r from the entry, before the other
+  request makes its update. Its data is in the slice, so r gets no snoop for the line.
+* The other request is first. Its snoop reaches r while the WriteBackFull or Evict is pending, and r
+  answers as section 7.2 says. The WriteBackFull or Evict then completes normally. It removes r
+  only if the entry still lists r, and its data is written only if it is still dirty.
+
+In both orders memory ends with the last dirty data, and no line is left untracked.
+
+8.3 CleanUnique after losing the copy
+-------------------------------------
+
+A core may lose its SC copy to a snoop while its CleanUnique waits. The request that removed the
+copy leaves an entry that does not list the core by a pointer (EX of another core, INV, or COARSE),
+so the CleanUnique is served as a ReadUnique and returns CompData. A core must therefore accept
+CompData for a CleanUnique, and treat it as in section 6.4. Comp without data is returned only when
+the entry lists the core by a pointer, which means that no snoop has removed its copy.
+
+8.4 Owner answers that it no longer holds the line
+--------------------------------------------------
+
+When the owner of an EX entry answers a forwarding snoop, SnpOnce or SnpUnique with SnpResp, the
+slice reads memory for the data, and the entry that the request wrote stands (section 7.1). An
+owner that dropped a dirty line must have written it back first (rule 7 of section 5.2), so memory
+then holds the last data.
+
+8.5 Retry and credits
+---------------------
+
+The counts of free and reserved trackers, owed credits and granted credits change in the order
+below. Within one cycle, a tracker that becomes free is counted before the request that is decided
+in that cycle.
+
+* A request is accepted or refused when its REQ handshake is decoded, against the counts of that
+  cycle (section 5.3).
+* Each tracker that becomes free while any credit is owed is reserved at once, and one CreditGrant
+  goes to the next owed requester in round-robin order over all 72 requesters.
+* A credited request with a granted credit takes a reserved tracker. A credited request without
+  one is refused with the credit check (section 9.1).
+* A credited request with a granted credit that fails another field check returns its reservation
+  and its granted credit is used up. The returned reservation is handled as a tracker that becomes
+  free.
+* When software marks a core offline, the credits owed to it are cancelled, and each credit granted
+  to it and not yet used returns its reservation, handled as a tracker that becomes free.
+
+RetryAck, CreditGrant and the other RSP out messages have no defined order among themselves. A
+requester may receive a CreditGrant before the RetryAck that it answers, and it must keep the
+credit.
+
+8.6 Atomics
+-----------
+
+An atomic is served in its line's order like any other request. It sees the result of every
+earlier write to the line, including dirty data held by a core, and every later request sees its
+result. Atomics to one line from any requesters take effect one after another, and atomics to
+different lines are not ordered.
+
+8.7 Back-invalidation against a new request
+-------------------------------------------
+
+A back-invalidation is started only for a line that no tracker holds. A request to that line
+accepted while the back-invalidation runs waits for it, then makes its update and finds INV. When a
+tracker already holds a line, later requests to it wait in that tracker's order, and never behind a
+back-invalidation slot. A slot can have requests waiting behind it only when no tracker held the
+line when those requests arrived.
+
+A core may receive a back-invalidation snoop while one of its own requests for the line is on its
+way. It answers according to its state, and its request is served after the back-invalidation.
+
+8.8 Memory accesses to one line
+-------------------------------
+
+The slice keeps the memory accesses of one line in the line's order:
+
+* While a write to a line has no BRESP, a later write to the same line uses the same AWID, so
+  memory receives them in order.
+* No AR of a line is issued while a write to that line has no BRESP.
+
+Accesses to different lines have no defined order. R and B responses of different IDs may come
+back in any order.
+
+8.9 Purge against a promotion
+-----------------------------
+
+A purge operation on set S and any operation that moves an entry of S between the set and the
+victim directory are ordered in the directory pipeline. The purge therefore removes the purged core
+from every pointer entry of S and from every valid, non-draining victim entry of S, whichever way
+the entry moved. COARSE entries keep their group bits. A purge has no effect at the ports except
+through the snoops that later requests no longer send to the purged core.
+
+=====================================================================================================
+9 Errors
+=====================================================================================================
+
+9.1 Field checks
+----------------
+
+Every request is checked in the cycle after its REQ handshake. The checks are listed in the table
+below with the code that the registers log for them. When several checks fail, only the first in
+the priority column is reported.
+
+==== ========= ======== =============================================================================
+Code Kind      Priority Condition
+==== ========= ======== =============================================================================
+0    opcode    1        The opcode is not in section 3.1.
+2    source    2        ``src_id`` is 72 or above.
+1    class     3        A core opcode from an I/O requester, or an I/O opcode from a core.
+6    offline   4        The source is a core that is marked offline.
+3    address   5        The slice index of ``addr`` (section 4) is not ``strap_slice_idx``.
+4    atomic    6        An atomic with an illegal size or an address not aligned to its size
+                        (section 3.2).
+5    credit    7        ``credited`` is set and the requester has no granted credit.
+==== ========= ======== =============================================================================
+
+A request that fails a check gets a Comp with NDERR (section 3.6) and nothing else. It takes no
+tracker, causes no snoop or memory access, exchanges no data and is not counted in CNT_REQ. The
+REQERR_SEEN bit of the kind is set, the first failure since REQERR_SEEN was all clear is logged in
+REQERR_INFO and REQERR_ADDR, and IRQ_STATUS.REQ_ERR is set. A credited request that fails a check
+after using its credit returns its reservation (section 8.5).
+
+9.2 Memory read errors
+----------------------
+
+RRESP is mapped per beat: OKAY and EXOKAY to OK, SLVERR to DERR and DECERR to NDERR. The error of a
+memory read reaches the requester as in the list below.
+
+* A read for a requester (ReadShared, ReadUnique, CleanUnique served as ReadUnique, ReadOnce) still
+  returns CompData. Each flit carries the error of the beat it was read from. When the data waited
+  in the slice for snoop responses, both flits may instead carry the more severe error of the two
+  beats (NDERR over DERR over OK). The granted state, the entry and the CompAck are as without
+  error, and the data of a flit with an error is not valid.
+* An atomic whose memory read fails is aborted. Memory is not written, the entry still becomes INV,
+  and the final response carries the read error (Comp for AtomicStore, CompData with the error in
+  both flits for the others).
+
+9.3 Memory write errors
+-----------------------
+
+BRESP is mapped as RRESP. A write error of a WriteUniqueFull or WriteUniquePtl is returned in the
+``err`` of its Comp. A write error of an atomic is returned in its final response, in both flits of
+CompData. A write error with no requester waiting (WriteBackFull data, dirty snoop data, and
+back-invalidation data) is logged in WERR_ADDR_LO and WERR_ADDR_HI if IRQ_STATUS.MEM_WERR was clear,
+and sets IRQ_STATUS.MEM_WERR. No message is sent for it.
+
+9.4 Unexpected flits
+--------------------
+
+A flit on RSP in or DAT in is unexpected in the cases below:
+
+* Its opcode is not one that the slice accepts on that channel (section 3.1).
+* A CompAck whose ``dbid`` names a tracker that is not waiting for a CompAck.
+* CopyBackWrData or NonCopyBackWrData whose ``dbid`` names a tracker that did not ask for write
+  data, or that already has both flits.
+* SnpResp or SnpRespFwded whose ``txn_id`` names a tracker or slot with no snoop outstanding.
+* SnpRespData or SnpRespDataFwded whose ``txn_id`` names a tracker or slot that reserved no buffer
+  room for snoop data.
+
+An unexpected flit is dropped and changes no transaction. Each one adds 1 to UNEXP_COUNT and sets
+IRQ_STATUS.UNEXP, and the first one since IRQ_STATUS.UNEXP was clear is logged in UNEXP_INFO. The
+slice does not check the source of a response, so a response from a core that was not snooped,
+while the named tracker has other snoops outstanding, is counted as one of them. That is a
+requester error that the slice cannot detect.
+
+9.5 Directory errors
+--------------------
+
+A single-bit error in a directory entry is corrected when the row is read, and the corrected row is
+written back with the operation. An uncorrectable entry (a double-bit error, or a reserved format)
+is logged in ECC_LOG with its set and way, sets IRQ_STATUS.ECC_UNCORR, is written as INV and is
+retired in an 8-entry table so that it is not used again. If the table is full,
+IRQ_STATUS.RETIRE_OVF is set and the way stays in service. The tracking of the lost entry is gone.
+If a tracker holds the line, it writes its line back into the directory when it completes, and
+requests for the line wait behind it. Otherwise the cores that held the line are no longer tracked,
+which software handles as a machine-check event.
+
+=====================================================================================================
+10 Directory
+=====================================================================================================
+
+The directory is not visible at the ports except through the snoops it causes and the
+back-invalidations it starts. Its layout is given here for the directory tests, the formal proof and
+the scrub.
+
+10.1 Entry
+----------
+
+A directory entry is 54 bits in the product configuration, with the fields below.
+
+=========== ======= ==========================================================================
+Field       Bits    Meaning
+=========== ======= ==========================================================================
+check       53:47   SECDED check bits over bits 46:0 (section 10.3)
+tag         46:21   PA[47:22]
+fmt         20:18   Format
+sharers     17:0    Sharer field
+=========== ======= ==========================================================================
+
+The formats are encoded as in the table below. Codes 6 and 7 are reserved and are treated as
+uncorrectable.
+
+====== ======== ==========================================================================
+Code   Format   Meaning
+====== ======== ==========================================================================
+0      INV      The way is free
+1      EX       One core may hold the line in UC or UD
+2      SH1      One core may hold the line in SC
+3      SH2      Two cores may hold the line in SC
+4      SH3      Three cores may hold the line in SC
+5      COARSE   Any core of each marked group may hold the line in SC
+====== ======== ==========================================================================
+
+Core IDs in pointers are 6 bits, because I/O requesters never cache. The sharer field of each
+format is laid out as in the table below. Bits that a format does not use are zero.
+
+======== ====================================================================================
+Format   Sharer field
+======== ====================================================================================
+INV      zero
+EX       [5:0] owner
+SH1      [5:0] pointer slot 0
+SH2      [5:0] slot 0, [11:6] slot 1
+SH3      [5:0] slot 0, [11:6] slot 1, [17:12] slot 2
+COARSE   [15:0] group mask, where bit g stands for cores 4g to 4g+3
+======== ====================================================================================
+
+A sharer that is added goes into the lowest empty slot. When a pointer is removed, the pointers in
+higher slots move down by one and keep their order. SnpSharedFwd leaves the old owner in slot 0 and
+the requester in slot 1. A fourth sharer turns SH3 into COARSE, with the groups of all four cores
+marked. A COARSE entry never returns to a pointer format except by becoming INV or EX.
+
+10.2 Row and macros
+-------------------
+
+One set is one row of 16 coded entries and a 15-bit tree PLRU, 879 bits in all. Way w occupies row
+bits 54w+53 to 54w, and the PLRU bits 878 to 864. The PLRU bits carry no check bits, because a
+flipped PLRU bit only changes a replacement choice. The row is held in 23 single-port macros of
+2048 words of 39 bits, and macro k holds row bits 39k+38 to 39k. Macro 22 holds row bits 878 to 858
+in its bits 20:0, and its bits 38:21 (18 bits) are unused and written as zero. The table below gives
+the row bits of each way and the macros that hold them.
+
+====== ========== ======== ====== ========== ========
+Way    Row bits   Macros   Way    Row bits   Macros
+====== ========== ======== ====== ========== ========
+0      53:0       0 to 1   8      485:432    11 to 12
+1      107:54     1 to 2   9      539:486    12 to 13
+2      161:108    2 to 4   10     593:540    13 to 15
+3      215:162    4 to 5   11     647:594    15 to 16
+4      269:216    5 to 6   12     701:648    16 to 17
+5      323:270    6 to 8   13     755:702    18 to 19
+6      377:324    8 to 9   14     809:756    19 to 20
+7      431:378    9 to 11  15     863:810    20 to 22
+PLRU   878:864    22
+====== ========== ======== ====== ========== ========
+
+In the layout configuration the tag is 29 bits (PA[47:19]), so an entry has 50 data bits and 57
+bits in all, with the check bits at 56:50, tag at 49:21 and the other fields as above. The row is
+927 bits: way w at 57w+56 to 57w and the PLRU at 926 to 912. It is held in 4 macros of 256 words of
+256 bits, macro k holding row bits 256k+255 to 256k, and bits 255:159 of macro 3 (97 bits) are
+unused.
+
+Every operation reads and writes the whole row, because the macros have no write mask.
+
+10.3 Check code
+---------------
+
+The check bits form an extended Hamming code over the 47 data bits (entry bits 46:0). Data bit i
+takes codeword position p(i), the i-th integer from 3 upward that is not a power of two, so p(0)
+is 3 and p(46) is 53. Check bit j (0 to 5) is the XOR of the data bits whose position has bit j
+set. Check bit 6 is the XOR of all 47 data bits and check bits 0 to 5, so that the 54-bit entry has
+even parity. An all-zero entry has all-zero check bits. The table below lists the data bits that
+each check bit covers.
+
+========= ======= =============================================================================
+Check bit Count   Data bits
+========= ======= =============================================================================
+0         26      0, 1, 3, 4, 6, 8, 10, 11, 13, 15, 17, 19, 21, 23, 25, 26, 28, 30, 32, 34, 36,
+                  38, 40, 42, 44, 46
+1         25      0, 2, 3, 5, 6, 9, 10, 12, 13, 16, 17, 20, 21, 24, 25, 27, 28, 31, 32, 35, 36,
+                  39, 40, 43, 44
+2         25      1 to 3, 7 to 10, 14 to 17, 22 to 25, 29 to 32, 37 to 40, 45, 46
+3         23      4 to 10, 18 to 25, 33 to 40
+4         21      11 to 25, 41 to 46
+5         21      26 to 46
+6         47      all data bits, and check bits 0 to 5
+========= ======= =============================================================================
+
+On a read the syndrome is the XOR of the stored check bits 5:0 with those recomputed from the
+data, and the parity is the XOR of all 54 stored bits. The entry is decoded as in the table below.
+
+=========== ======================================== ============================================
+Parity      Syndrome                                 Result
+=========== ======================================== ============================================
+0           zero                                     No error
+1           zero, a power of two, or p(i)            Single error, corrected (data bit i when the
+                                                     syndrome is p(i), otherwise a check bit)
+0           not zero                                 Double error, uncorrectable
+1           any other value (54 to 63)               Three or more errors, uncorrectable
+=========== ======================================== ============================================
+
+In the layout configuration the same construction covers 50 data bits, with p(49) = 56.
+
+10.4 Replacement
+----------------
+
+The PLRU of a set is a tree over its 16 ways in heap order. Bit 0 is the root, and node k has the
+children 2k+1 (lower half of its ways) and 2k+2 (upper half). A node bit of 1 points the victim walk
+at the upper half. The walk starts at the root and follows the node bits, but turns to the other
+child when the one pointed at has no eligible way below it. Every operation that leaves a line in a
+way of the set touches that way, which sets every node on the way's path to point away from it.
+
+A way is eligible for replacement when it is neither locked nor retired. A way is locked while a
+tracker that has made its update holds its line there, or while a back-invalidation pins it. A new
+entry goes to the lowest-numbered free way that is not retired. If there is none, the PLRU walk over
+the eligible ways picks a way whose entry is moved to the victim directory. If no way is eligible,
+the new entry goes straight to a free victim entry. If no victim entry is free either, the PLRU
+victim entry that is neither locked nor draining is back-invalidated and the request waits for it.
+
+A request that hits a victim entry and leaves a valid entry moves it back into its set (promotion),
+into a free way or the PLRU eligible way, whose entry drops into the victim slot in the same row
+write. When an operation frees a way of set S and the victim directory holds a valid entry of set S
+that is neither draining nor locked, that entry moves into the freed way in the same row write.
+
+While CTRL.VIC_EN is 0, no entry is moved into the victim directory. A way that would be moved is
+back-invalidated in place instead, and entries already in the victim directory leave by
+promotion, refill or invalidation.
+
+10.5 Victim entry
+-----------------
+
+The victim directory holds 64 entries in flip-flops (16 in the layout configuration), with a 63-bit
+tree PLRU in the convention of section 10.4. An entry is 60 bits with the fields below and carries
+no check bits.
+
+=========== ======= ==========================================================================
+Field       Bits    Meaning
+=========== ======= ==========================================================================
+vstate      59:58   0 free, 1 valid, 2 draining (under back-invalidation)
+line        57:21   PA[47:11]
+fmt         20:18   Format, as in the main directory
+sharers     17:0    Sharer field, as in the main directory
+=========== ======= ==========================================================================
+
+A draining entry stays visible to lookups until its back-invalidation completes, and a request
+that hits it waits for that completion (section 8.7).
+
+=====================================================================================================
+11 Registers
+=====================================================================================================
+
+The registers are 32 bits wide at byte offsets on the 12-bit APB address. Every access completes
+without wait states (PREADY is high in every access phase) and PSLVERR is always low. Unmapped
+offsets read 0 and ignore writes, and a write to a read-only register is ignored. Counters are 32
+bits, wrap, and are cleared by any write. The register map is given in the table below.
+
+====== =============== ========== ============ ==================================================
+Offset Name            Access     Reset        Fields
+====== =============== ========== ============ ==================================================
+0x000  ID              RO         0x4D484E01   Identification and version
+0x004  STRAPS          RO         strap pins   [4:0] slice index, [14:8] node ID
+0x008  CTRL            RW         0x00000001   [0] VIC_EN, victim directory enable.
+                                               [1] PURGE_START, reads 0.
+0x00C  STATUS          RO         0            [0] SCRUB_DONE, [1] PURGE_BUSY
+0x010  IRQ_STATUS      W1C        0            [0] REQ_ERR, [1] UNEXP, [2] MEM_WERR,
+                                               [3] ECC_UNCORR, [4] RETIRE_OVF,
+                                               [5] PURGE_REFUSED
+0x014  IRQ_ENABLE      RW         0            Same bits as IRQ_STATUS
+0x018  OFFLINE_LO      RW         0            Bit c marks core c (0 to 31) offline
+0x01C  OFFLINE_HI      RW         0            Bit c marks core 32+c offline
+0x020  PURGE_TARGET    RW         0            [5:0] core to purge
+0x030  REQERR_SEEN     W1C        0            [6:0] one bit per field-check kind, bit k for
+                                               code k of section 9.1
+0x034  REQERR_INFO     RO         0            [31] valid, [20:16] opcode, [14:8] source,
+                                               [2:0] kind
+0x038  REQERR_ADDR_LO  RO         0            Address [31:0] of the logged request
+0x03C  REQERR_ADDR_HI  RO         0            [15:0] address [47:32] of the logged request
+0x040  UNEXP_INFO      RO         0            [31] valid, [30] DAT (1) or RSP (0),
+                                               [27:24] opcode, [23:16] TxnID, [14:8] source
+0x044  UNEXP_COUNT     RO, write  0            Unexpected flits dropped
+                       clears
+0x048  WERR_ADDR_LO    RO         0            Line address [31:0] of the logged write error
+0x04C  WERR_ADDR_HI    RO         0            [31] valid, [17:16] BRESP, [15:0] address [47:32]
+0x050  ECC_LOG         RO         0            [31] valid, [26:16] set, [3:0] way
+0x060  CNT_REQ         counter    0            Requests accepted into a tracker
+0x064  CNT_RETRY       counter    0            RetryAcks sent
+0x068  CNT_BINV_OVF    counter    0            Back-invalidations of a victim entry because
+                                               the victim directory was full
+0x06C  CNT_BINV_OTHER  counter    0            Back-invalidations of a way in place, while
+                                               VIC_EN is 0
+0x070  CNT_VIC_HIT     counter    0            Lookups that hit a victim entry
+0x074  TRK_HWM         RO, write  0            [6:0] highest number of busy trackers seen
+                       clears
+====== =============== ========== ============ ==================================================
+
+The error interrupt ``irq_err`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+Events set IRQ_STATUS bits whether or not they are enabled, and writing 1 to a bit clears it.
+
+A log register captures an event only while its valid bit is clear. Clearing the matching
+IRQ_STATUS bit clears the valid bit of UNEXP_INFO, WERR_ADDR_HI and ECC_LOG. REQERR_INFO is
+cleared when every REQERR_SEEN bit has been cleared, and REQERR_ADDR_LO and REQERR_ADDR_HI belong to
+it. The opcode of a RSP flit is 4 bits and that of a DAT flit 3 bits, zero-extended in UNEXP_INFO.
+
+Writing 1 to CTRL.PURGE_START starts a purge of the core in PURGE_TARGET and sets
+STATUS.PURGE_BUSY until the purge has visited every set. A start before STATUS.SCRUB_DONE is set,
+or while a purge is busy, is refused: no purge runs and IRQ_STATUS.PURGE_REFUSED is set.
+
+To take core c offline, software flushes its cache, stops its requests, sets its OFFLINE bit and
+starts a purge of c. From then on requests from c are refused with the offline check, snoops are
+not sent to c, and its credits are cancelled (section 8.5). A core must still answer any snoop it
+received before the bit was set. Clearing the bit brings the core back, and it starts with no
+credits.
+
+=====================================================================================================
+12 Reset
+=====================================================================================================
+
+The slice has one clock domain and one reset. While ``rst_n`` is low, every valid and ready output
+is low (``req_in_ready``, ``snp_out_valid``, ``rsp_in_ready``, ``rsp_out_valid``, ``dat_in_ready``,
+``dat_out_valid``, the AXI valid and ready outputs, and ``apb_pready``), and ``irq_err`` is low. No
+port accepts a transfer during reset. Assertion takes effect asynchronously. Release passes a
+two-stage synchronizer, so the logic leaves reset at the second rising edge of ``clk`` at which
+``rst_n`` is high. The cycle after that edge is the first cycle after reset.
+
+Reset drops every transaction and every credit, and returns every register to its reset value. The
+environment must be reset with the slice: caches are emptied without writebacks, flits in flight on
+the mesh are dropped, requesters forget their outstanding requests and credits, and the memory
+drops its outstanding AXI transactions. Memory contents may be kept.
+
+After reset the slice scrubs the directory. It writes every row once with all-zero data, which is
+INV entries with valid check bits and a zero PLRU, 2,048 writes (256 in the layout configuration).
+When the scrub is done, STATUS.SCRUB_DONE is set and ``req_in_ready`` may rise. Before that, the
+first cycle after reset may carry the items below:
+
+* An APB access phase, which completes in that cycle. The scrub does not block the registers.
+* RSP in and DAT in flits, which are taken and dropped as unexpected (section 9.4).
+* A purge start, which is refused (section 11).
+
+No snoop, response, data or AXI access leaves the slice until a request has been accepted.
+
+=====================================================================================================
+13 Targets
+=====================================================================================================
+
+The slice is designed for 384 MHz on ASAP7 in every configuration. The targets below are fixed by
+the requirements, and the table gives the conditions under which each is measured. No result is
+recorded here yet. Results will be given with the make target that measured them.
+
+============== ====================== ================================================================
+Target         Figure                 Conditions
+============== ====================== ================================================================
+Latency        at most 7 cycles       A ReadShared to a line in neither directory, with the slice idle
+                                      after the scrub. The REQ handshake is cycle 0, and the figure is
+                                      the cycle in which ``m_axi_arvalid`` is first high for its read.
+                                      Measured by make test.
+Throughput     at least 0.45          Requests accepted per cycle with no RetryAck, measured by make
+               requests per cycle     test under the conditions listed below.
+Overflow       at most 1/5            CNT_BINV_OVF plus CNT_BINV_OTHER in the run with VIC_EN 1,
+                                      divided by the same sum in the run with VIC_EN 0, on the same
+                                      footprint test at 60% mean set occupancy with steady churn
+                                      (about 19,660 lines tracked on average). Measured by make test.
+Area           at most 28,000         Flip-flops outside the SRAM macros in the product
+               flip-flops             configuration, by make synth.
+============== ====================== ================================================================
+
+The throughput test runs under the conditions below:
+
+* 64 cores send requests, and the I/O requesters are idle.
+* Each core has at most 8 requests outstanding.
+* Every flit takes 4 cycles to cross the mesh in each direction.
+* Memory returns the first R beat 80 cycles after the AR handshake and the B response 80 cycles
+  after the last W beat, with no other back-pressure.
+* Addresses are uniformly random lines among the 16 Mi lines (1 GiB) owned by the slice.
+* 20% of the requests are WriteBackFull of lines held in UD, and the rest are ReadShared and
+  ReadUnique in equal shares.
+* The rate is counted over the run after the first 2,000 cycles, and the test also reports the
+  RetryAck count and TRK_HWM.
+
+=====================================================================================================
+14 Features not yet built
+=====================================================================================================
+
+The features below are specified in this document but are not built in the current RTL. The model
+and tests for them can be written from this document, and they are listed as known issues until
+they are built.
+
+============================================ ===================================================
+Feature                                      Sections
+============================================ ===================================================
+Victim directory, promotion and refill       10.4, 10.5
+Back-invalidation                            6.8, 8.7
+ECC correction, rewrite and the retire table 9.5, 10.3
+Purge                                        8.9, 11
+Atomics                                      6.7, 8.6, 9.2, 9.3
+I/O flows (ReadOnce, WriteUniqueFull,        6.6
+WriteUniquePtl)
+============================================ ===================================================
+
+The register map has no register for freeing a retired way, so a retired way stays out of service
+until reset.
