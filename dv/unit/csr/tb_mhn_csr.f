@@ -1,0 +1,5 @@
+rtl/mhn_pkg.sv
+-f rtl/common.f
+-f rtl/csr/mhn_csr.f
+dv/chk/mhn_csr_chk.sv
+dv/unit/csr/tb_mhn_csr.sv

@@ -1,0 +1,1 @@
+rtl/csr/mhn_csr.sv

@@ -1,0 +1,1 @@
+rtl/req_in/mhn_req_in.sv

@@ -1,0 +1,1 @@
+rtl/snp/mhn_snp.sv
