@@ -574,7 +574,8 @@ When a tracker becomes free while any requester is owed a credit, the tracker is
 owed credit of the next owed requester in round-robin order becomes a granted credit, and a
 CreditGrant is sent to that requester. The round-robin order runs over node IDs 0 to 71 in
 increasing order, wrapping after 71, and starts after the requester granted last. After reset it
-starts at node 0. A requester with several owed credits gets one per turn.
+starts at node 0. A requester with several owed credits gets one per turn. A requester that holds
+three granted credits that it has not used is passed over until it uses one.
 
 A credited request from a requester with a granted credit uses one granted credit and one reserved
 tracker, and is accepted. Every free tracker is reserved while any credit is owed, so an
@@ -945,8 +946,8 @@ then holds the last data.
 ---------------------
 
 The counts of free and reserved trackers, owed credits and granted credits change in the order
-below. Within one cycle, a tracker that becomes free is counted before the request that is decided
-in that cycle.
+below. A tracker that becomes free is counted for these decisions from the second cycle after the
+cycle in which its transaction completes.
 
 * A request is accepted or refused when its REQ handshake is decoded, against the counts of that
   cycle (section 5.3).

@@ -245,7 +245,7 @@ module mhn_req_in
   assign granted_lookup   = {{(2 ** REQ_IDX_W - NUM_REQ) {1'b0}}, granted_nonzero};
   assign source_has_grant = granted_lookup[requester];
 
-  // One bit per kind, in the order of req_err_e, which is also the priority
+  // One bit per kind, in the order of req_err_e
   always_comb begin
     check_fail = '0;
     check_fail[REQERR_OPCODE] = !opcode_defined;
@@ -263,12 +263,24 @@ module mhn_req_in
   assign refuse_atomic = op_is_atomic(opcode);
   assign any_error     = (|check_fail) || refuse_atomic;
 
+  // Reporting priority: opcode, source, class, offline, address, atomic, credit
   always_comb begin
-    error_kind = REQERR_OPCODE;
-    for (int kind = NumErrorKinds - 1; kind >= 0; kind--) begin
-      if (check_fail[kind]) begin
-        error_kind = req_err_e'(kind);
-      end
+    if (check_fail[REQERR_OPCODE]) begin
+      error_kind = REQERR_OPCODE;
+    end else if (check_fail[REQERR_SOURCE]) begin
+      error_kind = REQERR_SOURCE;
+    end else if (check_fail[REQERR_CLASS]) begin
+      error_kind = REQERR_CLASS;
+    end else if (check_fail[REQERR_OFFLINE]) begin
+      error_kind = REQERR_OFFLINE;
+    end else if (check_fail[REQERR_ADDRESS]) begin
+      error_kind = REQERR_ADDRESS;
+    end else if (check_fail[REQERR_ATOMIC]) begin
+      error_kind = REQERR_ATOMIC;
+    end else if (check_fail[REQERR_CREDIT]) begin
+      error_kind = REQERR_CREDIT;
+    end else begin
+      error_kind = REQERR_OPCODE;
     end
   end
 

@@ -141,16 +141,17 @@ module tb_mhn_req_in;
     core = src < 64;
     io   = src >= 64 && src < 72;
     size = flit.size;
+    // Reporting priority of the specification
     if (!(is_core_op(op) || is_io_op(op) || is_atomic_op(op))) return int'(REQERR_OPCODE);
-    if ((core && is_io_op(op)) || (io && is_core_op(op))) return int'(REQERR_CLASS);
     if (!(core || io)) return int'(REQERR_SOURCE);
+    if ((core && is_io_op(op)) || (io && is_core_op(op))) return int'(REQERR_CLASS);
+    if (core && offline[src]) return int'(REQERR_OFFLINE);
     if (slice_of(flit.addr) != SliceIndex) return int'(REQERR_ADDRESS);
     if (is_atomic_op(op)) begin
       size_ok = (op == 5'h0d) ? (size >= 1 && size <= 4) : (size <= 3);
       if (!size_ok || (flit.addr % (64'd1 << size)) != 0) return int'(REQERR_ATOMIC);
     end
     if (flit.credited && granted[src] == 0) return int'(REQERR_CREDIT);
-    if (core && offline[src]) return int'(REQERR_OFFLINE);
     // Atomics are refused until they are built
     if (is_atomic_op(op)) return int'(REQERR_OPCODE);
     return -1;
