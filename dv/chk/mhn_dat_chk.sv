@@ -1,0 +1,167 @@
+// ============================================================================
+// mhn_dat_chk.sv : Assertions bound to mhn_dat
+// ============================================================================
+
+module mhn_dat_chk
+  import mhn_pkg::*;
+#(
+    parameter int NumLines    = NUM_DATBUF,
+    parameter int NumKinds    = 3,
+    parameter int SendCountW  = 2,
+    parameter int WriteCountW = $clog2(NUM_DATBUF + 1)
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          dat_in_ready,
+    input logic                                          dat_out_valid,
+    input logic                                          dat_out_ready,
+    input dat_flit_t                                     dat_out_flit,
+    input logic                                          m_axi_rready,
+    input logic                                          m_axi_wvalid,
+    input logic                                          m_axi_wready,
+    input logic          [ AXI_DATA_W-1:0]               m_axi_wdata,
+    input logic          [ AXI_STRB_W-1:0]               m_axi_wstrb,
+    input logic                                          m_axi_wlast,
+    input logic                                          trk_dat_alloc_valid,
+    input logic                                          dat_trk_alloc_ready,
+    input logic          [   DATBUF_W-1:0]               dat_trk_alloc_line,
+    input logic                                          trk_dat_send_valid,
+    input trk_dat_send_t                                 trk_dat_send,
+    input logic                                          dat_trk_send_ready,
+    input logic                                          trk_dat_free_valid,
+    input logic          [   DATBUF_W-1:0]               trk_dat_free_line,
+    input logic                                          dat_trk_evt_valid,
+    input logic                                          dat_csr_unexp_valid,
+    input logic                                          axi_dat_wq_valid,
+    input logic          [   DATBUF_W-1:0]               axi_dat_wq_line,
+    input logic          [   NumLines-1:0]               line_owned,
+    input logic          [ SendCountW-1:0]               line_sends         [NumLines],
+    input logic          [WriteCountW-1:0]               line_writes        [NumLines],
+    input logic          [   NumLines-1:0][NumKinds-1:0] line_event,
+    input logic                                          wq_push_ready,
+    input logic          [WriteCountW-1:0]               wq_count,
+    input logic                                          in_complete_d1,
+    input logic          [   DATBUF_W-1:0]               in_line_d1,
+    input logic          [            1:0]               in_kind_d1,
+    input logic                                          r_to_buffer,
+    input logic                                          r_complete,
+    input logic          [   DATBUF_W-1:0]               r_line,
+    input logic                                          out_load,
+    input logic                                          out_grant_r,
+    input logic                                          send_valid
+);
+
+  localparam int KindMemory = 2;
+
+  logic [NumLines-1:0] line_free;
+  int                  write_total;
+
+  always_comb begin
+    write_total = 0;
+    for (int line = 0; line < NumLines; line++) begin
+      line_free[line] = !line_owned[line] && (line_sends[line] == '0) &&
+          (line_writes[line] == '0) && !(|line_event[line]);
+      write_total += int'(line_writes[line]);
+    end
+  end
+
+  // Readies in and after reset
+  a_in_ready_low_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !dat_in_ready);
+  a_in_ready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> dat_in_ready);
+
+  // Output channels hold until taken
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_out_valid && !dat_out_ready |=> dat_out_valid && $stable(
+      dat_out_flit
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=>
+      m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  // Tracker side holds a refused send
+  a_send_request_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_dat_send_valid && !dat_trk_send_ready |=>
+      trk_dat_send_valid && $stable(
+      trk_dat_send
+  ));
+
+  // Reservation offers a free line only
+  a_alloc_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_trk_alloc_ready |-> line_free[dat_trk_alloc_line]);
+  a_alloc_ready_any_free :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> dat_trk_alloc_ready == (|line_free));
+
+  // Lines used by the trackers are owned
+  a_free_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_dat_free_valid |-> line_owned[trk_dat_free_line]);
+  a_send_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_dat_send_valid |-> line_owned[trk_dat_send.line]);
+  a_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_dat_wq_valid |-> line_owned[axi_dat_wq_line]);
+  a_free_not_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_dat_alloc_valid && dat_trk_alloc_ready && trk_dat_free_valid |->
+      trk_dat_free_line != dat_trk_alloc_line);
+
+  // Memory data lands in an owned line that is not being read out
+  a_r_buffer_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) r_to_buffer |-> line_owned[r_line]);
+  a_r_buffer_still :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_to_buffer |-> line_sends[r_line] == '0 && line_writes[r_line] == '0);
+
+  // W queue never overflows and matches the per-line counts
+  a_wq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_dat_wq_valid |-> wq_push_ready);
+  a_wq_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(wq_count) == write_total);
+
+  // Send counts stay within the send queue
+  for (genvar line = 0; line < NumLines; line++) begin : gen_line
+    a_sends_range :
+    assert property (@(posedge clk) disable iff (!rst_n) line_sends[line] <= SendCountW'(2));
+  end
+
+  // A completed message never lands on an event still pending
+  a_in_event_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_complete_d1 |-> !line_event[in_line_d1][in_kind_d1]);
+  a_r_event_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_complete |-> !line_event[r_line][KindMemory]);
+
+  // R beats and buffer sends alternate for DAT out when both wait
+  a_out_fair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_load && out_grant_r && send_valid |=> !(out_load && out_grant_r && send_valid));
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        dat_in_ready,
+        dat_out_valid,
+        m_axi_rready,
+        m_axi_wvalid,
+        dat_trk_alloc_ready,
+        dat_trk_send_ready,
+        dat_trk_evt_valid,
+        dat_csr_unexp_valid
+      }
+  ));
+
+endmodule
+
+bind mhn_dat mhn_dat_chk u_mhn_dat_chk (.*);

@@ -1,0 +1,8 @@
+rtl/mhn_pkg.sv
+-f rtl/common.f
+-f rtl/dat/mhn_dat.f
+dv/chk/mhn_fifo_chk.sv
+dv/chk/mhn_rr_arb_chk.sv
+dv/chk/mhn_skid_chk.sv
+dv/chk/mhn_dat_chk.sv
+dv/unit/dat/tb_mhn_dat.sv

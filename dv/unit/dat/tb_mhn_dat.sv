@@ -1,0 +1,1081 @@
+// ============================================================================
+// tb_mhn_dat.sv : Directed and random test of mhn_dat
+// ============================================================================
+
+module tb_mhn_dat;
+  import mhn_pkg::*;
+
+  localparam int NumLines = NUM_DATBUF;
+  localparam int RandomJobs = 700;
+  localparam int ResetJobs = 200;
+  localparam int MaxActiveJobs = 24;
+  localparam int WatchdogLimit = 4000;
+  localparam node_id_t NodeId = 7'd101;
+
+  // Job kinds
+  localparam int JobWriteBack = 0;
+  localparam int JobWritePartial = 1;
+  localparam int JobMergeSnoop = 2;
+  localparam int JobSnoopSend = 3;
+  localparam int JobMemorySend = 4;
+  localparam int JobStream = 5;
+  localparam int JobMergeMemory = 6;
+  localparam int NumJobKinds = 7;
+
+  typedef logic [DATA_W-1:0] beat_data_t;
+
+  typedef struct {
+    trk_idx_t   id;
+    beat_data_t data[2];
+    logic [1:0] resp[2];
+    int         next;
+  } r_burst_t;
+
+  typedef struct {
+    logic [DATBUF_W-1:0] line;
+    beat_data_t          data;
+    logic [BE_W-1:0]     strb;
+    logic                last;
+  } w_beat_t;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic                           clk;
+  logic                           rst_n;
+  logic                           dat_in_valid;
+  logic                           dat_in_ready;
+  dat_flit_t                      dat_in_flit;
+  logic                           dat_out_valid;
+  logic                           dat_out_ready;
+  dat_flit_t                      dat_out_flit;
+  logic                           m_axi_rvalid;
+  logic                           m_axi_rready;
+  logic          [  AXI_ID_W-1:0] m_axi_rid;
+  logic          [AXI_DATA_W-1:0] m_axi_rdata;
+  logic          [           1:0] m_axi_rresp;
+  logic                           m_axi_rlast;
+  logic                           m_axi_wvalid;
+  logic                           m_axi_wready;
+  logic          [AXI_DATA_W-1:0] m_axi_wdata;
+  logic          [AXI_STRB_W-1:0] m_axi_wstrb;
+  logic                           m_axi_wlast;
+  logic                           trk_dat_alloc_valid;
+  trk_idx_t                       trk_dat_alloc_trk;
+  logic                           dat_trk_alloc_ready;
+  logic          [  DATBUF_W-1:0] dat_trk_alloc_line;
+  logic                           trk_dat_send_valid;
+  trk_dat_send_t                  trk_dat_send;
+  logic                           dat_trk_send_ready;
+  logic                           trk_dat_free_valid;
+  logic          [  DATBUF_W-1:0] trk_dat_free_line;
+  logic                           dat_trk_evt_valid;
+  dat_trk_evt_t                   dat_trk_evt;
+  trk_idx_t                       dat_trk_rid;
+  trk_dat_rhdr_t                  trk_dat_rhdr;
+  logic                           axi_dat_wq_valid;
+  logic          [  DATBUF_W-1:0] axi_dat_wq_line;
+  logic                           dat_csr_unexp_valid;
+  unexp_log_t                     dat_csr_unexp;
+
+  mhn_dat u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .strap_node_id      (NodeId),
+      .dat_in_valid       (dat_in_valid),
+      .dat_in_ready       (dat_in_ready),
+      .dat_in_flit        (dat_in_flit),
+      .dat_out_valid      (dat_out_valid),
+      .dat_out_ready      (dat_out_ready),
+      .dat_out_flit       (dat_out_flit),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .trk_dat_alloc_valid(trk_dat_alloc_valid),
+      .trk_dat_alloc_trk  (trk_dat_alloc_trk),
+      .dat_trk_alloc_ready(dat_trk_alloc_ready),
+      .dat_trk_alloc_line (dat_trk_alloc_line),
+      .trk_dat_send_valid (trk_dat_send_valid),
+      .trk_dat_send       (trk_dat_send),
+      .dat_trk_send_ready (dat_trk_send_ready),
+      .trk_dat_free_valid (trk_dat_free_valid),
+      .trk_dat_free_line  (trk_dat_free_line),
+      .dat_trk_evt_valid  (dat_trk_evt_valid),
+      .dat_trk_evt        (dat_trk_evt),
+      .dat_trk_rid        (dat_trk_rid),
+      .trk_dat_rhdr       (trk_dat_rhdr),
+      .axi_dat_wq_valid   (axi_dat_wq_valid),
+      .axi_dat_wq_line    (axi_dat_wq_line),
+      .dat_csr_unexp_valid(dat_csr_unexp_valid),
+      .dat_csr_unexp      (dat_csr_unexp)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+
+  int                           error_count;
+  int                           cycle;
+  int                           idle_cycles;
+  int                           active_jobs;
+  int                           finished_jobs;
+  int                           out_percent;
+  int                           w_percent;
+  int                           in_percent;
+  int                           r_percent;
+  int                           event_count;
+  int                           stream_beats;
+  int                           send_beats;
+  int                           w_beats;
+  int                           unexp_count;
+
+  // Line model: final contents, which do not depend on arrival order
+  logic          [         7:0] model_data    [NumLines] [2] [BE_W];
+  bit                           model_written [NumLines] [2] [BE_W];
+  bit                           model_full    [NumLines] [2];
+  bit                           model_owned   [NumLines];
+  int                           model_writes  [NumLines];
+
+  // Tracker side
+  bit                           trk_busy      [ NUM_TRK];
+  bit                           txn_busy      [     256];
+  trk_dat_rhdr_t                rhdr_table    [ NUM_TRK];
+  trk_idx_t                     alloc_requests[       $];
+  int                           alloc_result  [int];
+  trk_dat_send_t                send_queue    [       $];
+  int                           send_done     [int];
+  logic          [DATBUF_W-1:0] free_queue    [       $];
+  logic          [DATBUF_W-1:0] wq_queue      [       $];
+  int                           wq_done       [int];
+
+  // Channel pools
+  dat_flit_t                    in_pool       [       $];
+  r_burst_t                     r_pool        [       $];
+
+  // Expectations
+  dat_trk_evt_t                 event_expected[int];
+  bit                           event_seen    [int];
+  dat_flit_t                    out_expected  [int];
+  w_beat_t                      w_expected    [       $];
+  unexp_log_t                   unexp_expected[       $];
+
+  assign trk_dat_rhdr = rhdr_table[dat_trk_rid];
+
+  function automatic beat_data_t random_data();
+    beat_data_t value;
+    for (int word = 0; word < DATA_W / 32; word++) begin
+      value[word*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [BE_W-1:0] random_be();
+    int choice;
+    choice = $urandom_range(9);
+    if (choice == 0) return '0;
+    if (choice == 1) return '1;
+    return {$urandom, $urandom} & {$urandom, $urandom};
+  endfunction
+
+  function automatic resp_err_e axi_err(logic [1:0] resp);
+    case (resp)
+      2'b10:   return ERR_DERR;
+      2'b11:   return ERR_NDERR;
+      default: return ERR_OK;
+    endcase
+  endfunction
+
+  function automatic int event_key(trk_idx_t trk, dat_evt_e kind);
+    return int'(trk) * 4 + int'(kind);
+  endfunction
+
+  function automatic int out_key(txn_id_t txn, logic data_id);
+    return int'(txn) * 2 + int'(data_id);
+  endfunction
+
+  // ==========================================================================
+  // Model updates
+  // ==========================================================================
+
+  task automatic model_clear(int line);
+    for (int beat = 0; beat < 2; beat++) begin
+      model_full[line][beat] = 1'b0;
+      for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+        model_written[line][beat][byte_index] = 1'b0;
+      end
+    end
+  endtask
+
+  // Write data sits on top, whatever the order of arrival
+  task automatic model_write(int line, int beat, beat_data_t data, logic [BE_W-1:0] be);
+    for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+      if (be[byte_index]) begin
+        model_data[line][beat][byte_index]    = data[byte_index*8+:8];
+        model_written[line][beat][byte_index] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic model_fill(int line, int beat, beat_data_t data);
+    for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+      if (!model_written[line][beat][byte_index]) begin
+        model_data[line][beat][byte_index] = data[byte_index*8+:8];
+      end
+    end
+    model_full[line][beat] = 1'b1;
+  endtask
+
+  function automatic beat_data_t model_beat(int line, int beat);
+    beat_data_t value;
+    for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+      value[byte_index*8+:8] = model_data[line][beat][byte_index];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [BE_W-1:0] model_strb(int line, int beat);
+    logic [BE_W-1:0] value;
+    for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+      value[byte_index] = model_full[line][beat] || model_written[line][beat][byte_index];
+    end
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Tracker-side tasks used by the jobs
+  // ==========================================================================
+
+  task automatic get_trk(output trk_idx_t trk);
+    int pick;
+    forever begin
+      pick = $urandom_range(NUM_TRK - 1);
+      if (!trk_busy[pick]) begin
+        trk_busy[pick] = 1'b1;
+        trk = trk_idx_t'(pick);
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic get_txn(output txn_id_t txn);
+    int pick;
+    forever begin
+      pick = $urandom_range(255);
+      if (!txn_busy[pick]) begin
+        txn_busy[pick] = 1'b1;
+        txn = txn_id_t'(pick);
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic alloc_line(trk_idx_t trk, output int line);
+    alloc_requests.push_back(trk);
+    while (!alloc_result.exists(int'(trk))) @(posedge clk);
+    line = alloc_result[int'(trk)];
+    alloc_result.delete(int'(trk));
+  endtask
+
+  task automatic wait_cycles(int low, int high);
+    repeat ($urandom_range(high, low)) @(posedge clk);
+  endtask
+
+  task automatic wait_event(trk_idx_t trk, dat_evt_e kind);
+    int key;
+    key = event_key(trk, kind);
+    while (!event_seen[key]) @(posedge clk);
+    event_seen[key] = 1'b0;
+  endtask
+
+  task automatic expect_event(trk_idx_t trk, dat_evt_e kind, cstate_e resp, logic pass_dirty,
+                              logic fwded, resp_err_e err);
+    dat_trk_evt_t expected;
+    expected.trk                         = trk;
+    expected.kind                        = kind;
+    expected.resp                        = resp;
+    expected.pass_dirty                  = pass_dirty;
+    expected.fwded                       = fwded;
+    expected.err                         = err;
+    event_expected[event_key(trk, kind)] = expected;
+    event_seen[event_key(trk, kind)]     = 1'b0;
+  endtask
+
+  // Two flits of one DAT in message go into the pool, to leave in any order
+  task automatic send_in(dat_op_e opcode, trk_idx_t trk, int line, beat_data_t data[2],
+                         logic [BE_W-1:0] be[2], cstate_e resp, logic pass_dirty);
+    dat_flit_t flit;
+    for (int beat = 0; beat < 2; beat++) begin
+      flit            = '0;
+      flit.tgt_id     = NodeId;
+      flit.src_id     = node_id_t'($urandom_range(71));
+      flit.opcode     = opcode;
+      flit.resp       = resp;
+      flit.pass_dirty = pass_dirty;
+      flit.err        = ERR_OK;
+      flit.data_id    = beat[0];
+      flit.be         = be[beat];
+      flit.data       = data[beat];
+      if (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_FWDED) begin
+        flit.txn_id = TXN_W'(trk);
+        flit.dbid   = '0;
+        model_fill(line, beat, data[beat]);
+      end else begin
+        flit.txn_id = txn_id_t'($urandom);
+        flit.dbid   = DBID_W'(trk);
+        model_write(line, beat, data[beat], be[beat]);
+      end
+      in_pool.push_back(flit);
+    end
+  endtask
+
+  task automatic send_memory(trk_idx_t trk, int line, logic to_buffer, output resp_err_e err);
+    r_burst_t burst;
+    burst.id   = trk;
+    burst.next = 0;
+    err        = ERR_OK;
+    for (int beat = 0; beat < 2; beat++) begin
+      burst.data[beat] = random_data();
+      burst.resp[beat] = ($urandom_range(9) == 0) ? 2'($urandom_range(3)) : 2'b00;
+      // The worse of the two beats: NDERR over DERR over OK
+      if (int'(axi_err(burst.resp[beat])) > int'(err)) begin
+        err = axi_err(burst.resp[beat]);
+      end
+      if (to_buffer) begin
+        model_fill(line, beat, burst.data[beat]);
+      end
+    end
+    r_pool.push_back(burst);
+    if (!to_buffer) begin
+      for (int beat = 0; beat < 2; beat++) begin
+        dat_flit_t flit;
+        flit                                             = '0;
+        flit.tgt_id                                      = rhdr_table[trk].tgt_id;
+        flit.src_id                                      = NodeId;
+        flit.txn_id                                      = rhdr_table[trk].txn_id;
+        flit.opcode                                      = DAT_COMP_DATA;
+        flit.dbid                                        = DBID_W'(trk);
+        flit.resp                                        = rhdr_table[trk].resp;
+        flit.pass_dirty                                  = 1'b0;
+        flit.err                                         = axi_err(burst.resp[beat]);
+        flit.data_id                                     = beat[0];
+        flit.be                                          = '1;
+        flit.data                                        = burst.data[beat];
+        out_expected[out_key(flit.txn_id, flit.data_id)] = flit;
+      end
+    end
+  endtask
+
+  // A buffer send; the expected flits take the line as it is now
+  task automatic send_line(trk_idx_t trk, int line, logic free_line, txn_id_t txn);
+    trk_dat_send_t send;
+    dat_flit_t     flit;
+    send.line      = DATBUF_W'(line);
+    send.tgt_id    = node_id_t'($urandom_range(71));
+    send.txn_id    = txn;
+    send.dbid      = DBID_W'(trk);
+    send.resp      = cstate_e'($urandom_range(2));
+    send.err       = ($urandom_range(7) == 0) ? ERR_DERR : ERR_OK;
+    send.free_line = free_line;
+    for (int beat = 0; beat < 2; beat++) begin
+      flit                                = '0;
+      flit.tgt_id                         = send.tgt_id;
+      flit.src_id                         = NodeId;
+      flit.txn_id                         = send.txn_id;
+      flit.opcode                         = DAT_COMP_DATA;
+      flit.dbid                           = send.dbid;
+      flit.resp                           = send.resp;
+      flit.pass_dirty                     = 1'b0;
+      flit.err                            = send.err;
+      flit.data_id                        = beat[0];
+      flit.be                             = '1;
+      flit.data                           = model_beat(line, beat);
+      out_expected[out_key(txn, beat[0])] = flit;
+    end
+    send_done[int'(trk)] = 0;
+    send_queue.push_back(send);
+    while (send_done[int'(trk)] == 0) @(posedge clk);
+    send_done.delete(int'(trk));
+  endtask
+
+  task automatic write_line(int line);
+    wq_done[line] = 0;
+    wq_queue.push_back(DATBUF_W'(line));
+    while (wq_done[line] == 0) @(posedge clk);
+    wq_done.delete(line);
+  endtask
+
+  task automatic free_line(int line);
+    free_queue.push_back(DATBUF_W'(line));
+    while (model_owned[line]) @(posedge clk);
+  endtask
+
+  task automatic wait_out_done(txn_id_t txn);
+    while (out_expected.exists(
+        out_key(txn, 1'b0)
+    ) || out_expected.exists(
+        out_key(txn, 1'b1)
+    )) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // ==========================================================================
+  // Jobs
+  // ==========================================================================
+
+  task automatic run_job(int kind);
+    trk_idx_t              trk;
+    txn_id_t               txn;
+    int                    line;
+    beat_data_t            data       [2];
+    beat_data_t            other      [2];
+    logic       [BE_W-1:0] be         [2];
+    logic       [BE_W-1:0] full_be    [2];
+    cstate_e               resp;
+    resp_err_e             err;
+    logic                  pass_dirty;
+    logic                  fwded;
+
+    get_trk(trk);
+    full_be = '{'1, '1};
+    for (int beat = 0; beat < 2; beat++) begin
+      data[beat]  = random_data();
+      other[beat] = random_data();
+      be[beat]    = random_be();
+    end
+
+    if (kind == JobStream) begin
+      get_txn(txn);
+      rhdr_table[trk].to_buffer = 1'b0;
+      rhdr_table[trk].line      = '0;
+      rhdr_table[trk].tgt_id    = node_id_t'($urandom_range(71));
+      rhdr_table[trk].txn_id    = txn;
+      rhdr_table[trk].resp      = cstate_e'($urandom_range(2));
+      send_memory(trk, 0, 1'b0, err);
+      wait_out_done(txn);
+      txn_busy[txn] = 1'b0;
+      trk_busy[trk] = 1'b0;
+      return;
+    end
+
+    alloc_line(trk, line);
+
+    case (kind)
+      JobWriteBack: begin
+        resp = ($urandom_range(1) == 0) ? ST_UD : ST_I;
+        expect_event(trk, DEV_WRITE_DATA, resp, 1'b0, 1'b0, ERR_OK);
+        send_in(DAT_COPY_BACK_WR_DATA, trk, line, data, full_be, resp, 1'b0);
+        wait_event(trk, DEV_WRITE_DATA);
+        write_line(line);
+        wait_cycles(0, 3);
+        free_line(line);
+      end
+
+      JobWritePartial: begin
+        expect_event(trk, DEV_WRITE_DATA, ST_I, 1'b0, 1'b0, ERR_OK);
+        send_in(DAT_NON_COPY_BACK_WR_DATA, trk, line, data, be, ST_I, 1'b0);
+        wait_event(trk, DEV_WRITE_DATA);
+        write_line(line);
+        free_line(line);
+      end
+
+      JobMergeSnoop: begin
+        expect_event(trk, DEV_WRITE_DATA, ST_I, 1'b0, 1'b0, ERR_OK);
+        expect_event(trk, DEV_SNOOP_DATA, ST_I, 1'b1, 1'b0, ERR_OK);
+        if ($urandom_range(1) == 0) begin
+          send_in(DAT_NON_COPY_BACK_WR_DATA, trk, line, data, be, ST_I, 1'b0);
+          wait_cycles(0, 6);
+          send_in(DAT_SNP_RESP_DATA, trk, line, other, full_be, ST_I, 1'b1);
+        end else begin
+          send_in(DAT_SNP_RESP_DATA, trk, line, other, full_be, ST_I, 1'b1);
+          wait_cycles(0, 6);
+          send_in(DAT_NON_COPY_BACK_WR_DATA, trk, line, data, be, ST_I, 1'b0);
+        end
+        wait_event(trk, DEV_WRITE_DATA);
+        wait_event(trk, DEV_SNOOP_DATA);
+        write_line(line);
+        free_line(line);
+      end
+
+      JobSnoopSend: begin
+        fwded      = 1'($urandom_range(1));
+        pass_dirty = 1'($urandom_range(1));
+        resp       = fwded ? ST_SC : cstate_e'($urandom_range(1));
+        expect_event(trk, DEV_SNOOP_DATA, resp, pass_dirty, fwded, ERR_OK);
+        send_in(fwded ? DAT_SNP_RESP_DATA_FWDED : DAT_SNP_RESP_DATA, trk, line, data, full_be, resp,
+                pass_dirty);
+        wait_event(trk, DEV_SNOOP_DATA);
+        if (pass_dirty) begin
+          write_line(line);
+        end
+        get_txn(txn);
+        send_line(trk, line, 1'b1, txn);
+        model_owned[line] = 1'b0;
+        wait_out_done(txn);
+        txn_busy[txn] = 1'b0;
+      end
+
+      JobMemorySend: begin
+        rhdr_table[trk]           = '0;
+        rhdr_table[trk].to_buffer = 1'b1;
+        rhdr_table[trk].line      = DATBUF_W'(line);
+        send_memory(trk, line, 1'b1, err);
+        expect_event(trk, DEV_MEM_DATA, ST_I, 1'b0, 1'b0, err);
+        wait_event(trk, DEV_MEM_DATA);
+        get_txn(txn);
+        send_line(trk, line, 1'b0, txn);
+        if ($urandom_range(1) == 0) begin
+          write_line(line);
+        end
+        wait_cycles(0, 4);
+        free_line(line);
+        wait_out_done(txn);
+        txn_busy[txn] = 1'b0;
+      end
+
+      JobMergeMemory: begin
+        rhdr_table[trk]           = '0;
+        rhdr_table[trk].to_buffer = 1'b1;
+        rhdr_table[trk].line      = DATBUF_W'(line);
+        expect_event(trk, DEV_WRITE_DATA, ST_I, 1'b0, 1'b0, ERR_OK);
+        send_in(DAT_NON_COPY_BACK_WR_DATA, trk, line, data, be, ST_I, 1'b0);
+        send_memory(trk, line, 1'b1, err);
+        expect_event(trk, DEV_MEM_DATA, ST_I, 1'b0, 1'b0, err);
+        wait_event(trk, DEV_WRITE_DATA);
+        wait_event(trk, DEV_MEM_DATA);
+        write_line(line);
+        free_line(line);
+      end
+
+      default: $fatal(1, "unknown job kind %0d", kind);
+    endcase
+    trk_busy[trk] = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Drivers, each acting on the edge and driving with nonblocking updates
+  // ==========================================================================
+
+  // Reservation
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_dat_alloc_valid <= 1'b0;
+      trk_dat_alloc_trk   <= '0;
+    end else begin
+      if (trk_dat_alloc_valid && dat_trk_alloc_ready) begin
+        void'(alloc_requests.pop_front());
+        if (model_owned[dat_trk_alloc_line] || model_writes[dat_trk_alloc_line] != 0) begin
+          $error("line %0d reserved while in use", dat_trk_alloc_line);
+          error_count++;
+        end
+        model_owned[dat_trk_alloc_line] = 1'b1;
+        model_clear(int'(dat_trk_alloc_line));
+        alloc_result[int'(trk_dat_alloc_trk)] = int'(dat_trk_alloc_line);
+      end
+      if (alloc_requests.size() != 0 && $urandom_range(3) != 0) begin
+        trk_dat_alloc_valid <= 1'b1;
+        trk_dat_alloc_trk   <= alloc_requests[0];
+      end else begin
+        trk_dat_alloc_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Sends, held until taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_dat_send_valid <= 1'b0;
+      trk_dat_send       <= '0;
+    end else begin
+      if (trk_dat_send_valid && dat_trk_send_ready) begin
+        void'(send_queue.pop_front());
+        send_done[int'(trk_dat_send.dbid)] = 1;
+        if (trk_dat_send.free_line) begin
+          model_owned[trk_dat_send.line] = 1'b0;
+        end
+      end
+      if (send_queue.size() != 0) begin
+        trk_dat_send_valid <= 1'b1;
+        trk_dat_send       <= send_queue[0];
+      end else begin
+        trk_dat_send_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Free and write pulses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_dat_free_valid <= 1'b0;
+      trk_dat_free_line  <= '0;
+      axi_dat_wq_valid   <= 1'b0;
+      axi_dat_wq_line    <= '0;
+    end else begin
+      if (trk_dat_free_valid) begin
+        model_owned[trk_dat_free_line] = 1'b0;
+      end
+      if (axi_dat_wq_valid) begin
+        int line;
+        line = int'(axi_dat_wq_line);
+        model_writes[line]++;
+        for (int beat = 0; beat < 2; beat++) begin
+          w_beat_t expected;
+          expected.line = axi_dat_wq_line;
+          expected.data = model_beat(line, beat);
+          expected.strb = model_strb(line, beat);
+          expected.last = beat[0];
+          w_expected.push_back(expected);
+        end
+        wq_done[line] = 1;
+      end
+      trk_dat_free_valid <= 1'b0;
+      axi_dat_wq_valid   <= 1'b0;
+      if (free_queue.size() != 0 && $urandom_range(1) == 0) begin
+        trk_dat_free_valid <= 1'b1;
+        trk_dat_free_line  <= free_queue.pop_front();
+      end
+      if (wq_queue.size() != 0 && $urandom_range(1) == 0) begin
+        axi_dat_wq_valid <= 1'b1;
+        axi_dat_wq_line  <= wq_queue.pop_front();
+      end
+    end
+  end
+
+  // DAT in: any flit of the pool, so beats cross and interleave
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dat_in_valid <= 1'b0;
+      dat_in_flit  <= '0;
+    end else if (!(dat_in_valid && !dat_in_ready)) begin
+      if (in_pool.size() != 0 && $urandom_range(99) < in_percent) begin
+        int pick;
+        pick = $urandom_range(in_pool.size() - 1);
+        dat_in_valid <= 1'b1;
+        dat_in_flit  <= in_pool[pick];
+        in_pool.delete(pick);
+      end else begin
+        dat_in_valid <= 1'b0;
+      end
+    end
+  end
+
+  // AXI R: bursts of different IDs interleave beat by beat
+  int r_current;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_rvalid <= 1'b0;
+      m_axi_rid    <= '0;
+      m_axi_rdata  <= '0;
+      m_axi_rresp  <= '0;
+      m_axi_rlast  <= 1'b0;
+      r_current = -1;
+    end else begin
+      if (m_axi_rvalid && m_axi_rready) begin
+        r_pool[r_current].next++;
+        if (r_pool[r_current].next == 2) begin
+          r_pool.delete(r_current);
+        end
+        r_current = -1;
+      end
+      if (r_current < 0 && r_pool.size() != 0 && $urandom_range(99) < r_percent) begin
+        r_current = $urandom_range(r_pool.size() - 1);
+      end
+      if (r_current >= 0) begin
+        m_axi_rvalid <= 1'b1;
+        m_axi_rid    <= AXI_ID_W'(r_pool[r_current].id);
+        m_axi_rdata  <= r_pool[r_current].data[r_pool[r_current].next];
+        m_axi_rresp  <= r_pool[r_current].resp[r_pool[r_current].next];
+        m_axi_rlast  <= (r_pool[r_current].next == 1);
+      end else begin
+        m_axi_rvalid <= 1'b0;
+      end
+    end
+  end
+
+  // Backpressure of DAT out and W
+  always @(posedge clk) begin
+    if (cycle % 400 == 0) begin
+      out_percent = $urandom_range(20, 100);
+      w_percent   = $urandom_range(20, 100);
+      in_percent  = $urandom_range(30, 100);
+      r_percent   = $urandom_range(30, 100);
+    end
+    dat_out_ready <= ($urandom_range(99) < out_percent);
+    m_axi_wready  <= ($urandom_range(99) < w_percent);
+  end
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      idle_cycles++;
+
+      if (dat_trk_evt_valid) begin
+        int key;
+        key = event_key(dat_trk_evt.trk, dat_trk_evt.kind);
+        idle_cycles = 0;
+        event_count++;
+        if (!event_expected.exists(key)) begin
+          $error("unexpected event trk %0d kind %0d", dat_trk_evt.trk, dat_trk_evt.kind);
+          error_count++;
+        end else begin
+          if (dat_trk_evt !== event_expected[key]) begin
+            $error("event trk %0d kind %0d: got %p, expected %p", dat_trk_evt.trk,
+                   dat_trk_evt.kind, dat_trk_evt, event_expected[key]);
+            error_count++;
+          end
+          event_expected.delete(key);
+          event_seen[key] = 1'b1;
+        end
+      end
+
+      if (dat_out_valid && dat_out_ready) begin
+        int key;
+        key = out_key(dat_out_flit.txn_id, dat_out_flit.data_id);
+        idle_cycles = 0;
+        if (!out_expected.exists(key)) begin
+          $error("unexpected DAT out flit txn %0h data_id %0d", dat_out_flit.txn_id,
+                 dat_out_flit.data_id);
+          error_count++;
+        end else begin
+          if (dat_out_flit !== out_expected[key]) begin
+            $error("DAT out txn %0h data_id %0d: got %p, expected %p", dat_out_flit.txn_id,
+                   dat_out_flit.data_id, dat_out_flit, out_expected[key]);
+            error_count++;
+          end
+          out_expected.delete(key);
+        end
+      end
+
+      if (m_axi_wvalid && m_axi_wready) begin
+        idle_cycles = 0;
+        w_beats++;
+        if (w_expected.size() == 0) begin
+          $error("unexpected W beat");
+          error_count++;
+        end else begin
+          w_beat_t expected;
+          expected = w_expected.pop_front();
+          if (m_axi_wstrb !== expected.strb || m_axi_wlast !== expected.last) begin
+            $error("W line %0d: strb %h last %b, expected %h %b", expected.line, m_axi_wstrb,
+                   m_axi_wlast, expected.strb, expected.last);
+            error_count++;
+          end
+          for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+            if (expected.strb[byte_index] &&
+                m_axi_wdata[byte_index*8+:8] !== expected.data[byte_index*8+:8]) begin
+              $error("W line %0d byte %0d: %h, expected %h", expected.line, byte_index,
+                     m_axi_wdata[byte_index*8+:8], expected.data[byte_index*8+:8]);
+              error_count++;
+            end
+          end
+          if (expected.last) begin
+            model_writes[expected.line]--;
+          end
+        end
+      end
+
+      if (dat_csr_unexp_valid) begin
+        idle_cycles = 0;
+        unexp_count++;
+        if (unexp_expected.size() == 0) begin
+          $error("unexpected unexp log src %0d txn %0h", dat_csr_unexp.src_id,
+                 dat_csr_unexp.txn_id);
+          error_count++;
+        end else begin
+          unexp_log_t expected;
+          expected = unexp_expected.pop_front();
+          if (dat_csr_unexp !== expected) begin
+            $error("unexp log %p, expected %p", dat_csr_unexp, expected);
+            error_count++;
+          end
+        end
+      end
+
+      if (m_axi_rvalid && m_axi_rready) begin
+        idle_cycles = 0;
+      end
+      if (active_jobs == 0) begin
+        idle_cycles = 0;
+      end
+      if (idle_cycles > WatchdogLimit) begin
+        $fatal(1, "no progress for %0d cycles with %0d jobs active", idle_cycles, active_jobs);
+      end
+    end
+  end
+
+  // Outputs in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (dat_in_ready !== 1'b0 || dat_out_valid !== 1'b0 || m_axi_rready !== 1'b0 ||
+          m_axi_wvalid !== 1'b0 || dat_trk_alloc_ready !== 1'b0 || dat_trk_send_ready !== 1'b0 ||
+          dat_trk_evt_valid !== 1'b0 || dat_csr_unexp_valid !== 1'b0) begin
+        $error("valid or ready output high in reset");
+        error_count++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+
+  task automatic clear_model();
+    in_pool.delete();
+    r_pool.delete();
+    alloc_requests.delete();
+    alloc_result.delete();
+    send_queue.delete();
+    send_done.delete();
+    free_queue.delete();
+    wq_queue.delete();
+    wq_done.delete();
+    event_expected.delete();
+    event_seen.delete();
+    out_expected.delete();
+    w_expected.delete();
+    unexp_expected.delete();
+    for (int line = 0; line < NumLines; line++) begin
+      model_owned[line]  = 1'b0;
+      model_writes[line] = 0;
+    end
+    for (int trk = 0; trk < NUM_TRK; trk++) begin
+      trk_busy[trk]   = 1'b0;
+      rhdr_table[trk] = '0;
+    end
+    for (int txn = 0; txn < 256; txn++) begin
+      txn_busy[txn] = 1'b0;
+    end
+    active_jobs = 0;
+  endtask
+
+  task automatic launch_jobs(int count, int kind_low, int kind_high);
+    for (int job = 0; job < count; job++) begin
+      while (active_jobs >= MaxActiveJobs) @(posedge clk);
+      active_jobs++;
+      fork
+        begin
+          run_job($urandom_range(kind_high, kind_low));
+          active_jobs--;
+          finished_jobs++;
+        end
+      join_none
+      if ($urandom_range(3) == 0) @(posedge clk);
+    end
+  endtask
+
+  task automatic drain(string phase);
+    int limit;
+    limit = 0;
+    while ((active_jobs != 0 || out_expected.size() != 0 || w_expected.size() != 0) &&
+           limit < 20000) begin
+      @(posedge clk);
+      limit++;
+    end
+    repeat (20) @(posedge clk);
+    if (active_jobs != 0 || out_expected.size() != 0 || w_expected.size() != 0 ||
+        event_expected.size() != 0 || in_pool.size() != 0 || r_pool.size() != 0) begin
+      $error("%s: not drained: %0d jobs, %0d DAT out, %0d W, %0d events left", phase, active_jobs,
+             out_expected.size(), w_expected.size(), event_expected.size());
+      error_count++;
+    end
+  endtask
+
+  task automatic do_reset(int cycles);
+    #1 rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // Every line reserved, one given back, then all given back
+  task automatic directed_reservation();
+    int lines[NumLines];
+    for (int index = 0; index < NumLines; index++) begin
+      trk_busy[index] = 1'b1;
+      alloc_line(trk_idx_t'(index), lines[index]);
+    end
+    repeat (2) @(posedge clk);
+    if (dat_trk_alloc_ready !== 1'b0) begin
+      $error("reservation ready with every line owned");
+      error_count++;
+    end
+    free_line(lines[3]);
+    repeat (2) @(posedge clk);
+    if (dat_trk_alloc_ready !== 1'b1 || dat_trk_alloc_line !== DATBUF_W'(lines[3])) begin
+      $error("freed line %0d not offered (ready %b line %0d)", lines[3], dat_trk_alloc_ready,
+             dat_trk_alloc_line);
+      error_count++;
+    end
+    for (int index = 0; index < NumLines; index++) begin
+      if (index != 3) begin
+        free_line(lines[index]);
+      end
+      trk_busy[index] = 1'b0;
+    end
+    repeat (2) @(posedge clk);
+    if (dat_trk_alloc_ready !== 1'b1) begin
+      $error("reservation not ready after every line was freed");
+      error_count++;
+    end
+  endtask
+
+  // Flits that match no line, a wrong opcode and a repeated beat are logged
+  task automatic directed_unexpected();
+    dat_flit_t             flit;
+    dat_flit_t             first;
+    dat_flit_t             second;
+    unexp_log_t            expected;
+    trk_idx_t              trk;
+    int                    line;
+    beat_data_t            data     [2];
+    logic       [BE_W-1:0] full_be  [2];
+
+    flit        = '0;
+    flit.src_id = 7'd12;
+    flit.txn_id = 8'h3c;
+    flit.dbid   = 8'd5;
+    flit.opcode = DAT_COPY_BACK_WR_DATA;
+    flit.be     = '1;
+    expected    = '{is_dat: 1'b1, src_id: 7'd12, txn_id: 8'h3c, opcode: 4'h4};
+    unexp_expected.push_back(expected);
+    in_pool.push_back(flit);
+    repeat (10) @(posedge clk);
+
+    get_trk(trk);
+    alloc_line(trk, line);
+    flit.opcode = DAT_COMP_DATA;
+    flit.dbid   = DBID_W'(trk);
+    flit.txn_id = TXN_W'(trk);
+    expected    = '{is_dat: 1'b1, src_id: 7'd12, txn_id: TXN_W'(trk), opcode: 4'h1};
+    unexp_expected.push_back(expected);
+    in_pool.push_back(flit);
+    repeat (10) @(posedge clk);
+
+    // Beat 0 twice: the second copy is dropped
+    data    = '{random_data(), random_data()};
+    full_be = '{'1, '1};
+    expect_event(trk, DEV_WRITE_DATA, ST_UD, 1'b0, 1'b0, ERR_OK);
+    send_in(DAT_COPY_BACK_WR_DATA, trk, line, data, full_be, ST_UD, 1'b0);
+    second = in_pool.pop_back();
+    first  = in_pool.pop_back();
+    in_pool.push_back(first);
+    repeat (10) @(posedge clk);
+    expected = '{is_dat: 1'b1, src_id: first.src_id, txn_id: first.txn_id, opcode: 4'h4};
+    unexp_expected.push_back(expected);
+    in_pool.push_back(first);
+    repeat (10) @(posedge clk);
+    in_pool.push_back(second);
+    wait_event(trk, DEV_WRITE_DATA);
+    write_line(line);
+    free_line(line);
+    trk_busy[trk] = 1'b0;
+    repeat (20) @(posedge clk);
+    if (unexp_expected.size() != 0) begin
+      $error("%0d unexpected-flit logs missing", unexp_expected.size());
+      error_count++;
+    end
+  endtask
+
+  // A flit offered in the first cycle after reset waits one cycle and is taken once
+  task automatic first_cycle_access();
+    dat_flit_t  flit;
+    unexp_log_t expected;
+    flit        = '0;
+    flit.src_id = 7'd33;
+    flit.txn_id = 8'h71;
+    flit.dbid   = 8'd9;
+    flit.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    expected    = '{is_dat: 1'b1, src_id: 7'd33, txn_id: 8'h71, opcode: 4'h5};
+    unexp_expected.push_back(expected);
+    dat_in_valid = 1'b1;
+    dat_in_flit  = flit;
+    @(posedge clk);
+    if (dat_in_ready !== 1'b0) begin
+      $error("DAT in ready in the first cycle after reset");
+      error_count++;
+    end
+    repeat (10) @(posedge clk);
+    if (unexp_expected.size() != 0) begin
+      $error("flit offered at reset end was not logged");
+      error_count++;
+    end
+  endtask
+
+  initial begin
+    error_count   = 0;
+    cycle         = 0;
+    idle_cycles   = 0;
+    finished_jobs = 0;
+    event_count   = 0;
+    w_beats       = 0;
+    unexp_count   = 0;
+    out_percent   = 100;
+    w_percent     = 100;
+    in_percent    = 100;
+    r_percent     = 100;
+    clear_model();
+    // Reset falls after time zero, so that every simulator sees its edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    directed_reservation();
+    drain("reservation");
+    directed_unexpected();
+    drain("unexpected");
+
+    // Each kind alone, then all mixed
+    for (int kind = 0; kind < NumJobKinds; kind++) begin
+      launch_jobs(20, kind, kind);
+      drain($sformatf("kind %0d", kind));
+    end
+    launch_jobs(RandomJobs, 0, NumJobKinds - 1);
+    drain("random");
+
+    // Reset in mid-traffic, then traffic from the first cycle after it
+    fork
+      begin : traffic
+        launch_jobs(ResetJobs, 0, NumJobKinds - 1);
+        @(posedge clk);
+      end
+      begin
+        repeat (300) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    do_reset(2);
+    clear_model();
+    first_cycle_access();
+    launch_jobs(ResetJobs, 0, NumJobKinds - 1);
+    drain("after reset");
+
+    $display("jobs %0d, events %0d, W beats %0d, unexpected logs %0d", finished_jobs, event_count,
+             w_beats, unexp_count);
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d errors", error_count);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/axi/mhn_axi.sv

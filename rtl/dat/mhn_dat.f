@@ -1,0 +1,1 @@
+rtl/dat/mhn_dat.sv
