@@ -1,0 +1,4 @@
+rtl/mhn_pkg.sv
+-f rtl/haz/mhn_haz.f
+dv/chk/mhn_haz_chk.sv
+dv/unit/haz/tb_mhn_haz.sv

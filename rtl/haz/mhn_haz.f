@@ -1,0 +1,1 @@
+rtl/haz/mhn_haz.sv

@@ -1,0 +1,658 @@
+// ============================================================================
+// mhn_trk.sv : Transaction trackers of the slice
+// ============================================================================
+
+module mhn_trk
+  import mhn_pkg::*;
+  import mhn_trk_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input node_id_t strap_node_id,
+
+    // Intake
+    // verilator lint_off UNUSEDSIGNAL
+    // Offset, size and atomic operation serve only atomics, which are refused here
+    input  req_trk_alloc_t               req_trk_alloc,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic           [NUM_TRK-1:0] trk_req_free,
+    input  logic                         req_trk_rsp_valid,
+    input  req_rsp_t                     req_trk_rsp,
+    output logic                         trk_req_rsp_ready,
+
+    // RSP out
+    output logic      rsp_out_valid,
+    input  logic      rsp_out_ready,
+    output rsp_flit_t rsp_out_flit,
+
+    // RSP in
+    input  logic      rsp_in_valid,
+    output logic      rsp_in_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // The target, state and error of a CompAck carry nothing the trackers use
+    input  rsp_flit_t rsp_in_flit,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Directory
+    output logic         trk_dir_req_valid,
+    output trk_dir_req_t trk_dir_req,
+    input  logic         dir_trk_req_ready,
+    output logic         trk_dir_kill,
+    input  logic         dir_trk_rsp_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Hit or miss matters only to the directory
+    input  dir_trk_rsp_t dir_trk_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+    output trk_lock_t    trk_dir_lock     [NUM_TRK],
+
+    // Snoop engine
+    output logic                        trk_snp_job_valid,
+    output trk_snp_job_t                trk_snp_job,
+    input  logic                        snp_trk_job_ready,
+    input  logic          [SNP_JOB_W:0] snp_trk_free_jobs,
+    input  logic                        snp_trk_done_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Dirty snoop data is known from its buffer event, and the owner state is unused
+    input  snp_trk_done_t               snp_trk_done,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Data buffer
+    output logic                         trk_dat_alloc_valid,
+    output trk_idx_t                     trk_dat_alloc_trk,
+    input  logic                         dat_trk_alloc_ready,
+    input  logic          [DATBUF_W-1:0] dat_trk_alloc_line,
+    output logic                         trk_dat_send_valid,
+    output trk_dat_send_t                trk_dat_send,
+    input  logic                         dat_trk_send_ready,
+    output logic                         trk_dat_free_valid,
+    output logic          [DATBUF_W-1:0] trk_dat_free_line,
+    input  logic                         dat_trk_evt_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Forwarding is taken from the merged snoop result instead
+    input  dat_trk_evt_t                 dat_trk_evt,
+    // verilator lint_on UNUSEDSIGNAL
+    input  trk_idx_t                     dat_trk_rid,
+    output trk_dat_rhdr_t                trk_dat_rhdr,
+
+    // Memory master
+    output logic        trk_axi_ar_valid,
+    output trk_axi_ar_t trk_axi_ar,
+    input  logic        axi_trk_ar_ready,
+    output logic        trk_axi_aw_valid,
+    output trk_axi_aw_t trk_axi_aw,
+    input  logic        axi_trk_aw_ready,
+    input  logic        axi_trk_b_valid,
+    input  axi_trk_b_t  axi_trk_b,
+
+    // Registers
+    output logic                 trk_csr_unexp_valid,
+    output unexp_log_t           trk_csr_unexp,
+    output logic       [TRK_W:0] trk_csr_active
+);
+
+  // ==========================================================================
+  // Per-tracker nets
+  // ==========================================================================
+
+  // Events decoded to trackers
+  logic       [ NUM_TRK-1:0] alloc_here;
+  logic       [ NUM_TRK-1:0] dir_rsp_here;
+  logic       [ NUM_TRK-1:0] snp_done_here;
+  logic       [ NUM_TRK-1:0] dat_evt_here;
+  logic       [ NUM_TRK-1:0] bresp_here;
+  logic       [ NUM_TRK-1:0] comp_ack_here;
+  logic       [ NUM_TRK-1:0] job_head_here;
+  logic       [ NUM_TRK-1:0] job_sent_here;
+  logic       [ NUM_TRK-1:0] lookup_accepted;
+  logic       [ NUM_TRK-1:0] buf_granted;
+  logic       [ NUM_TRK-1:0] ar_accepted;
+  logic       [ NUM_TRK-1:0] aw_accepted;
+  logic       [ NUM_TRK-1:0] send_accepted;
+  logic       [ NUM_TRK-1:0] free_sent;
+  logic       [ NUM_TRK-1:0] rsp_sent;
+
+  // Tracker state and requests
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker
+  trk_phase_e                entry_phase           [NUM_TRK];
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [ NUM_TRK-1:0] entry_idle;
+  logic       [ NUM_TRK-1:0] entry_release;
+  logic       [ NUM_TRK-1:0] entry_lookup_new;
+  logic       [ NUM_TRK-1:0] entry_lookup_prio;
+  logic       [ NUM_TRK-1:0] entry_lookup_replay;
+  logic       [ NUM_TRK-1:0] entry_expects_ack;
+  logic       [ NUM_TRK-1:0] entry_buf_want;
+  logic       [ NUM_TRK-1:0] entry_ar_want;
+  logic       [ NUM_TRK-1:0] entry_aw_want;
+  logic       [ NUM_TRK-1:0] entry_send_want;
+  logic       [ NUM_TRK-1:0] entry_free_want;
+  logic       [ NUM_TRK-1:0] entry_rsp_want;
+  rsp_op_e                   entry_rsp_opcode      [NUM_TRK];
+  resp_err_e                 entry_rsp_err         [NUM_TRK];
+  rsp_flit_t                 entry_rsp_flit        [NUM_TRK];
+
+  // Tracker fields
+  req_op_e                   entry_opcode          [NUM_TRK];
+  node_id_t                  entry_src_id          [NUM_TRK];
+  txn_id_t                   entry_txn_id          [NUM_TRK];
+  cstate_e                   entry_grant           [NUM_TRK];
+  resp_err_e                 entry_data_err        [NUM_TRK];
+  logic       [ NUM_TRK-1:0] entry_buf_held;
+  logic       [DATBUF_W-1:0] entry_buf_line        [NUM_TRK];
+  logic       [ NUM_TRK-1:0] entry_owner_data;
+  logic       [ NUM_TRK-1:0] entry_to_buffer;
+  logic       [ NUM_TRK-1:0] entry_want_bresp;
+  loc_t                      entry_loc             [NUM_TRK];
+
+  // Hazard chains
+  logic                      haz_trk_chained;
+  logic       [ NUM_TRK-1:0] haz_trk_woken;
+  line_t                     haz_trk_line          [NUM_TRK];
+
+  // Shared events
+  logic                      alloc_lookup_accepted;
+  logic                      park_wake;
+  logic                      release_recent;
+  logic       [         2:0] release_history_q;
+  trk_flow_t                 dir_flow;
+  logic                      dir_done;
+  logic                      dir_has_snoop;
+  logic                      fast_ar_valid;
+  logic                      fast_ar_accepted;
+
+  // ==========================================================================
+  // Hazard chains
+  // ==========================================================================
+
+  mhn_haz u_haz (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .trk_haz_arrive_valid(req_trk_alloc.valid),
+      .trk_haz_arrive_trk  (req_trk_alloc.trk),
+      .trk_haz_arrive_line (req_trk_alloc.line),
+      .haz_trk_chained     (haz_trk_chained),
+      .trk_haz_release     (entry_release),
+      .haz_trk_woken       (haz_trk_woken),
+      .haz_trk_line        (haz_trk_line)
+  );
+
+  // Any completion frees a lock, so every parked tracker retries
+  assign park_wake      = |entry_release;
+  assign release_recent = park_wake || (|release_history_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_history_q <= '0;
+    end else begin
+      release_history_q <= {release_history_q[1:0], park_wake};
+    end
+  end
+
+  // ==========================================================================
+  // Directory lookups
+  // ==========================================================================
+
+  logic [SNP_JOB_W:0] jobs_held;
+
+  mhn_trk_lookup u_lookup (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .alloc_valid          (req_trk_alloc.valid),
+      .alloc_trk            (req_trk_alloc.trk),
+      .alloc_opcode         (req_trk_alloc.opcode),
+      .alloc_src_id         (req_trk_alloc.src_id),
+      .alloc_line           (req_trk_alloc.line),
+      .haz_trk_chained      (haz_trk_chained),
+      .alloc_lookup_accepted(alloc_lookup_accepted),
+      .entry_lookup_new     (entry_lookup_new),
+      .entry_lookup_prio    (entry_lookup_prio),
+      .entry_lookup_replay  (entry_lookup_replay),
+      .entry_opcode         (entry_opcode),
+      .entry_src_id         (entry_src_id),
+      .haz_trk_line         (haz_trk_line),
+      .entry_lookup_accepted(lookup_accepted),
+      .snp_trk_free_jobs    (snp_trk_free_jobs),
+      .jobs_held            (jobs_held),
+      .trk_dir_req_valid    (trk_dir_req_valid),
+      .trk_dir_req          (trk_dir_req),
+      .dir_trk_req_ready    (dir_trk_req_ready),
+      .trk_dir_kill         (trk_dir_kill),
+      .dir_trk_rsp_valid    (dir_trk_rsp_valid)
+  );
+
+  assign dir_flow      = trk_flow_keep(dir_trk_rsp.flow);
+  assign dir_done      = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE);
+  assign dir_has_snoop = (dir_trk_rsp.flow.snp_tgt != TGT_NONE);
+
+  // Way locks
+  for (genvar index = 0; index < NUM_TRK; index++) begin : gen_lock
+    assign trk_dir_lock[index].loc = entry_loc[index];
+    assign trk_dir_lock[index].set = line_set(haz_trk_line[index]);
+  end
+
+  // ==========================================================================
+  // Event decode
+  // ==========================================================================
+
+  always_comb begin
+    alloc_here                      = '0;
+    dir_rsp_here                    = '0;
+    snp_done_here                   = '0;
+    dat_evt_here                    = '0;
+    bresp_here                      = '0;
+    alloc_here[req_trk_alloc.trk]   = req_trk_alloc.valid;
+    dir_rsp_here[dir_trk_rsp.trk]   = dir_trk_rsp_valid;
+    snp_done_here[snp_trk_done.trk] = snp_trk_done_valid;
+    dat_evt_here[dat_trk_evt.trk]   = dat_trk_evt_valid;
+    bresp_here[axi_trk_b.trk]       = axi_trk_b_valid;
+  end
+
+  // ==========================================================================
+  // Trackers
+  // ==========================================================================
+
+  for (genvar index = 0; index < NUM_TRK; index++) begin : gen_entry
+    mhn_trk_entry u_entry (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .alloc_valid          (alloc_here[index]),
+        .alloc_opcode         (req_trk_alloc.opcode),
+        .alloc_src_id         (req_trk_alloc.src_id),
+        .alloc_txn_id         (req_trk_alloc.txn_id),
+        .alloc_chained        (haz_trk_chained),
+        .alloc_lookup_accepted(alloc_lookup_accepted),
+        .haz_woken            (haz_trk_woken[index]),
+        .park_wake            (park_wake),
+        .release_recent       (release_recent),
+        .lookup_accepted      (lookup_accepted[index]),
+        .dir_rsp_valid        (dir_rsp_here[index]),
+        .dir_result           (dir_trk_rsp.result),
+        .dir_loc              (dir_trk_rsp.loc),
+        .dir_flow             (dir_flow),
+        .dir_has_snoop        (dir_has_snoop),
+        .fast_ar_accepted     (fast_ar_accepted),
+        .job_at_head          (job_head_here[index]),
+        .job_sent             (job_sent_here[index]),
+        .snp_done_valid       (snp_done_here[index]),
+        .snp_any_fwded        (snp_trk_done.any_fwded),
+        .snp_any_data         (snp_trk_done.any_data),
+        .buf_granted          (buf_granted[index]),
+        .buf_grant_line       (dat_trk_alloc_line),
+        .dat_evt_valid        (dat_evt_here[index]),
+        .dat_evt_kind         (dat_trk_evt.kind),
+        .dat_evt_resp         (dat_trk_evt.resp),
+        .dat_evt_pass_dirty   (dat_trk_evt.pass_dirty),
+        .dat_evt_err          (dat_trk_evt.err),
+        .ar_accepted          (ar_accepted[index]),
+        .aw_accepted          (aw_accepted[index]),
+        .send_accepted        (send_accepted[index]),
+        .free_sent            (free_sent[index]),
+        .bresp_valid          (bresp_here[index]),
+        .bresp_err            (axi_trk_b.err),
+        .rsp_sent             (rsp_sent[index]),
+        .comp_ack             (comp_ack_here[index]),
+        .phase                (entry_phase[index]),
+        .idle                 (entry_idle[index]),
+        .release_now          (entry_release[index]),
+        .lookup_new           (entry_lookup_new[index]),
+        .lookup_prio          (entry_lookup_prio[index]),
+        .lookup_replay        (entry_lookup_replay[index]),
+        .expects_ack          (entry_expects_ack[index]),
+        .buf_want             (entry_buf_want[index]),
+        .ar_want              (entry_ar_want[index]),
+        .aw_want              (entry_aw_want[index]),
+        .send_want            (entry_send_want[index]),
+        .free_want            (entry_free_want[index]),
+        .rsp_want             (entry_rsp_want[index]),
+        .rsp_opcode           (entry_rsp_opcode[index]),
+        .rsp_err              (entry_rsp_err[index]),
+        .opcode               (entry_opcode[index]),
+        .src_id               (entry_src_id[index]),
+        .txn_id               (entry_txn_id[index]),
+        .grant                (entry_grant[index]),
+        .data_err             (entry_data_err[index]),
+        .buf_held             (entry_buf_held[index]),
+        .buf_line             (entry_buf_line[index]),
+        .owner_data           (entry_owner_data[index]),
+        .to_buffer            (entry_to_buffer[index]),
+        .want_bresp           (entry_want_bresp[index]),
+        .loc                  (entry_loc[index])
+    );
+
+    always_comb begin
+      entry_rsp_flit[index]        = '0;
+      entry_rsp_flit[index].tgt_id = entry_src_id[index];
+      entry_rsp_flit[index].src_id = strap_node_id;
+      entry_rsp_flit[index].txn_id = entry_txn_id[index];
+      entry_rsp_flit[index].opcode = entry_rsp_opcode[index];
+      entry_rsp_flit[index].dbid   = dbid_t'(index);
+      entry_rsp_flit[index].resp   = entry_grant[index];
+      entry_rsp_flit[index].err    = entry_rsp_err[index];
+    end
+  end
+
+  // ==========================================================================
+  // Intake status
+  // ==========================================================================
+
+  logic [TRK_W:0] active_count;
+
+  assign trk_req_free = entry_idle;
+
+  always_comb begin
+    active_count = '0;
+    for (int index = 0; index < NUM_TRK; index++) begin
+      active_count = active_count + (TRK_W + 1)'(!entry_idle[index]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_csr_active <= '0;
+    end else begin
+      trk_csr_active <= active_count;
+    end
+  end
+
+  // ==========================================================================
+  // Snoop jobs
+  // ==========================================================================
+
+  trk_job_t job_push;
+  trk_job_t job_head;
+  logic     job_push_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Never low at a push, which the bound checker asserts
+  logic     job_push_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  logic     job_head_valid;
+  logic     job_gate;
+  logic     job_pop;
+
+  // The lookup budget keeps a slot free for every job that a lookup can make
+  assign job_push_valid   = dir_done && dir_has_snoop;
+  assign job_push.trk     = dir_trk_rsp.trk;
+  assign job_push.snp_op  = dir_trk_rsp.flow.snp_op;
+  assign job_push.snp_tgt = dir_trk_rsp.flow.snp_tgt;
+  assign job_push.prior   = dir_trk_rsp.prior;
+
+  mhn_fifo #(
+      .WIDTH($bits(trk_job_t)),
+      .DEPTH(NUM_SNP_JOBS)
+  ) u_job_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(job_push_valid),
+      .push_ready(job_push_ready),
+      .push_data (job_push),
+      .pop_valid (job_head_valid),
+      .pop_ready (job_pop),
+      .pop_data  (job_head),
+      .count     (jobs_held)
+  );
+
+  // A snoop that may return data to home waits for its buffer line
+  assign job_gate          = !entry_owner_data[job_head.trk] || entry_buf_held[job_head.trk];
+  assign trk_snp_job_valid = job_head_valid && job_gate;
+  assign job_pop           = snp_trk_job_ready && job_gate;
+
+  always_comb begin
+    trk_snp_job.trk     = job_head.trk;
+    trk_snp_job.snp_op  = job_head.snp_op;
+    trk_snp_job.snp_tgt = job_head.snp_tgt;
+    trk_snp_job.prior   = job_head.prior;
+    trk_snp_job.req_id  = entry_src_id[job_head.trk];
+    trk_snp_job.req_txn = entry_txn_id[job_head.trk];
+    trk_snp_job.line    = haz_trk_line[job_head.trk];
+  end
+
+  always_comb begin
+    job_head_here = '0;
+    job_sent_here = '0;
+    job_head_here[job_head.trk] = job_head_valid;
+    job_sent_here[job_head.trk] = job_head_valid && job_pop;
+  end
+
+  // ==========================================================================
+  // Buffer lines
+  // ==========================================================================
+
+  logic     [NUM_TRK-1:0] buf_request;
+  logic                   buf_grant_valid;
+  logic     [NUM_TRK-1:0] buf_grant;
+  trk_idx_t               buf_grant_index;
+  logic                   buf_fire;
+
+  // The job at the queue head goes first, because other snoops wait behind it
+  assign buf_request = (|(job_head_here & entry_buf_want)) ? (job_head_here & entry_buf_want) :
+      entry_buf_want;
+
+  mhn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_buf_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (buf_request),
+      .advance    (buf_fire),
+      .grant_valid(buf_grant_valid),
+      .grant      (buf_grant),
+      .grant_index(buf_grant_index)
+  );
+
+  assign trk_dat_alloc_valid = buf_grant_valid;
+  assign trk_dat_alloc_trk   = buf_grant_index;
+  assign buf_fire            = buf_grant_valid && dat_trk_alloc_ready;
+  assign buf_granted         = buf_fire ? buf_grant : '0;
+
+  // ==========================================================================
+  // CompData from a buffer line
+  // ==========================================================================
+
+  logic                   send_grant_valid;
+  logic     [NUM_TRK-1:0] send_grant;
+  trk_idx_t               send_grant_index;
+  logic                   send_fire;
+
+  mhn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_send_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (entry_send_want),
+      .advance    (send_fire),
+      .grant_valid(send_grant_valid),
+      .grant      (send_grant),
+      .grant_index(send_grant_index)
+  );
+
+  assign trk_dat_send_valid = send_grant_valid;
+  assign send_fire          = send_grant_valid && dat_trk_send_ready;
+  assign send_accepted      = send_fire ? send_grant : '0;
+
+  always_comb begin
+    trk_dat_send.line      = entry_buf_line[send_grant_index];
+    trk_dat_send.tgt_id    = entry_src_id[send_grant_index];
+    trk_dat_send.txn_id    = entry_txn_id[send_grant_index];
+    trk_dat_send.dbid      = dbid_t'(send_grant_index);
+    trk_dat_send.resp      = entry_grant[send_grant_index];
+    trk_dat_send.err       = entry_data_err[send_grant_index];
+    trk_dat_send.free_line = 1'b1;
+  end
+
+  // ==========================================================================
+  // Buffer lines given up unsent
+  // ==========================================================================
+
+  logic                   free_grant_valid;
+  logic     [NUM_TRK-1:0] free_grant;
+  trk_idx_t               free_grant_index;
+
+  mhn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_free_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (entry_free_want),
+      .advance    (free_grant_valid),
+      .grant_valid(free_grant_valid),
+      .grant      (free_grant),
+      .grant_index(free_grant_index)
+  );
+
+  assign trk_dat_free_valid = free_grant_valid;
+  assign trk_dat_free_line  = entry_buf_line[free_grant_index];
+  assign free_sent          = free_grant_valid ? free_grant : '0;
+
+  // R beat headers
+  always_comb begin
+    trk_dat_rhdr.to_buffer = entry_to_buffer[dat_trk_rid];
+    trk_dat_rhdr.line      = entry_buf_line[dat_trk_rid];
+    trk_dat_rhdr.tgt_id    = entry_src_id[dat_trk_rid];
+    trk_dat_rhdr.txn_id    = entry_txn_id[dat_trk_rid];
+    trk_dat_rhdr.resp      = entry_grant[dat_trk_rid];
+  end
+
+  // ==========================================================================
+  // Memory reads
+  // ==========================================================================
+
+  logic                   ar_grant_valid;
+  logic     [NUM_TRK-1:0] ar_grant;
+  trk_idx_t               ar_grant_index;
+  logic                   ar_queued_fire;
+  line_t                  fast_ar_line;
+  line_t                  queued_ar_line;
+
+  // A direct read leaves in D3 so that ARVALID rises in the next cycle; the
+  // trackers that wait for a read go when D3 has none
+  assign fast_ar_valid = dir_done && (dir_flow.mem_read == MRD_DIRECT) && !trk_flow_to_buffer(
+      dir_flow
+  );
+
+  mhn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_ar_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (entry_ar_want),
+      .advance    (ar_queued_fire),
+      .grant_valid(ar_grant_valid),
+      .grant      (ar_grant),
+      .grant_index(ar_grant_index)
+  );
+
+  // Both lines are selected before the late flow decision picks one
+  assign fast_ar_line     = haz_trk_line[dir_trk_rsp.trk];
+  assign queued_ar_line   = haz_trk_line[ar_grant_index];
+  assign trk_axi_ar_valid = fast_ar_valid || ar_grant_valid;
+  assign trk_axi_ar.trk   = fast_ar_valid ? dir_trk_rsp.trk : ar_grant_index;
+  assign trk_axi_ar.line  = fast_ar_valid ? fast_ar_line : queued_ar_line;
+
+  assign fast_ar_accepted = fast_ar_valid && axi_trk_ar_ready;
+  assign ar_queued_fire   = !fast_ar_valid && ar_grant_valid && axi_trk_ar_ready;
+  assign ar_accepted      = ar_queued_fire ? ar_grant : '0;
+
+  // ==========================================================================
+  // Memory writes
+  // ==========================================================================
+
+  logic                   aw_grant_valid;
+  logic     [NUM_TRK-1:0] aw_grant;
+  trk_idx_t               aw_grant_index;
+  logic                   aw_fire;
+
+  mhn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_aw_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (entry_aw_want),
+      .advance    (aw_fire),
+      .grant_valid(aw_grant_valid),
+      .grant      (aw_grant),
+      .grant_index(aw_grant_index)
+  );
+
+  assign trk_axi_aw_valid      = aw_grant_valid;
+  assign trk_axi_aw.trk        = aw_grant_index;
+  assign trk_axi_aw.line       = haz_trk_line[aw_grant_index];
+  assign trk_axi_aw.buf_line   = entry_buf_line[aw_grant_index];
+  assign trk_axi_aw.want_bresp = entry_want_bresp[aw_grant_index];
+  assign aw_fire               = aw_grant_valid && axi_trk_aw_ready;
+  assign aw_accepted           = aw_fire ? aw_grant : '0;
+
+  // ==========================================================================
+  // RSP out
+  // ==========================================================================
+
+  mhn_trk_rsp u_rsp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .strap_node_id    (strap_node_id),
+      .entry_rsp_want   (entry_rsp_want),
+      .entry_rsp_flit   (entry_rsp_flit),
+      .entry_rsp_sent   (rsp_sent),
+      .req_trk_rsp_valid(req_trk_rsp_valid),
+      .req_trk_rsp      (req_trk_rsp),
+      .trk_req_rsp_ready(trk_req_rsp_ready),
+      .rsp_out_valid    (rsp_out_valid),
+      .rsp_out_ready    (rsp_out_ready),
+      .rsp_out_flit     (rsp_out_flit)
+  );
+
+  // ==========================================================================
+  // RSP in
+  // ==========================================================================
+
+  logic       rsp_in_ready_q;
+  logic       rsp_in_fire;
+  logic       ack_in;
+  logic       ack_in_range;
+  trk_idx_t   ack_index;
+  logic       ack_expected;
+  logic       snoop_response;
+  logic       unexp_now;
+  logic       unexp_valid_q;
+  unexp_log_t unexp_q;
+
+  // CompAck finds its tracker by DBID; snoop responses belong to mhn_snp
+  assign rsp_in_fire = rsp_in_valid && rsp_in_ready_q;
+  assign ack_in = rsp_in_fire && (rsp_in_flit.opcode == RSP_COMP_ACK);
+  assign ack_in_range = (rsp_in_flit.dbid >> TRK_W) == '0;
+  assign ack_index = rsp_in_flit.dbid[TRK_W-1:0];
+  assign ack_expected = ack_in_range && entry_expects_ack[ack_index];
+  assign snoop_response = (rsp_in_flit.opcode == RSP_SNP_RESP) ||
+      (rsp_in_flit.opcode == RSP_SNP_RESP_FWDED);
+  assign unexp_now      = (ack_in && !ack_expected) ||
+      (rsp_in_fire && (rsp_in_flit.opcode != RSP_COMP_ACK) && !snoop_response);
+
+  always_comb begin
+    comp_ack_here = '0;
+    comp_ack_here[ack_index] = ack_in && ack_expected;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_in_ready_q <= 1'b0;
+      unexp_valid_q  <= 1'b0;
+    end else begin
+      rsp_in_ready_q <= 1'b1;
+      unexp_valid_q  <= unexp_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unexp_now) begin
+      unexp_q.is_dat <= 1'b0;
+      unexp_q.src_id <= rsp_in_flit.src_id;
+      unexp_q.txn_id <= rsp_in_flit.txn_id;
+      unexp_q.opcode <= rsp_in_flit.opcode;
+    end
+  end
+
+  assign rsp_in_ready        = rsp_in_ready_q;
+  assign trk_csr_unexp_valid = unexp_valid_q;
+  assign trk_csr_unexp       = unexp_q;
+
+endmodule

@@ -1,0 +1,413 @@
+// ============================================================================
+// mhn_trk_entry.sv : State and requests of one tracker
+// ============================================================================
+
+module mhn_trk_entry
+  import mhn_pkg::*;
+  import mhn_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation and ordering
+    input logic     alloc_valid,
+    input req_op_e  alloc_opcode,
+    input node_id_t alloc_src_id,
+    input txn_id_t  alloc_txn_id,
+    input logic     alloc_chained,
+    input logic     alloc_lookup_accepted,
+    input logic     haz_woken,
+    input logic     park_wake,
+    input logic     release_recent,
+
+    // Directory
+    input logic      lookup_accepted,
+    input logic      dir_rsp_valid,
+    input dir_res_e  dir_result,
+    input loc_t      dir_loc,
+    input trk_flow_t dir_flow,
+    input logic      dir_has_snoop,
+    input logic      fast_ar_accepted,
+
+    // Snoop engine
+    input logic job_at_head,
+    input logic job_sent,
+    input logic snp_done_valid,
+    input logic snp_any_fwded,
+    input logic snp_any_data,
+
+    // Data buffer and memory
+    input logic                     buf_granted,
+    input logic      [DATBUF_W-1:0] buf_grant_line,
+    input logic                     dat_evt_valid,
+    input dat_evt_e                 dat_evt_kind,
+    input cstate_e                  dat_evt_resp,
+    input logic                     dat_evt_pass_dirty,
+    input resp_err_e                dat_evt_err,
+    input logic                     ar_accepted,
+    input logic                     aw_accepted,
+    input logic                     send_accepted,
+    input logic                     free_sent,
+    input logic                     bresp_valid,
+    input resp_err_e                bresp_err,
+
+    // Requester
+    input logic rsp_sent,
+    input logic comp_ack,
+
+    // State
+    output trk_phase_e phase,
+    output logic       idle,
+    output logic       release_now,
+    output logic       lookup_new,
+    output logic       lookup_prio,
+    output logic       lookup_replay,
+    output logic       expects_ack,
+
+    // Requests
+    output logic      buf_want,
+    output logic      ar_want,
+    output logic      aw_want,
+    output logic      send_want,
+    output logic      free_want,
+    output logic      rsp_want,
+    output rsp_op_e   rsp_opcode,
+    output resp_err_e rsp_err,
+
+    // Fields
+    output req_op_e                  opcode,
+    output node_id_t                 src_id,
+    output txn_id_t                  txn_id,
+    output cstate_e                  grant,
+    output resp_err_e                data_err,
+    output logic                     buf_held,
+    output logic      [DATBUF_W-1:0] buf_line,
+    output logic                     owner_data,
+    output logic                     to_buffer,
+    output logic                     want_bresp,
+    output loc_t                     loc
+);
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  trk_phase_e phase_q;
+  trk_phase_e phase_next;
+  trk_flow_t  flow_q;
+  trk_flow_t  flow_next;
+  trk_prog_t  prog_q;
+  trk_prog_t  prog_next;
+  loc_t       loc_q;
+  loc_t       loc_next;
+  req_op_e    opcode_q;
+  node_id_t   src_id_q;
+  txn_id_t    txn_id_q;
+
+  logic       in_flow;
+  logic       dir_done;
+  logic       dir_retry;
+  logic       atomic_q;
+  logic       snoop_finished;
+  logic       need_send;
+  logic       write_settled;
+  logic       data_expected;
+  logic       rsp1_want;
+  logic       comp2_want;
+  logic       dir_to_buffer;
+
+  // ==========================================================================
+  // Flow conditions
+  // ==========================================================================
+
+  assign in_flow = (phase_q == PH_FLOW);
+  assign dir_done = dir_rsp_valid && (dir_result == DIR_RES_DONE);
+  assign dir_retry = dir_rsp_valid && (dir_result != DIR_RES_DONE);
+  assign atomic_q = op_is_atomic(opcode_q);
+  assign dir_to_buffer = trk_flow_to_buffer(dir_flow);
+
+  assign snoop_finished = !prog_q.job_wait && !prog_q.snp_wait;
+  assign to_buffer = trk_flow_to_buffer(flow_q);
+  assign need_send = !flow_q.data_from_req && !prog_q.snp_fwded && (to_buffer || prog_q.snp_data);
+  assign write_settled = !prog_q.dirty || prog_q.aw_done;
+  assign data_expected = flow_q.data_from_req || to_buffer;
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+
+  // Lines go to trackers whose snoop job has left, or to the job at the head
+  // of the queue when its snoop may return data. A line is then never held
+  // by a tracker waiting behind the queue head.
+  assign buf_want = in_flow && prog_q.buf_need &&
+      (!prog_q.job_wait || (flow_q.snp_owner_data && job_at_head));
+
+  assign ar_want = in_flow && prog_q.ar_need;
+
+  assign aw_want = in_flow && prog_q.buf_held && snoop_finished && prog_q.data_in &&
+      prog_q.dirty && !prog_q.aw_done;
+
+  // A line that is both written and sent goes to AXI first, so that the send
+  // can always give the line up
+  assign send_want = in_flow && prog_q.buf_held && snoop_finished && need_send &&
+      prog_q.data_in && write_settled;
+
+  assign free_want = in_flow && prog_q.buf_held && snoop_finished && !need_send &&
+      (prog_q.data_in ? write_settled : !data_expected);
+
+  // Responses on RSP out
+  always_comb begin
+    rsp1_want = 1'b0;
+    if (in_flow && !prog_q.rsp1_done) begin
+      if (flow_q.first_rsp == RSP1_COMP) begin
+        rsp1_want = snoop_finished;
+      end else begin
+        rsp1_want = prog_q.buf_held;
+      end
+    end
+  end
+
+  assign comp2_want = in_flow && prog_q.rsp1_done && !prog_q.comp2_done && prog_q.bresp_got;
+  assign rsp_want   = rsp1_want || comp2_want;
+
+  always_comb begin
+    rsp_opcode = RSP_COMP;
+    if (!comp2_want) begin
+      unique case (flow_q.first_rsp)
+        RSP1_COMP_DBID: rsp_opcode = RSP_COMP_DBID;
+        RSP1_DBID:      rsp_opcode = RSP_DBID;
+        default:        rsp_opcode = RSP_COMP;
+      endcase
+    end
+  end
+
+  assign rsp_err = (rsp_opcode == RSP_COMP) ? prog_q.err : ERR_OK;
+
+  // ==========================================================================
+  // Release
+  // ==========================================================================
+
+  assign release_now = in_flow && prog_q.rsp1_done && prog_q.comp2_done && snoop_finished &&
+      !prog_q.buf_need && !prog_q.buf_held && !prog_q.ar_need &&
+      (!flow_q.wait_comp_ack || prog_q.comp_ack);
+
+  assign expects_ack = in_flow && flow_q.wait_comp_ack && !prog_q.comp_ack;
+
+  // ==========================================================================
+  // Phase
+  // ==========================================================================
+
+  always_comb begin
+    phase_next = phase_q;
+    unique case (phase_q)
+      PH_IDLE: begin
+        if (alloc_valid) begin
+          if (alloc_chained) begin
+            phase_next = PH_CHAINED;
+          end else if (op_is_atomic(alloc_opcode)) begin
+            phase_next = PH_FLOW;
+          end else if (alloc_lookup_accepted) begin
+            phase_next = PH_DIR;
+          end else begin
+            phase_next = PH_LOOKUP_NEW;
+          end
+        end
+      end
+      PH_CHAINED: begin
+        if (haz_woken) begin
+          phase_next = atomic_q ? PH_FLOW : PH_LOOKUP_WOKEN;
+        end
+      end
+      PH_LOOKUP_NEW, PH_LOOKUP_WOKEN, PH_LOOKUP_REPLAY: begin
+        if (lookup_accepted) begin
+          phase_next = PH_DIR;
+        end
+      end
+      PH_PARKED: begin
+        if (park_wake) begin
+          phase_next = PH_LOOKUP_REPLAY;
+        end
+      end
+      PH_DIR: begin
+        if (dir_done) begin
+          phase_next = PH_FLOW;
+        end else if (dir_retry) begin
+          // A lock released while this lookup was in the pipeline may not have
+          // been seen by its lock mask, so such a park replays at once
+          phase_next = release_recent ? PH_LOOKUP_REPLAY : PH_PARKED;
+        end
+      end
+      PH_FLOW: begin
+        if (release_now) begin
+          phase_next = PH_IDLE;
+        end
+      end
+      default: phase_next = PH_IDLE;
+    endcase
+  end
+
+  // ==========================================================================
+  // Flow and progress
+  // ==========================================================================
+
+  always_comb begin
+    flow_next = flow_q;
+    prog_next = prog_q;
+    loc_next  = loc_q;
+
+    // Allocation: the refused flow stands only for atomics
+    if (alloc_valid) begin
+      flow_next            = trk_flow_refused();
+      prog_next            = '0;
+      prog_next.comp2_done = 1'b1;
+      prog_next.err        = ERR_NDERR;
+    end
+
+    // Lookup done
+    if (dir_done) begin
+      flow_next = dir_flow;
+      prog_next = '0;
+      prog_next.job_wait = dir_has_snoop;
+      prog_next.snp_wait = dir_has_snoop;
+      prog_next.buf_need = dir_flow.snp_owner_data || dir_flow.data_from_req || dir_to_buffer;
+      prog_next.ar_need = (dir_flow.mem_read == MRD_DIRECT) && !dir_to_buffer && !fast_ar_accepted;
+      prog_next.rsp1_done  = (dir_flow.first_rsp == RSP1_COMP_DATA) ||
+          (dir_flow.first_rsp == RSP1_FWD);
+      prog_next.comp2_done = (dir_flow.first_rsp != RSP1_DBID);
+      loc_next = dir_loc;
+    end
+
+    if (in_flow) begin
+      // Snoop engine
+      if (job_sent) begin
+        prog_next.job_wait = 1'b0;
+      end
+      if (snp_done_valid) begin
+        prog_next.snp_wait  = 1'b0;
+        prog_next.snp_fwded = snp_any_fwded;
+        prog_next.snp_data  = snp_any_data && flow_q.snp_owner_data;
+        if ((flow_q.mem_read == MRD_IF_NODATA) && !snp_any_fwded &&
+            !(snp_any_data && flow_q.snp_owner_data)) begin
+          prog_next.ar_need = 1'b1;
+        end
+      end
+
+      // Buffer line
+      if (buf_granted) begin
+        prog_next.buf_need = 1'b0;
+        prog_next.buf_held = 1'b1;
+        prog_next.buf_line = buf_grant_line;
+        if (to_buffer && (flow_q.mem_read != MRD_IF_NODATA)) begin
+          prog_next.ar_need = 1'b1;
+        end
+      end
+      if (dat_evt_valid) begin
+        unique case (dat_evt_kind)
+          DEV_WRITE_DATA: begin
+            if (flow_q.data_from_req) begin
+              prog_next.data_in = 1'b1;
+              prog_next.dirty   = (flow_q.first_rsp == RSP1_DBID) ||
+                  (dat_evt_resp == ST_UD) || (dat_evt_resp == ST_SD);
+            end
+          end
+          DEV_SNOOP_DATA: begin
+            if (!flow_q.data_from_req) begin
+              prog_next.data_in = 1'b1;
+              prog_next.dirty   = dat_evt_pass_dirty;
+              prog_next.err     = dat_evt_err;
+            end
+          end
+          DEV_MEM_DATA: begin
+            if (!flow_q.data_from_req) begin
+              prog_next.data_in = 1'b1;
+              prog_next.err     = dat_evt_err;
+            end
+          end
+          default: ;
+        endcase
+      end
+      if (send_accepted || free_sent) begin
+        prog_next.buf_held = 1'b0;
+      end
+
+      // Memory
+      if (ar_accepted) begin
+        prog_next.ar_need = 1'b0;
+      end
+      if (aw_accepted) begin
+        prog_next.aw_done = 1'b1;
+      end
+      if (bresp_valid) begin
+        prog_next.bresp_got = 1'b1;
+        prog_next.err       = bresp_err;
+      end
+
+      // Requester
+      if (rsp_sent) begin
+        if (comp2_want) begin
+          prog_next.comp2_done = 1'b1;
+        end else begin
+          prog_next.rsp1_done = 1'b1;
+        end
+      end
+      if (comp_ack) begin
+        prog_next.comp_ack = 1'b1;
+      end
+    end
+
+    // Release clears the lock in the next cycle
+    if (release_now) begin
+      prog_next = '0;
+      loc_next  = '0;
+    end
+  end
+
+  // ==========================================================================
+  // State registers
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= PH_IDLE;
+      flow_q  <= '0;
+      prog_q  <= '0;
+      loc_q   <= '0;
+    end else begin
+      phase_q <= phase_next;
+      flow_q  <= flow_next;
+      prog_q  <= prog_next;
+      loc_q   <= loc_next;
+    end
+  end
+
+  // Request fields
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      opcode_q <= alloc_opcode;
+      src_id_q <= alloc_src_id;
+      txn_id_q <= alloc_txn_id;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign phase         = phase_q;
+  assign idle          = (phase_q == PH_IDLE);
+  assign lookup_new    = (phase_q == PH_LOOKUP_NEW);
+  assign lookup_prio   = (phase_q == PH_LOOKUP_WOKEN) || (phase_q == PH_LOOKUP_REPLAY);
+  assign lookup_replay = (phase_q == PH_LOOKUP_REPLAY);
+
+  assign opcode        = opcode_q;
+  assign src_id        = src_id_q;
+  assign txn_id        = txn_id_q;
+  assign grant         = flow_q.grant;
+  assign data_err      = prog_q.err;
+  assign buf_held      = prog_q.buf_held;
+  assign buf_line      = prog_q.buf_line;
+  assign owner_data    = flow_q.snp_owner_data;
+  assign want_bresp    = (flow_q.first_rsp == RSP1_DBID);
+  assign loc           = loc_q;
+
+endmodule

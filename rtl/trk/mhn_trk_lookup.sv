@@ -1,0 +1,142 @@
+// ============================================================================
+// mhn_trk_lookup.sv : Directory lookup issue and cancel
+// ============================================================================
+
+module mhn_trk_lookup
+  import mhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // New request in I1
+    input  logic     alloc_valid,
+    input  trk_idx_t alloc_trk,
+    input  req_op_e  alloc_opcode,
+    input  node_id_t alloc_src_id,
+    input  line_t    alloc_line,
+    input  logic     haz_trk_chained,
+    output logic     alloc_lookup_accepted,
+
+    // Trackers waiting for the port
+    input  logic     [NUM_TRK-1:0] entry_lookup_new,
+    input  logic     [NUM_TRK-1:0] entry_lookup_prio,
+    input  logic     [NUM_TRK-1:0] entry_lookup_replay,
+    input  req_op_e                entry_opcode         [NUM_TRK],
+    input  node_id_t               entry_src_id         [NUM_TRK],
+    input  line_t                  haz_trk_line         [NUM_TRK],
+    output logic     [NUM_TRK-1:0] entry_lookup_accepted,
+
+    // Snoop job budget
+    input logic [SNP_JOB_W:0] snp_trk_free_jobs,
+    input logic [SNP_JOB_W:0] jobs_held,
+
+    // Directory port
+    output logic         trk_dir_req_valid,
+    output trk_dir_req_t trk_dir_req,
+    input  logic         dir_trk_req_ready,
+    output logic         trk_dir_kill,
+    input  logic         dir_trk_rsp_valid
+);
+
+  localparam int CountWidth = SNP_JOB_W + 2;
+
+  logic     [   NUM_TRK-1:0] queued_request;
+  logic                      queued_any;
+  logic                      queued_valid;
+  logic     [   NUM_TRK-1:0] queued_grant;
+  trk_idx_t                  queued_index;
+  logic                      fast_valid;
+  logic                      budget_ok;
+  logic                      accept;
+  logic                      fast_accept;
+  logic                      kill_q;
+  logic     [CountWidth-1:0] lookups_out_q;
+  logic     [CountWidth-1:0] lookups_out_next;
+  logic     [CountWidth-1:0] budget_used;
+
+  // ==========================================================================
+  // Budget
+  // ==========================================================================
+
+  // Lookups are counted from acceptance to response, not by stage, because a
+  // corrected row spends one more cycle in D3
+  assign budget_used    = lookups_out_q + CountWidth'(jobs_held);
+  assign budget_ok      = budget_used < CountWidth'(snp_trk_free_jobs);
+
+  // ==========================================================================
+  // Arbitration
+  // ==========================================================================
+
+  // Replays and woken successors go ahead of new lookups
+  assign queued_request = (|entry_lookup_prio) ? entry_lookup_prio : entry_lookup_new;
+  assign queued_any     = |queued_request;
+
+  mhn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (queued_request),
+      .advance    (accept && queued_any),
+      .grant_valid(queued_valid),
+      .grant      (queued_grant),
+      .grant_index(queued_index)
+  );
+
+  // The new request takes the port only when no tracker is waiting for it
+  assign fast_valid            = alloc_valid && !op_is_atomic(alloc_opcode) && !queued_any;
+
+  assign trk_dir_req_valid     = budget_ok && (queued_valid || fast_valid);
+  assign accept                = trk_dir_req_valid && dir_trk_req_ready;
+  assign fast_accept           = accept && !queued_any;
+
+  assign alloc_lookup_accepted = fast_accept;
+  assign entry_lookup_accepted = (accept && queued_any) ? queued_grant : '0;
+
+  always_comb begin
+    trk_dir_req.op = DIR_OP_LOOKUP;
+    if (queued_any) begin
+      trk_dir_req.trk    = queued_index;
+      trk_dir_req.opcode = entry_opcode[queued_index];
+      trk_dir_req.src_id = entry_src_id[queued_index];
+      trk_dir_req.line   = haz_trk_line[queued_index];
+      trk_dir_req.replay = entry_lookup_replay[queued_index];
+    end else begin
+      trk_dir_req.trk    = alloc_trk;
+      trk_dir_req.opcode = alloc_opcode;
+      trk_dir_req.src_id = alloc_src_id;
+      trk_dir_req.line   = alloc_line;
+      trk_dir_req.replay = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Cancel and count
+  // ==========================================================================
+
+  always_comb begin
+    lookups_out_next = lookups_out_q;
+    if (accept) begin
+      lookups_out_next = lookups_out_next + 1'b1;
+    end
+    if (kill_q) begin
+      lookups_out_next = lookups_out_next - 1'b1;
+    end
+    if (dir_trk_rsp_valid) begin
+      lookups_out_next = lookups_out_next - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_q        <= 1'b0;
+      lookups_out_q <= '0;
+    end else begin
+      kill_q        <= fast_accept && haz_trk_chained;
+      lookups_out_q <= lookups_out_next;
+    end
+  end
+
+  assign trk_dir_kill = kill_q;
+
+endmodule

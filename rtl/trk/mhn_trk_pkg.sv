@@ -1,0 +1,102 @@
+// ============================================================================
+// mhn_trk_pkg.sv : Types private to the trackers
+// ============================================================================
+
+package mhn_trk_pkg;
+
+  import mhn_pkg::*;
+
+  // ==========================================================================
+  // Tracker phase
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    PH_IDLE          = 3'h0,
+    PH_CHAINED       = 3'h1,
+    PH_LOOKUP_NEW    = 3'h2,
+    PH_LOOKUP_WOKEN  = 3'h3,
+    PH_LOOKUP_REPLAY = 3'h4,
+    PH_PARKED        = 3'h5,
+    PH_DIR           = 3'h6,
+    PH_FLOW          = 3'h7
+  } trk_phase_e;
+
+  // ==========================================================================
+  // Flow fields kept per tracker
+  // ==========================================================================
+
+  typedef struct packed {
+    cstate_e    grant;
+    first_rsp_e first_rsp;
+    mem_read_e  mem_read;
+    logic       wait_comp_ack;
+    logic       data_from_req;
+    logic       snp_owner_data;
+  } trk_flow_t;
+
+  // Progress of one flow
+  typedef struct packed {
+    logic                job_wait;
+    logic                snp_wait;
+    logic                snp_fwded;
+    logic                snp_data;
+    logic                buf_need;
+    logic                buf_held;
+    logic [DATBUF_W-1:0] buf_line;
+    logic                data_in;
+    logic                dirty;
+    logic                ar_need;
+    logic                aw_done;
+    logic                rsp1_done;
+    logic                comp2_done;
+    logic                bresp_got;
+    logic                comp_ack;
+    resp_err_e           err;
+  } trk_prog_t;
+
+  // Snoop job waiting for the snoop engine
+  typedef struct packed {
+    trk_idx_t trk;
+    snp_op_e  snp_op;
+    snp_tgt_e snp_tgt;
+    state_t   prior;
+  } trk_job_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only part of each flow is kept or tested
+  function automatic trk_flow_t trk_flow_keep(flow_t flow);
+    trk_flow_t kept;
+    kept.grant          = flow.grant;
+    kept.first_rsp      = flow.first_rsp;
+    kept.mem_read       = flow.mem_read;
+    kept.wait_comp_ack  = flow.wait_comp_ack;
+    kept.data_from_req  = flow.data_from_req;
+    kept.snp_owner_data = flow.snp_owner_data;
+    return kept;
+  endfunction
+
+  // A read with no CompAck to close it lands in a buffer line, because only
+  // the send from the buffer tells the tracker that its data has left.
+  function automatic logic trk_flow_to_buffer(trk_flow_t flow);
+    return (flow.mem_read == MRD_BUFFERED) ||
+        ((flow.first_rsp == RSP1_COMP_DATA) && !flow.wait_comp_ack);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Flow of a request that takes no lookup: a Comp with a non-data error
+  function automatic trk_flow_t trk_flow_refused();
+    trk_flow_t flow;
+    flow.grant          = ST_I;
+    flow.first_rsp      = RSP1_COMP;
+    flow.mem_read       = MRD_NONE;
+    flow.wait_comp_ack  = 1'b0;
+    flow.data_from_req  = 1'b0;
+    flow.snp_owner_data = 1'b0;
+    return flow;
+  endfunction
+
+endpackage
