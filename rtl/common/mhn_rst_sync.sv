@@ -10,7 +10,11 @@ module mhn_rst_sync #(
     output logic sync_rst_n
 );
 
+  // The last stage drives the asynchronous reset of the logic behind it and is
+  // also shifted here, which is what a synchronizer is.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] stage_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   if (STAGES < 2) begin : gen_bad_stages
     $error("mhn_rst_sync: STAGES %0d is below 2", STAGES);

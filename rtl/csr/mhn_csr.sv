@@ -142,18 +142,27 @@ module mhn_csr
   logic         [          TRK_W:0] active_peak;
 
   logic         [   APB_DATA_W-1:0] read_data;
+  logic                             apb_open;
 
   // ==========================================================================
   // APB access
   // ==========================================================================
 
-  // PREADY is gated by the synchronized reset so that no access completes
-  // while the registers are held in reset. From the first cycle after reset
-  // every access completes with no wait state.
-  assign access       = apb_psel && apb_penable;
+  // No access completes while the registers are in reset. The open flag rises
+  // in the first cycle after reset, which is never later than the access phase
+  // of a transfer whose setup phase falls in that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_open <= 1'b0;
+    end else begin
+      apb_open <= 1'b1;
+    end
+  end
+
+  assign access       = apb_psel && apb_penable && apb_open;
   assign write_access = access && apb_pwrite;
   assign word_addr    = apb_paddr[APB_ADDR_W-1:2];
-  assign apb_pready   = access && rst_n;
+  assign apb_pready   = access;
   assign apb_pslverr  = 1'b0;
 
   always_comb begin
