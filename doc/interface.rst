@@ -99,10 +99,14 @@ the flit and valid stay unchanged until the transfer. Valid never depends on rea
 cycle, and ready may depend on valid. The slice applies these rules to its outputs and relies on
 them at its inputs.
 
-From the first cycle after reset, ``rsp_in_ready`` and ``dat_in_ready`` are high in every cycle,
-because the slice reserves room for every response and data flit before it asks for it.
-``req_in_ready`` is low until the scrub is done (section 12), and afterwards only while a RetryAck
-or error Comp of an earlier request is waiting for RSP out. At most one request is taken per cycle.
+``rsp_in_ready`` and ``dat_in_ready`` are low in the first cycle after reset and high in every
+cycle from the second (section 12), because the slice reserves room for every response and data
+flit before it asks for it. ``req_in_ready`` is low until the scrub is done, and afterwards only
+while a RetryAck or error Comp of an earlier request is waiting for RSP out. At most one request is
+taken per cycle.
+
+Memory read data is either streamed from the R channel to DAT out or sent later from the data
+buffer. When flits of both kinds wait for DAT out, they are sent one flit of each kind in turn.
 
 2.3 AXI4 master
 ---------------
@@ -153,11 +157,14 @@ Port                    Width Direction Meaning
 ``m_axi_rlast``         1     in        High on the second beat
 ======================= ===== ========= ============================================================
 
-W beats follow the order of the AW addresses. ``m_axi_wstrb`` is all ones except in a
-WriteUniquePtl that writes only the bytes of the request (section 6.6). The memory may interleave R
-beats of different IDs and must return the beats of one burst in order. ``m_axi_rready`` may be low
-while DAT out is stalled, and ``m_axi_bready`` may be low. EXOKAY is treated as OKAY. Section 8.8
-gives the order of accesses to one line.
+W beats follow the order of the AW addresses. The W beats of a write may be issued before its AW
+handshake, which AXI4 allows, and the memory must accept them. ``m_axi_wstrb`` is all ones except
+in a WriteUniquePtl that writes only the bytes of the request (section 6.6). The memory may
+interleave R beats of different IDs and must return the beats of one burst in order.
+``m_axi_rready`` is low in the first cycle after reset (section 12) and may be low while DAT out is
+stalled, and ``m_axi_bready`` may be low. EXOKAY is treated as OKAY. A B response whose
+``m_axi_bid`` has no outstanding write is ignored. Section 8.8 gives the order of accesses to one
+line.
 
 2.4 APB4 slave
 --------------
@@ -172,9 +179,10 @@ Port                    Width Direction Meaning
 ``apb_pwrite``          1     in        Write (1) or read (0)
 ``apb_paddr``           12    in        Byte address, bits 1:0 ignored
 ``apb_pwdata``          32    in        Write data
-``apb_pstrb``           4     in        Write strobes, ignored (every write writes all 32 bits)
+``apb_pstrb``           4     in        Write strobes (section 11)
 ``apb_pprot``           3     in        Protection, ignored
-``apb_pready``          1     out       High in every access phase, so no wait states
+``apb_pready``          1     out       High in every access phase from the first cycle after
+                                        reset, so no wait states
 ``apb_prdata``          32    out       Read data, valid in the access phase of a read
 ``apb_pslverr``         1     out       Always low
 ======================= ===== ========= ============================================================
@@ -447,9 +455,11 @@ NonCopyBackWrData   t       n     I        0                         OK         
 =================== ======= ===== ======== ========================= ========== =====================
 
 The slice finds the tracker of a CompAck, CopyBackWrData or NonCopyBackWrData by its ``dbid``, and
-the tracker or back-invalidation slot of a snoop response by its ``txn_id``. It does not use the
-``txn_id`` of CompAck and write data, nor the ``err`` field of any flit it receives, and requesters
-send the values in the table.
+the tracker or back-invalidation slot of a snoop response by its ``txn_id``. Write data is placed
+in the buffer line reserved for its ``dbid``, and snoop data in the line reserved for its
+``txn_id``. The slice does not use the ``txn_id`` of CompAck and write data, nor the ``err`` field
+of any flit it receives (write and snoop data included), and requesters send the values in the
+table.
 
 The ``resp`` of a snoop response is the state of the core after the snoop. The ``resp`` of
 CopyBackWrData is the state of the written-back line when the data is sent, after any snoop that
@@ -563,12 +573,12 @@ slice does when a rule is broken is not specified, except where section 9 says o
 
 A request that passes its field checks and finds a free tracker is accepted. The number of trackers
 is 64 (16 in the layout configuration). A tracker is free from the cycle after its transaction
-completes (section 6.9).
+completes (section 6.9), and the intake counts it one cycle later (section 8.5).
 
-An uncredited request is accepted only when the number of free trackers is larger than the number
-of reserved trackers. Otherwise it gets a RetryAck with its TxnID, takes no tracker, and one credit
-is owed to its requester. The requester keeps the request and resends it, with ``credited`` set,
-once it has received a CreditGrant.
+An uncredited request is accepted only while the number of free trackers is larger than the number
+of reserved trackers and no online requester is owed a credit. Otherwise it gets a RetryAck with
+its TxnID, takes no tracker, and one credit is owed to its requester. The requester keeps the
+request and resends it, with ``credited`` set, once it has received a CreditGrant.
 
 When a tracker becomes free while any requester is owed a credit, the tracker is reserved, one
 owed credit of the next owed requester in round-robin order becomes a granted credit, and a
@@ -748,6 +758,9 @@ merged line or the new bytes alone, and the memory content is the same.
 
 6.7 Atomics
 -----------
+
+Atomics are not built in this release, and every atomic is refused with Comp NDERR (section 9.1).
+The flow below is the specified behaviour.
 
 An atomic executes at home after every copy of the line, the requester's included, has been
 removed. The table below gives the snoops and the source of the old line. In every case the
@@ -971,7 +984,7 @@ credit.
 An atomic is served in its line's order like any other request. It sees the result of every
 earlier write to the line, including dirty data held by a core, and every later request sees its
 result. Atomics to one line from any requesters take effect one after another, and atomics to
-different lines are not ordered.
+different lines are not ordered. Atomics are refused in this release (section 6.7).
 
 8.7 Back-invalidation against a new request
 -------------------------------------------
@@ -992,6 +1005,8 @@ The slice keeps the memory accesses of one line in the line's order:
 
 * While a write to a line has no BRESP, a later write to the same line uses the same AWID, so
   memory receives them in order.
+* At most 4 writes per AWID are outstanding. A fifth write to a line waits until one of the writes
+  with its AWID has its BRESP.
 * No AR of a line is issued while a write to that line has no BRESP.
 
 Accesses to different lines have no defined order. R and B responses of different IDs may come
@@ -1004,7 +1019,8 @@ A purge operation on set S and any operation that moves an entry of S between th
 victim directory are ordered in the directory pipeline. The purge therefore removes the purged core
 from every pointer entry of S and from every valid, non-draining victim entry of S, whichever way
 the entry moved. COARSE entries keep their group bits. A purge has no effect at the ports except
-through the snoops that later requests no longer send to the purged core.
+through the snoops that later requests no longer send to the purged core. The purge is not built
+in this release (section 11).
 
 =====================================================================================================
 9 Errors
@@ -1036,6 +1052,10 @@ REQERR_SEEN bit of the kind is set, the first failure since REQERR_SEEN was all 
 REQERR_INFO and REQERR_ADDR, and IRQ_STATUS.REQ_ERR is set. A credited request that fails a check
 after using its credit returns its reservation (section 8.5).
 
+Atomics are not built in this release. An atomic that passes every check in the table is refused in
+the same way and reported with the kind opcode (code 0), which sets REQERR_SEEN bit 0. An atomic
+that fails a check is reported with the kind of that check.
+
 9.2 Memory read errors
 ----------------------
 
@@ -1043,10 +1063,10 @@ RRESP is mapped per beat: OKAY and EXOKAY to OK, SLVERR to DERR and DECERR to ND
 memory read reaches the requester as in the list below.
 
 * A read for a requester (ReadShared, ReadUnique, CleanUnique served as ReadUnique, ReadOnce) still
-  returns CompData. Each flit carries the error of the beat it was read from. When the data waited
-  in the slice for snoop responses, both flits may instead carry the more severe error of the two
-  beats (NDERR over DERR over OK). The granted state, the entry and the CompAck are as without
-  error, and the data of a flit with an error is not valid.
+  returns CompData. Data streamed from the R channel carries in each flit the error of its own
+  beat. Data that waited in the data buffer (for example for snoop responses) carries the more
+  severe error of the two beats (NDERR over DERR over OK) in both flits. The granted state, the
+  entry and the CompAck are as without error, and the data of a flit with an error is not valid.
 * An atomic whose memory read fails is aborted. Memory is not written, the entry still becomes INV,
   and the final response carries the read error (Comp for AtomicStore, CompData with the error in
   both flits for the others).
@@ -1065,19 +1085,26 @@ and sets IRQ_STATUS.MEM_WERR. No message is sent for it.
 
 A flit on RSP in or DAT in is unexpected in the cases below:
 
-* Its opcode is not one that the slice accepts on that channel (section 3.1).
+* Its opcode is not one that the slice accepts on that channel (section 3.1). On DAT in these are
+  SnpRespData, SnpRespDataFwded, CopyBackWrData and NonCopyBackWrData.
 * A CompAck whose ``dbid`` names a tracker that is not waiting for a CompAck.
-* CopyBackWrData or NonCopyBackWrData whose ``dbid`` names a tracker that did not ask for write
-  data, or that already has both flits.
 * SnpResp or SnpRespFwded whose ``txn_id`` names a tracker or slot with no snoop outstanding.
-* SnpRespData or SnpRespDataFwded whose ``txn_id`` names a tracker or slot that reserved no buffer
-  room for snoop data.
+* CopyBackWrData or NonCopyBackWrData whose ``dbid`` matches no buffer line reserved for write
+  data, or SnpRespData or SnpRespDataFwded whose ``txn_id`` matches no line reserved for snoop
+  data.
+* A DAT flit whose ``data_id`` was already received for the same message.
+* A DAT flit for a buffer line whose send on DAT out or memory write is still pending.
 
 An unexpected flit is dropped and changes no transaction. Each one adds 1 to UNEXP_COUNT and sets
 IRQ_STATUS.UNEXP, and the first one since IRQ_STATUS.UNEXP was clear is logged in UNEXP_INFO. The
 slice does not check the source of a response, so a response from a core that was not snooped,
 while the named tracker has other snoops outstanding, is counted as one of them. That is a
 requester error that the slice cannot detect.
+
+Two limitations of the logging apply in this release. When an unexpected snoop response and an
+unexpected snoop data flit arrive in the same cycle, only the response is counted in UNEXP_COUNT
+and logged. Snoop data that reaches its buffer line but answers no outstanding snoop is logged in
+UNEXP_INFO with source 0.
 
 9.5 Directory errors
 --------------------
@@ -1265,10 +1292,12 @@ that hits it waits for that completion (section 8.7).
 11 Registers
 =====================================================================================================
 
-The registers are 32 bits wide at byte offsets on the 12-bit APB address. Every access completes
-without wait states (PREADY is high in every access phase) and PSLVERR is always low. Unmapped
-offsets read 0 and ignore writes, and a write to a read-only register is ignored. Counters are 32
-bits, wrap, and are cleared by any write. The register map is given in the table below.
+The registers are 32 bits wide at byte offsets on the 12-bit APB address. PADDR[1:0] and PPROT are
+ignored. Every access completes without wait states (PREADY is high in every access phase from the
+first cycle after reset) and PSLVERR is always low. Unmapped offsets read 0 and ignore writes, and
+a write to a read-only register is ignored. A write to a RW or W1C register acts only on the bytes
+whose PSTRB bit is set. Counters are 32 bits and wrap. Any write clears a counter, UNEXP_COUNT or
+TRK_HWM, whatever its strobes. The register map is given in the table below.
 
 ====== =============== ========== ============ ==================================================
 Offset Name            Access     Reset        Fields
@@ -1306,8 +1335,12 @@ Offset Name            Access     Reset        Fields
                                                VIC_EN is 0
 0x070  CNT_VIC_HIT     counter    0            Lookups that hit a victim entry
 0x074  TRK_HWM         RO, write  0            [6:0] highest number of busy trackers seen
-                       clears
+                       clears                  since reset or the last write
 ====== =============== ========== ============ ==================================================
+
+After a write, TRK_HWM restarts from the current number of busy trackers. Nothing drives
+IRQ_STATUS.RETIRE_OVF, CNT_BINV_OVF, CNT_BINV_OTHER, CNT_VIC_HIT or ECC_LOG in this release, so
+they read 0 (section 14).
 
 The error interrupt ``irq_err`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 Events set IRQ_STATUS bits whether or not they are enabled, and writing 1 to a bit clears it.
@@ -1319,7 +1352,10 @@ it. The opcode of a RSP flit is 4 bits and that of a DAT flit 3 bits, zero-exten
 
 Writing 1 to CTRL.PURGE_START starts a purge of the core in PURGE_TARGET and sets
 STATUS.PURGE_BUSY until the purge has visited every set. A start before STATUS.SCRUB_DONE is set,
-or while a purge is busy, is refused: no purge runs and IRQ_STATUS.PURGE_REFUSED is set.
+or while a purge is busy, is refused. No purge then runs and IRQ_STATUS.PURGE_REFUSED is set.
+
+The purge is not built in this release. A start before STATUS.SCRUB_DONE is set is refused as
+above, a start after it has no effect, and STATUS.PURGE_BUSY reads 0.
 
 To take core c offline, software flushes its cache, stops its requests, sets its OFFLINE bit and
 starts a purge of c. From then on requests from c are refused with the offline check, snoops are
@@ -1338,6 +1374,16 @@ port accepts a transfer during reset. Assertion takes effect asynchronously. Rel
 two-stage synchronizer, so the logic leaves reset at the second rising edge of ``clk`` at which
 ``rst_n`` is high. The cycle after that edge is the first cycle after reset.
 
+The ready outputs below rise at fixed cycles after reset, as given in the table.
+
+======================================== =================================================
+Output                                   First cycle in which it can be high
+======================================== =================================================
+``apb_pready``                           First cycle after reset, in an access phase
+``rsp_in_ready``, ``dat_in_ready``,      Second cycle after reset
+``m_axi_rready``
+======================================== =================================================
+
 Reset drops every transaction and every credit, and returns every register to its reset value. The
 environment must be reset with the slice: caches are emptied without writebacks, flits in flight on
 the mesh are dropped, requesters forget their outstanding requests and credits, and the memory
@@ -1345,12 +1391,14 @@ drops its outstanding AXI transactions. Memory contents may be kept.
 
 After reset the slice scrubs the directory. It writes every row once with all-zero data, which is
 INV entries with valid check bits and a zero PLRU, 2,048 writes (256 in the layout configuration).
-When the scrub is done, STATUS.SCRUB_DONE is set and ``req_in_ready`` may rise. Before that, the
-first cycle after reset may carry the items below:
+When the scrub is done, STATUS.SCRUB_DONE is set and ``req_in_ready`` may rise. While the scrub
+runs, the slice handles the items below:
 
-* An APB access phase, which completes in that cycle. The scrub does not block the registers.
-* RSP in and DAT in flits, which are taken and dropped as unexpected (section 9.4).
-* A purge start, which is refused (section 11).
+* An APB access phase completes in the cycle in which it is presented. The scrub does not block the
+  registers.
+* RSP in and DAT in flits are taken from the second cycle after reset and dropped as unexpected
+  (section 9.4).
+* A purge start is refused (section 11).
 
 No snoop, response, data or AXI access leaves the slice until a request has been accepted.
 
@@ -1392,6 +1440,9 @@ The throughput test runs under the conditions below:
 * The rate is counted over the run after the first 2,000 cycles, and the test also reports the
   RetryAck count and TRK_HWM.
 
+The overflow target cannot be measured in this release, because CNT_BINV_OVF and CNT_BINV_OTHER
+read 0 until the victim directory and back-invalidation are built (section 14).
+
 =====================================================================================================
 14 Features not yet built
 =====================================================================================================
@@ -1405,12 +1456,15 @@ Feature                                      Sections
 ============================================ ===================================================
 Victim directory, promotion and refill       10.4, 10.5
 Back-invalidation                            6.8, 8.7
-ECC correction, rewrite and the retire table 9.5, 10.3
-Purge                                        8.9, 11
-Atomics                                      6.7, 8.6, 9.2, 9.3
+ECC correction and rewrite                   9.5, 10.3
+Retire table                                 9.5
+Purge (a start is refused or has no effect)  8.9, 11
+Atomics (refused with Comp NDERR)            6.7, 8.6, 9.1, 9.2, 9.3
 I/O flows (ReadOnce, WriteUniqueFull,        6.6
 WriteUniquePtl)
 ============================================ ===================================================
+
+The registers that only these features drive read 0 (section 11).
 
 The register map has no register for freeing a retired way, so a retired way stays out of service
 until reset.

@@ -143,6 +143,8 @@ module mhn_snp
 
   logic                             out_free;
   logic                             emit_fire;
+  logic                             emit_send;
+  logic                             emit_offline;
   logic        [  NUM_SNP_JOBS-1:0] emit_grant;
   logic        [     SNP_JOB_W-1:0] emit_slot;
   // verilator lint_off UNUSEDSIGNAL
@@ -261,7 +263,11 @@ module mhn_snp
   end
 
   assign out_free  = !snp_out_valid || snp_out_ready;
-  assign emit_fire = out_free && emit_any;
+  // A target marked offline since its job was loaded is passed over without a
+  // snoop, so no snoop ever leaves for a core that is offline when it is sent.
+  assign emit_offline = csr_offline_mask[emit_core];
+  assign emit_fire    = emit_any && (out_free || emit_offline);
+  assign emit_send    = emit_fire && !emit_offline;
 
   mhn_rr_arb #(
       .N(NUM_SNP_JOBS)
@@ -295,12 +301,12 @@ module mhn_snp
     if (!rst_n) begin
       snp_out_valid <= 1'b0;
     end else if (out_free) begin
-      snp_out_valid <= emit_fire;
+      snp_out_valid <= emit_send;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (emit_fire) begin
+    if (emit_send) begin
       snp_out_flit.tgt_id <= node_id_t'(emit_core);
       snp_out_flit.src_id <= strap_node_id;
       snp_out_flit.txn_id <= txn_id_t'(emit_job.trk);
@@ -364,6 +370,7 @@ module mhn_snp
   for (genvar slot = 0; slot < NUM_SNP_JOBS; slot++) begin : gen_slot
     logic                      accept_here;
     logic                      emit_here;
+    logic                      sent_here;
     logic                      done_here;
     group_cores_t              pending_left;
     logic         [GROUPS-1:0] groups_left;
@@ -375,6 +382,7 @@ module mhn_snp
 
     assign accept_here = job_fire && (alloc_slot == SNP_JOB_W'(slot));
     assign emit_here = emit_fire && emit_grant[slot];
+    assign sent_here = emit_send && emit_grant[slot];
     assign done_here = done_fire && done_grant[slot];
 
     // Next coarse group once the current one is used up
@@ -385,7 +393,7 @@ module mhn_snp
     assign next_group = first_group(groups_left);
     assign fanout_over = (pending_left == '0) && (groups_left == '0);
 
-    assign count_next = slot_count[slot] + count_t'(emit_here) - count_t'(rsp_hit[slot]) -
+    assign count_next = slot_count[slot] + count_t'(sent_here) - count_t'(rsp_hit[slot]) -
         count_t'(dat_hit[slot]);
 
     always_comb begin
