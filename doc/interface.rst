@@ -181,7 +181,7 @@ Port                    Width Direction Meaning
 ``apb_pwdata``          32    in        Write data
 ``apb_pstrb``           4     in        Write strobes (section 11)
 ``apb_pprot``           3     in        Protection, ignored
-``apb_pready``          1     out       High in every access phase from the first cycle after
+``apb_pready``          1     out       High in every access phase from the second cycle after
                                         reset, so no wait states
 ``apb_prdata``          32    out       Read data, valid in the access phase of a read
 ``apb_pslverr``         1     out       Always low
@@ -1294,7 +1294,8 @@ that hits it waits for that completion (section 8.7).
 
 The registers are 32 bits wide at byte offsets on the 12-bit APB address. PADDR[1:0] and PPROT are
 ignored. Every access completes without wait states (PREADY is high in every access phase from the
-first cycle after reset) and PSLVERR is always low. Unmapped offsets read 0 and ignore writes, and
+second cycle after reset, so a transfer whose setup phase is in the first cycle after reset takes no
+wait state) and PSLVERR is always low. Unmapped offsets read 0 and ignore writes, and
 a write to a read-only register is ignored. A write to a RW or W1C register acts only on the bytes
 whose PSTRB bit is set. Counters are 32 bits and wrap. Any write clears a counter, UNEXP_COUNT or
 TRK_HWM, whatever its strobes. The register map is given in the table below.
@@ -1379,7 +1380,7 @@ The ready outputs below rise at fixed cycles after reset, as given in the table.
 ======================================== =================================================
 Output                                   First cycle in which it can be high
 ======================================== =================================================
-``apb_pready``                           First cycle after reset, in an access phase
+``apb_pready``                           Second cycle after reset, in an access phase
 ``rsp_in_ready``, ``dat_in_ready``,      Second cycle after reset
 ``m_axi_rready``
 ======================================== =================================================
@@ -1394,8 +1395,8 @@ INV entries with valid check bits and a zero PLRU, 2,048 writes (256 in the layo
 When the scrub is done, STATUS.SCRUB_DONE is set and ``req_in_ready`` may rise. While the scrub
 runs, the slice handles the items below:
 
-* An APB access phase completes in the cycle in which it is presented. The scrub does not block the
-  registers.
+* An APB access phase completes in the cycle in which it is presented, from the second cycle after
+  reset. The scrub does not block the registers.
 * RSP in and DAT in flits are taken from the second cycle after reset and dropped as unexpected
   (section 9.4).
 * A purge start is refused (section 11).
