@@ -515,9 +515,10 @@ package mhn_pkg;
         (opcode == REQ_ATOMIC_SWAP) || (opcode == REQ_ATOMIC_COMPARE);
   endfunction
 
+  // Atomics are allowed from both classes
   function automatic logic op_is_io(req_op_e opcode);
     return (opcode == REQ_READ_ONCE) || (opcode == REQ_WRITE_UNIQUE_FULL) ||
-        (opcode == REQ_WRITE_UNIQUE_PTL) || op_is_atomic(opcode);
+        (opcode == REQ_WRITE_UNIQUE_PTL);
   endfunction
 
   function automatic logic op_is_core(req_op_e opcode);
