@@ -35,8 +35,20 @@ if [ "${SIM_COMPILE_ONLY:-0}" = 1 ]; then
   exit $?
 fi
 
+# A test that asks for a random start state gets the design's registers and
+# memories filled from that seed (+random_init=N; the plusarg is passed on)
+start_state=()
+for word in "$@"; do
+  case $word in
+    +random_init=*)
+      start_state=(--two-state="random:${word#+random_init=}" --two-state-module mhn_top)
+      ;;
+  esac
+done
+
 # One thread per run, because the test runner starts one run per core
-poppy sim -f "$filelist" --top "$top" --seed "$seed" --threads 1 "$@" > "$log" 2>&1
+poppy sim -f "$filelist" --top "$top" --seed "$seed" --threads 1 "${start_state[@]}" "$@" \
+  > "$log" 2>&1
 status=$?
 
 if [ $status -ne 0 ]; then
