@@ -1,0 +1,248 @@
+// ============================================================================
+// mhn_dir_chk.sv : Assertions bound to the directory pipeline
+// ============================================================================
+
+module mhn_dir_chk
+  import mhn_pkg::*;
+  import mhn_dir_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         trk_dir_req_valid,
+    input trk_dir_req_t                 trk_dir_req,
+    input logic                         dir_trk_req_ready,
+    input logic                         trk_dir_kill,
+    input logic                         dir_trk_rsp_valid,
+    input dir_trk_rsp_t                 dir_trk_rsp,
+    input logic                         dir_csr_scrub_done,
+    input logic                         dir_csr_ecc_valid,
+    input dir_ecc_log_t                 dir_csr_ecc,
+    input logic                         valid_d0,
+    input logic                         valid_d1,
+    input logic                         valid_d2,
+    input logic                         valid_d3,
+    input logic                         valid_d4,
+    input dir_stage_op_t                op_d0,
+    input dir_stage_op_t                op_d1,
+    input dir_stage_op_t                op_d2,
+    input dir_stage_op_t                op_d3,
+    input set_idx_t                     set_d4,
+    input logic                         corrected_d2,
+    input logic                         corrected_d3,
+    input logic                         retry_d2,
+    input logic                         advance_d2,
+    input logic                         row_write_d3,
+    input logic                         write_now_d4,
+    input logic          [NUM_WAYS-1:0] hit_ways_d2,
+    input logic                         report_valid,
+    input logic                         report_active_valid,
+    input logic                         report_active_last,
+    input logic                         report_queued_valid
+);
+
+  // ==========================================================================
+  // Reset and scrub
+  // ==========================================================================
+
+  a_outputs_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !dir_trk_req_ready && !dir_trk_rsp_valid &&
+      !dir_csr_ecc_valid && !dir_csr_scrub_done);
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
+      {dir_trk_req_ready, dir_trk_rsp_valid, dir_csr_ecc_valid, dir_csr_scrub_done}
+  ));
+
+  a_ready_after_scrub :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !dir_csr_scrub_done |-> !dir_trk_req_ready);
+
+  a_scrub_done_holds :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_csr_scrub_done |=> dir_csr_scrub_done);
+
+  // ==========================================================================
+  // Tracker port
+  // ==========================================================================
+
+  // Re-install, clear and purge operations are not built
+  a_lookup_only :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dir_req_valid |-> (trk_dir_req.op == DIR_OP_LOOKUP));
+
+  a_request_known :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_dir_req_valid |-> !$isunknown(
+      trk_dir_req
+  ));
+
+  a_kill_after_accept :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_dir_kill |-> valid_d0);
+
+  a_response_known :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_trk_rsp_valid |-> !$isunknown(
+      {dir_trk_rsp.result, dir_trk_rsp.hit, dir_trk_rsp.loc}
+  ));
+
+  a_no_wait_result :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid |-> (dir_trk_rsp.result != DIR_RES_WAIT) && !dir_trk_rsp.loc.in_vic);
+
+  a_park_is_miss :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_PARK) |->
+      !dir_trk_rsp.hit && !dir_trk_rsp.loc.valid && (dir_trk_rsp.flow.next.fmt != FMT_INV));
+
+  a_location_valid :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid |-> dir_trk_rsp.loc.valid ==
+      ((dir_trk_rsp.result == DIR_RES_DONE) && (dir_trk_rsp.flow.next.fmt != FMT_INV)));
+
+  a_miss_prior_invalid :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && !dir_trk_rsp.hit |-> (dir_trk_rsp.prior.fmt == FMT_INV));
+
+  a_response_from_d3 :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid |-> (dir_trk_rsp.trk == op_d3.trk));
+
+  // Accepted operations that are neither killed nor answered yet
+  int outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + int'(trk_dir_req_valid && dir_trk_req_ready) -
+          int'(trk_dir_kill) - int'(dir_trk_rsp_valid);
+    end
+  end
+
+  a_outstanding_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (outstanding >= 0) && (outstanding <= 3));
+
+  a_outstanding_matches_stages :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      outstanding == (int'(valid_d0) + int'(valid_d1) + int'(valid_d2) + int'(valid_d3)));
+
+  // ==========================================================================
+  // Pipeline occupancy
+  // ==========================================================================
+
+  a_read_row_landing :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d1 |-> !valid_d2 || advance_d2);
+
+  a_read_row_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d3 && !corrected_d3 |-> !valid_d2);
+
+  a_second_pass_once :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) corrected_d2 |-> !retry_d2);
+
+  a_write_row_free :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (valid_d3 && row_write_d3) || (advance_d2 && corrected_d2) |-> !valid_d4 || write_now_d4);
+
+  a_write_row_single_load :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(valid_d3 && advance_d2 && corrected_d2));
+
+  a_d3_meets_free_d4 :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d3 |-> !valid_d4 || write_now_d4);
+
+  a_slow_d3_alone :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d3 && corrected_d3 |-> !valid_d4);
+
+  a_write_waits_once :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d4 && !write_now_d4 |=> write_now_d4);
+
+  a_reads_spaced :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d0 |=> !valid_d0);
+
+  // No forwarding: a set is never read while an earlier operation on it is unwritten
+  a_same_set_read :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d0 |-> !(valid_d1 && (line_set(
+      op_d1.line
+  ) == line_set(
+      op_d0.line
+  ))) && !(valid_d2 && (line_set(
+      op_d2.line
+  ) == line_set(
+      op_d0.line
+  ))) && !(valid_d3 && (line_set(
+      op_d3.line
+  ) == line_set(
+      op_d0.line
+  ))) && !(valid_d4 && (set_d4 == line_set(
+      op_d0.line
+  ))));
+
+  a_hit_onehot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) advance_d2 |-> $onehot0(hit_ways_d2));
+
+  // ==========================================================================
+  // Uncorrectable reports
+  // ==========================================================================
+
+  a_report_no_overflow :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      report_valid |-> !report_queued_valid || report_active_last);
+
+  a_report_order :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) report_queued_valid |-> report_active_valid);
+
+  a_report_known :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_csr_ecc_valid |-> !$isunknown(
+      dir_csr_ecc
+  ));
+
+  a_report_only_slow :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) report_valid |-> corrected_d3);
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_second_pass :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) retry_d2);
+  c_write_waits :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d4 && !write_now_d4);
+  c_park :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_PARK));
+  c_kill :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_dir_kill);
+  c_report_queued :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) report_queued_valid);
+
+endmodule
+
+bind mhn_dir mhn_dir_chk u_mhn_dir_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .trk_dir_req_valid  (trk_dir_req_valid),
+    .trk_dir_req        (trk_dir_req),
+    .dir_trk_req_ready  (dir_trk_req_ready),
+    .trk_dir_kill       (trk_dir_kill),
+    .dir_trk_rsp_valid  (dir_trk_rsp_valid),
+    .dir_trk_rsp        (dir_trk_rsp),
+    .dir_csr_scrub_done (dir_csr_scrub_done),
+    .dir_csr_ecc_valid  (dir_csr_ecc_valid),
+    .dir_csr_ecc        (dir_csr_ecc),
+    .valid_d0           (valid_d0),
+    .valid_d1           (valid_d1),
+    .valid_d2           (valid_d2),
+    .valid_d3           (valid_d3),
+    .valid_d4           (valid_d4),
+    .op_d0              (op_d0),
+    .op_d1              (op_d1),
+    .op_d2              (op_d2),
+    .op_d3              (op_d3),
+    .set_d4             (set_d4),
+    .corrected_d2       (corrected_d2),
+    .corrected_d3       (corrected_d3),
+    .retry_d2           (retry_d2),
+    .advance_d2         (advance_d2),
+    .row_write_d3       (row_write_d3),
+    .write_now_d4       (write_now_d4),
+    .hit_ways_d2        (u_lookup.hit_ways),
+    .report_valid       (u_retire.report_valid),
+    .report_active_valid(u_retire.active_valid),
+    .report_active_last (u_retire.active_last),
+    .report_queued_valid(u_retire.queued_valid)
+);

@@ -1,0 +1,405 @@
+// ============================================================================
+// mhn_dir.sv : Directory pipeline of the home-node slice
+// ============================================================================
+
+module mhn_dir
+  import mhn_pkg::*;
+  import mhn_dir_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Tracker port
+    input  logic         trk_dir_req_valid,
+    input  trk_dir_req_t trk_dir_req,
+    output logic         dir_trk_req_ready,
+    input  logic         trk_dir_kill,
+    output logic         dir_trk_rsp_valid,
+    output dir_trk_rsp_t dir_trk_rsp,
+    input  trk_lock_t    trk_dir_lock     [NUM_TRK],
+
+    // Registers
+    input  logic         csr_dir_victim_enable,
+    output logic         dir_csr_scrub_done,
+    output logic         dir_csr_ecc_valid,
+    output dir_ecc_log_t dir_csr_ecc
+);
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // Stage valids and operations
+  logic                         valid_d0;
+  logic                         valid_d1;
+  logic                         valid_d2;
+  logic                         valid_d3;
+  logic                         valid_d4;
+  dir_stage_op_t                op_d0;
+  dir_stage_op_t                op_d1;
+  dir_stage_op_t                op_d2;
+  dir_stage_op_t                op_d3;
+  set_idx_t                     set_d0;
+  set_idx_t                     set_d1;
+  set_idx_t                     set_d2;
+  set_idx_t                     set_d3;
+  set_idx_t                     set_d4;
+
+  // Second pass of D2 on a corrected row, and its uncorrectable ways
+  logic                         corrected_d2;
+  logic          [NUM_WAYS-1:0] bad_ways_d2;
+  logic                         corrected_d3;
+  logic          [NUM_WAYS-1:0] bad_ways_d3;
+
+  // Row registers: read row for D2 and D3, write row for a slow D3 and D4
+  dir_row_t                     read_row_d2;
+  dir_data_row_t                write_row_d4;
+
+  // D2 results
+  dir_match_t                   match_d2;
+  dir_match_t                   match_d3;
+  logic                         error_found_d2;
+  entry_t        [NUM_WAYS-1:0] corrected_entries_d2;
+  logic          [NUM_WAYS-1:0] uncorrectable_ways_d2;
+
+  // Way masks, compared in D1 and used in D2
+  logic          [NUM_WAYS-1:0] locked_ways_d1;
+  logic          [NUM_WAYS-1:0] retired_ways_d1;
+  logic          [NUM_WAYS-1:0] locked_ways_d2;
+  logic          [NUM_WAYS-1:0] retired_ways_d2;
+
+  // D3 results
+  dir_data_row_t                row_d3;
+  dir_data_row_t                new_row_d3;
+  dir_trk_rsp_t                 rsp_d3;
+  logic                         row_write_d3;
+
+  // Port
+  logic                         scrub_active;
+  set_idx_t                     scrub_set;
+  logic                         write_now_d4;
+  logic                         ram_enable;
+  logic                         ram_write;
+  set_idx_t                     ram_address;
+  dir_row_t                     ram_write_data;
+  dir_row_t                     ram_read_data;
+  dir_row_t                     scrub_row;
+  dir_row_t                     encoded_row_d4;
+
+  // Control
+  logic                         accept;
+  logic                         same_set_busy;
+  logic                         slow_busy;
+  logic                         report_busy;
+  logic                         advance_d2;
+  logic                         retry_d2;
+  set_idx_t                     request_set;
+
+  // ==========================================================================
+  // Request acceptance
+  // ==========================================================================
+
+  assign request_set = line_set(trk_dir_req.line);
+  assign set_d0 = line_set(op_d0.line);
+  assign set_d1 = line_set(op_d1.line);
+  assign set_d2 = line_set(op_d2.line);
+  assign set_d3 = line_set(op_d3.line);
+
+  // No forwarding, so a set is read again only after its row is written
+  assign same_set_busy = (valid_d1 && (set_d1 == request_set)) ||
+      (valid_d2 && (set_d2 == request_set)) || (valid_d3 && (set_d3 == request_set));
+
+  // Reads are two cycles apart, so a row in D2 or D3 is never overwritten.
+  // A D4 row waits at most one cycle, because no read is accepted while a
+  // read holds the port. A slow D3 holds the write row for an extra cycle.
+  // Holding new lookups from the second pass on leaves at most one lookup
+  // behind a row with uncorrectable entries, which the report queue holds.
+  assign slow_busy = (valid_d2 && corrected_d2) || (valid_d3 && corrected_d3);
+
+  assign dir_trk_req_ready = dir_csr_scrub_done && !valid_d0 && !slow_busy && !report_busy &&
+      !same_set_busy;
+
+  assign accept = trk_dir_req_valid && dir_trk_req_ready;
+
+  // ==========================================================================
+  // D0 and D1
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d0 <= 1'b0;
+      valid_d1 <= 1'b0;
+    end else begin
+      valid_d0 <= accept;
+      valid_d1 <= valid_d0 && !trk_dir_kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      op_d0.trk    <= trk_dir_req.trk;
+      op_d0.opcode <= trk_dir_req.opcode;
+      op_d0.src_id <= trk_dir_req.src_id;
+      op_d0.line   <= trk_dir_req.line;
+    end
+    if (valid_d0) begin
+      op_d1 <= op_d0;
+    end
+  end
+
+  // ==========================================================================
+  // D1: way locks and retired ways of the set
+  // ==========================================================================
+
+  // The lock compare runs a cycle early to keep it out of the PLRU path of D2.
+  // Locks of a set are only added after a response for that set, which the
+  // same-set stall keeps apart from this lookup, so the early sample can only
+  // hold a lock that is released in D1 for one more cycle.
+  always_comb begin
+    locked_ways_d1 = '0;
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (trk_dir_lock[index].loc.valid && !trk_dir_lock[index].loc.in_vic &&
+          (trk_dir_lock[index].set == set_d1)) begin
+        locked_ways_d1[trk_dir_lock[index].loc.index[WAY_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d1) begin
+      locked_ways_d2  <= locked_ways_d1;
+      retired_ways_d2 <= retired_ways_d1;
+    end
+  end
+
+  // ==========================================================================
+  // Row array
+  // ==========================================================================
+
+  assign write_now_d4 = valid_d4 && !valid_d0;
+  assign ram_enable   = scrub_active || valid_d0 || write_now_d4;
+  assign ram_write    = scrub_active || write_now_d4;
+
+  always_comb begin
+    if (scrub_active) begin
+      ram_address    = scrub_set;
+      ram_write_data = scrub_row;
+    end else if (valid_d0) begin
+      ram_address    = set_d0;
+      ram_write_data = encoded_row_d4;
+    end else begin
+      ram_address    = set_d4;
+      ram_write_data = encoded_row_d4;
+    end
+  end
+
+  mhn_sp_ram #(
+      .DEPTH          (NUM_SETS),
+      .WIDTH          (ROW_W),
+      .REGISTER_INPUTS(1'b0)
+  ) u_ram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access_enable (ram_enable),
+      .access_write  (ram_write),
+      .access_address(ram_address),
+      .access_data   (ram_write_data),
+      .read_data     (ram_read_data)
+  );
+
+  // ==========================================================================
+  // Reset scrub
+  // ==========================================================================
+
+  logic [ECC_W-1:0] invalid_check;
+
+  mhn_secded_enc #(
+      .DATA_WIDTH (ENTRY_DATA_W),
+      .CHECK_WIDTH(ECC_W)
+  ) u_invalid_enc (
+      .data ('0),
+      .check(invalid_check)
+  );
+
+  always_comb begin
+    scrub_row = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      scrub_row.ways[way].check = invalid_check;
+    end
+  end
+
+  assign scrub_active = !dir_csr_scrub_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_set          <= '0;
+      dir_csr_scrub_done <= 1'b0;
+    end else if (scrub_active) begin
+      scrub_set <= scrub_set + 1'b1;
+      if (scrub_set == SET_W'(NUM_SETS - 1)) begin
+        dir_csr_scrub_done <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // D2: checks, match and way choice
+  // ==========================================================================
+
+  // A row with any check failure is corrected in place and looked at again
+  assign retry_d2   = valid_d2 && error_found_d2;
+  assign advance_d2 = valid_d2 && !error_found_d2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d2     <= 1'b0;
+      corrected_d2 <= 1'b0;
+    end else begin
+      valid_d2     <= valid_d1 || retry_d2;
+      corrected_d2 <= retry_d2;
+    end
+  end
+
+  // The first pass always stores the corrected entries, which equal the read
+  // ones when no check fails, so that the load enable waits for no syndrome.
+  // Uncorrectable entries are masked in the second pass and cleared on the
+  // way to the write row.
+  always_ff @(posedge clk) begin
+    if (valid_d1) begin
+      op_d2       <= op_d1;
+      read_row_d2 <= ram_read_data;
+    end else if (valid_d2 && !corrected_d2) begin
+      bad_ways_d2 <= uncorrectable_ways_d2;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        read_row_d2.ways[way].entry <= corrected_entries_d2[way];
+      end
+    end
+  end
+
+  mhn_dir_lookup u_lookup (
+      .row               (read_row_d2),
+      .line              (op_d2.line),
+      .opcode            (op_d2.opcode),
+      .src_id            (op_d2.src_id),
+      .corrected         (corrected_d2),
+      .bad_ways          (corrected_d2 ? bad_ways_d2 : '0),
+      .locked_ways       (locked_ways_d2),
+      .retired_ways      (retired_ways_d2),
+      .match             (match_d2),
+      .error_found       (error_found_d2),
+      .corrected_entries (corrected_entries_d2),
+      .uncorrectable_ways(uncorrectable_ways_d2)
+  );
+
+  // ==========================================================================
+  // D3: decision and response
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d3     <= 1'b0;
+      corrected_d3 <= 1'b0;
+    end else begin
+      valid_d3     <= advance_d2;
+      corrected_d3 <= advance_d2 && corrected_d2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance_d2) begin
+      op_d3       <= op_d2;
+      match_d3    <= match_d2;
+      bad_ways_d3 <= corrected_d2 ? bad_ways_d2 : '0;
+    end
+  end
+
+  // The fast path decides from the read row. A corrected row has moved to the
+  // write row, because the next read lands in the read row meanwhile.
+  always_comb begin
+    if (corrected_d3) begin
+      row_d3 = write_row_d4;
+    end else begin
+      row_d3.plru = read_row_d2.plru;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        row_d3.entries[way] = read_row_d2.ways[way].entry;
+      end
+    end
+  end
+
+  mhn_dir_update u_update (
+      .op       (op_d3),
+      .match    (match_d3),
+      .row      (row_d3),
+      .corrected(corrected_d3),
+      .rsp      (rsp_d3),
+      .row_write(row_write_d3),
+      .new_row  (new_row_d3)
+  );
+
+  assign dir_trk_rsp_valid = valid_d3;
+  assign dir_trk_rsp       = rsp_d3;
+
+  // ==========================================================================
+  // D4: encode and write
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d4 <= 1'b0;
+    end else begin
+      valid_d4 <= (valid_d3 && row_write_d3) || (valid_d4 && !write_now_d4);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d3 && row_write_d3) begin
+      write_row_d4 <= new_row_d3;
+      set_d4       <= set_d3;
+    end else if (advance_d2 && corrected_d2) begin
+      write_row_d4.plru <= read_row_d2.plru;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        write_row_d4.entries[way] <= bad_ways_d2[way] ? '0 : read_row_d2.ways[way].entry;
+      end
+    end
+  end
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_encode
+    mhn_secded_enc #(
+        .DATA_WIDTH (ENTRY_DATA_W),
+        .CHECK_WIDTH(ECC_W)
+    ) u_enc (
+        .data (write_row_d4.entries[way]),
+        .check(encoded_row_d4.ways[way].check)
+    );
+
+    assign encoded_row_d4.ways[way].entry = write_row_d4.entries[way];
+  end
+
+  assign encoded_row_d4.plru = write_row_d4.plru;
+
+  // ==========================================================================
+  // Uncorrectable entries
+  // ==========================================================================
+
+  mhn_dir_retire u_retire (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .report_valid     (valid_d3 && (bad_ways_d3 != '0)),
+      .report_set       (set_d3),
+      .report_ways      (bad_ways_d3),
+      .lookup_set       (set_d1),
+      .retired_ways     (retired_ways_d1),
+      .busy             (report_busy),
+      .dir_csr_ecc_valid(dir_csr_ecc_valid),
+      .dir_csr_ecc      (dir_csr_ecc)
+  );
+
+  // ==========================================================================
+  // Unused inputs
+  // ==========================================================================
+
+  // The victim directory is not built, so its enable has no effect
+  logic unused_inputs;
+  assign unused_inputs = csr_dir_victim_enable ^ trk_dir_req.replay ^ (^trk_dir_req.op);
+
+endmodule

@@ -1,0 +1,178 @@
+// ============================================================================
+// mhn_dir_retire.sv : Uncorrectable entry report and retire table
+// ============================================================================
+
+module mhn_dir_retire
+  import mhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Uncorrectable ways of one row, from D3
+    input logic                    report_valid,
+    input set_idx_t                report_set,
+    input logic     [NUM_WAYS-1:0] report_ways,
+
+    // Lookup in D1
+    input  set_idx_t                lookup_set,
+    output logic     [NUM_WAYS-1:0] retired_ways,
+
+    output logic         busy,
+    output logic         dir_csr_ecc_valid,
+    output dir_ecc_log_t dir_csr_ecc
+);
+
+  localparam int RetireW = $clog2(NUM_RETIRE);
+
+  // ==========================================================================
+  // Report slots
+  // ==========================================================================
+
+  // At most two rows can carry uncorrectable entries at once: the one that
+  // stops new lookups and the one read just before it.
+  logic                    active_valid;
+  set_idx_t                active_set;
+  logic     [NUM_WAYS-1:0] active_ways;
+  logic                    queued_valid;
+  set_idx_t                queued_set;
+  logic     [NUM_WAYS-1:0] queued_ways;
+
+  logic     [NUM_WAYS-1:0] report_way_onehot;
+  logic     [NUM_WAYS-1:0] lower_ways;
+  logic     [   WAY_W-1:0] report_way;
+  logic     [NUM_WAYS-1:0] active_left;
+  logic                    active_last;
+
+  // Lowest way first
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      lower_ways[way] = seen;
+      seen            = seen | active_ways[way];
+    end
+  end
+
+  assign report_way_onehot = active_ways & ~lower_ways;
+
+  always_comb begin
+    report_way = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      report_way = report_way | ({WAY_W{report_way_onehot[way]}} & WAY_W'(way));
+    end
+  end
+
+  assign active_left = active_ways & ~report_way_onehot;
+  assign active_last = active_valid && (active_left == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_valid <= 1'b0;
+      queued_valid <= 1'b0;
+    end else begin
+      if (!active_valid || active_last) begin
+        active_valid <= queued_valid || report_valid;
+        queued_valid <= queued_valid && report_valid;
+      end else begin
+        queued_valid <= queued_valid || report_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!active_valid || active_last) begin
+      if (queued_valid) begin
+        active_set  <= queued_set;
+        active_ways <= queued_ways;
+      end else if (report_valid) begin
+        active_set  <= report_set;
+        active_ways <= report_ways;
+      end
+    end else begin
+      active_ways <= active_left;
+    end
+
+    if (report_valid && (queued_valid || (active_valid && !active_last))) begin
+      queued_set  <= report_set;
+      queued_ways <= report_ways;
+    end
+  end
+
+  // ==========================================================================
+  // Report register
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_csr_ecc_valid <= 1'b0;
+    end else begin
+      dir_csr_ecc_valid <= active_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (active_valid) begin
+      dir_csr_ecc.set <= active_set;
+      dir_csr_ecc.way <= report_way;
+    end
+  end
+
+  // New lookups wait until the last report is in the retire table
+  assign busy = active_valid || queued_valid || dir_csr_ecc_valid;
+
+  // ==========================================================================
+  // Retire table
+  // ==========================================================================
+
+  logic     [NUM_RETIRE-1:0] entry_valid;
+  set_idx_t                  entry_set     [NUM_RETIRE];
+  logic     [     WAY_W-1:0] entry_way     [NUM_RETIRE];
+  logic     [NUM_RETIRE-1:0] entry_free;
+  logic     [NUM_RETIRE-1:0] entry_present;
+  logic     [   RetireW-1:0] install_index;
+  logic                      install;
+
+  for (genvar index = 0; index < NUM_RETIRE; index++) begin : gen_entry
+    assign entry_present[index] = entry_valid[index] && (entry_set[index] == dir_csr_ecc.set) &&
+        (entry_way[index] == dir_csr_ecc.way);
+  end
+
+  assign entry_free = ~entry_valid;
+
+  always_comb begin
+    install_index = '0;
+    for (int index = NUM_RETIRE - 1; index >= 0; index--) begin
+      if (entry_free[index]) begin
+        install_index = RetireW'(index);
+      end
+    end
+  end
+
+  // A full table leaves the way in service
+  assign install = dir_csr_ecc_valid && (entry_free != '0) && (entry_present == '0);
+
+  // Entries are freed only by reset, because no register port frees them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid <= '0;
+      for (int index = 0; index < NUM_RETIRE; index++) begin
+        entry_set[index] <= '0;
+        entry_way[index] <= '0;
+      end
+    end else if (install) begin
+      entry_valid[install_index] <= 1'b1;
+      entry_set[install_index]   <= dir_csr_ecc.set;
+      entry_way[install_index]   <= dir_csr_ecc.way;
+    end
+  end
+
+  always_comb begin
+    retired_ways = '0;
+    for (int index = 0; index < NUM_RETIRE; index++) begin
+      if (entry_valid[index] && (entry_set[index] == lookup_set)) begin
+        retired_ways[entry_way[index]] = 1'b1;
+      end
+    end
+  end
+
+endmodule
