@@ -1046,7 +1046,8 @@ Code Kind      Priority Condition
 5    credit    7        ``credited`` is set and the requester has no granted credit.
 ==== ========= ======== =============================================================================
 
-A request that fails a check gets a Comp with NDERR (section 3.6) and nothing else. It takes no
+A request that fails a check gets a Comp with NDERR (section 3.6) and nothing else. The Comp goes
+to the ``src_id`` of the request, also when that node is not a requester. It takes no
 tracker, causes no snoop or memory access, exchanges no data and is not counted in CNT_REQ. The
 REQERR_SEEN bit of the kind is set, the first failure since REQERR_SEEN was all clear is logged in
 REQERR_INFO and REQERR_ADDR, and IRQ_STATUS.REQ_ERR is set. A credited request that fails a check

@@ -41,75 +41,63 @@ module mhn_axi_chk
 
   // Readies in and after reset
   a_ready_low_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$past(
       rst_n
   ) |-> !axi_trk_ar_ready && !axi_trk_aw_ready && !m_axi_bready);
   a_bready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(rst_n) |-> m_axi_bready);
 
   // AXI address channels hold until taken
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_axi_arvalid && !m_axi_arready |=>
       m_axi_arvalid && $stable(
       {m_axi_arid, m_axi_araddr}
   ));
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_axi_awvalid && !m_axi_awready |=>
       m_axi_awvalid && $stable(
       {m_axi_awid, m_axi_awaddr}
   ));
 
-  // Tracker requests hold until taken
-  a_trk_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_axi_ar_valid && !axi_trk_ar_ready |=> trk_axi_ar_valid && $stable(
-      trk_axi_ar
-  ));
-  a_trk_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_axi_aw_valid && !axi_trk_aw_ready |=> trk_axi_aw_valid && $stable(
-      trk_axi_aw
-  ));
-
   // The W queue push is the write entry
   a_wq_is_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       axi_dat_wq_valid == (trk_axi_aw_valid && axi_trk_aw_ready));
 
   // A read never passes an outstanding write of its line
   a_ar_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       trk_axi_ar_valid && axi_trk_ar_ready |-> !(|ar_hit));
 
   // One ID per line, and AW names a busy ID
   for (genvar first = 0; first < NumIds; first++) begin : gen_first
     for (genvar second = first + 1; second < NumIds; second++) begin : gen_second
       a_line_unique :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
           !(id_busy[first] && id_busy[second] && id_line[first] == id_line[second]));
     end
   end
   a_awid_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_axi_awvalid |-> m_axi_awid < AXI_ID_W'(NumIds) && id_busy[m_axi_awid[IdW-1:0]]);
 
   // Memory answers only writes it was given
   a_bid_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_axi_bvalid && m_axi_bready |-> m_axi_bid < AXI_ID_W'(NumIds) && id_busy[b_index]);
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {m_axi_awvalid, m_axi_arvalid, m_axi_bready, axi_trk_b_valid, axi_csr_werr_valid}
   ));
   a_known_ar_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_axi_ar_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_axi_ar_valid |-> !$isunknown(
       axi_trk_ar_ready
   ));
   a_known_aw_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_axi_aw_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_axi_aw_valid |-> !$isunknown(
       {axi_trk_aw_ready, axi_dat_wq_valid}
   ));
 

@@ -24,30 +24,30 @@ module mhn_csr_chk
 
   // APB: no wait state and never an error
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> apb_pready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) apb_psel && apb_penable |-> apb_pready);
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !apb_pready);
   a_no_error :
   assert property (@(posedge clk) !apb_pslverr);
   a_read_data_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !apb_psel |-> apb_prdata == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !apb_psel |-> apb_prdata == '0);
 
   // Interrupt
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_err == |(irq_status & irq_enable));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) irq_err == |(irq_status & irq_enable));
 
   // REQ opens once and stays open
   a_open_after_scrub :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $rose(
       csr_req_open
   ) |-> $past(
       dir_csr_scrub_done
   ));
   a_open_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_req_open |=> csr_req_open);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) csr_req_open |=> csr_req_open);
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {apb_pready, apb_pslverr, irq_err, csr_req_open}
   ));
 

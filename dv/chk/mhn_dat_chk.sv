@@ -67,18 +67,18 @@ module mhn_dat_chk
 
   // Readies in and after reset
   a_in_ready_low_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !dat_in_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$past(rst_n) |-> !dat_in_ready);
   a_in_ready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> dat_in_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(rst_n) |-> dat_in_ready);
 
   // Output channels hold until taken
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dat_out_valid && !dat_out_ready |=> dat_out_valid && $stable(
       dat_out_flit
   ));
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_axi_wvalid && !m_axi_wready |=>
       m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
@@ -86,7 +86,7 @@ module mhn_dat_chk
 
   // Tracker side holds a refused send
   a_send_request_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       trk_dat_send_valid && !dat_trk_send_ready |=>
       trk_dat_send_valid && $stable(
       trk_dat_send
@@ -94,62 +94,62 @@ module mhn_dat_chk
 
   // Reservation offers a free line only
   a_alloc_offer_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dat_trk_alloc_ready |-> line_free[dat_trk_alloc_line]);
   a_alloc_ready_any_free :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
       rst_n
   ) |-> dat_trk_alloc_ready == (|line_free));
 
   // Lines used by the trackers are owned
   a_free_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       trk_dat_free_valid |-> line_owned[trk_dat_free_line]);
   a_send_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       trk_dat_send_valid |-> line_owned[trk_dat_send.line]);
   a_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       axi_dat_wq_valid |-> line_owned[axi_dat_wq_line]);
   a_free_not_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       trk_dat_alloc_valid && dat_trk_alloc_ready && trk_dat_free_valid |->
       trk_dat_free_line != dat_trk_alloc_line);
 
   // Memory data lands in an owned line that is not being read out
   a_r_buffer_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) r_to_buffer |-> line_owned[r_line]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) r_to_buffer |-> line_owned[r_line]);
   a_r_buffer_still :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       r_to_buffer |-> line_sends[r_line] == '0 && line_writes[r_line] == '0);
 
   // W queue never overflows and matches the per-line counts
   a_wq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_dat_wq_valid |-> wq_push_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) axi_dat_wq_valid |-> wq_push_ready);
   a_wq_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(wq_count) == write_total);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) int'(wq_count) == write_total);
 
   // Send counts stay within the send queue
   for (genvar line = 0; line < NumLines; line++) begin : gen_line
     a_sends_range :
-    assert property (@(posedge clk) disable iff (!rst_n) line_sends[line] <= SendCountW'(2));
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) line_sends[line] <= SendCountW'(2));
   end
 
   // A completed message never lands on an event still pending
   a_in_event_not_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       in_complete_d1 |-> !line_event[in_line_d1][in_kind_d1]);
   a_r_event_not_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       r_complete |-> !line_event[r_line][KindMemory]);
 
   // R beats and buffer sends alternate for DAT out when both wait
   a_out_fair :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       out_load && out_grant_r && send_valid |=> !(out_load && out_grant_r && send_valid));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {
         dat_in_ready,
         dat_out_valid,

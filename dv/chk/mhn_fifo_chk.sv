@@ -26,17 +26,17 @@ module mhn_fifo_chk #(
 
   // Occupancy
   a_count_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_WIDTH'(DEPTH));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) count <= COUNT_WIDTH'(DEPTH));
   a_ready_from_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
       rst_n
   ) |-> push_ready == (count != COUNT_WIDTH'(DEPTH)));
   a_not_ready_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !push_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$past(rst_n) |-> !push_ready);
   a_valid_from_count :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid == (count != '0));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop_valid == (count != '0));
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
       rst_n
   ) |-> count == $past(
       count
@@ -48,14 +48,14 @@ module mhn_fifo_chk #(
 
   // Output held until taken
   a_pop_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       pop_valid && !pop_ready |=> pop_valid && $stable(
       pop_data
   ));
 
   // Nothing unknown on control outputs
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push_ready, pop_valid, count}));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown({push_ready, pop_valid, count}));
 
 endmodule
 

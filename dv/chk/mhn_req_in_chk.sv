@@ -50,48 +50,48 @@ module mhn_req_in_chk
   a_closed_in_reset :
   assert property (@(posedge clk) !rst_n |-> !req_in_ready && !req_trk_rsp_valid);
   a_closed_until_open :
-  assert property (@(posedge clk) disable iff (!rst_n) !intake_open |-> !req_in_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !intake_open |-> !req_in_ready);
 
   // One outcome per request, in I1 only
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(
       {req_csr_accept, req_csr_retry, req_csr_err_valid}
   ));
   a_outcome_fires :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       (req_csr_accept || req_csr_retry || req_csr_err_valid) == intake_fire);
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       req_trk_alloc.valid |-> trk_req_free[req_trk_alloc.trk]);
 
   // Reservations
   a_reserved_covered :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved_count <= free_estimate);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) reserved_count <= free_estimate);
   a_reserved_sum :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       granted_total == (COUNT_WIDTH + GRANTED_WIDTH + 1)'(reserved_count));
   a_grant_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       grant_fire |-> grant_eligible[grant_index] && tracker_spare);
   a_uncredited_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       req_csr_accept && any_owed |-> req_trk_alloc.valid && granted_count[requester] != '0);
   // More than 15 owed credits breaks a requester rule
   a_owed_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) retry_fire |-> owed_count[requester] != '1);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) retry_fire |-> owed_count[requester] != '1);
 
   // RSP out handshake
   a_rsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       req_trk_rsp_valid && !trk_req_rsp_ready |=> req_trk_rsp_valid && $stable(
       req_trk_rsp
   ));
   a_req_hold_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       intake_valid && !intake_fire |-> !req_in_ready);
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {
         req_in_ready,
         req_trk_rsp_valid,

@@ -16,13 +16,13 @@ module mhn_rr_arb_chk #(
 );
 
   a_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(grant));
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (grant & ~request) == '0);
   a_valid_any :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid == (|request));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) grant_valid == (|request));
   a_index_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> grant[grant_index]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) grant_valid |-> grant[grant_index]);
 
 
 endmodule

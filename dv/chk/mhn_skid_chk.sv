@@ -17,20 +17,20 @@ module mhn_skid_chk #(
 
   // Output held until taken
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ));
 
   // Ready drops only with both registers full, and returns after one drain
   a_full_when_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !in_ready |-> out_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(rst_n) && !in_ready |-> out_valid);
   a_not_ready_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !in_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$past(rst_n) |-> !in_ready);
   a_ready_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_ready && out_ready |=> in_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !in_ready && out_ready |=> in_ready);
   a_not_ready_needs_input :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
       rst_n
   ) && $past(
       in_ready
@@ -39,7 +39,7 @@ module mhn_skid_chk #(
   ));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_ready, out_valid}));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown({in_ready, out_valid}));
 
 endmodule
 

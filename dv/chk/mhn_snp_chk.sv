@@ -32,41 +32,41 @@ module mhn_snp_chk
 
   // Free count and ready
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
       rst_n
   ) |-> snp_trk_free_jobs == (SNP_JOB_W + 1)'($countones(
       slot_free
   )));
   a_ready_from_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       snp_trk_job_ready == (snp_trk_free_jobs != '0));
 
   // SNP out holds its flit until taken
   a_snp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       snp_out_valid && !snp_out_ready |=> snp_out_valid && $stable(
       snp_out_flit
   ));
   a_emit_only_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       emit_fire |-> (!snp_out_valid || snp_out_ready) && (slot_request != '0));
   a_snoop_to_core :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       snp_out_valid |-> snp_out_flit.tgt_id < node_id_t'(NUM_CORES));
 
   // Counting: a response lands on one slot at most
   a_rsp_one_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_hit));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(rsp_hit));
   a_dat_one_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dat_hit));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(dat_hit));
   for (genvar slot = 0; slot < NUM_SNP_JOBS; slot++) begin : gen_slot
     a_count_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         slot_count[slot] <= COUNT_WIDTH'(NUM_CORES));
   end
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {snp_trk_job_ready, snp_trk_free_jobs, snp_out_valid, snp_trk_done_valid, job_fire}
   ));
 

@@ -14,13 +14,13 @@ module mhn_sp_ram_chk #(
 );
 
   a_enable_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(access_enable));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(access_enable));
   a_access_known :
-  assert property (@(posedge clk) disable iff (!rst_n) access_enable |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) access_enable |-> !$isunknown(
       {access_write, access_address}
   ));
   a_address_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       access_enable |-> (32'(access_address) < DEPTH));
 
 endmodule

@@ -635,9 +635,12 @@ module mhn_top_chk
       rsp_out_valid |-> rsp_out_flit.src_id == strap_node_id)
   else $error("rsp out: src_id is not strap_node_id");
 
+  // The error Comp of a request from a node that is not a requester goes back
+  // to that node
   a_rsp_target :
   assert property (@(posedge clk) disable iff (!active)
-      rsp_out_valid |-> rsp_out_flit.tgt_id < node_id_t'(NUM_REQ))
+      rsp_out_valid && !(rsp_out_flit.opcode == RSP_COMP && rsp_out_flit.err == ERR_NDERR) |->
+      rsp_out_flit.tgt_id < node_id_t'(NUM_REQ))
   else $error("rsp out: target is not a requester");
 
   a_rsp_opcode :

@@ -60,21 +60,21 @@ module mhn_trk_chk
       !trk_snp_job_valid && !trk_dat_alloc_valid && !trk_dat_send_valid && !trk_dat_free_valid &&
       !trk_axi_aw_valid && !trk_csr_unexp_valid);
   a_rsp_in_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> rsp_in_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(rst_n) |-> rsp_in_ready);
 
   // ==========================================================================
   // Handshakes
   // ==========================================================================
 
   a_rsp_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rsp_out_valid && !rsp_out_ready |=> rsp_out_valid && $stable(
       rsp_out_flit
   ));
   a_intake_ready_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_req_rsp_ready |-> req_trk_rsp_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_req_rsp_ready |-> req_trk_rsp_valid);
   a_kill_after_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_dir_kill |-> $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_dir_kill |-> $past(
       trk_dir_req_valid && dir_trk_req_ready
   ));
 
@@ -83,37 +83,37 @@ module mhn_trk_chk
   // ==========================================================================
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       req_trk_alloc.valid |-> trk_req_free[req_trk_alloc.trk]);
   a_dir_rsp_in_dir :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dir_trk_rsp_valid |-> entry_phase[dir_trk_rsp.trk] == PH_DIR);
   a_snp_done_in_flow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       snp_trk_done_valid |-> in_flow[snp_trk_done.trk]);
   a_release_in_flow :
-  assert property (@(posedge clk) disable iff (!rst_n) (entry_release & ~in_flow) == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (entry_release & ~in_flow) == '0);
   a_lock_in_flow :
-  assert property (@(posedge clk) disable iff (!rst_n) (locked & ~in_flow) == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (locked & ~in_flow) == '0);
   a_free_is_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_csr_active <= (TRK_W + 1)'(NUM_TRK));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_csr_active <= (TRK_W + 1)'(NUM_TRK));
 
   // ==========================================================================
   // Snoop job budget
   // ==========================================================================
 
   a_job_room :
-  assert property (@(posedge clk) disable iff (!rst_n) job_push_valid |-> job_push_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) job_push_valid |-> job_push_ready);
   a_lookup_budget :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       trk_dir_req_valid |-> (lookups_out + (SNP_JOB_W + 2)'(jobs_held)) <
       (SNP_JOB_W + 2)'(snp_trk_free_jobs));
   a_lookups_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       lookups_out <= (SNP_JOB_W + 2)'(NUM_SNP_JOBS));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {
         trk_req_free,
         rsp_out_valid,

@@ -1,0 +1,14 @@
+dv/chk/mhn_axi_chk.sv
+dv/chk/mhn_csr_chk.sv
+dv/chk/mhn_dat_chk.sv
+dv/chk/mhn_dir_chk.sv
+dv/chk/mhn_fifo_chk.sv
+dv/chk/mhn_haz_chk.sv
+dv/chk/mhn_req_in_chk.sv
+dv/chk/mhn_rr_arb_chk.sv
+dv/chk/mhn_rst_sync_chk.sv
+dv/chk/mhn_skid_chk.sv
+dv/chk/mhn_snp_chk.sv
+dv/chk/mhn_sp_ram_chk.sv
+dv/chk/mhn_top_chk.sv
+dv/chk/mhn_trk_chk.sv

@@ -1,0 +1,70 @@
+// ============================================================================
+// mhn_apb_master.svh  APB4 master of one slice
+// ============================================================================
+
+class mhn_apb_master;
+
+  int                 slice;
+  virtual mhn_port_if vif;
+  int unsigned        transfers;
+  int                 wait_limit = 64;
+
+  function new(int slice, virtual mhn_port_if vif);
+    this.slice = slice;
+    this.vif   = vif;
+  endfunction
+
+  function void idle();
+    vif.psel    = 1'b0;
+    vif.penable = 1'b0;
+    vif.pwrite  = 1'b0;
+    vif.paddr   = '0;
+    vif.pwdata  = '0;
+    vif.pstrb   = '0;
+  endfunction
+
+  // Setup phase from the next falling edge, access phase one cycle later
+  task transfer(bit write, bit [APB_ADDR_W-1:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                output bit slverr);
+    int waited;
+    @(negedge vif.clk);
+    vif.psel    = 1'b1;
+    vif.penable = 1'b0;
+    vif.pwrite  = write;
+    vif.paddr   = addr;
+    vif.pwdata  = write ? wdata : '0;
+    vif.pstrb   = write ? 4'hf : 4'h0;
+    @(negedge vif.clk);
+    vif.penable = 1'b1;
+    waited      = 0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.pready) break;
+      waited++;
+      if (waited > wait_limit) begin
+        mhn_log::fatal($sformatf("apb %0d: PREADY low for %0d cycles at %h", slice, waited, addr));
+      end
+    end
+    if (waited != 0)
+      mhn_log::error($sformatf("apb %0d: %0d wait states at %h", slice, waited, addr));
+    rdata  = vif.prdata;
+    slverr = vif.pslverr;
+    @(negedge vif.clk);
+    idle();
+    transfers++;
+  endtask
+
+  task write(bit [APB_ADDR_W-1:0] addr, bit [31:0] data);
+    bit [31:0] unused;
+    bit        slverr;
+    transfer(1'b1, addr, data, unused, slverr);
+    if (slverr) mhn_log::error($sformatf("apb %0d: PSLVERR on write of %h", slice, addr));
+  endtask
+
+  task read(bit [APB_ADDR_W-1:0] addr, output bit [31:0] data);
+    bit slverr;
+    transfer(1'b0, addr, '0, data, slverr);
+    if (slverr) mhn_log::error($sformatf("apb %0d: PSLVERR on read of %h", slice, addr));
+  endtask
+
+endclass

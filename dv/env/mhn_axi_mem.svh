@@ -1,0 +1,274 @@
+// ============================================================================
+// mhn_axi_mem.svh  AXI4 memory model of one slice
+// ============================================================================
+
+typedef struct {
+  int          id;
+  line_addr_t  line;
+  int unsigned due;
+  int          beat;
+  line_data_t  data;
+  bit [1:0]    resp;
+} axi_read_t;
+
+typedef struct {
+  int         id;
+  line_addr_t line;
+} axi_write_t;
+
+typedef struct {
+  bit [255:0] data;
+  bit [31:0]  strb;
+  bit         last;
+} axi_beat_t;
+
+typedef struct {
+  int          id;
+  bit [1:0]    resp;
+  int unsigned due;
+} axi_bresp_t;
+
+class mhn_axi_mem;
+
+  int                       slice;
+  mhn_cfg                   cfg;
+  virtual mhn_port_if       vif;
+
+  line_data_t               contents              [line_addr_t];
+  bit                 [1:0] read_error            [line_addr_t];
+  bit                 [1:0] write_error           [line_addr_t];
+  bit                       hold_reads;
+
+  axi_read_t                reads                 [          $];
+  axi_write_t               writes                [          $];
+  axi_beat_t                beats                 [          $];
+  axi_bresp_t               bresps                [          $];
+  int                       r_current;
+  int                       b_current;
+
+  // Statistics
+  int unsigned              reads_accepted;
+  int unsigned              writes_done;
+  int unsigned              read_errors;
+  int unsigned              write_errors;
+  int unsigned              first_ar_cycle;
+  int unsigned              last_ar_cycle;
+  line_addr_t               last_ar_line;
+  int unsigned              outstanding_reads_max;
+  int unsigned              writes_to             [line_addr_t];
+
+  function new(int slice, mhn_cfg cfg, virtual mhn_port_if vif);
+    this.slice = slice;
+    this.cfg   = cfg;
+    this.vif   = vif;
+    r_current  = -1;
+    b_current  = -1;
+  endfunction
+
+  // In-flight transfers are dropped by reset, and memory returns to its
+  // initial contents because the caches lose their dirty lines
+  function void clear();
+    contents.delete();
+    reads.delete();
+    writes.delete();
+    beats.delete();
+    bresps.delete();
+    r_current  = -1;
+    b_current  = -1;
+    hold_reads = 1'b0;
+  endfunction
+
+  function line_data_t peek(line_addr_t line);
+    if (contents.exists(line)) return contents[line];
+    return initial_line_value(line);
+  endfunction
+
+  function bit busy();
+    return reads.size() != 0 || writes.size() != 0 || beats.size() != 0 || bresps.size() != 0;
+  endfunction
+
+  function void check_burst(string channel, bit [47:0] addr, bit [7:0] len, bit [2:0] size,
+                            bit [1:0] burst);
+    if (addr[5:0] != 0 || len != 8'd1 || size != 3'd5 || burst != 2'b01) begin
+      mhn_log::error(
+          $sformatf(
+          "axi %0d: %s addr %h len %0d size %0d burst %0d", slice, channel, addr, len, size, burst
+          ));
+    end
+    if (mhn_addr::slice_of(addr) != slice) begin
+      mhn_log::error(
+          $sformatf(
+          "axi %0d: %s to %h, a line of slice %0d", slice, channel, addr, mhn_addr::slice_of(addr)
+          ));
+    end
+  endfunction
+
+  // Handshakes at the clock edge
+  function bit sample ();
+    bit moved;
+    moved = 1'b0;
+
+    if (vif.arvalid && vif.arready) begin
+      axi_read_t read;
+      check_burst("AR", vif.araddr, vif.arlen, vif.arsize, vif.arburst);
+      read.id   = vif.arid;
+      read.line = vif.araddr[47:6];
+      read.due  = mhn_log::cycle + cfg.mem_delay();
+      read.beat = 0;
+      read.data = peek(read.line);
+      read.resp = read_error.exists(read.line) ? read_error[read.line] : AXI_RESP_OKAY;
+      foreach (reads[index]) begin
+        if (reads[index].id == read.id) begin
+          mhn_log::error($sformatf("axi %0d: ARID %0d reused before its last beat", slice, read.id
+                         ));
+        end
+      end
+      reads.push_back(read);
+      mhn_log::debug($sformatf("axi %0d: AR id %0d %s", slice, read.id, mhn_addr::str(read.line)));
+      reads_accepted++;
+      if (read.resp != AXI_RESP_OKAY) read_errors++;
+      if (reads_accepted == 1) first_ar_cycle = mhn_log::cycle;
+      last_ar_cycle = mhn_log::cycle;
+      last_ar_line  = read.line;
+      if (reads.size() > outstanding_reads_max) outstanding_reads_max = reads.size();
+      moved = 1'b1;
+    end
+
+    if (vif.rvalid && vif.rready) begin
+      reads[r_current].beat++;
+      if (reads[r_current].beat == 2) reads.delete(r_current);
+      r_current = -1;
+      moved     = 1'b1;
+    end
+
+    if (vif.awvalid && vif.awready) begin
+      axi_write_t write;
+      check_burst("AW", vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
+      write.id   = vif.awid;
+      write.line = vif.awaddr[47:6];
+      writes.push_back(write);
+      moved = 1'b1;
+    end
+
+    if (vif.wvalid && vif.wready) begin
+      axi_beat_t beat;
+      beat.data = vif.wdata;
+      beat.strb = vif.wstrb;
+      beat.last = vif.wlast;
+      beats.push_back(beat);
+      moved = 1'b1;
+    end
+
+    if (vif.bvalid && vif.bready) begin
+      bresps.delete(b_current);
+      b_current = -1;
+      moved     = 1'b1;
+    end
+
+    // A write lands when its address and both beats are in
+    while (writes.size() != 0 && beats.size() >= 2) begin
+      axi_write_t write;
+      axi_bresp_t response;
+      line_data_t value;
+      write = writes.pop_front();
+      if (beats[0].last || !beats[1].last) begin
+        mhn_log::error($sformatf("axi %0d: WLAST out of place for AWID %0d", slice, write.id));
+      end
+      value = peek(write.line);
+      for (int beat = 0; beat < 2; beat++) begin
+        for (int byte_index = 0; byte_index < 32; byte_index++) begin
+          if (beats[beat].strb[byte_index]) begin
+            value[beat*256+byte_index*8+:8] = beats[beat].data[byte_index*8+:8];
+          end
+        end
+      end
+      void'(beats.pop_front());
+      void'(beats.pop_front());
+      response.id   = write.id;
+      response.resp = write_error.exists(write.line) ? write_error[write.line] : AXI_RESP_OKAY;
+      response.due  = mhn_log::cycle + $urandom_range(cfg.bresp_latency_max, cfg.bresp_latency_min);
+      if (response.resp == AXI_RESP_OKAY) contents[write.line] = value;
+      else write_errors++;
+      if (writes_to.exists(write.line)) writes_to[write.line]++;
+      else writes_to[write.line] = 1;
+      bresps.push_back(response);
+      writes_done++;
+    end
+    return moved;
+  endfunction
+
+  // Outputs for the next cycle
+  function void drive();
+    vif.arready = !cfg.chance(cfg.axi_stall_pct);
+    vif.awready = !cfg.chance(cfg.axi_stall_pct);
+    vif.wready  = !cfg.chance(cfg.axi_stall_pct);
+
+    // R: the oldest beat of each ID is a candidate, and IDs may interleave
+    if (r_current < 0 && !hold_reads) begin
+      int candidates[$];
+      bit seen_id[int];
+      foreach (reads[index]) begin
+        if (seen_id.exists(reads[index].id)) continue;
+        seen_id[reads[index].id] = 1'b1;
+        if (reads[index].due <= mhn_log::cycle) candidates.push_back(index);
+      end
+      if (candidates.size() != 0 && !cfg.chance(cfg.axi_stall_pct)) begin
+        if (cfg.chance(cfg.r_interleave_pct)) begin
+          r_current = candidates[$urandom_range(candidates.size()-1, 0)];
+        end else begin
+          r_current = candidates[0];
+        end
+      end
+    end
+    if (r_current >= 0) begin
+      vif.rvalid = 1'b1;
+      vif.rid    = AXI_ID_W'(reads[r_current].id);
+      vif.rdata  = reads[r_current].data[reads[r_current].beat*256+:256];
+      vif.rresp  = reads[r_current].resp;
+      vif.rlast  = reads[r_current].beat == 1;
+    end else begin
+      vif.rvalid = 1'b0;
+      vif.rid    = '0;
+      vif.rdata  = '0;
+      vif.rresp  = '0;
+      vif.rlast  = 1'b0;
+    end
+
+    // B in order per ID
+    if (b_current < 0) begin
+      bit seen_id[int];
+      foreach (bresps[index]) begin
+        if (seen_id.exists(bresps[index].id)) continue;
+        seen_id[bresps[index].id] = 1'b1;
+        if (bresps[index].due <= mhn_log::cycle && !cfg.chance(cfg.axi_stall_pct)) begin
+          b_current = index;
+          break;
+        end
+      end
+    end
+    if (b_current >= 0) begin
+      vif.bvalid = 1'b1;
+      vif.bid    = AXI_ID_W'(bresps[b_current].id);
+      vif.bresp  = bresps[b_current].resp;
+    end else begin
+      vif.bvalid = 1'b0;
+      vif.bid    = '0;
+      vif.bresp  = '0;
+    end
+  endfunction
+
+  function void drive_reset();
+    vif.arready = 1'b0;
+    vif.awready = 1'b0;
+    vif.wready  = 1'b0;
+    vif.rvalid  = 1'b0;
+    vif.rid     = '0;
+    vif.rdata   = '0;
+    vif.rresp   = '0;
+    vif.rlast   = 1'b0;
+    vif.bvalid  = 1'b0;
+    vif.bid     = '0;
+    vif.bresp   = '0;
+  endfunction
+
+endclass

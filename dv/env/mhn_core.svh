@@ -1,0 +1,833 @@
+// ============================================================================
+// mhn_core.svh  Caching requester with a small MESI cache
+// ============================================================================
+
+typedef class mhn_scoreboard;
+
+class mhn_cache_line;
+  line_addr_t   line;
+  cache_state_e state;
+  line_data_t   data;
+endclass
+
+// One request of a core, from issue to completion
+class mhn_core_req;
+  req_op_e           opcode;
+  line_addr_t        line;
+  int                slice;
+  int                txn;
+  bit                credited;
+  bit                retried;
+  int                retries;
+  int unsigned       issue_cycle;
+  int unsigned       done_cycle;
+  bit                done;
+  resp_err_e         err;
+
+  // Read data
+  bit          [1:0] beats;
+  line_data_t        data;
+  cstate_e           data_resp;
+  bit                data_dirty;
+  int                data_source;
+  bit                lost_copy;
+  int                dbid;
+  cstate_e           granted;
+  bit                got_data;
+
+  // Writeback
+  line_data_t        wb_data;
+  cstate_e           wb_resp;
+  bit                wb_dirty;
+
+  function new();
+    err       = ERR_OK;
+    data_resp = ST_I;
+    granted   = ST_I;
+    wb_resp   = ST_I;
+    dbid      = -1;
+  endfunction
+endclass
+
+class mhn_req_item;
+  rand int unsigned line_index;
+  rand req_op_e     read_opcode;
+  rand bit          upgrade;
+  rand bit          store;
+  rand bit          writeback;
+  int unsigned      pool_size;
+  int               store_pct;
+  int               wb_pct;
+
+  constraint c_line {line_index < pool_size;}
+  constraint c_read {
+    read_opcode dist {
+      REQ_READ_SHARED := 50,
+      REQ_READ_UNIQUE := 35,
+      REQ_MAKE_UNIQUE := 15
+    };
+  }
+  constraint c_store {
+    store dist {
+      1'b1 := store_pct,
+      1'b0 := 100 - store_pct
+    };
+  }
+  constraint c_wb {
+    writeback dist {
+      1'b1 := wb_pct,
+      1'b0 := 100 - wb_pct
+    };
+  }
+endclass
+
+class mhn_core;
+
+  int              id;
+  mhn_cfg          cfg;
+  mhn_xbar         xbar;
+  mhn_scoreboard   sb;
+
+  mhn_cache_line   lines           [line_addr_t];
+  mhn_core_req     by_txn[int];
+  mhn_core_req     by_line         [line_addr_t];
+  mhn_core_req     retry_queue     [  TB_SLICES] [$];
+  int              credits         [  TB_SLICES];
+  mhn_core_req     directed        [          $];
+  line_addr_t      pool            [          $];
+  mhn_req_item     item;
+
+  bit              random_on;
+  bit              offline;
+  int              requests_left;
+  int              next_txn;
+  int              fills;
+  int unsigned     next_issue;
+
+  // Statistics
+  int unsigned     issued;
+  int unsigned     completed;
+  int unsigned     retry_acks;
+  int unsigned     credit_grants;
+  int unsigned     snoops;
+  int unsigned     stores;
+  int unsigned     error_responses;
+  int unsigned     op_count        [   req_op_e];
+  longint unsigned latency_sum     [   req_op_e];
+  int unsigned     latency_count   [   req_op_e];
+
+  function new(int id, mhn_cfg cfg, mhn_xbar xbar, mhn_scoreboard sb);
+    this.id   = id;
+    this.cfg  = cfg;
+    this.xbar = xbar;
+    this.sb   = sb;
+    item      = new();
+  endfunction
+
+  // Environment reset drops every line and transaction
+  function void clear();
+    lines.delete();
+    by_txn.delete();
+    by_line.delete();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      retry_queue[slice].delete();
+      credits[slice] = 0;
+    end
+    directed.delete();
+    fills      = 0;
+    next_issue = 0;
+    random_on  = 1'b0;
+    offline    = 1'b0;
+  endfunction
+
+  // A core taken offline forgets the requests that wait for a credit
+  function void go_offline();
+    offline = 1'b1;
+    directed.delete();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      for (int index = 0; index < retry_queue[slice].size(); index++) begin
+        by_txn.delete(retry_queue[slice][index].txn);
+        by_line.delete(retry_queue[slice][index].line);
+      end
+      retry_queue[slice].delete();
+      credits[slice] = 0;
+    end
+  endfunction
+
+  function cache_state_e state_of(line_addr_t line);
+    if (lines.exists(line)) return lines[line].state;
+    return CS_I;
+  endfunction
+
+  function int outstanding();
+    return by_txn.size();
+  endfunction
+
+  function bit idle();
+    return by_txn.size() == 0 && directed.size() == 0 && (!random_on || requests_left == 0);
+  endfunction
+
+  function void set_state(line_addr_t line, cache_state_e state, line_data_t data);
+    if (state == CS_I) begin
+      lines.delete(line);
+    end else begin
+      if (!lines.exists(line)) begin
+        lines[line]      = new();
+        lines[line].line = line;
+      end
+      lines[line].state = state;
+      lines[line].data  = data;
+    end
+    sb.on_state_change(line);
+  endfunction
+
+  function void drop_line(line_addr_t line);
+    if (lines.exists(line)) begin
+      lines.delete(line);
+      sb.on_state_change(line);
+    end
+  endfunction
+
+  // Local write of a line held in E or M
+  function void store(line_addr_t line);
+    line_data_t value;
+    value = sb.new_value(id, line);
+    set_state(line, CS_M, value);
+    sb.on_store(id, line, value);
+    stores++;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Issue
+  // --------------------------------------------------------------------------
+
+  function int alloc_txn();
+    for (int attempt = 0; attempt < 256; attempt++) begin
+      int txn;
+      txn      = next_txn;
+      next_txn = (next_txn + 1) % 256;
+      if (!by_txn.exists(txn)) return txn;
+    end
+    return -1;
+  endfunction
+
+  function mhn_core_req issue(req_op_e opcode, line_addr_t line);
+    mhn_core_req request;
+    request        = new();
+    request.opcode = opcode;
+    request.line   = line;
+    return issue_request(request);
+  endfunction
+
+  function mhn_core_req issue_request(mhn_core_req request);
+    req_op_e    opcode;
+    line_addr_t line;
+    opcode              = request.opcode;
+    line                = request.line;
+    request.slice       = mhn_addr::slice_of_line(line);
+    request.txn         = alloc_txn();
+    request.issue_cycle = mhn_log::cycle;
+    request.dbid        = -1;
+    by_txn[request.txn] = request;
+    by_line[line]       = request;
+    issued++;
+    if (op_count.exists(opcode)) op_count[opcode]++;
+    else op_count[opcode] = 1;
+
+    case (opcode)
+      REQ_EVICT: drop_line(line);
+      REQ_WRITE_BACK_FULL: begin
+        if (lines.exists(line)) begin
+          request.wb_data  = lines[line].data;
+          request.wb_dirty = lines[line].state == CS_M;
+          request.wb_resp  = request.wb_dirty ? ST_UD : ST_UC;
+        end else begin
+          request.wb_data  = sb.latest(line);
+          request.wb_dirty = 1'b0;
+          request.wb_resp  = ST_I;
+        end
+        drop_line(line);
+      end
+      REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_MAKE_UNIQUE: fills++;
+      default: ;
+    endcase
+    send_request(request);
+    return request;
+  endfunction
+
+  function void send_request(mhn_core_req request);
+    req_flit_t flit;
+    flit          = '0;
+    flit.tgt_id   = node_id_t'(HOME_NODE_BASE + request.slice);
+    flit.src_id   = node_id_t'(id);
+    flit.txn_id   = txn_id_t'(request.txn);
+    flit.opcode   = request.opcode;
+    flit.addr     = mhn_addr::pa_of(request.line);
+    flit.size     = 3'd6;
+    flit.credited = request.credited;
+    xbar.send_req(flit);
+    mhn_log::debug($sformatf(
+                   "core %0d %s txn %0d %s%s",
+                   id,
+                   request.opcode.name(),
+                   request.txn,
+                   mhn_addr::str(
+                       request.line
+                   ),
+                   request.credited ? " credited" : ""
+                   ));
+  endfunction
+
+  // A request with fields chosen by a test, with no effect on the cache
+  function mhn_core_req issue_raw(req_flit_t flit);
+    mhn_core_req request;
+    request               = new();
+    request.opcode        = flit.opcode;
+    request.line          = flit.addr[47:6];
+    request.slice         = flit.tgt_id - HOME_NODE_BASE;
+    request.txn           = alloc_txn();
+    request.issue_cycle   = mhn_log::cycle;
+    request.credited      = flit.credited;
+    by_txn[request.txn]   = request;
+    by_line[request.line] = request;
+    issued++;
+    flit.src_id = node_id_t'(id);
+    flit.txn_id = txn_id_t'(request.txn);
+    xbar.send_req(flit);
+    return request;
+  endfunction
+
+  function void finish(mhn_core_req request);
+    request.done       = 1'b1;
+    request.done_cycle = mhn_log::cycle;
+    by_txn.delete(request.txn);
+    if (latency_count.exists(request.opcode)) begin
+      latency_sum[request.opcode] += request.done_cycle - request.issue_cycle;
+      latency_count[request.opcode]++;
+    end else begin
+      latency_sum[request.opcode]   = request.done_cycle - request.issue_cycle;
+      latency_count[request.opcode] = 1;
+    end
+    if (by_line.exists(request.line) && by_line[request.line] == request) begin
+      by_line.delete(request.line);
+    end
+    completed++;
+  endfunction
+
+  // Queue a request for the next free cycle; the caller waits on done
+  function mhn_core_req queue_request(req_op_e opcode, line_addr_t line);
+    mhn_core_req request;
+    request        = new();
+    request.opcode = opcode;
+    request.line   = line;
+    directed.push_back(request);
+    return request;
+  endfunction
+
+  // One cycle of requester activity
+  function void step();
+    if (offline) return;
+    if (directed.size() != 0) begin
+      if (!by_line.exists(directed[0].line) && by_txn.size() < 255) begin
+        void'(issue_request(directed.pop_front()));
+      end
+      return;
+    end
+    if (!random_on || requests_left <= 0 || by_txn.size() >= cfg.max_outstanding) return;
+    if (cfg.open_loop && cfg.issue_period > 0) begin
+      // Paced: one request a period, from a random phase
+      if (next_issue == 0) next_issue = mhn_log::cycle + $urandom_range(cfg.issue_period - 1, 0);
+      if (mhn_log::cycle >= next_issue) begin
+        open_loop_request();
+        next_issue += cfg.issue_period;
+      end
+    end else if (cfg.open_loop) begin
+      if ($urandom_range(9999, 0) < cfg.issue_per_10k) open_loop_request();
+    end else if (cfg.chance(cfg.issue_pct)) begin
+      random_request();
+    end
+  endfunction
+
+  // WriteBackFull of a dirty line, or ReadShared or ReadUnique of a new
+  // random line; clean lines past the cache size are dropped silently
+  function void open_loop_request();
+    line_addr_t dirty_lines[$];
+    line_addr_t line;
+    item.pool_size = 1;
+    item.store_pct = 0;
+    item.wb_pct    = cfg.wb_pct;
+    if (!item.randomize()) begin
+      mhn_log::error($sformatf("core %0d: request item did not randomize", id));
+      return;
+    end
+    if (item.writeback) begin
+      foreach (lines[held]) begin
+        if (lines[held].state == CS_M && !by_line.exists(held)) dirty_lines.push_back(held);
+      end
+      if (dirty_lines.size() != 0) begin
+        void'(issue(REQ_WRITE_BACK_FULL, dirty_lines[$urandom_range(dirty_lines.size()-1, 0)]));
+        requests_left--;
+        return;
+      end
+    end
+    line = mhn_addr::line_of(
+        mhn_addr::make_pa(26'($urandom()), 11'($urandom()), $urandom_range(TB_SLICES - 1, 0)));
+    if (by_line.exists(line) || lines.exists(line)) return;
+    while (lines.size() + fills >= cfg.cache_lines) begin
+      line_addr_t clean[$];
+      foreach (lines[held])
+      if (lines[held].state != CS_M && !by_line.exists(held)) clean.push_back(held);
+      if (clean.size() == 0) break;
+      drop_line(clean[$urandom_range(clean.size()-1, 0)]);
+    end
+    void'(issue(item.upgrade ? REQ_READ_UNIQUE : REQ_READ_SHARED, line));
+    requests_left--;
+  endfunction
+
+  function void random_request();
+    line_addr_t   line;
+    cache_state_e state;
+    item.pool_size = pool.size();
+    item.store_pct = cfg.store_pct;
+    item.wb_pct    = cfg.wb_pct;
+    if (pool.size() == 0) return;
+    if (!item.randomize()) begin
+      mhn_log::error($sformatf("core %0d: request item did not randomize", id));
+      return;
+    end
+    line = pool[item.line_index];
+    if (by_line.exists(line)) return;
+    state = state_of(line);
+    case (state)
+      CS_I: begin
+        if (lines.size() + fills >= cfg.cache_lines) begin
+          make_room();
+        end else begin
+          void'(issue(item.read_opcode, line));
+          requests_left--;
+        end
+      end
+      CS_S: begin
+        if (cfg.chance(cfg.silent_drop_pct)) begin
+          drop_line(line);
+        end else begin
+          void'(issue(item.upgrade ? REQ_CLEAN_UNIQUE : REQ_EVICT, line));
+          requests_left--;
+        end
+      end
+      CS_E: begin
+        if (cfg.chance(cfg.silent_drop_pct)) drop_line(line);
+        else if (item.store) store(line);
+        else begin
+          void'(issue(REQ_EVICT, line));
+          requests_left--;
+        end
+      end
+      CS_M: begin
+        if (item.writeback) begin
+          void'(issue(REQ_WRITE_BACK_FULL, line));
+          requests_left--;
+        end else if (item.store) begin
+          store(line);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Free a cache line for a fill: WriteBackFull when dirty, else Evict
+  function void make_room();
+    line_addr_t candidates[$];
+    line_addr_t victim;
+    foreach (lines[line]) begin
+      if (!by_line.exists(line)) candidates.push_back(line);
+    end
+    if (candidates.size() == 0) return;
+    victim = candidates[$urandom_range(candidates.size()-1, 0)];
+    if (lines[victim].state == CS_M) void'(issue(REQ_WRITE_BACK_FULL, victim));
+    else void'(issue(REQ_EVICT, victim));
+    requests_left--;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Flits to the home
+  // --------------------------------------------------------------------------
+
+  function void send_rsp(int target, int txn, rsp_op_e opcode, cstate_e resp, bit dirty,
+                         int dbid = 0);
+    rsp_flit_t flit;
+    flit            = '0;
+    flit.tgt_id     = node_id_t'(target);
+    flit.src_id     = node_id_t'(id);
+    flit.txn_id     = txn_id_t'(txn);
+    flit.opcode     = opcode;
+    flit.dbid       = dbid_t'(dbid);
+    flit.resp       = resp;
+    flit.pass_dirty = dirty;
+    xbar.send_rsp(flit);
+  endfunction
+
+  function void send_line(int target, int txn, dat_op_e opcode, cstate_e resp, bit dirty, int dbid,
+                          line_data_t data);
+    dat_flit_t flit;
+    for (int beat = 0; beat < 2; beat++) begin
+      flit            = '0;
+      flit.tgt_id     = node_id_t'(target);
+      flit.src_id     = node_id_t'(id);
+      flit.txn_id     = txn_id_t'(txn);
+      flit.opcode     = opcode;
+      flit.dbid       = dbid_t'(dbid);
+      flit.resp       = resp;
+      flit.pass_dirty = dirty;
+      flit.data_id    = beat[0];
+      flit.be         = '1;
+      flit.data       = data[beat*256+:256];
+      xbar.send_dat(flit);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Responses
+  // --------------------------------------------------------------------------
+
+  function void on_rsp(rsp_flit_t flit);
+    mhn_core_req request;
+    int          slice;
+    slice = mhn_xbar::slice_of_node(flit.src_id);
+    if (offline && flit.opcode inside {RSP_CREDIT_GRANT, RSP_RETRY_ACK}) return;
+
+    if (flit.opcode == RSP_CREDIT_GRANT) begin
+      credit_grants++;
+      if (slice < 0 || slice >= TB_SLICES) begin
+        mhn_log::error($sformatf("core %0d: CreditGrant from node %0d", id, flit.src_id));
+        return;
+      end
+      if (retry_queue[slice].size() != 0) resend(retry_queue[slice].pop_front());
+      else credits[slice]++;
+      return;
+    end
+
+    if (!by_txn.exists(flit.txn_id)) begin
+      mhn_log::error(
+          $sformatf(
+          "core %0d: %s for txn %0d, which is not outstanding", id, flit.opcode.name(), flit.txn_id
+          ));
+      return;
+    end
+    request = by_txn[flit.txn_id];
+
+    case (flit.opcode)
+      RSP_RETRY_ACK: begin
+        retry_acks++;
+        request.retried = 1'b1;
+        request.retries++;
+        if (request.credited) begin
+          mhn_log::error(
+              $sformatf(
+              "core %0d: RetryAck for credited %s txn %0d", id, request.opcode.name(), request.txn
+              ));
+        end
+        if (credits[request.slice] > 0) begin
+          credits[request.slice]--;
+          resend(request);
+        end else begin
+          retry_queue[request.slice].push_back(request);
+        end
+      end
+
+      RSP_COMP: begin
+        request.err = flit.err;
+        if (flit.err != ERR_OK) begin
+          error_responses++;
+          if (request.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_MAKE_UNIQUE} &&
+              fills > 0) begin
+            fills--;
+          end
+          finish(request);
+          return;
+        end
+        case (request.opcode)
+          REQ_EVICT: finish(request);
+          REQ_CLEAN_UNIQUE: begin
+            if (state_of(request.line) != CS_S) begin
+              mhn_log::error($sformatf(
+                             "core %0d: Comp without data for CleanUnique txn %0d of %s, copy already lost",
+                             id,
+                             request.txn,
+                             mhn_addr::str(
+                                 request.line
+                             )
+                             ));
+            end else begin
+              set_state(request.line, CS_E, lines[request.line].data);
+            end
+            request.granted = flit.resp;
+            send_rsp(HOME_NODE_BASE + request.slice, request.txn, RSP_COMP_ACK, ST_I, 1'b0,
+                     flit.dbid);
+            finish(request);
+          end
+          REQ_MAKE_UNIQUE: begin
+            fills--;
+            request.granted = flit.resp;
+            set_state(request.line, CS_E, sb.latest(request.line));
+            store(request.line);
+            send_rsp(HOME_NODE_BASE + request.slice, request.txn, RSP_COMP_ACK, ST_I, 1'b0,
+                     flit.dbid);
+            finish(request);
+          end
+          default:
+          mhn_log::error($sformatf(
+                         "core %0d: Comp for %s txn %0d", id, request.opcode.name(), request.txn));
+        endcase
+      end
+
+      RSP_COMP_DBID: begin
+        if (request.opcode != REQ_WRITE_BACK_FULL) begin
+          mhn_log::error(
+              $sformatf(
+              "core %0d: CompDBIDResp for %s txn %0d", id, request.opcode.name(), request.txn));
+          return;
+        end
+        request.dbid = flit.dbid;
+        send_line(flit.src_id, request.txn, DAT_COPY_BACK_WR_DATA, request.wb_resp, 1'b0, flit.dbid,
+                  request.wb_data);
+        finish(request);
+      end
+
+      default:
+      mhn_log::error($sformatf(
+                     "core %0d: unexpected %s for txn %0d", id, flit.opcode.name(), flit.txn_id));
+    endcase
+  endfunction
+
+  function void resend(mhn_core_req request);
+    request.credited = 1'b1;
+    send_request(request);
+  endfunction
+
+  function void on_dat(dat_flit_t flit);
+    mhn_core_req request;
+    if (flit.opcode != DAT_COMP_DATA) begin
+      mhn_log::error($sformatf(
+                     "core %0d: unexpected DAT %s from %0d", id, flit.opcode.name(), flit.src_id));
+      return;
+    end
+    if (!by_txn.exists(flit.txn_id)) begin
+      mhn_log::error($sformatf(
+                     "core %0d: CompData from %0d for txn %0d, which is not outstanding",
+                     id,
+                     flit.src_id,
+                     flit.txn_id
+                     ));
+      return;
+    end
+    request = by_txn[flit.txn_id];
+    if (!(request.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})) begin
+      mhn_log::error($sformatf(
+                     "core %0d: CompData for %s txn %0d", id, request.opcode.name(), request.txn));
+      return;
+    end
+    if (request.beats[flit.data_id]) begin
+      mhn_log::error($sformatf("core %0d: beat %0d of txn %0d twice", id, flit.data_id, request.txn
+                     ));
+      return;
+    end
+    if (request.beats != 0 && (flit.resp != request.data_resp || flit.dbid != request.dbid ||
+                               flit.src_id != request.data_source)) begin
+      mhn_log::error($sformatf(
+                     "core %0d: beats of txn %0d disagree on source, Resp or DBID", id, request.txn
+                     ));
+    end
+    request.beats[flit.data_id]         = 1'b1;
+    request.data[flit.data_id*256+:256] = flit.data;
+    request.data_resp                   = flit.resp;
+    request.data_dirty                  = flit.pass_dirty;
+    request.data_source                 = flit.src_id;
+    request.dbid                        = flit.dbid;
+    if (flit.err != ERR_OK) request.err = flit.err;
+    if (request.beats != 2'b11) return;
+
+    request.got_data = 1'b1;
+    request.granted  = request.data_resp;
+    mhn_log::debug($sformatf(
+                   "core %0d CompData %s txn %0d %s from %0d err %s",
+                   id,
+                   request.data_resp.name(),
+                   request.txn,
+                   mhn_addr::str(
+                       request.line
+                   ),
+                   request.data_source,
+                   request.err.name()
+                   ));
+    if (request.opcode != REQ_CLEAN_UNIQUE) fills--;
+    if (request.err == ERR_OK) begin
+      cache_state_e state;
+      case (request.data_resp)
+        ST_SC: state = CS_S;
+        ST_UC: state = CS_E;
+        ST_UD: state = CS_M;
+        default: begin
+          state = CS_I;
+          mhn_log::error($sformatf(
+                         "core %0d: CompData Resp %s for %s txn %0d",
+                         id,
+                         request.data_resp.name(),
+                         request.opcode.name(),
+                         request.txn
+                         ));
+        end
+      endcase
+      if (request.opcode != REQ_READ_SHARED && state == CS_S) begin
+        mhn_log::error(
+            $sformatf(
+            "core %0d: %s txn %0d granted a shared copy", id, request.opcode.name(), request.txn));
+      end
+      if (request.data_dirty != (request.data_resp == ST_UD)) begin
+        mhn_log::error($sformatf(
+                       "core %0d: CompData txn %0d PassDirty %0b with Resp %s",
+                       id,
+                       request.txn,
+                       request.data_dirty,
+                       request.data_resp.name()
+                       ));
+      end
+      sb.check_read(id, request.line, request.data, request.data_source, request.opcode);
+      set_state(request.line, state, request.data);
+      if (cfg.open_loop && state == CS_E) store(request.line);
+    end else begin
+      error_responses++;
+      drop_line(request.line);
+    end
+    send_rsp(HOME_NODE_BASE + request.slice, request.txn, RSP_COMP_ACK, ST_I, 1'b0, request.dbid);
+    finish(request);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Snoops
+  // --------------------------------------------------------------------------
+
+  // A pending writeback answers as if the line were still held
+  function void on_snp(snp_flit_t flit);
+    line_addr_t   line;
+    cache_state_e state;
+    mhn_core_req  writeback;
+    line_data_t   data;
+    bit           dirty;
+    snoops++;
+    line  = flit.addr;
+    state = state_of(line);
+    mhn_log::debug($sformatf(
+                   "core %0d got %s txn %0d %s in %s from %0d",
+                   id,
+                   flit.opcode.name(),
+                   flit.txn_id,
+                   mhn_addr::str(
+                       line
+                   ),
+                   state.name(),
+                   flit.src_id
+                   ));
+    writeback = null;
+    if (by_line.exists(
+            line
+        ) && by_line[line].opcode == REQ_WRITE_BACK_FULL && by_line[line].wb_resp != ST_I) begin
+      writeback = by_line[line];
+      state     = writeback.wb_resp == ST_UD ? CS_M : CS_S;
+      data      = writeback.wb_data;
+    end else if (state != CS_I) begin
+      data = lines[line].data;
+    end
+
+    // A forwarding snoop to a line in SC is answered as for UC
+    if (flit.opcode inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_ONCE} && state == CS_S) begin
+      mhn_log::error(
+          $sformatf("core %0d: %s for %s held in SC", id, flit.opcode.name(), mhn_addr::str(line)));
+      state = CS_E;
+    end
+    dirty = state == CS_M;
+
+    case (flit.opcode)
+      SNP_SHARED_FWD: begin
+        if (state == CS_E || state == CS_M) begin
+          send_line(flit.fwd_nid, flit.fwd_txn_id, DAT_COMP_DATA, ST_SC, 1'b0, flit.txn_id, data);
+          if (dirty) begin
+            send_line(flit.src_id, flit.txn_id, DAT_SNP_RESP_DATA_FWDED, ST_SC, 1'b1, 0, data);
+          end else begin
+            send_rsp(flit.src_id, flit.txn_id, RSP_SNP_RESP_FWDED, ST_SC, 1'b0);
+          end
+          if (writeback != null) begin
+            writeback.wb_resp  = ST_SC;
+            writeback.wb_dirty = 1'b0;
+          end else begin
+            set_state(line, CS_S, data);
+          end
+        end else begin
+          send_rsp(flit.src_id, flit.txn_id, RSP_SNP_RESP, ST_I, 1'b0);
+        end
+      end
+
+      SNP_UNIQUE_FWD: begin
+        if (state == CS_E || state == CS_M) begin
+          send_line(flit.fwd_nid, flit.fwd_txn_id, DAT_COMP_DATA, dirty ? ST_UD : ST_UC, dirty,
+                    flit.txn_id, data);
+          send_rsp(flit.src_id, flit.txn_id, RSP_SNP_RESP_FWDED, ST_I, 1'b0);
+          if (writeback != null) begin
+            writeback.wb_resp  = ST_I;
+            writeback.wb_dirty = 1'b0;
+          end else begin
+            drop_line(line);
+          end
+        end else begin
+          send_rsp(flit.src_id, flit.txn_id, RSP_SNP_RESP, ST_I, 1'b0);
+        end
+      end
+
+      SNP_INVALIDATE: begin
+        send_rsp(flit.src_id, flit.txn_id, RSP_SNP_RESP, ST_I, 1'b0);
+        if (writeback != null) begin
+          writeback.wb_resp  = ST_I;
+          writeback.wb_dirty = 1'b0;
+        end else begin
+          mark_lost(line);
+          drop_line(line);
+        end
+      end
+
+      SNP_UNIQUE: begin
+        if (dirty) begin
+          send_line(flit.src_id, flit.txn_id, DAT_SNP_RESP_DATA, ST_I, 1'b1, 0, data);
+        end else begin
+          send_rsp(flit.src_id, flit.txn_id, RSP_SNP_RESP, ST_I, 1'b0);
+        end
+        if (writeback != null) begin
+          writeback.wb_resp  = ST_I;
+          writeback.wb_dirty = 1'b0;
+        end else begin
+          mark_lost(line);
+          drop_line(line);
+        end
+      end
+
+      SNP_ONCE: begin
+        if (state != CS_I) begin
+          send_line(flit.src_id, flit.txn_id, DAT_SNP_RESP_DATA, dirty ? ST_UD : ST_UC, 1'b0, 0,
+                    data);
+        end else begin
+          send_rsp(flit.src_id, flit.txn_id, RSP_SNP_RESP, ST_I, 1'b0);
+        end
+      end
+
+      default:
+      mhn_log::error($sformatf("core %0d: snoop opcode %0d from %0d", id, flit.opcode, flit.src_id
+                     ));
+    endcase
+  endfunction
+
+  function void mark_lost(line_addr_t line);
+    if (by_line.exists(line) && by_line[line].opcode == REQ_CLEAN_UNIQUE) begin
+      by_line[line].lost_copy = 1'b1;
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,543 @@
+// ============================================================================
+// mhn_env.svh  Top-level environment of the two-slice testbench
+// ============================================================================
+
+class mhn_env;
+
+  mhn_cfg             cfg;
+  virtual mhn_port_if vifs                [TB_SLICES];
+  mhn_req_check       rule_check;
+  mhn_xbar            xbar;
+  mhn_core            cores               [NUM_CORES];
+  mhn_axi_mem         mems                [TB_SLICES];
+  mhn_apb_master      apbs                [TB_SLICES];
+  mhn_model           model;
+  mhn_scoreboard      sb;
+
+  line_addr_t         pool                [        $];
+  int                 pool_sets           [        $];
+
+  bit                 in_reset;
+  bit                 running;
+  int unsigned        last_progress;
+  int unsigned        last_handshake;
+  int unsigned        reset_release_cycle;
+
+  // Flits presented on the slice inputs
+  bit                 req_busy            [TB_SLICES];
+  req_flit_t          req_now             [TB_SLICES];
+  bit                 rsp_busy            [TB_SLICES];
+  rsp_flit_t          rsp_now             [TB_SLICES];
+  bit                 dat_busy            [TB_SLICES];
+  bit                 req_taken           [TB_SLICES];
+  dat_flit_t          dat_now             [TB_SLICES];
+
+  // Measurements
+  int unsigned        req_accepted        [TB_SLICES];
+  int unsigned        retry_acks          [TB_SLICES];
+  int unsigned        snoops_sent         [TB_SLICES];
+  int unsigned        credit_grants       [TB_SLICES];
+  int unsigned        last_req_cycle      [TB_SLICES];
+  line_addr_t         last_req_line       [TB_SLICES];
+  int unsigned        first_arvalid_cycle [TB_SLICES];
+  bit                 arvalid_before      [TB_SLICES];
+  int unsigned        req_open_cycle      [TB_SLICES];
+  bit                 req_open_seen       [TB_SLICES];
+  int unsigned        irq_seen            [TB_SLICES];
+  int unsigned        max_request_age;
+
+  function new(virtual mhn_port_if vif0, virtual mhn_port_if vif1);
+    in_reset = 1'b1;
+    cfg = new();
+    cfg.read_plusargs();
+    mhn_log::verbose = cfg.verbose;
+    vifs[0]          = vif0;
+    vifs[1]          = vif1;
+    rule_check       = new();
+    xbar             = new(cfg, rule_check);
+    model            = new();
+    sb               = new();
+    sb.model         = model;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      mems[slice] = new(slice, cfg, vifs[slice]);
+      apbs[slice] = new(slice, vifs[slice]);
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      cores[core]    = new(core, cfg, xbar, sb);
+      sb.cores[core] = cores[core];
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Address pools
+  // --------------------------------------------------------------------------
+
+  // A few sets, each with lines of both slices
+  function void build_pool(int sets, int lines_per_set);
+    pool.delete();
+    pool_sets.delete();
+    for (int set_index = 0; set_index < sets; set_index++) begin
+      int set;
+      set = $urandom_range(NUM_SETS - 1, 0);
+      foreach (pool_sets[index]) if (pool_sets[index] == set) set = (set + 1) % NUM_SETS;
+      pool_sets.push_back(set);
+      for (int line_index = 0; line_index < lines_per_set; line_index++) begin
+        bit [47:0] pa;
+        pa = mhn_addr::make_pa(26'($urandom_range(32'h3ff_ffff, 0)), 11'(set), line_index % 2);
+        pool.push_back(mhn_addr::line_of(pa));
+      end
+    end
+    foreach (cores[core]) cores[core].pool = pool;
+  endfunction
+
+  function void add_pool_line(line_addr_t line);
+    int set;
+    bit known;
+    pool.push_back(line);
+    set   = mhn_addr::set_of(line);
+    known = 1'b0;
+    foreach (pool_sets[index]) if (pool_sets[index] == set) known = 1'b1;
+    if (!known) pool_sets.push_back(set);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Clock loop
+  // --------------------------------------------------------------------------
+
+  function void start();
+    running = 1'b1;
+    fork
+      run_loop();
+    join_none
+  endfunction
+
+  task run_loop();
+    forever begin
+      @(posedge vifs[0].clk);
+      mhn_log::cycle++;
+      if (!in_reset) begin
+        sample ();
+        deliver();
+        foreach (cores[core]) cores[core].step();
+        watchdog();
+      end else begin
+        check_reset_outputs();
+      end
+      @(negedge vifs[0].clk);
+      if (in_reset) drive_reset();
+      else drive();
+    end
+  endtask
+
+  function void progress();
+    last_progress  = mhn_log::cycle;
+    last_handshake = mhn_log::cycle;
+  endfunction
+
+  function void sample ();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      virtual mhn_port_if vif;
+      vif = vifs[slice];
+
+      // RSP in and DAT in are always open from the second cycle after reset
+      if (mhn_log::cycle >= reset_release_cycle + 4 &&
+          (vif.rsp_in_ready !== 1'b1 || vif.dat_in_ready !== 1'b1)) begin
+        mhn_log::error($sformatf("slice %0d: RSP in or DAT in not ready", slice));
+      end
+
+      // Nothing leaves a slice before it has accepted a request
+      if (!req_taken[slice] && (vif.snp_valid || vif.rsp_out_valid || vif.dat_out_valid ||
+                                vif.arvalid || vif.awvalid || vif.wvalid)) begin
+        mhn_log::error($sformatf("slice %0d: output valid before any request", slice));
+        req_taken[slice] = 1'b1;
+      end
+      if (vif.req_valid && vif.req_ready) req_taken[slice] = 1'b1;
+
+      if (vif.req_ready && !req_open_seen[slice]) begin
+        req_open_seen[slice]  = 1'b1;
+        req_open_cycle[slice] = mhn_log::cycle;
+      end
+      if (vif.req_valid && vif.req_ready) begin
+        model.on_req(slice, vif.req_flit);
+        req_accepted[slice]++;
+        last_req_cycle[slice] = mhn_log::cycle;
+        last_req_line[slice]  = vif.req_flit.addr[47:6];
+        req_busy[slice]       = 1'b0;
+        progress();
+      end
+      if (vif.snp_valid && vif.snp_ready) begin
+        model.on_snp(slice, vif.snp_flit);
+        xbar.from_slice_snp(vif.snp_flit);
+        if (vif.snp_flit.src_id != HOME_NODE_BASE + slice) begin
+          mhn_log::error($sformatf("slice %0d: snoop SrcID %0d", slice, vif.snp_flit.src_id));
+        end
+        snoops_sent[slice]++;
+        progress();
+      end
+      if (vif.rsp_out_valid && vif.rsp_out_ready) begin
+        model.on_rsp_out(slice, vif.rsp_out_flit);
+        xbar.from_slice_rsp(vif.rsp_out_flit);
+        if (vif.rsp_out_flit.opcode == RSP_RETRY_ACK) retry_acks[slice]++;
+        if (vif.rsp_out_flit.opcode == RSP_CREDIT_GRANT) credit_grants[slice]++;
+        if (vif.rsp_out_flit.src_id != HOME_NODE_BASE + slice) begin
+          mhn_log::error($sformatf("slice %0d: RSP SrcID %0d", slice, vif.rsp_out_flit.src_id));
+        end
+        progress();
+      end
+      if (vif.dat_out_valid && vif.dat_out_ready) begin
+        model.on_dat_out(slice, vif.dat_out_flit);
+        xbar.from_slice_dat(vif.dat_out_flit);
+        progress();
+      end
+      if (vif.rsp_in_valid && vif.rsp_in_ready) begin
+        rsp_busy[slice] = 1'b0;
+        progress();
+      end
+      if (vif.dat_in_valid && vif.dat_in_ready) begin
+        dat_busy[slice] = 1'b0;
+        progress();
+      end
+      if (vif.arvalid && !arvalid_before[slice]) first_arvalid_cycle[slice] = mhn_log::cycle;
+      arvalid_before[slice] = vif.arvalid;
+      if (mems[slice].sample()) progress();
+      if (vif.irq_err) irq_seen[slice]++;
+    end
+  endfunction
+
+  // Flits whose mesh delay has passed reach their requesters
+  function void deliver();
+    snp_packet_t snoops[$];
+    rsp_packet_t responses[$];
+    dat_packet_t data[$];
+    snp_packet_t snp_kept[$];
+    rsp_packet_t rsp_kept[$];
+    dat_packet_t dat_kept[$];
+
+    foreach (xbar.to_core_snp[index]) begin
+      if (xbar.to_core_snp[index].due <= mhn_log::cycle) snoops.push_back(xbar.to_core_snp[index]);
+      else snp_kept.push_back(xbar.to_core_snp[index]);
+    end
+    foreach (xbar.to_core_rsp[index]) begin
+      if (xbar.to_core_rsp[index].due <= mhn_log::cycle)
+        responses.push_back(xbar.to_core_rsp[index]);
+      else rsp_kept.push_back(xbar.to_core_rsp[index]);
+    end
+    foreach (xbar.to_core_dat[index]) begin
+      if (xbar.to_core_dat[index].due <= mhn_log::cycle) data.push_back(xbar.to_core_dat[index]);
+      else dat_kept.push_back(xbar.to_core_dat[index]);
+    end
+    xbar.to_core_snp = snp_kept;
+    xbar.to_core_rsp = rsp_kept;
+    xbar.to_core_dat = dat_kept;
+
+    foreach (snoops[index]) begin
+      if (snoops[index].flit.tgt_id >= NUM_CORES) continue;
+      rule_check.on_snp_delivered(snoops[index].flit);
+      cores[snoops[index].flit.tgt_id].on_snp(snoops[index].flit);
+    end
+    foreach (responses[index]) begin
+      if (responses[index].flit.tgt_id >= NUM_CORES) continue;
+      rule_check.on_rsp_delivered(responses[index].flit);
+      cores[responses[index].flit.tgt_id].on_rsp(responses[index].flit);
+    end
+    foreach (data[index]) begin
+      if (data[index].flit.tgt_id >= NUM_CORES) continue;
+      rule_check.on_dat_delivered(data[index].flit);
+      cores[data[index].flit.tgt_id].on_dat(data[index].flit);
+    end
+  endfunction
+
+  function void drive();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      virtual mhn_port_if vif;
+      int                 index;
+      vif = vifs[slice];
+
+      if (!req_busy[slice] && !cfg.chance(cfg.input_gap_pct) && xbar.peek_req(slice, index)) begin
+        req_now[slice]  = xbar.to_slice_req[slice][index].flit;
+        req_busy[slice] = 1'b1;
+        xbar.to_slice_req[slice].delete(index);
+      end
+      if (!rsp_busy[slice] && !cfg.chance(cfg.input_gap_pct) && xbar.peek_rsp(slice, index)) begin
+        rsp_now[slice]  = xbar.to_slice_rsp[slice][index].flit;
+        rsp_busy[slice] = 1'b1;
+        xbar.to_slice_rsp[slice].delete(index);
+      end
+      if (!dat_busy[slice] && !cfg.chance(cfg.input_gap_pct) && xbar.peek_dat(slice, index)) begin
+        dat_now[slice]  = xbar.to_slice_dat[slice][index].flit;
+        dat_busy[slice] = 1'b1;
+        xbar.to_slice_dat[slice].delete(index);
+      end
+      vif.req_valid     = req_busy[slice];
+      vif.req_flit      = req_busy[slice] ? req_now[slice] : '0;
+      vif.rsp_in_valid  = rsp_busy[slice];
+      vif.rsp_in_flit   = rsp_busy[slice] ? rsp_now[slice] : '0;
+      vif.dat_in_valid  = dat_busy[slice];
+      vif.dat_in_flit   = dat_busy[slice] ? dat_now[slice] : '0;
+      vif.snp_ready     = !cfg.chance(cfg.output_stall_pct);
+      vif.rsp_out_ready = !cfg.chance(cfg.output_stall_pct);
+      vif.dat_out_ready = !cfg.chance(cfg.output_stall_pct);
+      mems[slice].drive();
+    end
+  endfunction
+
+  function void drive_reset();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      virtual mhn_port_if vif;
+      vif               = vifs[slice];
+      vif.req_valid     = 1'b0;
+      vif.req_flit      = '0;
+      vif.rsp_in_valid  = 1'b0;
+      vif.rsp_in_flit   = '0;
+      vif.dat_in_valid  = 1'b0;
+      vif.dat_in_flit   = '0;
+      vif.snp_ready     = 1'b0;
+      vif.rsp_out_ready = 1'b0;
+      vif.dat_out_ready = 1'b0;
+      mems[slice].drive_reset();
+    end
+  endfunction
+
+  // While reset is asserted every ready and valid output is low
+  function void check_reset_outputs();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      virtual mhn_port_if vif;
+      vif = vifs[slice];
+      if (vif.rst_n) continue;
+      if (vif.req_ready !== 1'b0 || vif.snp_valid !== 1'b0 || vif.rsp_in_ready !== 1'b0 ||
+          vif.rsp_out_valid !== 1'b0 || vif.dat_in_ready !== 1'b0 ||
+          vif.dat_out_valid !== 1'b0 || vif.awvalid !== 1'b0 || vif.wvalid !== 1'b0 ||
+          vif.bready !== 1'b0 || vif.arvalid !== 1'b0 || vif.rready !== 1'b0 ||
+          vif.pready !== 1'b0 || vif.irq_err !== 1'b0) begin
+        mhn_log::error($sformatf("slice %0d: a valid or ready output is not low in reset", slice));
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Progress
+  // --------------------------------------------------------------------------
+
+  function bit traffic_pending();
+    foreach (cores[core]) if (cores[core].outstanding() != 0) return 1'b1;
+    if (xbar.pending() != 0) return 1'b1;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      if (req_busy[slice] || rsp_busy[slice] || dat_busy[slice] || mems[slice].busy()) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void watchdog();
+    if (!traffic_pending()) begin
+      last_progress = mhn_log::cycle;
+      return;
+    end
+    if (mhn_log::cycle - last_progress > cfg.watchdog_cycles) begin
+      report_stuck();
+      mhn_log::fatal(
+          $sformatf("watchdog: no transfer at any slice port for %0d cycles", cfg.watchdog_cycles));
+    end
+    if (mhn_log::cycle % 1024 == 0) begin
+      foreach (cores[core]) begin
+        foreach (cores[core].by_txn[txn]) begin
+          int unsigned age;
+          age = mhn_log::cycle - cores[core].by_txn[txn].issue_cycle;
+          if (age > max_request_age) max_request_age = age;
+          if (age > cfg.request_age_limit) begin
+            report_stuck();
+            mhn_log::fatal($sformatf(
+                           "watchdog: core %0d %s txn %0d on %s open for %0d cycles",
+                           core,
+                           cores[core].by_txn[txn].opcode.name(),
+                           txn,
+                           mhn_addr::str(
+                               cores[core].by_txn[txn].line
+                           ),
+                           age
+                           ));
+          end
+        end
+      end
+    end
+  endfunction
+
+  function void report_stuck();
+    int shown;
+    shown = 0;
+    foreach (cores[core]) begin
+      foreach (cores[core].by_txn[txn]) begin
+        mhn_core_req request;
+        request = cores[core].by_txn[txn];
+        if (shown < 12) begin
+          mhn_log::info($sformatf(
+                        "open: core %0d %s txn %0d %s since %0d%s",
+                        core,
+                        request.opcode.name(),
+                        txn,
+                        mhn_addr::str(
+                            request.line
+                        ),
+                        request.issue_cycle,
+                        request.retried ? " retried" : ""
+                        ));
+        end
+        shown++;
+      end
+    end
+    mhn_log::info($sformatf("open requests %0d, mesh flits %0d", shown, xbar.pending()));
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      mhn_log::info($sformatf(
+                    "slice %0d: REQ %0b RSP %0b DAT %0b held, memory reads %0d writes %0d beats %0d B %0d",
+                    slice,
+                    req_busy[slice],
+                    rsp_busy[slice],
+                    dat_busy[slice],
+                    mems[slice].reads.size(),
+                    mems[slice].writes.size(),
+                    mems[slice].beats.size(),
+                    mems[slice].bresps.size()
+                    ));
+    end
+    foreach (cores[core]) begin
+      if (!cores[core].idle()) begin
+        mhn_log::info($sformatf(
+                      "core %0d: directed %0d, random left %0d",
+                      core,
+                      cores[core].directed.size(),
+                      cores[core].requests_left
+                      ));
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Test services
+  // --------------------------------------------------------------------------
+
+  task wait_cycles(int count);
+    repeat (count) @(posedge vifs[0].clk);
+  endtask
+
+  function bit quiet();
+    foreach (cores[core]) if (!cores[core].idle()) return 1'b0;
+    return !traffic_pending();
+  endfunction
+
+  // Waits until nothing is open and the ports have been still for a while
+  task wait_quiet(int settle = 64);
+    int unsigned start;
+    start = mhn_log::cycle;
+    forever begin
+      @(posedge vifs[0].clk);
+      if (quiet() && mhn_log::cycle - last_handshake >= settle) break;
+      if (mhn_log::cycle - start > cfg.quiesce_limit) begin
+        report_stuck();
+        mhn_log::fatal($sformatf("traffic did not drain in %0d cycles", cfg.quiesce_limit));
+      end
+    end
+  endtask
+
+  task wait_done(mhn_core_req request, int limit = 20000);
+    int unsigned start;
+    start = mhn_log::cycle;
+    while (!request.done) begin
+      @(posedge vifs[0].clk);
+      if (mhn_log::cycle - start > limit) begin
+        report_stuck();
+        mhn_log::fatal($sformatf(
+                       "%s on %s not done in %0d cycles",
+                       request.opcode.name(),
+                       mhn_addr::str(
+                           request.line
+                       ),
+                       limit
+                       ));
+      end
+    end
+  endtask
+
+  // Issue one request and wait for it
+  task do_request(int core, req_op_e opcode, line_addr_t line, output mhn_core_req request);
+    request = cores[core].queue_request(opcode, line);
+    wait_done(request);
+  endtask
+
+  task wait_scrub();
+    int unsigned start;
+    start = mhn_log::cycle;
+    while (!(req_open_seen[0] && req_open_seen[1])) begin
+      @(posedge vifs[0].clk);
+      if (mhn_log::cycle - start > 20000) mhn_log::fatal("REQ did not open after reset");
+    end
+  endtask
+
+  task reset(int cycles = 8);
+    @(negedge vifs[0].clk);
+    in_reset = 1'b1;
+    for (int slice = 0; slice < TB_SLICES; slice++) vifs[slice].rst_n = 1'b0;
+    clear();
+    repeat (cycles) @(negedge vifs[0].clk);
+    for (int slice = 0; slice < TB_SLICES; slice++) vifs[slice].rst_n = 1'b1;
+    in_reset            = 1'b0;
+    reset_release_cycle = mhn_log::cycle;
+    last_progress       = mhn_log::cycle;
+  endtask
+
+  function void clear();
+    xbar.clear();
+    rule_check.clear();
+    model.clear();
+    sb.clear();
+    foreach (cores[core]) cores[core].clear();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      mems[slice].clear();
+      apbs[slice].idle();
+      req_busy[slice]      = 1'b0;
+      rsp_busy[slice]      = 1'b0;
+      dat_busy[slice]      = 1'b0;
+      req_open_seen[slice] = 1'b0;
+      req_taken[slice]     = 1'b0;
+    end
+    drive_reset();
+  endfunction
+
+  function void start_random(int requests);
+    foreach (cores[core]) begin
+      cores[core].random_on     = core < cfg.cores_active;
+      cores[core].requests_left = core < cfg.cores_active ? requests : 0;
+    end
+  endfunction
+
+  // Quiescent checks of caches, memory and both directories
+  task check_quiet();
+    pool_sets = pool_sets.unique();
+    sb.check_values(mems);
+    if (cfg.check_directory) begin
+      for (int slice = 0; slice < TB_SLICES; slice++) sb.check_directory(slice, pool_sets);
+    end
+  endtask
+
+  task finish(string summary);
+    wait_quiet();
+    check_quiet();
+    model.final_check();
+    rule_check.final_check();
+    mhn_log::info($sformatf(
+                  "summary: %s | requests %0d/%0d retries %0d/%0d snoops %0d/%0d reads checked %0d directory lines compared %0d errors %0d",
+                  summary,
+                  req_accepted[0],
+                  req_accepted[1],
+                  retry_acks[0],
+                  retry_acks[1],
+                  snoops_sent[0],
+                  snoops_sent[1],
+                  sb.reads_checked,
+                  sb.lines_compared,
+                  mhn_log::errors
+                  ));
+    if (mhn_log::errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", mhn_log::errors);
+    $finish;
+  endtask
+
+endclass

@@ -1,0 +1,1028 @@
+// ============================================================================
+// mhn_model.svh  Transaction-level reference model of the home node
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Directory entry of one line
+// ----------------------------------------------------------------------------
+
+class mhn_dir_entry;
+  fmt_e        fmt;
+  int          pointers[$];
+  bit   [15:0] groups;
+
+  function new();
+    fmt = FMT_INV;
+  endfunction
+
+  function mhn_dir_entry copy();
+    mhn_dir_entry other;
+    other          = new();
+    other.fmt      = fmt;
+    other.pointers = pointers;
+    other.groups   = groups;
+    return other;
+  endfunction
+
+  function void set_inv();
+    fmt = FMT_INV;
+    pointers.delete();
+    groups = '0;
+  endfunction
+
+  function void set_ex(int owner);
+    fmt = FMT_EX;
+    pointers.delete();
+    pointers.push_back(owner);
+    groups = '0;
+  endfunction
+
+  function bit lists(int core);
+    if (fmt == FMT_COARSE || fmt == FMT_INV) return 1'b0;
+    foreach (pointers[index]) if (pointers[index] == core) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit covers(int core);
+    if (fmt == FMT_COARSE) return groups[core/4];
+    return lists(core);
+  endfunction
+
+  function bit is_shared();
+    return fmt inside {FMT_SH1, FMT_SH2, FMT_SH3, FMT_COARSE};
+  endfunction
+
+  function int owner();
+    return fmt == FMT_EX ? pointers[0] : -1;
+  endfunction
+
+  // Every core the entry may cover
+  function void holders(ref int cores[$]);
+    cores.delete();
+    if (fmt == FMT_COARSE) begin
+      for (int core = 0; core < NUM_CORES; core++) if (groups[core/4]) cores.push_back(core);
+    end else if (fmt != FMT_INV) begin
+      cores = pointers;
+    end
+  endfunction
+
+  function void add_sharer(int core);
+    if (covers(core)) return;
+    case (fmt)
+      FMT_INV: begin
+        fmt = FMT_SH1;
+        pointers.delete();
+        pointers.push_back(core);
+      end
+      FMT_SH1: begin
+        fmt = FMT_SH2;
+        pointers.push_back(core);
+      end
+      FMT_SH2: begin
+        fmt = FMT_SH3;
+        pointers.push_back(core);
+      end
+      FMT_SH3: begin
+        fmt    = FMT_COARSE;
+        groups = '0;
+        foreach (pointers[index]) groups[pointers[index]/4] = 1'b1;
+        groups[core/4] = 1'b1;
+        pointers.delete();
+      end
+      FMT_COARSE: groups[core/4] = 1'b1;
+      default: mhn_log::error($sformatf("model: sharer added to format %s", fmt.name()));
+    endcase
+  endfunction
+
+  function void remove(int core);
+    int kept[$];
+    if (!lists(core)) return;
+    foreach (pointers[index]) if (pointers[index] != core) kept.push_back(pointers[index]);
+    pointers = kept;
+    case (kept.size())
+      0: fmt = FMT_INV;
+      1: fmt = (fmt == FMT_EX) ? FMT_INV : FMT_SH1;
+      2: fmt = FMT_SH2;
+      default: fmt = FMT_SH3;
+    endcase
+    if (fmt == FMT_INV) pointers.delete();
+  endfunction
+
+  function bit same_as(mhn_dir_entry other);
+    int mine  [$];
+    int theirs[$];
+    if (fmt != other.fmt) return 1'b0;
+    if (fmt == FMT_COARSE) return groups == other.groups;
+    // Slot order is part of the entry
+    mine   = pointers;
+    theirs = other.pointers;
+    return mine == theirs;
+  endfunction
+
+  function string str();
+    string text;
+    case (fmt)
+      FMT_INV: return "INV";
+      FMT_COARSE: return $sformatf("COARSE(%04h)", groups);
+      default: begin
+        text = (fmt == FMT_EX) ? "EX(" : $sformatf("SH%0d(", pointers.size());
+        foreach (pointers[index]) begin
+          if (index != 0) text = {text, ","};
+          text = {text, $sformatf("%0d", pointers[index])};
+        end
+        return {text, ")"};
+      end
+    endcase
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
+// Requests and lines as the model sees them
+// ----------------------------------------------------------------------------
+
+typedef enum int {
+  FIRST_COMP_DATA,
+  FIRST_COMP,
+  FIRST_COMP_DBID,
+  FIRST_FWD
+} first_out_e;
+
+typedef enum int {
+  MR_QUEUED,
+  MR_RETRIED,
+  MR_SERVED,
+  MR_ERROR_DUE,
+  MR_ERROR_DONE
+} model_status_e;
+
+typedef struct {
+  int      trk;
+  snp_op_e opcode;
+  int      target;
+} snoop_seen_t;
+
+class mhn_model_req;
+  int            slice;
+  int            source;
+  int            txn;
+  req_op_e       opcode;
+  line_addr_t    line;
+  bit            credited;
+  int unsigned   arrival;
+  model_status_e status;
+  int            trk;
+  int            error_kind;
+
+  // Expectation fixed at serialization
+  mhn_dir_entry  prior;
+  mhn_dir_entry  next;
+  snp_op_e       snp_op;
+  int            targets       [$];
+  first_out_e    first;
+  cstate_e       grant;
+  int            owner;
+  bit            owner_lost;
+
+  // What the ports showed, checked in line order
+  bit            checked;
+  first_out_e    seen_first;
+  snp_op_e       seen_snoop;
+  int            seen_target;
+  cstate_e       comp_resp;
+  snoop_seen_t   snoops        [$];
+  cstate_e       beat_resp     [$];
+  resp_err_e     beat_err      [$];
+  int            beat_dbid     [$];
+  int            beats_checked;
+endclass
+
+class mhn_model_line;
+  line_addr_t   line;
+  mhn_dir_entry state;
+  mhn_model_req queue      [$];
+  snoop_seen_t  snoops     [$];
+  int           binv_slot;
+  mhn_dir_entry binv_prior;
+
+  function new(line_addr_t line);
+    this.line = line;
+    state     = new();
+    binv_slot = -1;
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
+// Home-node model
+// ----------------------------------------------------------------------------
+
+class mhn_model;
+
+  mhn_model_line lines             [line_addr_t];
+  mhn_model_req  by_key[int];
+  bit            offline           [  TB_SLICES] [NUM_CORES];
+
+  // Credits
+  int            owed              [  TB_SLICES] [  NUM_REQ];
+  int            granted           [  TB_SLICES] [  NUM_REQ];
+  int unsigned   owed_since        [  TB_SLICES] [  NUM_REQ];
+  int unsigned   last_grant        [  TB_SLICES] [  NUM_REQ];
+  bit            ever_granted      [  TB_SLICES] [  NUM_REQ];
+
+  // Statistics
+  int unsigned   served;
+  int unsigned   retried;
+  int unsigned   field_errors;
+  int unsigned   owner_lost;
+  int unsigned   binv_snoops;
+  int unsigned   unfair_grants;
+  int unsigned   grants;
+  int unsigned   flow_seen[string];
+
+  function void clear();
+    lines.delete();
+    by_key.delete();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      for (int source = 0; source < NUM_REQ; source++) begin
+        owed[slice][source]         = 0;
+        granted[slice][source]      = 0;
+        ever_granted[slice][source] = 1'b0;
+      end
+      for (int core = 0; core < NUM_CORES; core++) offline[slice][core] = 1'b0;
+    end
+  endfunction
+
+  function new();
+    clear();
+  endfunction
+
+  function mhn_model_line line_rec(line_addr_t line);
+    if (!lines.exists(line)) lines[line] = new(line);
+    return lines[line];
+  endfunction
+
+  function mhn_dir_entry state_of(line_addr_t line);
+    if (!lines.exists(line)) begin
+      mhn_dir_entry empty;
+      empty = new();
+      return empty;
+    end
+    return lines[line].state;
+  endfunction
+
+  static function int key_of(int source, int txn);
+    return source * 256 + txn;
+  endfunction
+
+  function mhn_model_req find(int source, int txn, string what);
+    if (!by_key.exists(key_of(source, txn))) begin
+      mhn_log::error($sformatf(
+                     "model: %s for requester %0d txn %0d with no request", what, source, txn));
+      return null;
+    end
+    return by_key[key_of(source, txn)];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Intake
+  // --------------------------------------------------------------------------
+
+  // Checks in priority order; the value is the logged kind
+  function int field_error(int slice, req_flit_t flit);
+    int opcode;
+    opcode = int'(flit.opcode);
+    if (opcode < int'(REQ_READ_SHARED) || opcode > int'(REQ_ATOMIC_COMPARE)) return FIELD_OPCODE;
+    if (flit.src_id >= NUM_REQ) return FIELD_SOURCE;
+    if (flit.src_id < NUM_CORES && opcode >= int'(REQ_READ_ONCE) &&
+        opcode <= int'(REQ_WRITE_UNIQUE_PTL)) begin
+      return FIELD_CLASS;
+    end
+    if (flit.src_id >= NUM_CORES && opcode <= int'(REQ_WRITE_BACK_FULL)) return FIELD_CLASS;
+    if (flit.src_id < NUM_CORES && offline[slice][flit.src_id]) return FIELD_OFFLINE;
+    if (mhn_addr::slice_of(flit.addr) != slice) return FIELD_ADDRESS;
+    if (opcode >= int'(REQ_ATOMIC_STORE) && !atomic_legal(flit)) return FIELD_ATOMIC;
+    if (flit.credited && granted[slice][flit.src_id] <= 0) return FIELD_CREDIT;
+    return -1;
+  endfunction
+
+  static function bit atomic_legal(req_flit_t flit);
+    int bytes;
+    if (flit.opcode == REQ_ATOMIC_COMPARE) begin
+      if (flit.size < 1 || flit.size > 4) return 1'b0;
+    end else if (flit.size > 3) begin
+      return 1'b0;
+    end
+    bytes = 1 << flit.size;
+    return (int'(flit.addr[5:0]) % bytes) == 0;
+  endfunction
+
+  function void on_req(int slice, req_flit_t flit);
+    mhn_model_req request;
+    int           key;
+    request            = new();
+    request.slice      = slice;
+    request.source     = flit.src_id;
+    request.txn        = flit.txn_id;
+    request.opcode     = flit.opcode;
+    request.line       = flit.addr[47:6];
+    request.credited   = flit.credited;
+    request.arrival    = mhn_log::cycle;
+    request.trk        = -1;
+    request.error_kind = field_error(slice, flit);
+    key                = key_of(request.source, request.txn);
+    if (by_key.exists(key) && by_key[key].status inside {MR_QUEUED, MR_ERROR_DUE}) begin
+      mhn_log::error(
+          $sformatf(
+          "model: requester %0d reused txn %0d while it was open", request.source, request.txn));
+    end
+    by_key[key] = request;
+    if (request.error_kind >= 0) begin
+      // A credited request refused by a field check gives its reservation back
+      if (flit.credited && granted[slice][flit.src_id] > 0) granted[slice][flit.src_id]--;
+      request.status = MR_ERROR_DUE;
+      return;
+    end
+    if (flit.credited) granted[slice][flit.src_id]--;
+    request.status = MR_QUEUED;
+    line_rec(request.line).queue.push_back(request);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Flow table
+  // --------------------------------------------------------------------------
+
+  function void expect_flow(mhn_model_req request, mhn_dir_entry prior);
+    int requester;
+    int holders[$];
+    requester      = request.source;
+    request.prior  = prior.copy();
+    request.next   = prior.copy();
+    request.snp_op = SNP_NONE;
+    request.grant  = ST_I;
+    request.owner  = prior.owner();
+    request.targets.delete();
+
+    case (request.opcode)
+      REQ_READ_SHARED: begin
+        if (prior.fmt == FMT_EX && request.owner != requester) begin
+          request.first = FIRST_FWD;
+          request.grant = ST_SC;
+          request.next.fmt = FMT_SH1;
+          request.next.add_sharer(requester);
+          if (!offline[request.slice][request.owner]) begin
+            request.snp_op = SNP_SHARED_FWD;
+            request.targets.push_back(request.owner);
+          end else begin
+            request.first = FIRST_COMP_DATA;
+          end
+        end else if (prior.is_shared()) begin
+          request.first = FIRST_COMP_DATA;
+          request.grant = ST_SC;
+          request.next.add_sharer(requester);
+        end else begin
+          request.first = FIRST_COMP_DATA;
+          request.grant = ST_UC;
+          request.next.set_ex(requester);
+        end
+      end
+
+      REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: begin
+        request.grant = ST_UC;
+        request.next.set_ex(requester);
+        if (request.opcode == REQ_CLEAN_UNIQUE && prior.lists(requester)) begin
+          request.first = FIRST_COMP;
+          if (prior.fmt != FMT_EX) begin
+            request.snp_op = SNP_INVALIDATE;
+            all_but(request, prior, requester);
+          end
+        end else if (prior.fmt == FMT_EX && request.owner != requester) begin
+          request.first = FIRST_FWD;
+          if (!offline[request.slice][request.owner]) begin
+            request.snp_op = SNP_UNIQUE_FWD;
+            request.targets.push_back(request.owner);
+          end else begin
+            request.first = FIRST_COMP_DATA;
+          end
+        end else if (prior.is_shared()) begin
+          request.first  = FIRST_COMP_DATA;
+          request.snp_op = SNP_INVALIDATE;
+          all_but(request, prior, requester);
+        end else begin
+          request.first = FIRST_COMP_DATA;
+        end
+      end
+
+      REQ_MAKE_UNIQUE: begin
+        request.first = FIRST_COMP;
+        request.grant = ST_UC;
+        request.next.set_ex(requester);
+        if (prior.fmt != FMT_INV) begin
+          request.snp_op = SNP_INVALIDATE;
+          all_but(request, prior, requester);
+        end
+      end
+
+      REQ_EVICT: begin
+        request.first = FIRST_COMP;
+        request.next.remove(requester);
+      end
+
+      REQ_WRITE_BACK_FULL: begin
+        request.first = FIRST_COMP_DBID;
+        request.next.remove(requester);
+      end
+
+      default: begin
+        mhn_log::error($sformatf("model: no flow for %s", request.opcode.name()));
+        request.first = FIRST_COMP;
+      end
+    endcase
+    if (request.targets.size() == 0) request.snp_op = SNP_NONE;
+  endfunction
+
+  function void all_but(mhn_model_req request, mhn_dir_entry prior, int requester);
+    int cores[$];
+    prior.holders(cores);
+    foreach (cores[index]) begin
+      if (cores[index] != requester && !offline[request.slice][cores[index]]) begin
+        request.targets.push_back(cores[index]);
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Serialization
+  // --------------------------------------------------------------------------
+
+  // The first home output of a request fixes its tracker and claims the
+  // snoops of that tracker. Its checks wait until every request ahead of it
+  // on the line is known to be served or retried, because an Evict completes
+  // when its Comp is queued, which can leave the port after the next
+  // request's first message.
+  function void resolve(mhn_model_req request, int trk, first_out_e seen, snp_op_e seen_snoop,
+                        int seen_target);
+    mhn_model_line record;
+    snoop_seen_t kept[$];
+    record              = line_rec(request.line);
+    request.status      = MR_SERVED;
+    request.trk         = trk;
+    request.seen_first  = seen;
+    request.seen_snoop  = seen_snoop;
+    request.seen_target = seen_target;
+    foreach (record.snoops[index]) begin
+      if (record.snoops[index].trk == trk) request.snoops.push_back(record.snoops[index]);
+      else kept.push_back(record.snoops[index]);
+    end
+    record.snoops = kept;
+    advance(record);
+  endfunction
+
+  function void advance(mhn_model_line record);
+    while (record.queue.size() != 0) begin
+      mhn_model_req head;
+      head = record.queue[0];
+      if (head.status == MR_RETRIED) begin
+        void'(record.queue.pop_front());
+        continue;
+      end
+      if (head.status != MR_SERVED) break;
+      void'(record.queue.pop_front());
+      check(record, head);
+    end
+  endfunction
+
+  function void check(mhn_model_line record, mhn_model_req request);
+    int observed[$];
+    int expected[$];
+    expect_flow(request, record.state);
+    request.checked  = 1'b1;
+    record.binv_slot = -1;
+    served++;
+    begin
+      string combination;
+      combination =
+          $sformatf("%s@%s", request.opcode.name(), format_class(request.prior, request.source));
+      if (flow_seen.exists(combination)) flow_seen[combination]++;
+      else flow_seen[combination] = 1;
+    end
+
+    if (request.seen_first != request.first) begin
+      mhn_log::error($sformatf(
+                     "model: %s txn %0d from %0d on %s %s: expected %s first, saw %s",
+                     request.opcode.name(),
+                     request.txn,
+                     request.source,
+                     mhn_addr::str(
+                         request.line
+                     ),
+                     request.prior.str(),
+                     request.first.name(),
+                     request.seen_first.name()
+                     ));
+    end
+    if (request.seen_first == FIRST_FWD &&
+        (request.seen_snoop != request.snp_op || request.seen_target != request.owner)) begin
+      mhn_log::error($sformatf(
+                     "model: %s txn %0d on %s: %s to %0d, expected %s to %0d",
+                     request.opcode.name(),
+                     request.txn,
+                     request.prior.str(),
+                     request.seen_snoop.name(),
+                     request.seen_target,
+                     request.snp_op.name(),
+                     request.owner
+                     ));
+    end
+
+    // Snoops of this tracker that left before the first response
+    foreach (request.snoops[index]) begin
+      observed.push_back(request.snoops[index].target);
+      if (request.snoops[index].opcode != request.snp_op) begin
+        mhn_log::error($sformatf(
+                       "model: %s txn %0d on %s: %s to %0d, expected %s",
+                       request.opcode.name(),
+                       request.txn,
+                       request.prior.str(),
+                       request.snoops[index].opcode.name(),
+                       request.snoops[index].target,
+                       request.snp_op.name()
+                       ));
+      end
+    end
+    if (request.seen_first != FIRST_FWD) begin
+      expected = request.targets;
+      expected.sort();
+      observed.sort();
+      if (expected != observed) begin
+        mhn_log::error($sformatf(
+                       "model: %s txn %0d from %0d on %s %s: snooped %p, expected %p",
+                       request.opcode.name(),
+                       request.txn,
+                       request.source,
+                       mhn_addr::str(
+                           request.line
+                       ),
+                       request.prior.str(),
+                       observed,
+                       expected
+                       ));
+      end
+    end else if (observed.size() != 0) begin
+      mhn_log::error($sformatf(
+                     "model: %s txn %0d on %s: %0d snoops besides the forwarding one",
+                     request.opcode.name(),
+                     request.txn,
+                     request.prior.str(),
+                     observed.size()
+                     ));
+    end
+
+    if (request.seen_first == FIRST_COMP && request.comp_resp != request.grant) begin
+      mhn_log::error($sformatf(
+                     "model: Comp for %s txn %0d grants %s, expected %s",
+                     request.opcode.name(),
+                     request.txn,
+                     request.comp_resp.name(),
+                     request.grant.name()
+                     ));
+    end
+    check_home_data(request);
+    record.state = request.next;
+    mhn_log::debug($sformatf(
+                   "model: %s from %0d on %s %s -> %s trk %0d",
+                   request.opcode.name(),
+                   request.source,
+                   mhn_addr::str(
+                       request.line
+                   ),
+                   request.prior.str(),
+                   request.next.str(),
+                   request.trk
+                   ));
+  endfunction
+
+  // CompData flits of the slice, checked once the expectation is known
+  function void check_home_data(mhn_model_req request);
+    while (request.beats_checked < request.beat_resp.size()) begin
+      int        beat;
+      resp_err_e expected_err;
+      beat = request.beats_checked;
+      request.beats_checked++;
+      if (request.first == FIRST_FWD && beat == 0) begin
+        // The owner no longer held the line, so the data comes from memory
+        request.owner_lost = 1'b1;
+        owner_lost++;
+      end else if (request.first != FIRST_COMP_DATA && request.first != FIRST_FWD) begin
+        mhn_log::error($sformatf(
+                       "model: CompData for %s txn %0d on %s",
+                       request.opcode.name(),
+                       request.txn,
+                       request.prior.str()
+                       ));
+        continue;
+      end
+      if (beat >= 2) begin
+        mhn_log::error($sformatf("model: CompData flit %0d for txn %0d", beat + 1, request.txn));
+      end
+      if (request.beat_dbid[beat] != request.trk) begin
+        mhn_log::error($sformatf(
+                       "model: CompData txn %0d DBID %0d, expected tracker %0d",
+                       request.txn,
+                       request.beat_dbid[beat],
+                       request.trk
+                       ));
+      end
+      expected_err = ERR_OK;
+      if (read_error.exists(request.line)) begin
+        expected_err = read_error[request.line] == AXI_RESP_SLVERR ? ERR_DERR : ERR_NDERR;
+      end
+      if (request.beat_err[beat] != expected_err) begin
+        mhn_log::error($sformatf(
+                       "model: CompData for %s txn %0d on %s err %s, expected %s",
+                       request.opcode.name(),
+                       request.txn,
+                       mhn_addr::str(
+                           request.line
+                       ),
+                       request.beat_err[beat].name(),
+                       expected_err.name()
+                       ));
+      end
+      if (request.beat_resp[beat] != request.grant) begin
+        mhn_log::error($sformatf(
+                       "model: CompData for %s txn %0d on %s grants %s, expected %s",
+                       request.opcode.name(),
+                       request.txn,
+                       request.prior.str(),
+                       request.beat_resp[beat].name(),
+                       request.grant.name()
+                       ));
+      end
+    end
+  endfunction
+
+  static function string format_class(mhn_dir_entry prior, int requester);
+    case (prior.fmt)
+      FMT_INV: return "INV";
+      FMT_EX: return prior.owner() == requester ? "EX_SELF" : "EX_OTHER";
+      FMT_COARSE: return prior.covers(requester) ? "COARSE_MARKED" : "COARSE";
+      default:
+      return prior.lists(requester) ? $sformatf("%s_LISTED", prior.fmt.name()) : prior.fmt.name();
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Home outputs
+  // --------------------------------------------------------------------------
+
+  function void on_snp(int slice, snp_flit_t flit);
+    mhn_model_line record;
+    line_addr_t    line;
+    line = flit.addr;
+    if (mhn_addr::slice_of_line(line) != slice) begin
+      mhn_log::error(
+          $sformatf("model: slice %0d snooped %s, which it does not own", slice, mhn_addr::str(line)
+          ));
+    end
+    if (flit.tgt_id >= NUM_CORES) begin
+      mhn_log::error($sformatf("model: snoop to node %0d", flit.tgt_id));
+      return;
+    end
+    if (offline[slice][flit.tgt_id]) begin
+      mhn_log::error($sformatf("model: %s to offline core %0d", flit.opcode.name(), flit.tgt_id));
+    end
+    record = line_rec(line);
+
+    if (flit.txn_id >= SNP_TXN_BINV_BASE) begin
+      on_binv_snoop(record, flit);
+      return;
+    end
+    if (flit.opcode == SNP_SHARED_FWD || flit.opcode == SNP_UNIQUE_FWD) begin
+      mhn_model_req request;
+      request = find(flit.fwd_nid, flit.fwd_txn_id, flit.opcode.name());
+      if (request == null) return;
+      if (request.status != MR_QUEUED || request.line != line) begin
+        mhn_log::error($sformatf(
+                       "model: %s for requester %0d txn %0d in state %s",
+                       flit.opcode.name(),
+                       request.source,
+                       request.txn,
+                       request.status.name()
+                       ));
+        return;
+      end
+      resolve(request, flit.txn_id, FIRST_FWD, flit.opcode, flit.tgt_id);
+      return;
+    end
+    begin
+      snoop_seen_t seen;
+      seen.trk    = flit.txn_id;
+      seen.opcode = flit.opcode;
+      seen.target = flit.tgt_id;
+      record.snoops.push_back(seen);
+    end
+  endfunction
+
+  function void on_binv_snoop(mhn_model_line record, snp_flit_t flit);
+    int cores [$];
+    bit found;
+    binv_snoops++;
+    if (record.binv_slot != int'(flit.txn_id)) begin
+      record.binv_slot  = flit.txn_id;
+      record.binv_prior = record.state.copy();
+      record.state.set_inv();
+    end
+    if (record.binv_prior.fmt == FMT_INV) begin
+      mhn_log::error(
+          $sformatf(
+          "model: back-invalidation of %s, which the model holds INV", mhn_addr::str(record.line)));
+      return;
+    end
+    record.binv_prior.holders(cores);
+    found = 1'b0;
+    foreach (cores[index]) if (cores[index] == flit.tgt_id) found = 1'b1;
+    if (!found) begin
+      mhn_log::error($sformatf(
+                     "model: back-invalidation snoop of %s to %0d outside %s",
+                     mhn_addr::str(
+                         record.line
+                     ),
+                     flit.tgt_id,
+                     record.binv_prior.str()
+                     ));
+    end
+    if (flit.opcode != (record.binv_prior.fmt == FMT_EX ? SNP_UNIQUE : SNP_INVALIDATE)) begin
+      mhn_log::error($sformatf(
+                     "model: back-invalidation of %s %s uses %s",
+                     mhn_addr::str(
+                         record.line
+                     ),
+                     record.binv_prior.str(),
+                     flit.opcode.name()
+                     ));
+    end
+  endfunction
+
+  function void on_rsp_out(int slice, rsp_flit_t flit);
+    mhn_model_req request;
+    if (flit.pass_dirty) begin
+      mhn_log::error($sformatf("model: %s to %0d with PassDirty", flit.opcode.name(), flit.tgt_id));
+    end
+    if (flit.opcode == RSP_CREDIT_GRANT) begin
+      if (flit.tgt_id >= NUM_REQ) begin
+        mhn_log::error($sformatf("model: CreditGrant to node %0d", flit.tgt_id));
+        return;
+      end
+      if (flit.txn_id != 0 || flit.dbid != 0 || flit.resp != ST_I || flit.err != ERR_OK) begin
+        mhn_log::error($sformatf("model: CreditGrant to %0d with fields %p", flit.tgt_id, flit));
+      end
+      on_grant(slice, flit.tgt_id);
+      return;
+    end
+    if ((flit.opcode == RSP_RETRY_ACK || flit.err == ERR_NDERR) &&
+        (flit.dbid != 0 || flit.resp != ST_I)) begin
+      mhn_log::error($sformatf(
+                     "model: %s to %0d txn %0d with DBID %0d Resp %s",
+                     flit.opcode.name(),
+                     flit.tgt_id,
+                     flit.txn_id,
+                     flit.dbid,
+                     flit.resp.name()
+                     ));
+    end
+    request = find(flit.tgt_id, flit.txn_id, flit.opcode.name());
+    if (request == null) return;
+
+    if (flit.opcode == RSP_RETRY_ACK) begin
+      if (request.status != MR_QUEUED) begin
+        mhn_log::error($sformatf(
+                       "model: RetryAck for requester %0d txn %0d in state %s",
+                       request.source,
+                       request.txn,
+                       request.status.name()
+                       ));
+        return;
+      end
+      if (request.credited) begin
+        mhn_log::error(
+            $sformatf(
+            "model: RetryAck for credited requester %0d txn %0d", request.source, request.txn));
+      end
+      request.status = MR_RETRIED;
+      mhn_log::debug($sformatf(
+                     "model: slice %0d RetryAck to %0d txn %0d", slice, request.source, request.txn
+                     ));
+      retried++;
+      if (!(request.source < NUM_CORES && offline[slice][request.source])) begin
+        if (owed[slice][request.source] <= 0) owed_since[slice][request.source] = mhn_log::cycle;
+        owed[slice][request.source]++;
+      end
+      advance(line_rec(request.line));
+      return;
+    end
+
+    if (request.status == MR_ERROR_DUE) begin
+      if (flit.opcode != RSP_COMP || flit.err != ERR_NDERR) begin
+        mhn_log::error($sformatf(
+                       "model: requester %0d txn %0d failed a field check (%0d), got %s err %s",
+                       request.source,
+                       request.txn,
+                       request.error_kind,
+                       flit.opcode.name(),
+                       flit.err.name()
+                       ));
+      end
+      request.status = MR_ERROR_DONE;
+      field_errors++;
+      return;
+    end
+    if (request.status != MR_QUEUED) begin
+      mhn_log::error($sformatf(
+                     "model: %s to requester %0d txn %0d in state %s",
+                     flit.opcode.name(),
+                     request.source,
+                     request.txn,
+                     request.status.name()
+                     ));
+      return;
+    end
+    if (flit.err != ERR_OK) begin
+      mhn_log::error($sformatf(
+                     "model: %s txn %0d from %0d got err %s",
+                     flit.opcode.name(),
+                     request.txn,
+                     request.source,
+                     flit.err.name()
+                     ));
+    end
+    case (flit.opcode)
+      RSP_COMP: begin
+        request.comp_resp = flit.resp;
+        resolve(request, flit.dbid, FIRST_COMP, SNP_NONE, -1);
+      end
+      RSP_COMP_DBID: begin
+        if (flit.resp != ST_I) begin
+          mhn_log::error($sformatf(
+                         "model: CompDBIDResp txn %0d Resp %s", request.txn, flit.resp.name()));
+        end
+        resolve(request, flit.dbid, FIRST_COMP_DBID, SNP_NONE, -1);
+      end
+      default:
+      mhn_log::error(
+          $sformatf(
+          "model: %s to requester %0d txn %0d", flit.opcode.name(), request.source, request.txn));
+    endcase
+  endfunction
+
+  // Memory read errors are expected on the listed lines only
+  bit [1:0] read_error[line_addr_t];
+
+  function void on_dat_out(int slice, dat_flit_t flit);
+    mhn_model_req request;
+    if (flit.opcode != DAT_COMP_DATA || flit.tgt_id >= NUM_REQ) begin
+      mhn_log::error($sformatf("model: DAT out %s to %0d", flit.opcode.name(), flit.tgt_id));
+      return;
+    end
+    if (flit.pass_dirty || flit.be != '1) begin
+      mhn_log::error($sformatf(
+                     "model: CompData to %0d txn %0d PassDirty %0b BE %h",
+                     flit.tgt_id,
+                     flit.txn_id,
+                     flit.pass_dirty,
+                     flit.be
+                     ));
+    end
+    request = find(flit.tgt_id, flit.txn_id, "CompData");
+    if (request == null) return;
+    if (!(request.status inside {MR_QUEUED, MR_SERVED})) begin
+      mhn_log::error($sformatf(
+                     "model: CompData to requester %0d txn %0d in state %s",
+                     request.source,
+                     request.txn,
+                     request.status.name()
+                     ));
+      return;
+    end
+    request.beat_resp.push_back(flit.resp);
+    request.beat_err.push_back(flit.err);
+    request.beat_dbid.push_back(flit.dbid);
+    if (request.status == MR_QUEUED) resolve(request, flit.dbid, FIRST_COMP_DATA, SNP_NONE, -1);
+    else if (request.checked) check_home_data(request);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Credits
+  // --------------------------------------------------------------------------
+
+  // Round-robin: a requester granted twice may not pass one that was owed
+  // credits before its previous grant and got none since. Grants and
+  // RetryAcks can wait in the RSP out queue, so a requester counts as passed
+  // only when it was owed for GrantSlack cycles before that previous grant.
+  localparam int GrantSlack = 64;
+
+  function void on_grant(int slice, int target);
+    // A CreditGrant may overtake the RetryAck that it answers. One that was
+    // issued just before its core went offline is returned by the slice.
+    grants++;
+    mhn_log::debug($sformatf("model: slice %0d CreditGrant to %0d", slice, target));
+    if (target < NUM_CORES && offline[slice][target]) return;
+    owed[slice][target]--;
+    if (ever_granted[slice][target]) begin
+      for (int other = 0; other < NUM_REQ; other++) begin
+        if (other != target && owed[slice][other] > 0 &&
+            owed_since[slice][other] + GrantSlack < last_grant[slice][target] &&
+            (!ever_granted[slice][other] ||
+             last_grant[slice][other] < last_grant[slice][target])) begin
+          unfair_grants++;
+          mhn_log::error($sformatf(
+                         "model: slice %0d granted %0d twice while %0d waited since %0d",
+                         slice,
+                         target,
+                         other,
+                         owed_since[slice][other]
+                         ));
+          break;
+        end
+      end
+    end
+    granted[slice][target]++;
+    ever_granted[slice][target] = 1'b1;
+    last_grant[slice][target]   = mhn_log::cycle;
+    if (owed[slice][target] > 0) owed_since[slice][target] = mhn_log::cycle;
+  endfunction
+
+  function void set_offline(int slice, int core, bit value);
+    offline[slice][core] = value;
+    if (value) begin
+      owed[slice][core]    = 0;
+      granted[slice][core] = 0;
+    end
+  endfunction
+
+  // A purge of core C turns EX(C) into INV and removes C from SH formats
+  function void apply_purge(int slice, int core);
+    foreach (lines[line]) begin
+      if (mhn_addr::slice_of_line(line) == slice) begin
+        if (lines[line].state.fmt != FMT_COARSE) lines[line].state.remove(core);
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // End of test
+  // --------------------------------------------------------------------------
+
+  function void final_check();
+    foreach (by_key[key]) begin
+      if (by_key[key].status inside {MR_QUEUED, MR_ERROR_DUE}) begin
+        mhn_log::error($sformatf(
+                       "model: requester %0d txn %0d %s on %s never answered",
+                       by_key[key].source,
+                       by_key[key].txn,
+                       by_key[key].opcode.name(),
+                       mhn_addr::str(
+                           by_key[key].line
+                       )
+                       ));
+      end else if (by_key[key].status == MR_SERVED && !by_key[key].checked) begin
+        mhn_log::error($sformatf(
+                       "model: requester %0d txn %0d %s on %s left unchecked",
+                       by_key[key].source,
+                       by_key[key].txn,
+                       by_key[key].opcode.name(),
+                       mhn_addr::str(
+                           by_key[key].line
+                       )
+                       ));
+      end
+    end
+    foreach (lines[line]) begin
+      foreach (lines[line].snoops[index]) begin
+        mhn_log::error($sformatf(
+                       "model: snoop %s to %0d for %s by tracker %0d matches no request",
+                       lines[line].snoops[index].opcode.name(),
+                       lines[line].snoops[index].target,
+                       mhn_addr::str(
+                           line
+                       ),
+                       lines[line].snoops[index].trk
+                       ));
+      end
+      lines[line].snoops.delete();
+    end
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      for (int source = 0; source < NUM_REQ; source++) begin
+        if (source < NUM_CORES && offline[slice][source]) continue;
+        if (owed[slice][source] != 0 || granted[slice][source] != 0) begin
+          mhn_log::error($sformatf(
+                         "model: slice %0d requester %0d ends owed %0d, granted unused %0d",
+                         slice,
+                         source,
+                         owed[slice][source],
+                         granted[slice][source]
+                         ));
+        end
+      end
+    end
+  endfunction
+
+endclass

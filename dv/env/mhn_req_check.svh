@@ -1,0 +1,294 @@
+// ============================================================================
+// mhn_req_check.svh  Requester rule checker on the mesh
+// ============================================================================
+
+// Checks the requester rules on the flits that cores send and receive. It
+// keeps its own record of each transaction and reads nothing of the core
+// models, so a core model that breaks a rule is caught here.
+class mhn_req_check;
+
+  typedef struct {
+    int         core;
+    int         txn;
+    req_op_e    opcode;
+    line_addr_t line;
+    int         slice;
+    bit         retried;
+    bit         completed_by_home;
+    int         dbid;
+    int         beats;
+  } open_t;
+
+  open_t       open_by_txn[int];
+  int          txn_by_line[bit                 [47:0]];
+  int          granted            [NUM_CORES]          [TB_SLICES];
+  int          retried_count      [NUM_CORES]          [TB_SLICES];
+  int          snoops_open[bit                 [23:0]];
+  bit          offline            [NUM_CORES];
+
+  int unsigned violations;
+  int unsigned allowed_violations;
+  int unsigned resends_checked;
+  int unsigned snoops_answered;
+
+  static function bit [47:0] line_key(int core, line_addr_t line);
+    return {core[5:0], line};
+  endfunction
+
+  static function bit [23:0] snoop_key(int core, int home, int txn);
+    return {core[7:0], home[7:0], txn[7:0]};
+  endfunction
+
+  function void clear();
+    open_by_txn.delete();
+    txn_by_line.delete();
+    snoops_open.delete();
+    foreach (granted[core, slice]) begin
+      granted[core][slice]       = 0;
+      retried_count[core][slice] = 0;
+    end
+    foreach (offline[core]) offline[core] = 1'b0;
+  endfunction
+
+  // A test that breaks a rule on purpose allows that many reports
+  function void violation(string text);
+    violations++;
+    if (allowed_violations > 0) begin
+      allowed_violations--;
+      mhn_log::info({"requester rule, broken on purpose: ", text});
+      return;
+    end
+    mhn_log::error({"requester rule: ", text});
+  endfunction
+
+  function void close(int key);
+    if (!open_by_txn.exists(key)) return;
+    txn_by_line.delete(line_key(open_by_txn[key].core, open_by_txn[key].line));
+    open_by_txn.delete(key);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Requests
+  // --------------------------------------------------------------------------
+
+  function void on_req_sent(req_flit_t flit);
+    int           key;
+    bit    [47:0] by_line;
+    int           slice;
+    open_t        entry;
+    if (flit.src_id >= NUM_CORES) return;
+    key     = flit.src_id * 256 + flit.txn_id;
+    by_line = line_key(flit.src_id, flit.addr[47:6]);
+    slice   = flit.tgt_id - HOME_NODE_BASE;
+    if (slice < 0 || slice >= TB_SLICES) return;
+    if (offline[flit.src_id]) violation($sformatf("offline core %0d sent a request", flit.src_id));
+
+    // Rule 10: a credited request is a resend that uses a granted credit
+    if (flit.credited) begin
+      if (!open_by_txn.exists(
+              key
+          ) || !open_by_txn[key].retried || open_by_txn[key].opcode != flit.opcode ||
+              open_by_txn[key].line != flit.addr[47:6]) begin
+        violation(
+            $sformatf(
+            "core %0d set credited on txn %0d, which was not retried", flit.src_id, flit.txn_id));
+        return;
+      end
+      if (granted[flit.src_id][slice] <= 0) begin
+        violation($sformatf(
+                  "core %0d resent txn %0d with no granted credit", flit.src_id, flit.txn_id));
+      end
+      granted[flit.src_id][slice]--;
+      retried_count[flit.src_id][slice]--;
+      open_by_txn[key].retried = 1'b0;
+      resends_checked++;
+      return;
+    end
+
+    // Rule 8: TxnIDs unique among open transactions
+    if (open_by_txn.exists(key)) begin
+      violation($sformatf("core %0d reused txn %0d", flit.src_id, flit.txn_id));
+      return;
+    end
+
+    // Rules 5 and 6: one request a line, none behind an Evict or WriteBackFull
+    if (txn_by_line.exists(by_line)) begin
+      open_t other;
+      other = open_by_txn[txn_by_line[by_line]];
+      violation($sformatf(
+                "core %0d sent %s txn %0d for %s while its %s txn %0d is open%s",
+                flit.src_id,
+                flit.opcode.name(),
+                flit.txn_id,
+                mhn_addr::str(
+                    flit.addr[47:6]
+                ),
+                other.opcode.name(),
+                other.txn,
+                other.retried ? " and retried" : ""
+                ));
+      return;
+    end
+
+    entry.core              = flit.src_id;
+    entry.txn               = flit.txn_id;
+    entry.opcode            = flit.opcode;
+    entry.line              = flit.addr[47:6];
+    entry.slice             = slice;
+    entry.retried           = 1'b0;
+    entry.completed_by_home = 1'b0;
+    entry.dbid              = -1;
+    entry.beats             = 0;
+    open_by_txn[key]        = entry;
+    txn_by_line[by_line]    = key;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Flits reaching a core
+  // --------------------------------------------------------------------------
+
+  function void on_rsp_delivered(rsp_flit_t flit);
+    int key;
+    int slice;
+    if (flit.tgt_id >= NUM_CORES) return;
+    slice = flit.src_id - HOME_NODE_BASE;
+    if (flit.opcode == RSP_CREDIT_GRANT) begin
+      if (slice >= 0 && slice < TB_SLICES) granted[flit.tgt_id][slice]++;
+      return;
+    end
+    key = flit.tgt_id * 256 + flit.txn_id;
+    if (!open_by_txn.exists(key)) return;
+    case (flit.opcode)
+      RSP_RETRY_ACK: begin
+        open_by_txn[key].retried = 1'b1;
+        retried_count[flit.tgt_id][open_by_txn[key].slice]++;
+        if (retried_count[flit.tgt_id][open_by_txn[key].slice] > 15) begin
+          violation($sformatf(
+                    "core %0d has more than 15 retried requests at slice %0d",
+                    flit.tgt_id,
+                    open_by_txn[key].slice
+                    ));
+        end
+      end
+      RSP_COMP: begin
+        if (flit.err == ERR_NDERR || open_by_txn[key].opcode == REQ_EVICT) close(key);
+        else open_by_txn[key].completed_by_home = 1'b1;
+      end
+      RSP_COMP_DBID: open_by_txn[key].dbid = flit.dbid;
+      default: ;
+    endcase
+  endfunction
+
+  function void on_dat_delivered(dat_flit_t flit);
+    int key;
+    if (flit.tgt_id >= NUM_CORES || flit.opcode != DAT_COMP_DATA) return;
+    key = flit.tgt_id * 256 + flit.txn_id;
+    if (!open_by_txn.exists(key)) return;
+    open_by_txn[key].beats++;
+    if (open_by_txn[key].beats == 2) open_by_txn[key].completed_by_home = 1'b1;
+  endfunction
+
+  function void on_snp_delivered(snp_flit_t flit);
+    bit [23:0] key;
+    key = snoop_key(flit.tgt_id, flit.src_id, flit.txn_id);
+    if (snoops_open.exists(key)) snoops_open[key]++;
+    else snoops_open[key] = 1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Flits a core sends to a home
+  // --------------------------------------------------------------------------
+
+  function void snoop_answered(int core, int home, int txn, string what);
+    bit [23:0] key;
+    key = snoop_key(core, home, txn);
+    if (!snoops_open.exists(key) || snoops_open[key] == 0) begin
+      violation($sformatf("core %0d sent %s for snoop txn %0d that it was not sent", core, what, txn
+                ));
+      return;
+    end
+    snoops_open[key]--;
+    if (snoops_open[key] == 0) snoops_open.delete(key);
+    snoops_answered++;
+  endfunction
+
+  function void on_rsp_sent(rsp_flit_t flit);
+    int key;
+    if (flit.src_id >= NUM_CORES || !mhn_xbar_home(flit.tgt_id)) return;
+    case (flit.opcode)
+      RSP_SNP_RESP, RSP_SNP_RESP_FWDED:
+      snoop_answered(flit.src_id, flit.tgt_id, flit.txn_id, flit.opcode.name());
+      RSP_COMP_ACK: begin
+        // Rule 3: CompAck after Comp or both CompData flits
+        key = flit.src_id * 256 + flit.txn_id;
+        if (!open_by_txn.exists(key) || !open_by_txn[key].completed_by_home) begin
+          violation(
+              $sformatf(
+              "core %0d sent CompAck for txn %0d before its completion", flit.src_id, flit.txn_id));
+        end else if (!(open_by_txn[key].opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE,
+                                                        REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE})) begin
+          violation($sformatf(
+                    "core %0d sent CompAck for %s txn %0d",
+                    flit.src_id,
+                    open_by_txn[key].opcode.name(),
+                    flit.txn_id
+                    ));
+        end else begin
+          close(key);
+        end
+      end
+      default: violation($sformatf("core %0d sent %s to a home", flit.src_id, flit.opcode.name()));
+    endcase
+  endfunction
+
+  function void on_dat_sent(dat_flit_t flit);
+    int key;
+    if (flit.src_id >= NUM_CORES || !mhn_xbar_home(flit.tgt_id)) return;
+    if (flit.opcode == DAT_SNP_RESP_DATA || flit.opcode == DAT_SNP_RESP_DATA_FWDED) begin
+      if (flit.data_id == 1'b0) begin
+        snoop_answered(flit.src_id, flit.tgt_id, flit.txn_id, flit.opcode.name());
+      end
+      return;
+    end
+    if (flit.opcode != DAT_COPY_BACK_WR_DATA) begin
+      violation($sformatf("core %0d sent DAT %s to a home", flit.src_id, flit.opcode.name()));
+      return;
+    end
+
+    // Rule 4: CopyBackWrData after CompDBIDResp, with its DBID
+    key = flit.src_id * 256 + flit.txn_id;
+    if (!open_by_txn.exists(
+            key
+        ) || open_by_txn[key].opcode != REQ_WRITE_BACK_FULL || open_by_txn[key].dbid < 0) begin
+      violation(
+          $sformatf(
+          "core %0d sent CopyBackWrData txn %0d without CompDBIDResp", flit.src_id, flit.txn_id));
+      return;
+    end
+    if (open_by_txn[key].dbid != int'(flit.dbid)) begin
+      violation($sformatf(
+                "core %0d sent CopyBackWrData txn %0d with DBID %0d, not %0d",
+                flit.src_id,
+                flit.txn_id,
+                flit.dbid,
+                open_by_txn[key].dbid
+                ));
+    end
+    open_by_txn[key].beats++;
+    if (open_by_txn[key].beats == 2) close(key);
+  endfunction
+
+  static function bit mhn_xbar_home(int node);
+    return node >= HOME_NODE_BASE && node < HOME_NODE_BASE + TB_SLICES;
+  endfunction
+
+  // Rule 2 at a quiet point: every snoop was answered
+  function void final_check();
+    foreach (snoops_open[key]) begin
+      violation($sformatf(
+                "core %0d never answered snoop txn %0d of node %0d", key[23:16], key[7:0], key[15:8]
+                ));
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,111 @@
+// ============================================================================
+// mhn_tests_pkg.sv  Top-level tests selected by +test=NAME
+// ============================================================================
+
+package mhn_tests_pkg;
+
+  import mhn_pkg::*;
+  import mhn_env_pkg::*;
+
+  `include "mhn_test_base.svh"
+  `include "mhn_tests_directed.svh"
+  `include "mhn_tests_traffic.svh"
+  `include "mhn_tests_errors.svh"
+
+  function automatic mhn_test mhn_test_create(string name, mhn_env env);
+    test_ex_fwd             ex_fwd;
+    test_ru_sh2             ru_sh2;
+    test_req_types          req_types;
+    test_wb_snoop_race      wb_snoop_race;
+    test_owner_lost         owner_lost;
+    test_cu_lost            cu_lost;
+    test_random             random_traffic;
+    test_backpressure       backpressure;
+    test_latency            latency;
+    test_retry_credit       retry_credit;
+    test_evict_retry_order  evict_retry_order;
+    test_r1_late_fwd_data   r1_late_fwd_data;
+    test_r8_coarse_ru       r8_coarse_ru;
+    test_throughput         throughput_test;
+    test_field_err          field_err_test;
+    test_axi_err            axi_err_test;
+    test_reset_mid          reset_mid_test;
+    test_r10_offline_credit r10_offline_credit_test;
+    case (name)
+      "ex_fwd": begin
+        ex_fwd = new(env);
+        return ex_fwd;
+      end
+      "ru_sh2": begin
+        ru_sh2 = new(env);
+        return ru_sh2;
+      end
+      "req_types": begin
+        req_types = new(env);
+        return req_types;
+      end
+      "wb_snoop_race": begin
+        wb_snoop_race = new(env);
+        return wb_snoop_race;
+      end
+      "owner_lost": begin
+        owner_lost = new(env);
+        return owner_lost;
+      end
+      "cu_lost": begin
+        cu_lost = new(env);
+        return cu_lost;
+      end
+      "random": begin
+        random_traffic = new(env);
+        return random_traffic;
+      end
+      "backpressure": begin
+        backpressure = new(env);
+        return backpressure;
+      end
+      "latency": begin
+        latency = new(env);
+        return latency;
+      end
+      "retry_credit": begin
+        retry_credit = new(env);
+        return retry_credit;
+      end
+      "evict_retry_order": begin
+        evict_retry_order = new(env);
+        return evict_retry_order;
+      end
+      "r1_late_fwd_data": begin
+        r1_late_fwd_data = new(env);
+        return r1_late_fwd_data;
+      end
+      "r8_coarse_ru": begin
+        r8_coarse_ru = new(env);
+        return r8_coarse_ru;
+      end
+      "throughput": begin
+        throughput_test = new(env);
+        return throughput_test;
+      end
+      "field_err": begin
+        field_err_test = new(env);
+        return field_err_test;
+      end
+      "axi_err": begin
+        axi_err_test = new(env);
+        return axi_err_test;
+      end
+      "reset_mid": begin
+        reset_mid_test = new(env);
+        return reset_mid_test;
+      end
+      "r10_offline_credit": begin
+        r10_offline_credit_test = new(env);
+        return r10_offline_credit_test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
