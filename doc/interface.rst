@@ -809,13 +809,16 @@ ReadShared, ReadUnique, CleanUnique, MakeUnique CompAck is received, every snoop
 Evict                                           Comp has been sent
 WriteBackFull                                   both flits of CopyBackWrData are in, and their
                                                 memory write is entered when the data is dirty
-ReadOnce                                        both CompData flits have been sent and every
-                                                snoop response is in
+ReadOnce                                        its CompData has been handed to the data buffer
+                                                for sending and every snoop response is in
 WriteUniqueFull, WriteUniquePtl, atomics        the final response has been sent (it follows every
                                                 snoop response and the BRESP of the write)
 =============================================== ===================================================
 
-A snoop response therefore never arrives for a tracker that has been reused. A back-invalidation
+A snoop response therefore never arrives for a tracker that has been reused. The CompData flits of
+a ReadOnce can leave after its tracker has been reused, so their ``dbid`` may name a tracker that
+already serves another line. A ReadOnce sends no CompAck, so the requester never uses that value.
+A back-invalidation
 slot completes when every snoop response is in and the memory write of any dirty data is entered.
 
 =====================================================================================================
@@ -1270,6 +1273,15 @@ While CTRL.VIC_EN is 0, no entry is moved into the victim directory. A way that 
 back-invalidated in place instead, and entries already in the victim directory leave by
 promotion, refill or invalidation.
 
+The victim directory and back-invalidation are not built in this release (section 14). Until they
+are, a request that misses and would leave a valid entry takes the lowest free way that is neither
+retired nor locked, and if there is none its tracker parks without writing anything. A way of a
+set becomes free only when a request leaves some line of the set INV (an Evict or WriteBackFull of
+its last holder, or an I/O write), and a parked tracker repeats its lookup after such an update in
+its own set. No valid entry is ever replaced, so tracking is
+never lost. A set whose 16 ways hold lines that their cores dropped silently stays full, and a
+request for a new line in that set then waits until one of those lines is evicted or written back.
+
 10.5 Victim entry
 -----------------
 
@@ -1457,13 +1469,14 @@ they are built.
 Feature                                      Sections
 ============================================ ===================================================
 Victim directory, promotion and refill       10.4, 10.5
+Replacement of a valid way (a full set       10.4
+parks its miss instead)
 Back-invalidation                            6.8, 8.7
-ECC correction and rewrite                   9.5, 10.3
-Retire table                                 9.5
+Re-install of an entry lost to an            9.5
+uncorrectable error while a tracker holds it
+Report of a full retire table (RETIRE_OVF)   9.5, 11
 Purge (a start is refused or has no effect)  8.9, 11
 Atomics (refused with Comp NDERR)            6.7, 8.6, 9.1, 9.2, 9.3
-I/O flows (ReadOnce, WriteUniqueFull,        6.6
-WriteUniquePtl)
 ============================================ ===================================================
 
 The registers that only these features drive read 0 (section 11).

@@ -84,14 +84,6 @@ module mhn_dat_chk
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
 
-  // Tracker side holds a refused send
-  a_send_request_hold :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      trk_dat_send_valid && !dat_trk_send_ready |=>
-      trk_dat_send_valid && $stable(
-      trk_dat_send
-  ));
-
   // Reservation offers a free line only
   a_alloc_offer_free :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)

@@ -24,6 +24,7 @@ typedef struct {
 
 typedef struct {
   int          id;
+  line_addr_t  line;
   bit [1:0]    resp;
   int unsigned due;
 } axi_bresp_t;
@@ -57,6 +58,11 @@ class mhn_axi_mem;
   int unsigned              outstanding_reads_max;
   int unsigned              writes_to             [line_addr_t];
 
+  // Per line: AW handshakes, B handshakes and the last BRESP
+  int unsigned              aw_count              [line_addr_t];
+  int unsigned              b_count               [line_addr_t];
+  bit                 [1:0] last_bresp            [line_addr_t];
+
   function new(int slice, mhn_cfg cfg, virtual mhn_port_if vif);
     this.slice = slice;
     this.cfg   = cfg;
@@ -76,6 +82,17 @@ class mhn_axi_mem;
     r_current  = -1;
     b_current  = -1;
     hold_reads = 1'b0;
+    aw_count.delete();
+    b_count.delete();
+    last_bresp.delete();
+  endfunction
+
+  function int unsigned writes_of(line_addr_t line);
+    return aw_count.exists(line) ? aw_count[line] : 0;
+  endfunction
+
+  function int unsigned bresps_of(line_addr_t line);
+    return b_count.exists(line) ? b_count[line] : 0;
   endfunction
 
   function line_data_t peek(line_addr_t line);
@@ -103,7 +120,21 @@ class mhn_axi_mem;
     end
   endfunction
 
-  // Handshakes at the clock edge
+  // B handshake at the clock edge, taken first so that a BRESP is known
+  // before a Comp in the same cycle is checked
+  function bit sample_b();
+    line_addr_t line;
+    if (!(vif.bvalid && vif.bready)) return 1'b0;
+    line             = bresps[b_current].line;
+    last_bresp[line] = bresps[b_current].resp;
+    if (b_count.exists(line)) b_count[line]++;
+    else b_count[line] = 1;
+    bresps.delete(b_current);
+    b_current = -1;
+    return 1'b1;
+  endfunction
+
+  // Other handshakes at the clock edge
   function bit sample ();
     bit moved;
     moved = 1'b0;
@@ -147,6 +178,8 @@ class mhn_axi_mem;
       write.id   = vif.awid;
       write.line = vif.awaddr[47:6];
       writes.push_back(write);
+      if (aw_count.exists(write.line)) aw_count[write.line]++;
+      else aw_count[write.line] = 1;
       moved = 1'b1;
     end
 
@@ -159,11 +192,6 @@ class mhn_axi_mem;
       moved = 1'b1;
     end
 
-    if (vif.bvalid && vif.bready) begin
-      bresps.delete(b_current);
-      b_current = -1;
-      moved     = 1'b1;
-    end
 
     // A write lands when its address and both beats are in
     while (writes.size() != 0 && beats.size() >= 2) begin
@@ -185,6 +213,7 @@ class mhn_axi_mem;
       void'(beats.pop_front());
       void'(beats.pop_front());
       response.id   = write.id;
+      response.line = write.line;
       response.resp = write_error.exists(write.line) ? write_error[write.line] : AXI_RESP_OKAY;
       response.due  = mhn_log::cycle + $urandom_range(cfg.bresp_latency_max, cfg.bresp_latency_min);
       if (response.resp == AXI_RESP_OKAY) contents[write.line] = value;

@@ -9,6 +9,7 @@ class mhn_env;
   mhn_req_check       rule_check;
   mhn_xbar            xbar;
   mhn_core            cores               [NUM_CORES];
+  mhn_io              ios                 [   NUM_IO];
   mhn_axi_mem         mems                [TB_SLICES];
   mhn_apb_master      apbs                [TB_SLICES];
   mhn_model           model;
@@ -66,6 +67,22 @@ class mhn_env;
       cores[core]    = new(core, cfg, xbar, sb);
       sb.cores[core] = cores[core];
     end
+    // The I/O requesters are built without drawing on this thread's random
+    // state, so that runs without them keep the stimulus of their seed
+    begin
+      process self;
+      string  state;
+      self  = process::self();
+      state = self.get_randstate();
+      for (int index = 0; index < NUM_IO; index++)
+      ios[index] = new(NUM_CORES + index, cfg, xbar, sb);
+      self.set_randstate(state);
+    end
+    model.mems = mems;
+  endfunction
+
+  static function bit is_io_node(int node);
+    return node >= NUM_CORES && node < NUM_REQ;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -88,6 +105,7 @@ class mhn_env;
       end
     end
     foreach (cores[core]) cores[core].pool = pool;
+    foreach (ios[index]) ios[index].pool = pool;
   endfunction
 
   function void add_pool_line(line_addr_t line);
@@ -119,6 +137,7 @@ class mhn_env;
         sample ();
         deliver();
         foreach (cores[core]) cores[core].step();
+        foreach (ios[index]) ios[index].step();
         watchdog();
       end else begin
         check_reset_outputs();
@@ -138,6 +157,8 @@ class mhn_env;
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       virtual mhn_port_if vif;
       vif = vifs[slice];
+
+      if (mems[slice].sample_b()) progress();
 
       // RSP in and DAT in are always open from the second cycle after reset
       if (mhn_log::cycle >= reset_release_cycle + 4 &&
@@ -176,6 +197,9 @@ class mhn_env;
       end
       if (vif.rsp_out_valid && vif.rsp_out_ready) begin
         model.on_rsp_out(slice, vif.rsp_out_flit);
+        if (is_io_node(vif.rsp_out_flit.tgt_id) && vif.rsp_out_flit.opcode == RSP_COMP) begin
+          io_write_done(vif.rsp_out_flit);
+        end
         xbar.from_slice_rsp(vif.rsp_out_flit);
         if (vif.rsp_out_flit.opcode == RSP_RETRY_ACK) retry_acks[slice]++;
         if (vif.rsp_out_flit.opcode == RSP_CREDIT_GRANT) credit_grants[slice]++;
@@ -190,10 +214,12 @@ class mhn_env;
         progress();
       end
       if (vif.rsp_in_valid && vif.rsp_in_ready) begin
+        model.on_rsp_in(slice, vif.rsp_in_flit);
         rsp_busy[slice] = 1'b0;
         progress();
       end
       if (vif.dat_in_valid && vif.dat_in_ready) begin
+        model.on_dat_in(slice, vif.dat_in_flit);
         dat_busy[slice] = 1'b0;
         progress();
       end
@@ -201,6 +227,23 @@ class mhn_env;
       arvalid_before[slice] = vif.arvalid;
       if (mems[slice].sample()) progress();
       if (vif.irq_err) irq_seen[slice]++;
+    end
+  endfunction
+
+  // The Comp of an I/O write at the home port makes its data the line's value
+  function void io_write_done(rsp_flit_t flit);
+    mhn_io     requester;
+    mhn_io_req request;
+    requester = ios[flit.tgt_id-NUM_CORES];
+    if (!requester.by_txn.exists(flit.txn_id)) return;
+    request = requester.by_txn[flit.txn_id];
+    if (request.raw || !request.data_sent) return;
+    if (!(request.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})) return;
+    if (flit.err == ERR_OK) begin
+      sb.on_io_write(requester.id, request.line, request.wr_data, request.wr_be);
+    end else begin
+      // A failed write may have dropped dirty data taken from a core
+      sb.lost_lines[request.line] = 1'b1;
     end
   endfunction
 
@@ -236,11 +279,19 @@ class mhn_env;
       cores[snoops[index].flit.tgt_id].on_snp(snoops[index].flit);
     end
     foreach (responses[index]) begin
+      if (is_io_node(responses[index].flit.tgt_id)) begin
+        ios[responses[index].flit.tgt_id-NUM_CORES].on_rsp(responses[index].flit);
+        continue;
+      end
       if (responses[index].flit.tgt_id >= NUM_CORES) continue;
       rule_check.on_rsp_delivered(responses[index].flit);
       cores[responses[index].flit.tgt_id].on_rsp(responses[index].flit);
     end
     foreach (data[index]) begin
+      if (is_io_node(data[index].flit.tgt_id)) begin
+        ios[data[index].flit.tgt_id-NUM_CORES].on_dat(data[index].flit);
+        continue;
+      end
       if (data[index].flit.tgt_id >= NUM_CORES) continue;
       rule_check.on_dat_delivered(data[index].flit);
       cores[data[index].flit.tgt_id].on_dat(data[index].flit);
@@ -320,6 +371,7 @@ class mhn_env;
 
   function bit traffic_pending();
     foreach (cores[core]) if (cores[core].outstanding() != 0) return 1'b1;
+    foreach (ios[index]) if (ios[index].outstanding() != 0) return 1'b1;
     if (xbar.pending() != 0) return 1'b1;
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       if (req_busy[slice] || rsp_busy[slice] || dat_busy[slice] || mems[slice].busy()) return 1'b1;
@@ -358,6 +410,26 @@ class mhn_env;
           end
         end
       end
+      foreach (ios[index]) begin
+        foreach (ios[index].by_txn[txn]) begin
+          int unsigned age;
+          age = mhn_log::cycle - ios[index].by_txn[txn].issue_cycle;
+          if (age > max_request_age) max_request_age = age;
+          if (age > cfg.request_age_limit) begin
+            report_stuck();
+            mhn_log::fatal($sformatf(
+                           "watchdog: io %0d %s txn %0d on %s open for %0d cycles",
+                           ios[index].id,
+                           ios[index].by_txn[txn].opcode.name(),
+                           txn,
+                           mhn_addr::str(
+                               ios[index].by_txn[txn].line
+                           ),
+                           age
+                           ));
+          end
+        end
+      end
     end
   endfunction
 
@@ -379,6 +451,27 @@ class mhn_env;
                         ),
                         request.issue_cycle,
                         request.retried ? " retried" : ""
+                        ));
+        end
+        shown++;
+      end
+    end
+    foreach (ios[index]) begin
+      foreach (ios[index].by_txn[txn]) begin
+        mhn_io_req request;
+        request = ios[index].by_txn[txn];
+        if (shown < 12) begin
+          mhn_log::info($sformatf(
+                        "open: io %0d %s txn %0d %s since %0d%s%s",
+                        ios[index].id,
+                        request.opcode.name(),
+                        txn,
+                        mhn_addr::str(
+                            request.line
+                        ),
+                        request.issue_cycle,
+                        request.retried ? " retried" : "",
+                        request.dbid >= 0 ? " data sent" : ""
                         ));
         end
         shown++;
@@ -420,6 +513,7 @@ class mhn_env;
 
   function bit quiet();
     foreach (cores[core]) if (!cores[core].idle()) return 1'b0;
+    foreach (ios[index]) if (!ios[index].idle()) return 1'b0;
     return !traffic_pending();
   endfunction
 
@@ -438,6 +532,25 @@ class mhn_env;
   endtask
 
   task wait_done(mhn_core_req request, int limit = 20000);
+    int unsigned start;
+    start = mhn_log::cycle;
+    while (!request.done) begin
+      @(posedge vifs[0].clk);
+      if (mhn_log::cycle - start > limit) begin
+        report_stuck();
+        mhn_log::fatal($sformatf(
+                       "%s on %s not done in %0d cycles",
+                       request.opcode.name(),
+                       mhn_addr::str(
+                           request.line
+                       ),
+                       limit
+                       ));
+      end
+    end
+  endtask
+
+  task wait_io_done(mhn_io_req request, int limit = 20000);
     int unsigned start;
     start = mhn_log::cycle;
     while (!request.done) begin
@@ -489,6 +602,7 @@ class mhn_env;
     model.clear();
     sb.clear();
     foreach (cores[core]) cores[core].clear();
+    foreach (ios[index]) ios[index].clear();
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       mems[slice].clear();
       apbs[slice].idle();
@@ -501,10 +615,21 @@ class mhn_env;
     drive_reset();
   endfunction
 
+  // The I/O requesters send io_share_pct percent of the requests, at a rate
+  // that lets them finish with the cores
   function void start_random(int requests);
+    int share;
     foreach (cores[core]) begin
       cores[core].random_on     = core < cfg.cores_active;
       cores[core].requests_left = core < cfg.cores_active ? requests : 0;
+    end
+    share = cfg.io_share_pct < 0 ? 0 : (cfg.io_share_pct > 90 ? 90 : cfg.io_share_pct);
+    foreach (ios[index]) begin
+      ios[index].random_on = share > 0;
+      ios[index].requests_left = requests * cfg.cores_active * share / (NUM_IO * (100 - share));
+      ios[index].issue_per_10k = cfg.issue_pct * 100 * cfg.cores_active * share /
+          (NUM_IO * (100 - share));
+      if (ios[index].issue_per_10k > 10000) ios[index].issue_per_10k = 10000;
     end
   endfunction
 
@@ -517,13 +642,29 @@ class mhn_env;
     end
   endtask
 
+  function void io_final_check();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      for (int trk = 0; trk < SNP_TXN_BINV_BASE; trk++) begin
+        if (model.snoops_open[slice][trk] != 0) begin
+          mhn_log::error($sformatf(
+                         "slice %0d tracker %0d ends with %0d snoops unanswered at the slice",
+                         slice,
+                         trk,
+                         model.snoops_open[slice][trk]
+                         ));
+        end
+      end
+    end
+  endfunction
+
   task finish(string summary);
     wait_quiet();
     check_quiet();
     model.final_check();
     rule_check.final_check();
+    io_final_check();
     mhn_log::info($sformatf(
-                  "summary: %s | requests %0d/%0d retries %0d/%0d snoops %0d/%0d reads checked %0d directory lines compared %0d errors %0d",
+                  "summary: %s | requests %0d/%0d retries %0d/%0d snoops %0d/%0d reads checked %0d (ReadOnce %0d) I/O writes %0d directory lines compared %0d errors %0d",
                   summary,
                   req_accepted[0],
                   req_accepted[1],
@@ -532,6 +673,8 @@ class mhn_env;
                   snoops_sent[0],
                   snoops_sent[1],
                   sb.reads_checked,
+                  sb.once_checked,
+                  model.io_writes_checked,
                   sb.lines_compared,
                   mhn_log::errors
                   ));

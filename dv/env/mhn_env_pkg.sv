@@ -15,6 +15,7 @@ package mhn_env_pkg;
   `include "mhn_xbar.svh"
   `include "mhn_model.svh"
   `include "mhn_core.svh"
+  `include "mhn_io.svh"
   `include "mhn_axi_mem.svh"
   `include "mhn_scoreboard.svh"
   `include "mhn_apb_master.svh"

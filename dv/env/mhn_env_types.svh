@@ -143,6 +143,10 @@ class mhn_cfg;
   int wb_pct             = 20;
   int silent_drop_pct    = 5;
 
+  // I/O requesters: percent of the random requests that they send
+  int io_share_pct       = 0;
+  int io_outstanding     = 4;
+
   // Open-loop traffic on uniformly random lines
   bit open_loop          = 1'b0;
   int issue_per_10k      = 147;
@@ -172,6 +176,8 @@ class mhn_cfg;
     void'($value$plusargs("pool_lines=%d", pool_lines_per_set));
     void'($value$plusargs("requests=%d", requests_per_core));
     void'($value$plusargs("silent_drop=%d", silent_drop_pct));
+    void'($value$plusargs("io_share=%d", io_share_pct));
+    void'($value$plusargs("io_outstanding=%d", io_outstanding));
     void'($value$plusargs("issue10k=%d", issue_per_10k));
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("verbose=%d", verbose));

@@ -177,7 +177,7 @@ class mhn_model_req;
   mhn_dir_entry  prior;
   mhn_dir_entry  next;
   snp_op_e       snp_op;
-  int            targets       [$];
+  int            targets        [$];
   first_out_e    first;
   cstate_e       grant;
   int            owner;
@@ -189,11 +189,20 @@ class mhn_model_req;
   snp_op_e       seen_snoop;
   int            seen_target;
   cstate_e       comp_resp;
-  snoop_seen_t   snoops        [$];
-  cstate_e       beat_resp     [$];
-  resp_err_e     beat_err      [$];
-  int            beat_dbid     [$];
+  snoop_seen_t   snoops         [$];
+  cstate_e       beat_resp      [$];
+  resp_err_e     beat_err       [$];
+  int            beat_dbid      [$];
   int            beats_checked;
+
+  // I/O writes: DBIDResp and the memory write behind the Comp
+  int            write_dbid;
+  int unsigned   bresps_at_dbid;
+  resp_err_e     comp_err;
+
+  function new();
+    write_dbid = -1;
+  endfunction
 endclass
 
 class mhn_model_line;
@@ -219,14 +228,20 @@ class mhn_model;
 
   mhn_model_line lines             [line_addr_t];
   mhn_model_req  by_key[int];
-  bit            offline           [  TB_SLICES] [NUM_CORES];
+  bit            offline           [  TB_SLICES] [        NUM_CORES];
+  mhn_axi_mem    mems              [  TB_SLICES];
+
+  // Snoops of each tracker that have no response at the slice yet
+  int            snoops_open       [  TB_SLICES] [SNP_TXN_BINV_BASE];
+  line_addr_t    snoop_line        [  TB_SLICES] [SNP_TXN_BINV_BASE];
+  int            snoop_data_flits  [  TB_SLICES] [SNP_TXN_BINV_BASE];
 
   // Credits
-  int            owed              [  TB_SLICES] [  NUM_REQ];
-  int            granted           [  TB_SLICES] [  NUM_REQ];
-  int unsigned   owed_since        [  TB_SLICES] [  NUM_REQ];
-  int unsigned   last_grant        [  TB_SLICES] [  NUM_REQ];
-  bit            ever_granted      [  TB_SLICES] [  NUM_REQ];
+  int            owed              [  TB_SLICES] [          NUM_REQ];
+  int            granted           [  TB_SLICES] [          NUM_REQ];
+  int unsigned   owed_since        [  TB_SLICES] [          NUM_REQ];
+  int unsigned   last_grant        [  TB_SLICES] [          NUM_REQ];
+  bit            ever_granted      [  TB_SLICES] [          NUM_REQ];
 
   // Statistics
   int unsigned   served;
@@ -237,6 +252,8 @@ class mhn_model;
   int unsigned   unfair_grants;
   int unsigned   grants;
   int unsigned   flow_seen[string];
+  int unsigned   io_writes_checked;
+  int unsigned   snoop_responses;
 
   function void clear();
     lines.delete();
@@ -248,6 +265,10 @@ class mhn_model;
         ever_granted[slice][source] = 1'b0;
       end
       for (int core = 0; core < NUM_CORES; core++) offline[slice][core] = 1'b0;
+      for (int trk = 0; trk < SNP_TXN_BINV_BASE; trk++) begin
+        snoops_open[slice][trk]      = 0;
+        snoop_data_flits[slice][trk] = 0;
+      end
     end
   endfunction
 
@@ -301,6 +322,8 @@ class mhn_model;
     if (mhn_addr::slice_of(flit.addr) != slice) return FIELD_ADDRESS;
     if (opcode >= int'(REQ_ATOMIC_STORE) && !atomic_legal(flit)) return FIELD_ATOMIC;
     if (flit.credited && granted[slice][flit.src_id] <= 0) return FIELD_CREDIT;
+    // Atomics are not built, so one that passes every check is refused as an opcode
+    if (opcode >= int'(REQ_ATOMIC_STORE)) return FIELD_OPCODE;
     return -1;
   endfunction
 
@@ -429,6 +452,26 @@ class mhn_model;
       REQ_WRITE_BACK_FULL: begin
         request.first = FIRST_COMP_DBID;
         request.next.remove(requester);
+      end
+
+      REQ_READ_ONCE: begin
+        request.first = FIRST_COMP_DATA;
+        if (prior.fmt == FMT_EX && !offline[request.slice][request.owner]) begin
+          request.snp_op = SNP_ONCE;
+          request.targets.push_back(request.owner);
+        end
+      end
+
+      REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL: begin
+        request.first = FIRST_COMP;
+        request.next.set_inv();
+        if (prior.fmt == FMT_EX && request.opcode == REQ_WRITE_UNIQUE_PTL) begin
+          request.snp_op = SNP_UNIQUE;
+          all_but(request, prior, requester);
+        end else if (prior.fmt != FMT_INV) begin
+          request.snp_op = SNP_INVALIDATE;
+          all_but(request, prior, requester);
+        end
       end
 
       default: begin
@@ -696,6 +739,24 @@ class mhn_model;
       on_binv_snoop(record, flit);
       return;
     end
+
+    // A tracker is reused only after every response to its snoops is in
+    if (snoops_open[slice][flit.txn_id] > 0 && snoop_line[slice][flit.txn_id] != line) begin
+      mhn_log::error($sformatf(
+                     "model: slice %0d tracker %0d snoops %s while %0d snoops of %s are unanswered",
+                     slice,
+                     flit.txn_id,
+                     mhn_addr::str(
+                         line
+                     ),
+                     snoops_open[slice][flit.txn_id],
+                     mhn_addr::str(
+                         snoop_line[slice][flit.txn_id]
+                     )
+                     ));
+    end
+    snoops_open[slice][flit.txn_id]++;
+    snoop_line[slice][flit.txn_id] = line;
     if (flit.opcode == SNP_SHARED_FWD || flit.opcode == SNP_UNIQUE_FWD) begin
       mhn_model_req request;
       request = find(flit.fwd_nid, flit.fwd_txn_id, flit.opcode.name());
@@ -778,8 +839,13 @@ class mhn_model;
       on_grant(slice, flit.tgt_id);
       return;
     end
-    if ((flit.opcode == RSP_RETRY_ACK || flit.err == ERR_NDERR) &&
-        (flit.dbid != 0 || flit.resp != ST_I)) begin
+    request = find(flit.tgt_id, flit.txn_id, flit.opcode.name());
+    if (request == null) return;
+
+    // A RetryAck or refusal names no tracker; the Comp of an I/O write does
+    if ((flit.opcode == RSP_RETRY_ACK || (flit.err == ERR_NDERR && !(is_io_write(
+            request.opcode
+        ) && request.status == MR_QUEUED))) && (flit.dbid != 0 || flit.resp != ST_I)) begin
       mhn_log::error($sformatf(
                      "model: %s to %0d txn %0d with DBID %0d Resp %s",
                      flit.opcode.name(),
@@ -789,8 +855,6 @@ class mhn_model;
                      flit.resp.name()
                      ));
     end
-    request = find(flit.tgt_id, flit.txn_id, flit.opcode.name());
-    if (request == null) return;
 
     if (flit.opcode == RSP_RETRY_ACK) begin
       if (request.status != MR_QUEUED) begin
@@ -845,7 +909,8 @@ class mhn_model;
                      ));
       return;
     end
-    if (flit.err != ERR_OK) begin
+    check_tracker_free(slice, flit.dbid, request, flit.opcode.name());
+    if (flit.err != ERR_OK && !(flit.opcode == RSP_COMP && is_io_write(request.opcode))) begin
       mhn_log::error($sformatf(
                      "model: %s txn %0d from %0d got err %s",
                      flit.opcode.name(),
@@ -857,7 +922,26 @@ class mhn_model;
     case (flit.opcode)
       RSP_COMP: begin
         request.comp_resp = flit.resp;
+        if (is_io_write(request.opcode)) check_io_comp(slice, request, flit);
         resolve(request, flit.dbid, FIRST_COMP, SNP_NONE, -1);
+      end
+      RSP_DBID: begin
+        if (!is_io_write(request.opcode) || request.write_dbid >= 0) begin
+          mhn_log::error($sformatf(
+                         "model: DBIDResp to requester %0d txn %0d %s%s",
+                         request.source,
+                         request.txn,
+                         request.opcode.name(),
+                         request.write_dbid >= 0 ? " a second time" : ""
+                         ));
+          return;
+        end
+        if (flit.resp != ST_I) begin
+          mhn_log::error($sformatf("model: DBIDResp txn %0d Resp %s", request.txn, flit.resp.name()
+                         ));
+        end
+        request.write_dbid     = flit.dbid;
+        request.bresps_at_dbid = mems[slice].bresps_of(request.line);
       end
       RSP_COMP_DBID: begin
         if (flit.resp != ST_I) begin
@@ -902,11 +986,135 @@ class mhn_model;
                      ));
       return;
     end
+    // A ReadOnce tracker is free once its CompData is handed to the data
+    // buffer, so its flits may name a tracker that already serves another line
+    if (request.opcode != REQ_READ_ONCE) check_tracker_free(slice, flit.dbid, request, "CompData");
     request.beat_resp.push_back(flit.resp);
     request.beat_err.push_back(flit.err);
     request.beat_dbid.push_back(flit.dbid);
     if (request.status == MR_QUEUED) resolve(request, flit.dbid, FIRST_COMP_DATA, SNP_NONE, -1);
     else if (request.checked) check_home_data(request);
+  endfunction
+
+  static function bit is_io_write(req_op_e opcode);
+    return opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL};
+  endfunction
+
+  static function resp_err_e map_resp(bit [1:0] resp);
+    case (resp)
+      AXI_RESP_SLVERR: return ERR_DERR;
+      AXI_RESP_DECERR: return ERR_NDERR;
+      default: return ERR_OK;
+    endcase
+  endfunction
+
+  // A message naming tracker n for one line while n still waits for a snoop
+  // response of another line means that n was reused early
+  function void check_tracker_free(int slice, int trk, mhn_model_req request, string what);
+    if (trk >= SNP_TXN_BINV_BASE) return;
+    if (snoops_open[slice][trk] > 0 && snoop_line[slice][trk] != request.line) begin
+      mhn_log::error($sformatf(
+                     "model: slice %0d %s for %s from tracker %0d while %0d snoops of %s are unanswered",
+                     slice,
+                     what,
+                     mhn_addr::str(
+                         request.line
+                     ),
+                     trk,
+                     snoops_open[slice][trk],
+                     mhn_addr::str(
+                         snoop_line[slice][trk]
+                     )
+                     ));
+    end
+  endfunction
+
+  // Comp of WriteUniqueFull or WriteUniquePtl: after DBIDResp, after every
+  // snoop response of its tracker and after the BRESP of its write, whose
+  // error it carries
+  function void check_io_comp(int slice, mhn_model_req request, rsp_flit_t flit);
+    string name;
+    name = $sformatf(
+        "%s txn %0d from %0d on %s",
+        request.opcode.name(),
+        request.txn,
+        request.source,
+        mhn_addr::str(
+            request.line
+        )
+    );
+    io_writes_checked++;
+    if (request.write_dbid < 0) begin
+      mhn_log::error($sformatf("model: Comp of %s before its DBIDResp", name));
+      return;
+    end
+    if (int'(flit.dbid) != request.write_dbid) begin
+      mhn_log::error(
+          $sformatf(
+          "model: Comp of %s DBID %0d, DBIDResp gave %0d", name, flit.dbid, request.write_dbid));
+    end
+    if (snoops_open[slice][flit.dbid] > 0) begin
+      mhn_log::error($sformatf(
+                     "model: Comp of %s while %0d snoop responses of tracker %0d are missing",
+                     name,
+                     snoops_open[slice][flit.dbid],
+                     flit.dbid
+                     ));
+    end
+    if (mems[slice].bresps_of(request.line) <= request.bresps_at_dbid) begin
+      mhn_log::error($sformatf("model: Comp of %s before the BRESP of its write", name));
+      return;
+    end
+    if (mems[slice].writes_of(request.line) != mems[slice].bresps_of(request.line)) begin
+      mhn_log::error($sformatf(
+                     "model: Comp of %s with %0d writes of the line still without BRESP",
+                     name,
+                     mems[slice].writes_of(
+                         request.line
+                     ) - mems[slice].bresps_of(
+                         request.line
+                     )
+                     ));
+    end
+    request.comp_err = map_resp(mems[slice].last_bresp[request.line]);
+    if (flit.err != request.comp_err) begin
+      mhn_log::error(
+          $sformatf(
+          "model: Comp of %s err %s, BRESP gave %s", name, flit.err.name(), request.comp_err.name()
+          ));
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Snoop responses at the slice inputs
+  // --------------------------------------------------------------------------
+
+  function void snoop_answered(int slice, int txn, string what);
+    if (txn >= SNP_TXN_BINV_BASE) return;
+    snoop_responses++;
+    if (snoops_open[slice][txn] <= 0) begin
+      mhn_log::error(
+          $sformatf(
+          "model: slice %0d got %s for tracker %0d, which has no snoop open", slice, what, txn));
+      return;
+    end
+    snoops_open[slice][txn]--;
+  endfunction
+
+  function void on_rsp_in(int slice, rsp_flit_t flit);
+    if (flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) begin
+      snoop_answered(slice, flit.txn_id, flit.opcode.name());
+    end
+  endfunction
+
+  // A data response counts when both of its flits are in
+  function void on_dat_in(int slice, dat_flit_t flit);
+    if (!(flit.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED})) return;
+    if (flit.txn_id >= SNP_TXN_BINV_BASE) return;
+    snoop_data_flits[slice][flit.txn_id]++;
+    if (snoop_data_flits[slice][flit.txn_id] % 2 == 0) begin
+      snoop_answered(slice, flit.txn_id, flit.opcode.name());
+    end
   endfunction
 
   // --------------------------------------------------------------------------

@@ -11,25 +11,34 @@ endclass
 
 mhn_dir_access dir_access;
 
+typedef struct {
+  int unsigned cycle;
+  line_data_t  value;
+} value_change_t;
+
 class mhn_scoreboard;
 
-  mhn_core     cores            [  NUM_CORES];
-  mhn_model    model;
-  line_data_t  latest_value     [line_addr_t];
-  bit          lost_lines       [line_addr_t];
-  int unsigned writer_of        [line_addr_t];
-  int unsigned value_count;
+  mhn_core       cores            [  NUM_CORES];
+  mhn_model      model;
+  line_data_t    latest_value     [line_addr_t];
+  bit            lost_lines       [line_addr_t];
+  int unsigned   writer_of        [line_addr_t];
+  value_change_t history          [line_addr_t] [$];
+  int unsigned   value_count;
 
-  int unsigned reads_checked;
-  int unsigned stores_seen;
-  int unsigned ownership_checks;
-  int unsigned directory_checks;
-  int unsigned lines_compared;
+  int unsigned   reads_checked;
+  int unsigned   once_checked;
+  int unsigned   io_writes_seen;
+  int unsigned   stores_seen;
+  int unsigned   ownership_checks;
+  int unsigned   directory_checks;
+  int unsigned   lines_compared;
 
   function void clear();
     lost_lines.delete();
     latest_value.delete();
     writer_of.delete();
+    history.delete();
   endfunction
 
   function line_data_t latest(line_addr_t line);
@@ -48,9 +57,63 @@ class mhn_scoreboard;
   endfunction
 
   function void on_store(int core, line_addr_t line, line_data_t value);
+    value_change_t change;
     latest_value[line] = value;
     writer_of[line]    = core;
     stores_seen++;
+    change.cycle = mhn_log::cycle;
+    change.value = value;
+    history[line].push_back(change);
+  endfunction
+
+  // An I/O write takes effect when the home sends its Comp, which follows
+  // every snoop response of the write, so no core can store to the line later
+  function void on_io_write(int node, line_addr_t line, line_data_t data, bit [63:0] be);
+    line_data_t merged;
+    merged = latest(line);
+    for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+      if (be[byte_index]) merged[byte_index*8+:8] = data[byte_index*8+:8];
+    end
+    io_writes_seen++;
+    on_store(node, line, merged);
+  endfunction
+
+  // ReadOnce is a snapshot: its data must be the line's value at issue or a
+  // value written between issue and the second CompData flit
+  function void check_once(int node, line_addr_t line, line_data_t data, int unsigned issue_cycle);
+    line_data_t at_issue;
+    line_data_t last;
+    bit         matched;
+    reads_checked++;
+    once_checked++;
+    at_issue = initial_line_value(line);
+    matched  = 1'b0;
+    if (history.exists(line)) begin
+      value_change_t changes[$];
+      changes = history[line];
+      foreach (changes[index]) begin
+        if (changes[index].cycle <= issue_cycle) at_issue = changes[index].value;
+        else if (changes[index].value == data) matched = 1'b1;
+      end
+    end
+    if (data == at_issue) matched = 1'b1;
+    if (!matched) begin
+      int word;
+      last = latest(line);
+      for (word = 0; word < 16; word++) if (data[word*32+:32] != at_issue[word*32+:32]) break;
+      mhn_log::error($sformatf(
+                     "stale data: io %0d ReadOnce of %s issued at %0d, word %0d is %08h, value at issue %08h, last write %08h",
+                     node,
+                     mhn_addr::str(
+                         line
+                     ),
+                     issue_cycle,
+                     word,
+                     data[word*32+:32],
+                     at_issue[word*32+:32],
+                     last[word*32+:32]
+                     ));
+    end
   endfunction
 
   function void check_read(int core, line_addr_t line, line_data_t data, int source,

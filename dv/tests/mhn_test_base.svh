@@ -65,6 +65,12 @@ class mhn_test;
     env.do_request(core, opcode, line, handle);
   endtask
 
+  // One I/O request from node 64 + index, waited for
+  task io_request(int index, req_op_e opcode, line_addr_t line, output mhn_io_req handle);
+    handle = env.ios[index].queue_request(opcode, line);
+    env.wait_io_done(handle);
+  endtask
+
   task read_shared(int core, line_addr_t line);
     mhn_core_req handle;
     request(core, REQ_READ_SHARED, line, handle);

@@ -11,26 +11,34 @@ package mhn_tests_pkg;
   `include "mhn_tests_directed.svh"
   `include "mhn_tests_traffic.svh"
   `include "mhn_tests_errors.svh"
+  `include "mhn_tests_io.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
-    test_ex_fwd             ex_fwd;
-    test_ru_sh2             ru_sh2;
-    test_req_types          req_types;
-    test_wb_snoop_race      wb_snoop_race;
-    test_owner_lost         owner_lost;
-    test_cu_lost            cu_lost;
-    test_random             random_traffic;
-    test_backpressure       backpressure;
-    test_latency            latency;
-    test_retry_credit       retry_credit;
-    test_evict_retry_order  evict_retry_order;
-    test_r1_late_fwd_data   r1_late_fwd_data;
-    test_r8_coarse_ru       r8_coarse_ru;
-    test_throughput         throughput_test;
-    test_field_err          field_err_test;
-    test_axi_err            axi_err_test;
-    test_reset_mid          reset_mid_test;
-    test_r10_offline_credit r10_offline_credit_test;
+    test_ex_fwd              ex_fwd;
+    test_ru_sh2              ru_sh2;
+    test_req_types           req_types;
+    test_wb_snoop_race       wb_snoop_race;
+    test_owner_lost          owner_lost;
+    test_cu_lost             cu_lost;
+    test_random              random_traffic;
+    test_backpressure        backpressure;
+    test_latency             latency;
+    test_retry_credit        retry_credit;
+    test_evict_retry_order   evict_retry_order;
+    test_r1_late_fwd_data    r1_late_fwd_data;
+    test_r8_coarse_ru        r8_coarse_ru;
+    test_throughput          throughput_test;
+    test_field_err           field_err_test;
+    test_axi_err             axi_err_test;
+    test_reset_mid           reset_mid_test;
+    test_r10_offline_credit  r10_offline_credit_test;
+    test_throughput_poisson  throughput_poisson_test;
+    test_io_flows            io_flows_test;
+    test_io_write_snoop_wait io_write_snoop_wait_test;
+    test_readonce_wb_race    readonce_wb_race_test;
+    test_atomic_refused      atomic_refused_test;
+    test_set_overflow        set_overflow_test;
+    test_evict_snoop_race    evict_snoop_race_test;
     case (name)
       "ex_fwd": begin
         ex_fwd = new(env);
@@ -103,6 +111,34 @@ package mhn_tests_pkg;
       "r10_offline_credit": begin
         r10_offline_credit_test = new(env);
         return r10_offline_credit_test;
+      end
+      "throughput_poisson": begin
+        throughput_poisson_test = new(env);
+        return throughput_poisson_test;
+      end
+      "io_flows": begin
+        io_flows_test = new(env);
+        return io_flows_test;
+      end
+      "io_write_snoop_wait": begin
+        io_write_snoop_wait_test = new(env);
+        return io_write_snoop_wait_test;
+      end
+      "readonce_wb_race": begin
+        readonce_wb_race_test = new(env);
+        return readonce_wb_race_test;
+      end
+      "atomic_refused": begin
+        atomic_refused_test = new(env);
+        return atomic_refused_test;
+      end
+      "set_overflow": begin
+        set_overflow_test = new(env);
+        return set_overflow_test;
+      end
+      "evict_snoop_race": begin
+        evict_snoop_race_test = new(env);
+        return evict_snoop_race_test;
       end
       default: return null;
     endcase

@@ -381,11 +381,24 @@ class test_throughput extends mhn_test;
     env.finish($sformatf(
                "throughput:%s offered %0.3f, RetryAck %0d, WriteBackFull %0d%%, mesh latency %0d, %0d outstanding per core",
                figures,
-               real'(NUM_CORES) / real'(env.cfg.issue_period * TB_SLICES),
+               env.cfg.issue_period > 0 ? real'(NUM_CORES) / real'(env.cfg.issue_period * TB_SLICES) :
+                   real'(NUM_CORES * env.cfg.issue_per_10k) / real'(10000 * TB_SLICES),
                retries,
                total == 0 ? 0 : writebacks * 100 / total,
                MeshLatency,
                env.cfg.max_outstanding
                ));
   endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Throughput with random arrivals at the same offered rate
+// ----------------------------------------------------------------------------
+
+class test_throughput_poisson extends test_throughput;
+  function new(mhn_env env);
+    super.new(env);
+    // Each core sends with probability issue_per_10k / 10000 in every cycle
+    env.cfg.issue_period = 0;
+  endfunction
 endclass
