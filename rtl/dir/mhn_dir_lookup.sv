@@ -73,7 +73,6 @@ module mhn_dir_lookup
   tag_t                tag;
   logic [NUM_WAYS-1:0] hit_ways;
   logic [NUM_WAYS-1:0] free_ways;
-  logic [NUM_WAYS-1:0] eligible_ways;
   logic [NUM_WAYS-1:0] excluded_ways;
   logic [   WAY_W-1:0] hit_way;
 
@@ -87,7 +86,6 @@ module mhn_dir_lookup
     assign hit_ways[way] = (row.ways[way].entry.tag == tag) && (format != FMT_INV) &&
         !excluded_ways[way];
     assign free_ways[way] = (format == FMT_INV) && !excluded_ways[way] && !locked_ways[way];
-    assign eligible_ways[way] = !excluded_ways[way] && !locked_ways[way];
   end
 
   always_comb begin
@@ -117,25 +115,9 @@ module mhn_dir_lookup
     end
   end
 
-  // ==========================================================================
-  // PLRU way over the eligible ways
-  // ==========================================================================
-
-  logic              victim_valid;
-  logic [ WAY_W-1:0] victim_way;
-  logic [PLRU_W-1:0] unused_plru_next;
-
-  mhn_plru_tree #(
-      .N(NUM_WAYS)
-  ) u_plru (
-      .plru_state  (row.plru),
-      .eligible    (eligible_ways),
-      .victim_valid(victim_valid),
-      .victim_way  (victim_way),
-      .touch_enable(1'b0),
-      .touch_way   ('0),
-      .plru_next   (unused_plru_next)
-  );
+  // The PLRU bits are updated in D3 and play no part in choosing a way
+  logic unused_plru;
+  assign unused_plru = ^row.plru;
 
   // ==========================================================================
   // Way to write
@@ -149,16 +131,17 @@ module mhn_dir_lookup
   assign miss_flow      = flow_decode(opcode, state_t'{fmt: FMT_INV, sharers: '0}, src_id);
   assign miss_allocates = (miss_flow.next.fmt != FMT_INV);
 
+  // With no victim directory to take a demoted line, replacing a valid way
+  // would lose track of its holders, so a miss that needs a way parks until
+  // one is free.
   always_comb begin
     match.hit = |hit_ways;
     if (match.hit) begin
       match.way = hit_way;
-    end else if (free_valid) begin
-      match.way = free_way;
     end else begin
-      match.way = victim_way;
+      match.way = free_way;
     end
-    match.park        = !match.hit && miss_allocates && !free_valid && !victim_valid;
+    match.park        = !match.hit && miss_allocates && !free_valid;
     match.entry_write = match.hit || (miss_allocates && !match.park);
   end
 

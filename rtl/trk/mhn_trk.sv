@@ -152,9 +152,10 @@ module mhn_trk
 
   // Shared events
   logic                      alloc_lookup_accepted;
-  logic                      park_wake;
-  logic                      release_recent;
-  logic       [         2:0] release_history_q;
+  logic       [ NUM_TRK-1:0] park_wake;
+  logic                      way_freed;
+  logic                      way_freed_q;
+  set_idx_t                  freed_set_q;
   trk_flow_t                 dir_flow;
   logic                      dir_done;
   logic                      dir_has_snoop;
@@ -177,16 +178,29 @@ module mhn_trk
       .haz_trk_line        (haz_trk_line)
   );
 
-  // Any completion frees a lock, so every parked tracker retries
-  assign park_wake      = |entry_release;
-  assign release_recent = park_wake || (|release_history_q);
+  // Parked trackers wait for a way of their set to become free, which only an
+  // update that leaves its line INV does. Operations on one set are ordered in
+  // the directory pipeline, so such an update always answers after a park that
+  // it could have helped, and the park sees the wake.
+  assign way_freed = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE) &&
+      dir_trk_rsp.hit && !dir_trk_rsp.loc.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_history_q <= '0;
+      way_freed_q <= 1'b0;
     end else begin
-      release_history_q <= {release_history_q[1:0], park_wake};
+      way_freed_q <= way_freed;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (way_freed) begin
+      freed_set_q <= line_set(haz_trk_line[dir_trk_rsp.trk]);
+    end
+  end
+
+  for (genvar index = 0; index < NUM_TRK; index++) begin : gen_wake
+    assign park_wake[index] = way_freed_q && (line_set(haz_trk_line[index]) == freed_set_q);
   end
 
   // ==========================================================================
@@ -263,8 +277,7 @@ module mhn_trk
         .alloc_chained        (haz_trk_chained),
         .alloc_lookup_accepted(alloc_lookup_accepted),
         .haz_woken            (haz_trk_woken[index]),
-        .park_wake            (park_wake),
-        .release_recent       (release_recent),
+        .park_wake            (park_wake[index]),
         .lookup_accepted      (lookup_accepted[index]),
         .dir_rsp_valid        (dir_rsp_here[index]),
         .dir_result           (dir_trk_rsp.result),

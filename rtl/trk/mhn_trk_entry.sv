@@ -18,7 +18,6 @@ module mhn_trk_entry
     input logic     alloc_lookup_accepted,
     input logic     haz_woken,
     input logic     park_wake,
-    input logic     release_recent,
 
     // Directory
     input logic      lookup_accepted,
@@ -232,9 +231,7 @@ module mhn_trk_entry
         if (dir_done) begin
           phase_next = PH_FLOW;
         end else if (dir_retry) begin
-          // A lock released while this lookup was in the pipeline may not have
-          // been seen by its lock mask, so such a park replays at once
-          phase_next = release_recent ? PH_LOOKUP_REPLAY : PH_PARKED;
+          phase_next = PH_PARKED;
         end
       end
       PH_FLOW: begin

@@ -115,6 +115,7 @@ module tb_mhn_dir;
   int                      slow_count;
   int                      kill_count;
   int                      ecc_count;
+  int                      free_count;
 
   function automatic holders_t holders_none();
     holders_t holders;
@@ -297,8 +298,8 @@ module tb_mhn_dir;
   endfunction
 
   // ==========================================================================
-  // Tree PLRU: node k has children 2k+1 and 2k+2, and a node bit of one
-  // sends the victim walk to the upper half
+  // Tree PLRU: node k has children 2k+1 and 2k+2, and a touch of the lower
+  // half sets the node bit
   // ==========================================================================
 
   function automatic bit [PLRU_W-1:0] plru_touch(bit [PLRU_W-1:0] state, int way);
@@ -324,34 +325,6 @@ module tb_mhn_dir;
     return state;
   endfunction
 
-  function automatic int plru_victim(bit [PLRU_W-1:0] state, bit [NUM_WAYS-1:0] eligible);
-    int low;
-    int high;
-    int node;
-    if (eligible == '0) return -1;
-    low  = 0;
-    high = NUM_WAYS;
-    node = 0;
-    while (high - low > 1) begin
-      int middle;
-      bit lower_any;
-      bit upper_any;
-      middle    = (low + high) / 2;
-      lower_any = 1'b0;
-      upper_any = 1'b0;
-      for (int way = low; way < middle; way++) lower_any |= eligible[way];
-      for (int way = middle; way < high; way++) upper_any |= eligible[way];
-      if ((state[node] && upper_any) || !lower_any) begin
-        low  = middle;
-        node = 2 * node + 2;
-      end else begin
-        high = middle;
-        node = 2 * node + 1;
-      end
-    end
-    return low;
-  endfunction
-
   // ==========================================================================
   // Testbench trackers
   // ==========================================================================
@@ -368,6 +341,7 @@ module tb_mhn_dir;
   int                      trk_lock_way       [ NUM_TRK];
   bit                      trk_hold_forever   [ NUM_TRK];
   int                      trk_last_result    [ NUM_TRK];
+  int                      trk_responses      [ NUM_TRK];
 
   // Locked ways of the set as driven in the D1 cycle of each lookup
   bit       [NUM_WAYS-1:0] trk_locks_seen     [ NUM_TRK];
@@ -496,14 +470,11 @@ module tb_mhn_dir;
 
     target = hit_way;
     expect_park = 1'b0;
+    // A miss that allocates takes the lowest free way, or parks when the set
+    // has none, because no valid way is ever replaced
     if (hit_way < 0 && next_valid) begin
-      bit [NUM_WAYS-1:0] eligible;
       for (int way = NUM_WAYS - 1; way >= 0; way--) begin
         if (!model[set].ways[way].valid && !retired[way] && !bad[way] && !locked[way]) target = way;
-      end
-      if (target < 0) begin
-        eligible = ~(retired | bad | locked);
-        target   = plru_victim(model[set].plru, eligible);
       end
       if (target < 0) expect_park = 1'b1;
     end
@@ -588,6 +559,7 @@ module tb_mhn_dir;
     end
 
     trk_last_result[trk] = expect_park ? 2 : 1;
+    trk_responses[trk]++;
     set_inflight[set]--;
     set_quiet_after[set] = cycle_count + 3;
     if (expect_park) begin
@@ -654,9 +626,11 @@ module tb_mhn_dir;
       end
     end
 
+    // Parks and their retries do not count as progress, so that a miss
+    // parked for good trips the watchdog
     if (rst_n && dir_trk_rsp_valid) begin
       check_response(dir_trk_rsp);
-      last_progress = cycle_count;
+      if (dir_trk_rsp.result != DIR_RES_PARK) last_progress = cycle_count;
     end
 
     if (rst_n && trk_dir_req_valid && dir_trk_req_ready) begin
@@ -675,7 +649,7 @@ module tb_mhn_dir;
       accepted_count++;
       if (first_accept_cycle < 0) first_accept_cycle = cycle_count;
       last_accept_cycle = cycle_count;
-      last_progress = cycle_count;
+      if (trk_last_result[trk] != 2) last_progress = cycle_count;
       kill_next = ($urandom_range(99) < kill_percent);
     end
 
@@ -687,7 +661,7 @@ module tb_mhn_dir;
     end
 
     if (cycle_count - last_progress > WatchdogCycles) begin
-      $fatal(1, "watchdog: no acceptance or response for %0d cycles", WatchdogCycles);
+      $fatal(1, "watchdog: no new lookup and no completion for %0d cycles", WatchdogCycles);
     end
   endfunction
 
@@ -766,7 +740,91 @@ module tb_mhn_dir;
     return -1;
   endfunction
 
+  function automatic int idle_count();
+    int count;
+    count = 0;
+    for (int index = 0; index < NUM_TRK; index++) count += int'(trk_state[index] == TrkIdle);
+    return count;
+  endfunction
+
+  // Ways of the set whose line the model knows and no tracker is using
+  function automatic void known_ways(int set, ref int ways[$]);
+    ways.delete();
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (model[set].ways[way].valid && fault_kind[set][way] == 0 && !line_busy(
+              {model[set].ways[way].tag, set_idx_t'(set)}
+          ))
+        ways.push_back(way);
+    end
+  endfunction
+
+  // One holder of a known line of the set, or -1 when there is none. A coarse
+  // line gives a core of one of its groups.
+  function automatic int known_holder(int set, output line_t line);
+    int       ways    [$];
+    int       way;
+    int       cores   [$];
+    holders_t holders;
+    known_ways(set, ways);
+    if (ways.size() == 0) return -1;
+    way     = ways[$urandom_range(ways.size()-1)];
+    line    = {model[set].ways[way].tag, set_idx_t'(set)};
+    holders = model[set].ways[way].holders;
+    for (int core = 0; core < 64; core++) begin
+      if (holders.fmt == FMT_COARSE ? holders.groups[core/4] : holders.cores[core]) begin
+        cores.push_back(core);
+      end
+    end
+    if (cores.size() == 0) return -1;
+    return cores[$urandom_range(cores.size()-1)];
+  endfunction
+
+  // Frees a way in the set of a parked tracker: the only holder of a line
+  // gives it up, or a non-caching request invalidates the line
+  task automatic free_parked_way();
+    int       parked  [$];
+    int       ways    [$];
+    int       trk;
+    int       set;
+    int       way;
+    int       source;
+    line_t    line;
+    holders_t holders;
+    req_op_e  opcode;
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (trk_state[index] == TrkParked) parked.push_back(index);
+    end
+    trk = free_tracker();
+    if (parked.size() == 0 || trk < 0) return;
+    set = int'(line_set(trk_line[parked[$urandom_range(parked.size()-1)]]));
+    known_ways(set, ways);
+    if (ways.size() == 0) return;
+    way     = ways[$urandom_range(ways.size()-1)];
+    line    = {model[set].ways[way].tag, set_idx_t'(set)};
+    holders = model[set].ways[way].holders;
+    if (holders.fmt != FMT_COARSE && count_bits(holders.cores) == 1 && $urandom_range(1) == 0) begin
+      for (int core = 0; core < 64; core++) begin
+        if (holders.cores[core]) source = core;
+      end
+      opcode = ($urandom_range(1) == 0) ? REQ_EVICT : REQ_WRITE_BACK_FULL;
+    end else begin
+      source = 64 + $urandom_range(7);
+      case ($urandom_range(
+          3
+      ))
+        0: opcode = REQ_WRITE_UNIQUE_FULL;
+        1: opcode = REQ_WRITE_UNIQUE_PTL;
+        2: opcode = REQ_ATOMIC_SWAP;
+        default: opcode = REQ_ATOMIC_STORE;
+      endcase
+    end
+    start_job(trk, line, opcode, source, 1'b0);
+    free_count++;
+  endtask
+
+  // A new job drops the lock of the previous one
   task automatic start_job(int trk, line_t line, req_op_e opcode, int source, bit hold);
+    trk_lock_valid[trk]   = 1'b0;
     trk_line[trk]         = line;
     trk_opcode[trk]       = opcode;
     trk_src[trk]          = node_id_t'(source);
@@ -796,6 +854,26 @@ module tb_mhn_dir;
     end
   endtask
 
+  // Next response of a tracker that is parked or retrying
+  task automatic await_retry(int trk, int expect_result);
+    int start;
+    int responses;
+    start     = cycle_count;
+    responses = trk_responses[trk];
+    while (trk_responses[trk] == responses) begin
+      cycle();
+      if (cycle_count - start > WatchdogCycles) $fatal(1, "tracker %0d never retried", trk);
+    end
+    if (trk_last_result[trk] != expect_result) begin
+      fail($sformatf(
+           "tracker %0d: retry result %0d, the test expected %0d",
+           trk,
+           trk_last_result[trk],
+           expect_result
+           ));
+    end
+  endtask
+
   task automatic release_lock(int trk);
     trk_hold_forever[trk] = 1'b0;
     trk_timer[trk]        = 0;
@@ -805,12 +883,13 @@ module tb_mhn_dir;
     for (int index = 0; index < NUM_TRK; index++) release_lock(index);
   endtask
 
-  task automatic drain();
+  task automatic drain(bit free_ways = 1'b0);
     int start;
     bit busy;
     start = cycle_count;
     do begin
       cycle();
+      if (free_ways && $urandom_range(3) == 0) free_parked_way();
       busy = 1'b0;
       for (int index = 0; index < NUM_TRK; index++) begin
         if (trk_state[index] == TrkWaiting || trk_state[index] == TrkInflight ||
@@ -928,7 +1007,8 @@ module tb_mhn_dir;
     CmdRetired,
     CmdReset,
     CmdRandom,
-    CmdStream
+    CmdStream,
+    CmdRetry
   } command_e;
 
   typedef struct {
@@ -1030,6 +1110,7 @@ module tb_mhn_dir;
         CmdReset: reset_and_scrub(step.count, step.tag != 0);
         CmdRandom: test_random(step.count, step.tag != 0);
         CmdStream: test_stream();
+        CmdRetry: await_retry(step.trk, step.count);
         CmdRetired: begin
           if (retired_set.size() != step.count) begin
             fail($sformatf("%0d retired ways, expected %0d", retired_set.size(), step.count));
@@ -1083,7 +1164,8 @@ module tb_mhn_dir;
     add_op(0, set, 105, REQ_ATOMIC_STORE, 71);
   endtask
 
-  // Sixteen lines held under lock, then a miss that finds no way
+  // A full set parks a miss that needs a way, with or without locks, and
+  // the retry completes once a lookup leaves one of its lines invalid
   task automatic test_fill_and_park();
     int set;
     set = 9;
@@ -1092,19 +1174,43 @@ module tb_mhn_dir;
       add_op(way, set, 200 + way, REQ_READ_SHARED, way, 1'b1);
     end
     add_op(NUM_WAYS, set, 300, REQ_READ_UNIQUE, 50, 1'b0, 2);
-    add_op(NUM_WAYS, set, 301, REQ_EVICT, 50);
-    add_op(NUM_WAYS, set, 302, REQ_READ_ONCE, 66);
-    add_step(CmdRelease, 6);
+    add_op(NUM_WAYS + 1, set, 301, REQ_EVICT, 50);
+    add_op(NUM_WAYS + 1, set, 302, REQ_READ_ONCE, 66);
+
+    // Invalidate the line of a locked way. The directory does not check for
+    // this, and it leaves an invalid way that is still locked.
+    add_note("park: an invalid way under lock is not free");
+    add_op(NUM_WAYS + 1, set, 205, REQ_ATOMIC_SWAP, 67);
+    add_step(CmdRetry, NUM_WAYS, .count(2));
+    add_step(CmdRelease, 5);
     add_step(CmdWait, .count(3));
-    add_op(NUM_WAYS, set, 300, REQ_READ_UNIQUE, 50, 1'b1);
-    add_step(CmdRelease, 2);
-    add_step(CmdRelease, 11);
+    add_step(CmdRetry, NUM_WAYS, .count(1));
+
+    add_note("park: full set without locks");
+    add_step(CmdReleaseAll);
     add_step(CmdWait, .count(3));
-    add_op(NUM_WAYS + 1, set, 303, REQ_READ_SHARED, 51, 1'b1);
-    add_op(NUM_WAYS + 2, set, 304, REQ_READ_SHARED, 52, 1'b1);
-    add_op(NUM_WAYS + 3, set, 305, REQ_READ_SHARED, 53, 1'b0, 2);
+    add_op(NUM_WAYS + 2, set, 303, REQ_READ_SHARED, 51, 1'b0, 2);
+    add_step(CmdRetry, NUM_WAYS + 2, .count(2));
+
+    add_note("park: last holder evicts, the retry allocates");
+    add_op(NUM_WAYS + 1, set, 206, REQ_EVICT, 6);
+    add_step(CmdRetry, NUM_WAYS + 2, .count(1));
+
+    add_note("park: a remaining sharer keeps the set full");
+    add_op(NUM_WAYS + 3, set, 304, REQ_READ_SHARED, 52, 1'b0, 2);
+    add_op(NUM_WAYS + 1, set, 210, REQ_READ_SHARED, 40);
+    add_op(NUM_WAYS + 1, set, 210, REQ_EVICT, 10);
+    add_step(CmdRetry, NUM_WAYS + 3, .count(2));
+    add_op(NUM_WAYS + 1, set, 210, REQ_WRITE_BACK_FULL, 40);
+    add_step(CmdRetry, NUM_WAYS + 3, .count(1));
+
+    add_note("park: a non-caching request frees a way");
+    add_op(NUM_WAYS + 4, set, 305, REQ_READ_SHARED, 53, 1'b1, 2);
+    add_op(NUM_WAYS + 1, set, 212, REQ_ATOMIC_STORE, 68);
+    add_step(CmdRetry, NUM_WAYS + 4, .count(1));
     add_step(CmdReleaseAll);
     add_step(CmdDrain);
+    add_step(CmdCheckRows);
   endtask
 
   // Requests offered in consecutive cycles
@@ -1286,9 +1392,12 @@ module tb_mhn_dir;
         set = set_pool[$urandom_range(5)];
         if (set_quiet(set)) inject(set, $urandom_range(NUM_WAYS - 1), 1 + $urandom_range(2));
       end
+      // One tracker is kept back to free a way for the parked ones
       if ($urandom_range(99) < 60) begin
-        trk = free_tracker();
-        if (trk >= 0) begin
+        trk = (idle_count() > 1) ? free_tracker() : -1;
+        if (trk < 0 || $urandom_range(99) < 10) begin
+          free_parked_way();
+        end else begin
           int      set;
           int      tag;
           int      pick;
@@ -1324,6 +1433,18 @@ module tb_mhn_dir;
                 default: opcode = REQ_ATOMIC_STORE;
               endcase
             end
+            // Most evictions come from a holder of a line in the set
+            if ((opcode == REQ_EVICT || opcode == REQ_WRITE_BACK_FULL) && $urandom_range(
+                    3
+                ) != 0) begin
+              line_t known_line;
+              int    holder;
+              holder = known_holder(set, known_line);
+              if (holder >= 0) begin
+                line   = known_line;
+                source = holder;
+              end
+            end
             start_job(trk, line, opcode, source, 1'b0);
             issued++;
           end
@@ -1332,9 +1453,9 @@ module tb_mhn_dir;
     end
     if (!finish) return;
     kill_percent = 0;
-    drain();
+    drain(1'b1);
     release_all();
-    drain();
+    drain(1'b1);
     check_rows(1'b1);
   endtask
 
@@ -1373,6 +1494,7 @@ module tb_mhn_dir;
       trk_lock_way[index]     = 0;
       trk_hold_forever[index] = 1'b0;
       trk_timer[index]        = 0;
+      trk_responses[index]    = 0;
       trk_dir_lock[index]     = '0;
     end
   endtask
@@ -1469,8 +1591,9 @@ module tb_mhn_dir;
       fail($sformatf("%0d reports never came", expect_ecc_set.size()));
 
     $display(
-        "checks %0d, responses %0d, hits %0d, parks %0d, second passes %0d, kills %0d, reports %0d",
-        check_count, response_count, hit_count, park_count, slow_count, kill_count, ecc_count);
+        "checks %0d, responses %0d, hits %0d, parks %0d, frees %0d, second passes %0d, kills %0d, reports %0d",
+        check_count, response_count, hit_count, park_count, free_count, slow_count, kill_count,
+        ecc_count);
     if (error_count == 0 && check_count > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -19,6 +19,8 @@ module tb_mhn_trk;
   localparam int Ops = 14;
   localparam node_id_t HomeId = node_id_t'(7'd97);
   localparam int DirLatency = 4;
+  localparam int FreePercent = 40;
+  localparam int RetryIdleLimit = 2;
 
   // Prior state kinds of the directory entry
   localparam int PriorInv = 0;
@@ -157,6 +159,10 @@ module tb_mhn_trk;
     int          done_cycle;
     bit          parked;
     int          park_cycle;
+    bit          woken;
+    int          wake_cycle;
+    int          idle_ports;
+    int          lost_ports;
     state_t      prior;
     flow_t flow;
     loc_t        loc;
@@ -261,7 +267,6 @@ module tb_mhn_trk;
   bit           last_accept;
   trk_dir_req_t last_accept_req;
   bit           last_accept_fast;
-  int           last_release_cycle;
   bit           expect_unexp;
   unexp_log_t   expected_unexp;
   bit           unexp_driven;
@@ -291,6 +296,7 @@ module tb_mhn_trk;
   int           cov_wb_dirty;
   int           cov_ack_before_snoop;
   int           cov_park;
+  int           cov_wake;
   int           cov_kill;
   int           cov_unexp;
   int           cov_buffer_full;
@@ -507,11 +513,52 @@ module tb_mhn_trk;
     return cycle + $urandom_range(1, max_delay);
   endfunction
 
-  function automatic bit any_flow_busy(int except);
-    for (int index = 0; index < NUM_TRK; index++) begin
-      if (index != except && rec[index].busy && rec[index].looked_up) return 1'b1;
+  function automatic set_idx_t set_of(int index);
+    return line_set(slot_line[rec[index].slot]);
+  endfunction
+
+  // A tracker of the set that still looks up, held back by no park. A
+  // tracker not yet in its chain does not count, because it may join behind
+  // the parked one.
+  function automatic bit can_wake(int index, set_idx_t set, int parking);
+    int slot;
+    if (index == parking || !rec[index].busy || rec[index].atomic) return 1'b0;
+    if (rec[index].looked_up || rec[index].parked || set_of(index) != set) return 1'b0;
+    slot = rec[index].slot;
+    foreach (chain[slot][position]) begin
+      if (chain[slot][position] == index) return 1'b1;
+      if (chain[slot][position] == parking || rec[chain[slot][position]].parked) return 1'b0;
     end
     return 1'b0;
+  endfunction
+
+  function automatic bit has_waker(set_idx_t set, int parking);
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (can_wake(index, set, parking)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit set_waits(set_idx_t set);
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (rec[index].busy && rec[index].parked && !rec[index].woken && set_of(index) == set) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A response that leaves a hit line without a way wakes the set in the next cycle
+  function automatic void wake_set(set_idx_t set, int response_cycle);
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (rec[index].busy && rec[index].parked && !rec[index].woken && set_of(index) == set) begin
+        rec[index].woken      = 1'b1;
+        rec[index].wake_cycle = response_cycle;
+        rec[index].idle_ports = 0;
+        rec[index].lost_ports = 0;
+        cov_wake++;
+      end
+    end
   endfunction
 
   function automatic void queue_ack(int index);
@@ -593,8 +640,7 @@ module tb_mhn_trk;
           void'(chain[rec[index].slot].pop_front());
         end
         if (rec[index].buf_held) fail($sformatf("tracker %0d released holding a line", index));
-        rec[index].busy    = 1'b0;
-        last_release_cycle = cycle - 1;
+        rec[index].busy = 1'b0;
         released_count++;
         idle_cycles = 0;
       end else if (rec[index].busy && may_release(index)) begin
@@ -688,20 +734,50 @@ module tb_mhn_trk;
     if (trk_dir_req.replay != rec[index].parked) begin
       fail($sformatf("replay flag %b of tracker %0d", trk_dir_req.replay, index));
     end
-    if (rec[index].parked && last_release_cycle < rec[index].park_cycle - 3) begin
-      fail($sformatf("parked tracker %0d retried with no release", index));
+    if (rec[index].parked && !rec[index].woken) begin
+      fail($sformatf("parked tracker %0d retried with no freed way in its set", index));
+    end else if (rec[index].parked && cycle < rec[index].wake_cycle + 2) begin
+      fail($sformatf("parked tracker %0d retried before its wake", index));
     end
     last_accept       = 1'b1;
     last_accept_req   = trk_dir_req;
     last_accept_fast  = (rec[index].alloc_cycle == cycle);
     rec[index].in_dir = 1'b1;
     rec[index].parked = 1'b0;
+    rec[index].woken  = 1'b0;
     op.due            = cycle + DirLatency;
     op.trk            = trk_dir_req.trk;
     op.opcode         = trk_dir_req.opcode;
     op.src_id         = trk_dir_req.src_id;
     op.line           = trk_dir_req.line;
     dir_pipe.push_back(op);
+  endtask
+
+  // The wake is registered, so a woken tracker asks for the port two cycles
+  // after the freeing response. It must then take a free port, and it can lose
+  // it only to the other replays and woken successors.
+  task automatic check_wakes();
+    bit port_idle;
+    bit port_taken;
+    port_idle  = dir_trk_req_ready && !trk_dir_req_valid && u_dut.u_lookup.budget_ok;
+    port_taken = dir_trk_req_ready && trk_dir_req_valid;
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (!rec[index].busy || !rec[index].parked || !rec[index].woken ||
+          cycle < rec[index].wake_cycle + 2) begin
+        continue;
+      end
+      if (port_idle) rec[index].idle_ports++;
+      if (port_taken) rec[index].lost_ports++;
+      if (rec[index].idle_ports > RetryIdleLimit || rec[index].lost_ports > NUM_TRK) begin
+        fail($sformatf(
+             "parked tracker %0d not retried after the freed way of cycle %0d",
+             index,
+             rec[index].wake_cycle
+             ));
+        rec[index].idle_ports = 0;
+        rec[index].lost_ports = 0;
+      end
+    end
   endtask
 
   // Request fields are checked when the response is made, because an
@@ -711,6 +787,9 @@ module tb_mhn_trk;
     dir_trk_rsp_t response;
     int           index;
     bit           park;
+    bit           free_way;
+    int           roll;
+    set_idx_t     set;
     dir_trk_rsp_valid <= 1'b0;
     dir_trk_rsp       <= '0;
     if (dir_pipe.size() == 0 || dir_pipe[0].due != cycle + 1) return;
@@ -721,7 +800,8 @@ module tb_mhn_trk;
       fail($sformatf("lookup fields of tracker %0d are wrong", index));
     end
     rec[index].in_dir = 1'b0;
-    park              = ($urandom_range(99) < park_percent) && any_flow_busy(index);
+    set               = set_of(index);
+    park              = ($urandom_range(99) < park_percent) && has_waker(set, index);
     response          = '0;
     response.trk      = op.trk;
     if (park) begin
@@ -730,13 +810,24 @@ module tb_mhn_trk;
       rec[index].park_cycle = cycle + 1;
       cov_park++;
     end else begin
+      // A parked tracker of the set needs a freed way, always from its last waker
+      rec[index].looked_up = 1'b1;
+      free_way = 1'b0;
+      if (set_waits(set)) begin
+        free_way = !has_waker(set, -1) || ($urandom_range(99) < FreePercent);
+      end
+      if (free_way && rec[index].prior_kind == PriorInv) begin
+        roll = $urandom_range(2);
+        if (roll == 0) rec[index].prior_kind = PriorShOther;
+        else if (roll == 1) rec[index].prior_kind = PriorExOther;
+        else rec[index].prior_kind = PriorCoarse;
+      end
       rec[index].prior = make_prior(rec[index].prior_kind, rec[index].src);
       rec[index].flow = expected_flow(rec[index].op, rec[index].prior, rec[index].src);
       rec[index].loc.valid = ($urandom_range(7) != 0);
       rec[index].loc.in_vic = $urandom_range(1);
       rec[index].loc.index = $urandom_range(NUM_WAYS - 1);
-      if (!rec[index].loc.valid) rec[index].loc = '0;
-      rec[index].looked_up = 1'b1;
+      if (!rec[index].loc.valid || free_way) rec[index].loc = '0;
       rec[index].done_cycle = cycle + 1;
       rec[index].has_snoop = (rec[index].flow.snp_tgt != TGT_NONE);
       rec[index].to_buffer = read_to_buffer(rec[index].flow);
@@ -748,6 +839,7 @@ module tb_mhn_trk;
       response.prior = rec[index].prior;
       response.flow = rec[index].flow;
       cov_flow[rec[index].op][rec[index].prior_kind]++;
+      if (response.hit && !response.loc.valid) wake_set(set, cycle + 1);
     end
     dir_trk_rsp_valid <= 1'b1;
     dir_trk_rsp       <= response;
@@ -1455,6 +1547,7 @@ module tb_mhn_trk;
       settle_lookup();
       check_locks();
       check_dir_request();
+      check_wakes();
       check_fast_read();
       check_snoop_job();
       check_buffer_alloc();
@@ -1572,17 +1665,16 @@ module tb_mhn_trk;
   endtask
 
   initial begin
-    error_count        = 0;
-    cycle              = 0;
-    idle_cycles        = 0;
-    txn_counter        = 0;
-    last_release_cycle = 0;
-    traffic_on         = 1'b0;
-    in_reset           = 1'b1;
-    alloc_percent      = 30;
-    ready_percent      = 80;
-    park_percent       = 3;
-    max_delay          = 12;
+    error_count   = 0;
+    cycle         = 0;
+    idle_cycles   = 0;
+    txn_counter   = 0;
+    traffic_on    = 1'b0;
+    in_reset      = 1'b1;
+    alloc_percent = 30;
+    ready_percent = 80;
+    park_percent  = 3;
+    max_delay     = 12;
     for (int slot = 0; slot < Slots; slot++) begin
       slot_line[slot] = line_t'({$urandom, $urandom});
     end
@@ -1640,8 +1732,8 @@ module tb_mhn_trk;
     end
     $display("forward dirty %0d, owner gone %0d, data to home %0d, WB clean %0d, WB dirty %0d",
              cov_fwd_dirty, cov_fwd_owner_gone, cov_data_to_home, cov_wb_clean, cov_wb_dirty);
-    $display("CompAck before snoop done %0d, parks %0d, kills %0d, unexpected %0d",
-             cov_ack_before_snoop, cov_park, cov_kill, cov_unexp);
+    $display("CompAck before snoop done %0d, parks %0d, wakes %0d, kills %0d, unexpected %0d",
+             cov_ack_before_snoop, cov_park, cov_wake, cov_kill, cov_unexp);
     $display("buffer full cycles %0d, arrival at a leaving head %0d", cov_buffer_full,
              cov_same_cycle);
     for (int op = 1; op <= 9; op++) begin
