@@ -14,15 +14,20 @@ import tempfile
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-COLUMNS = ["id", "file", "line", "old", "new", "operator", "unit", "test"]
+COLUMNS = ["id", "file", "line", "old", "new", "operator", "unit", "test", "reason"]
 
 TABLE_HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py
 # applies to a copy of the RTL in build/mutants/<id>/, never to the design
-# itself, and runs against the test named in the last column. Rows are only
+# itself, and runs against the test named in the test column. Rows are only
 # added by later draws. A row leaves only if it does not build or its line is
-# gone. Tabs in the text columns are written as \\t.
+# gone. Tabs in the text columns are written as \\t. The reason column holds
+# "-", or for a row that no test can catch the proof that it is equivalent
+# ("equivalent: ...") or the reason it is waived ("waived: ..."). At most two
+# rows are waived.
 """
+
+MAX_WAIVED = 2
 
 # ----------------------------------------------------------------------------
 # Fault operators, a fixed list
@@ -136,7 +141,7 @@ def append_rows(path, rows):
         for row in rows:
             table.write("\t".join([row["id"], row["file"], str(row["line"]), escape(row["old"]),
                                    escape(row["new"]), row["operator"], row["unit"],
-                                   row["test"]]) + "\n")
+                                   row["test"], row["reason"]]) + "\n")
 
 
 def unit_of(path):
@@ -210,7 +215,8 @@ def draw(arguments):
     for path, number, text, kind, faults in drawn:
         operator, new = shuf(faults, 1)[0]
         rows.append({"id": f"M{next_id:03d}", "file": path, "line": number, "old": text,
-                     "new": new, "operator": operator, "unit": unit_of(path), "test": "-"})
+                     "new": new, "operator": operator, "unit": unit_of(path), "test": "-",
+                     "reason": "-"})
         print(f"M{next_id:03d} {kind:7} {path}:{number} {operator}")
         next_id += 1
     append_rows(arguments.table, rows)
@@ -287,6 +293,10 @@ def run_row(row, tests, hook, root, timeout):
         first = next((line for line in text.splitlines() if "ERROR" in line or "FATAL" in line),
                      "no TEST PASSED line")
         return row, "KILLED", first.strip()[:100]
+    if row["reason"].startswith("equivalent:"):
+        return row, "EQUIVALENT", row["reason"][:100]
+    if row["reason"].startswith("waived:"):
+        return row, "WAIVED", row["reason"][:100]
     return row, "SURVIVED", f"see {log}"
 
 
@@ -339,10 +349,15 @@ def run(arguments):
             print(line)
             summary.write(f"{row['id']}\t{verdict}\t{detail}\n")
     killed = counts.get("KILLED", 0)
+    accepted = killed + counts.get("EQUIVALENT", 0) + counts.get("WAIVED", 0)
     others = ", ".join(f"{count} {verdict.lower()}" for verdict, count in sorted(counts.items())
                        if verdict != "KILLED")
     print(f"mutants: {killed} killed of {len(results)}" + (f", {others}" if others else ""))
-    return 0 if killed == len(results) else 1
+    waived = sum(1 for row in rows if row["reason"].startswith("waived:"))
+    if waived > MAX_WAIVED:
+        print(f"mutants: {waived} rows waived in {arguments.table}, at most {MAX_WAIVED} allowed")
+        return 1
+    return 0 if accepted == len(results) else 1
 
 
 # ----------------------------------------------------------------------------

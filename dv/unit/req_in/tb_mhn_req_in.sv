@@ -617,6 +617,48 @@ module tb_mhn_req_in;
     wait_quiet();
   endtask
 
+  task automatic run_lowest_free();
+    pa_t good;
+    good = owned_addr(48'h5_0000_3000);
+    // Trackers 0 and 9 free: the request takes tracker 0
+    set_busy_all(1'b1);
+    @(negedge clk);
+    busy[0] = 1'b0;
+    busy[9] = 1'b0;
+    wait_cycles(3);
+    send(7'd6, 5'h01, good);
+    wait_quiet();
+    expect_last(OUT_ACCEPT, "request with two free trackers");
+    if (!busy[0] || busy[9]) begin
+      $error("lowest free: tracker 0 busy %b, tracker 9 busy %b, expected 1 and 0", busy[0],
+             busy[9]);
+      error_count++;
+    end
+    set_busy_all(1'b0);
+    wait_cycles(5);
+    wait_quiet();
+  endtask
+
+  task automatic run_grant_wrap();
+    int  expected[$];
+    pa_t good;
+    good = owned_addr(48'h6_0000_4000);
+    // The pointer stands after 44, and requester 0 alone is owed
+    set_busy_all(1'b1);
+    wait_cycles(3);
+    send(7'd0, 5'h01, good);
+    wait_quiet();
+    expect_last(OUT_RETRY, "request from 0 with every tracker busy");
+    free_one(2);
+    wait_cycles(20);
+    wait_quiet();
+    expected = '{0};
+    expect_grants(expected, "grant that wraps to requester 0");
+    set_busy_all(1'b0);
+    wait_cycles(5);
+    wait_quiet();
+  endtask
+
   task automatic run_backpressure();
     pa_t good;
     int  held;
@@ -738,6 +780,8 @@ module tb_mhn_req_in;
     run_credit_order();
     run_offline_cancel();
     run_credited_error();
+    run_lowest_free();
+    run_grant_wrap();
     run_backpressure();
 
     // Reset in mid-traffic, then a request in the first cycle after it
