@@ -10,14 +10,15 @@ The architecture was reviewed from the requirements and the plan alone, by worki
 through it: ordinary operation, then limits, errors and mode changes, then the budgets and targets.
 Every finding below has a case that fails under the plan as first written. The fixes are part of the
 architecture and of the Malkoha-HN Interface Specification. Tests marked "(planned)" are not written
-yet.
+yet, because they need the victim directory, back-invalidation, purge or atomics, which are not
+built (Malkoha-HN Interface Specification, section 14).
 
 The findings of the first review are listed in the table below.
 
 ==== ============================================ ======== =========================================== ===================================
 ID   Failing case                                 Severity Fix                                         Covered by
 ==== ============================================ ======== =========================================== ===================================
-R1   ReadShared forwarded from a dirty EX owner.  high     A tracker completes only when CompAck,      ``fwd_late_dirty`` (planned), and
+R1   ReadShared forwarded from a dirty EX owner.  high     A tracker completes only when CompAck,      ``top_r1_late_fwd_data``, and
      The requester's CompAck arrives first, the            every snoop response and any snoop data     random runs with independent mesh
      tracker frees, a queued read gets stale               are in and the data's memory write is       delays per flit
      memory, and the late snoop response lands in          entered (specification 6.9)
@@ -37,17 +38,17 @@ R4   60% occupancy with uniform lines. Demoted    high     Refill of a freed way
      lines only return on a hit, so about 80% of           directory in the same row write, and        reports both counts and the ratio.
      demotions become back-invalidations                   back-invalidation on demand so all 64       An estimate still gives about 0.45
      against a target of 20%.                              entries are used. The size stays 64.        against 0.2, so the target may miss.
-R5   A read miss holds a tracker 105 to 120       medium   Release points as early as correctness      ``throughput`` (planned), which
+R5   A read miss holds a tracker 105 to 120       medium   Release points as early as correctness      ``top_throughput``, which
      cycles, so the mean occupancy is 41 to 47             allows. The throughput test states its      reports the accepted rate, RetryAck
-     trackers and the tail reaches 64, giving              mesh latency and outstanding limit.         count and TRK_HWM
-     RetryAcks at 0.45 requests per cycle.
+     trackers and the tail reaches 64, giving              mesh latency and outstanding limit.         count and TRK_HWM (target missed on
+     RetryAcks at 0.45 requests per cycle.                                                             four seeds of five, known issue)
 R6   Three rows in the pipeline, 137 bits per     high     Two rows in the pipeline, old sharers       make synth with a flip-flop count per
-     tracker, and operand and slot storage come            passed to the snoop engine, and a budget    unit (planned)
+     tracker, and operand and slot storage come            passed to the snoop engine, and a budget    unit
      to about 27,100 of 28,000 flip-flops.                 counted from the fields
-R7   D3 holds hit detect, hit-way select, new     medium   Way select, free way, masked PLRU and free  make synth timing at 384 MHz
-     entry, SECDED encode and row placement:               victim entry move to D2, and the encode     (planned), ``lat_zero_load``
-     about 28 gate levels, 2.75 ns against 2.6.            moves to D4. ARVALID stays at cycle 6.      (planned)
-R8   ReadUnique on a COARSE entry with all 16     medium   Such a read reserves a buffer line before   ``coarse_fanout_reads`` (planned)
+R7   D3 holds hit detect, hit-way select, new     medium   Way select, free way, masked PLRU and free  make synth timing at 384 MHz,
+     entry, SECDED encode and row placement:               victim entry move to D2, and the encode     ``top_latency``
+     about 28 gate levels, 2.75 ns against 2.6.            moves to D4. ARVALID stays at cycle 6.
+R8   ReadUnique on a COARSE entry with all 16     medium   Such a read reserves a buffer line before   ``top_r8_coarse_ru``
      groups sends 63 snoops. Memory data returns           its AR and its data waits there. Snoop
      first, RREADY drops, and every other read             jobs are served round-robin.
      stalls.
@@ -55,7 +56,7 @@ R9   Core 5 in a marked COARSE group holds SC     high     The requester is skip
      and sends AtomicStore. The fan-out skips              marked "all but r". Atomics snoop it.
      the requester, which keeps a stale,
      untracked copy.
-R10  Core 12 is owed a credit and goes offline.   high     Offline cancels owed credits and returns    ``retry_offline`` (planned) with the
+R10  Core 12 is owed a credit and goes offline.   high     Offline cancels owed credits and returns    ``top_r10_offline_credit`` with the
      Its reserved tracker is never used, and               reservations, and a credited request that   cycle watchdog
      once all 64 are reserved every request is             fails a field check returns its
      retried.                                              reservation
@@ -68,7 +69,7 @@ R12  AtomicLoad sends CompData and frees its      high     Every flow that write
 R13  With a full victim directory each demotion   medium   A slot completes once responses are in and  ``ovf_ratio`` (planned), which
      parks through a whole back-invalidation,              its write is entered, and every parked      reports the slot high-water mark
      BRESP included, and only two run at once.             demotion starts its own, up to 8
-R14  A purge is started by APB in the first       medium   A purge start before the scrub is done is   ``purge_at_reset`` (planned)
+R14  A purge is started by APB in the first       medium   A purge start before the scrub is done is   ``csr_unit`` (refusal), purge not built
      cycle after reset and reads rows that still           refused and logged, and the scrub owns
      hold power-up contents, retiring ways and             the directory port alone
      raising false interrupts.
@@ -83,18 +84,18 @@ A second review of the plan produced the cases below. Each fix is a rule of the 
 ==== ============================================ ======== =========================================== ===================================
 ID   Failing case                                 Severity Fix                                         Covered by
 ==== ============================================ ======== =========================================== ===================================
-C1   Core 5 sends CleanUnique from SC, and an     high     A COARSE entry counts as not listing the    ``clean_unique_coarse`` (planned),
+C1   Core 5 sends CleanUnique from SC, and an     high     A COARSE entry counts as not listing the    ``top_cu_lost``,
      earlier ReadUnique invalidates its copy.              requester. The flow invalidates all but r,  protocol model
      Later reads make the entry COARSE with core           reads memory and returns CompData UC
      5's group marked by core 4. A group match             (specification 6.4)
      would give Comp without data and leave core
      5 in UC with no data.
-C2   SnpOnce reaches a core with a dirty pending  high     SnpOnce leaves a pending writeback dirty.   ``wb_cross_snp_once`` (planned),
+C2   SnpOnce reaches a core with a dirty pending  high     SnpOnce leaves a pending writeback dirty.   ``top_readonce_wb_race``,
      WriteBackFull. If the snoop marked it clean,          Only a snoop that passes the dirty data on  protocol model
      the home would drop the writeback data and            or discards it for a full-line write may
      memory would lose the last write.                     change the marking (specification 7.2)
-C3   WriteUniqueFull sends Comp before the        high     WriteUniqueFull and WriteUniquePtl send     ``write_unique_slow_snoop``
-     SnpInvalidate responses are in. A sharer              Comp, and release the line and tracker,     (planned), protocol model
+C3   WriteUniqueFull sends Comp before the        high     WriteUniqueFull and WriteUniquePtl send     ``top_io_write_snoop_wait``,
+     SnpInvalidate responses are in. A sharer              Comp, and release the line and tracker,     protocol model
      still reads its old copy after the write              only after every snoop response and the
      completed, and a late response could reach            write's BRESP (specification 6.6, 6.9)
      a reused tracker.
@@ -104,8 +105,8 @@ C4   A request waits behind a back-               high     Later requests to a l
      chain tail, could start its lookup with               holds the line (specification 8.7)
      or ahead of the earlier one when the slot
      completes.
-C5   A core sends ReadShared for a line while     high     A requester rule: no other request for a    requester checker in the testbench
-     its WriteBackFull of that line is being               line until its Evict or WriteBackFull has   (planned), protocol model
+C5   A core sends ReadShared for a line while     high     A requester rule: no other request for a    requester checker in the testbench,
+     its WriteBackFull of that line is being               line until its Evict or WriteBackFull has   ``top_evict_retry_order``, protocol model
      retried. The read is served first from                completed, retries included
      stale memory, and the resent writeback then           (specification 5.2)
      removes the core from the entry while it
