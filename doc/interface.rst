@@ -925,7 +925,8 @@ A request refused with RetryAck or with a field-check error has no place in the 
 request takes its place at the handshake of the resend, so later requests may overtake it.
 
 Messages on different channels, and messages of different transactions on one channel, have no
-defined order, except where a flow in section 6 orders them. Every read returns the data of the
+defined order, except where a flow in section 6 orders them. The slice does not rely on the mesh
+keeping the order of two messages between one pair of nodes, even on one channel. Every read returns the data of the
 last write to its line in this order, whether that write is in memory, in the slice or in a core.
 
 8.2 Writeback or Evict crossing a snoop

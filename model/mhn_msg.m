@@ -1,0 +1,1738 @@
+-- =============================================================================
+-- mhn_msg.m : message-level coherence model of the home node
+-- =============================================================================
+
+-- =============================================================================
+-- Sizes
+-- =============================================================================
+
+const
+  CORE_COUNT    : 3;   -- caching cores 0 to 2
+  IO_NODE       : 3;   -- one I/O requester
+  HOME_NODE     : 4;
+  LINE_COUNT    : 2;  -- both lines map to the single set
+  TRACKER_COUNT : 2;
+  NET_SIZE      : 8;   -- messages in flight, all channels together
+  REQUEST_LIMIT : 3;   -- requests outstanding across all requesters
+
+  -- request mix of this configuration
+  CORE_UPGRADES : true;   -- CleanUnique and MakeUnique
+  CORE_EVICTIONS : true;  -- Evict and WriteBackFull
+  CORE_ATOMICS  : true;
+  IO_REQUESTS   : true;
+  VICTIM_TOGGLE : true;   -- software may clear and set the victim enable bit
+  VICTIM_RESET  : true;   -- victim enable value after reset
+
+type
+  Core      : 0 .. CORE_COUNT - 1;
+  Requester : 0 .. IO_NODE;
+  Node      : 0 .. HOME_NODE;
+  Line      : 0 .. LINE_COUNT - 1;
+  Tracker   : 0 .. TRACKER_COUNT - 1;
+  TrackerOr : 0 .. TRACKER_COUNT;        -- TRACKER_COUNT means none
+  Group     : 0 .. 1;                    -- coarse groups {0, 1} and {2}
+  NetIndex  : 0 .. NET_SIZE - 1;
+  NetCount  : 0 .. NET_SIZE;
+  Count     : 0 .. 7;
+
+-- =============================================================================
+-- Messages
+-- =============================================================================
+
+  Opcode : enum {
+    ReadShared, ReadUnique, CleanUnique, MakeUnique, Evict, WriteBackFull,
+    ReadOnce, WriteUniqueFull, WriteUniquePtl, AtomicLoad
+  };
+
+  MsgType : enum {
+    -- REQ
+    Request,
+    -- SNP
+    SnpOnce, SnpUnique, SnpInvalidate, SnpSharedFwd, SnpUniqueFwd,
+    -- RSP from home
+    Comp, CompDBIDResp, DBIDResp, RetryAck, CreditGrant,
+    -- RSP to home
+    CompAck, SnpResp, SnpRespFwded,
+    -- DAT
+    CompData, SnpRespData, SnpRespDataFwded, CopyBackWrData, NonCopyBackWrData
+  };
+
+  -- requester transaction slot, stands for the TxnID
+  Slot      : enum { SlotRequest, SlotEviction };
+  CacheState: enum { CacheI, CacheS, CacheE, CacheM };
+  WbMark    : enum { WbInvalid, WbClean, WbDirty };
+
+  Message : record
+    kind     : MsgType;
+    source   : Node;
+    target   : Node;
+    line     : Line;
+    opcode   : Opcode;
+    slot     : Slot;
+    tracker  : Tracker;     -- DBID, or snoop transaction of a tracker
+    fromBinv : boolean;     -- snoop transaction of the back-invalidation slot
+    credit   : boolean;
+    forward  : Core;        -- requester of a forwarding snoop
+    state    : CacheState;  -- granted state of CompData, final state of SnpResp
+    mark     : WbMark;      -- CopyBackWrData marking, SnpRespData dirty flag
+    fresh    : boolean;     -- payload holds the last write of the line
+  end;
+
+-- =============================================================================
+-- Requesters
+-- =============================================================================
+
+  Phase : enum { Idle, Sent, Retried, WriteSent };
+
+  RequestSlot : record
+    phase  : Phase;
+    opcode : Opcode;
+  end;
+
+  EvictionSlot : record
+    phase  : Phase;
+    opcode : Opcode;
+    mark   : WbMark;
+    fresh  : boolean;
+  end;
+
+  CacheLine : record
+    state    : CacheState;
+    fresh    : boolean;
+    request  : RequestSlot;
+    eviction : EvictionSlot;
+  end;
+
+  IoSlot : record
+    phase  : Phase;
+    opcode : Opcode;
+    line   : Line;
+  end;
+
+-- =============================================================================
+-- Home
+-- =============================================================================
+
+  Format : enum { FmtInv, FmtEx, FmtSh1, FmtCoarse };
+
+  Entry : record
+    format  : Format;
+    pointer : Core;
+    groups  : array [Group] of boolean;
+  end;
+
+  WaySlot : record
+    entry    : Entry;
+    line     : Line;
+    pinned   : boolean;     -- back-invalidation in place
+    reserved : TrackerOr;
+  end;
+
+  VictimState : enum { VicFree, VicValid, VicDraining };
+
+  VictimSlot : record
+    state    : VictimState;
+    entry    : Entry;
+    line     : Line;
+    reserved : TrackerOr;
+  end;
+
+  Location : enum { LocNone, LocWay, LocVictim };
+
+  Outcome : enum { Placed, StartsBinv, Parks };
+
+  TrackerPhase : enum {
+    TrkFree, TrkChained, TrkLookup, TrkWaitBinv, TrkParked, TrkParkedBinv, TrkActive
+  };
+
+  Predecessor : enum { PredNone, PredTracker, PredBinv };
+
+  TrackerState : record
+    phase        : TrackerPhase;
+    opcode       : Opcode;
+    requester    : Requester;
+    slot         : Slot;
+    line         : Line;
+    predKind     : Predecessor;
+    predTracker  : Tracker;
+    location     : Location;
+    snoopKind    : MsgType;
+    snoopWait    : array [Core] of boolean;
+    memoryData   : boolean;     -- CompData from memory due after the snoops
+    grant        : CacheState;
+    completion   : boolean;     -- Comp or write completion due after the snoops
+    ackWait      : boolean;
+    dataWait     : boolean;
+    baseKnown    : boolean;     -- partial or atomic base line came from the owner
+    baseFresh    : boolean;
+  end;
+
+  BinvState : record
+    active    : boolean;
+    line      : Line;
+    location  : Location;
+    snoopWait : array [Core] of boolean;
+    parked    : TrackerOr;
+  end;
+
+var
+  net          : array [NetIndex] of Message;
+  netCount     : NetCount;
+
+  cache        : array [Core] of array [Line] of CacheLine;
+  io           : IoSlot;
+  credits      : array [Requester] of Count;
+
+  tracker      : array [Tracker] of TrackerState;
+  owed         : array [Requester] of Count;
+  reservedTrk  : 0 .. TRACKER_COUNT;
+  grantPointer : Requester;
+  way          : WaySlot;
+  victim       : VictimSlot;
+  binv         : BinvState;
+  memoryFresh  : array [Line] of boolean;
+  victimEnable : boolean;
+
+-- =============================================================================
+-- Network
+-- =============================================================================
+
+function KindOrder(x: MsgType): 0 .. 31;
+var
+  n : 0 .. 31;
+begin
+  n := 0;
+  for k: MsgType do
+    if k = x then return n; end;
+    n := n + 1;
+  end;
+  return n;
+end;
+
+function OpcodeOrder(x: Opcode): 0 .. 15;
+var
+  n : 0 .. 15;
+begin
+  n := 0;
+  for k: Opcode do
+    if k = x then return n; end;
+    n := n + 1;
+  end;
+  return n;
+end;
+
+function StateOrder(x: CacheState): 0 .. 3;
+begin
+  switch x
+    case CacheI: return 0;
+    case CacheS: return 1;
+    case CacheE: return 2;
+  end;
+  return 3;
+end;
+
+function MarkOrder(x: WbMark): 0 .. 2;
+begin
+  switch x
+    case WbInvalid: return 0;
+    case WbClean:   return 1;
+  end;
+  return 2;
+end;
+
+function MessageLess(a: Message; b: Message): boolean;
+begin
+  if a.kind != b.kind then return KindOrder(a.kind) < KindOrder(b.kind); end;
+  if a.target != b.target then return a.target < b.target; end;
+  if a.source != b.source then return a.source < b.source; end;
+  if a.line != b.line then return a.line < b.line; end;
+  if a.tracker != b.tracker then return a.tracker < b.tracker; end;
+  if a.slot != b.slot then return b.slot = SlotEviction; end;
+  if a.opcode != b.opcode then return OpcodeOrder(a.opcode) < OpcodeOrder(b.opcode); end;
+  if a.fromBinv != b.fromBinv then return b.fromBinv; end;
+  if a.credit != b.credit then return b.credit; end;
+  if a.forward != b.forward then return a.forward < b.forward; end;
+  if a.state != b.state then return StateOrder(a.state) < StateOrder(b.state); end;
+  if a.mark != b.mark then return MarkOrder(a.mark) < MarkOrder(b.mark); end;
+  if a.fresh != b.fresh then return b.fresh; end;
+  return false;
+end;
+
+-- Keep the array sorted so that one multiset of messages is one state.
+procedure Send(m: Message);
+var
+  i : NetCount;
+begin
+  assert netCount < NET_SIZE "network capacity of the model exceeded";
+  i := netCount;
+  while i > 0 & MessageLess(m, net[i - 1]) do
+    net[i] := net[i - 1];
+    i := i - 1;
+  end;
+  net[i] := m;
+  netCount := netCount + 1;
+end;
+
+procedure Take(j: NetIndex);
+begin
+  for i: NetIndex do
+    if i >= j & i + 1 < netCount then
+      net[i] := net[i + 1];
+    end;
+  end;
+  netCount := netCount - 1;
+  undefine net[netCount];
+end;
+
+function NewMessage(kind: MsgType; source: Node; target: Node; line: Line): Message;
+var
+  m : Message;
+begin
+  clear m;
+  m.kind := kind;
+  m.source := source;
+  m.target := target;
+  m.line := line;
+  return m;
+end;
+
+-- =============================================================================
+-- Directory formats
+-- =============================================================================
+
+function GroupOf(c: Core): Group;
+begin
+  if c = 2 then return 1; end;
+  return 0;
+end;
+
+function InvalidEntry(): Entry;
+var
+  e : Entry;
+begin
+  undefine e;
+  e.format := FmtInv;
+  return e;
+end;
+
+function PointerEntry(f: Format; c: Core): Entry;
+var
+  e : Entry;
+begin
+  undefine e;
+  e.format := f;
+  e.pointer := c;
+  return e;
+end;
+
+function Lists(e: Entry; c: Core): boolean;
+begin
+  switch e.format
+    case FmtEx, FmtSh1: return e.pointer = c;
+    case FmtCoarse:     return e.groups[GroupOf(c)];
+  end;
+  return false;
+end;
+
+-- One sharer pointer stands for SH1 to SH3, so a second sharer converts to COARSE.
+function AddSharer(e: Entry; c: Core): Entry;
+var
+  n : Entry;
+begin
+  switch e.format
+    case FmtInv:
+      return PointerEntry(FmtSh1, c);
+    case FmtEx, FmtSh1:
+      if e.pointer = c then
+        return PointerEntry(FmtSh1, c);
+      end;
+      undefine n;
+      n.format := FmtCoarse;
+      for g: Group do
+        n.groups[g] := g = GroupOf(c) | g = GroupOf(e.pointer);
+      end;
+      return n;
+    case FmtCoarse:
+      n := e;
+      n.groups[GroupOf(c)] := true;
+      return n;
+  end;
+  return e;
+end;
+
+function RemovePointer(e: Entry; c: Core): Entry;
+begin
+  if (e.format = FmtEx | e.format = FmtSh1) & e.pointer = c then
+    return InvalidEntry();
+  end;
+  return e;
+end;
+
+function IsCore(r: Requester): boolean;
+begin
+  return r != IO_NODE;
+end;
+
+-- =============================================================================
+-- Specification rules
+-- =============================================================================
+
+-- Only a pointer match confirms that a CleanUnique requester still holds data.
+function CleanUniqueListed(e: Entry; r: Core): boolean;
+begin
+  return (e.format = FmtEx | e.format = FmtSh1) & e.pointer = r;
+end;
+
+-- SnpOnce passes a copy and leaves the pending writeback marking unchanged.
+function MarkAfterSnpOnce(m: WbMark): WbMark;
+begin
+  return m;
+end;
+
+-- I/O writes complete only after every snoop response.
+function EarlyWriteCompletion(op: Opcode): boolean;
+begin
+  return false;
+end;
+
+-- A line held by a tracker is never chained behind the back-invalidation slot.
+function TrackerHoldsLine(l: Line): boolean;
+begin
+  return exists t: Tracker do tracker[t].phase != TrkFree & tracker[t].line = l end;
+end;
+
+function JoinBinvChain(l: Line): boolean;
+begin
+  return !TrackerHoldsLine(l);
+end;
+
+-- No other request for a line until its Evict or WriteBackFull has completed.
+function EvictionDone(c: Core; l: Line): boolean;
+begin
+  return cache[c][l].eviction.phase = Idle;
+end;
+
+-- =============================================================================
+-- Data versions
+-- =============================================================================
+
+-- A write of line l makes every other copy stale, in caches, buffers and flight.
+procedure StaleOthers(l: Line);
+begin
+  memoryFresh[l] := false;
+  for c: Core do
+    if cache[c][l].state != CacheI then
+      cache[c][l].fresh := false;
+    end;
+    if cache[c][l].eviction.phase != Idle & cache[c][l].eviction.opcode = WriteBackFull then
+      cache[c][l].eviction.fresh := false;
+    end;
+  end;
+  for i: NetIndex do
+    if i < netCount & net[i].line = l then
+      net[i].fresh := false;
+    end;
+  end;
+end;
+
+-- =============================================================================
+-- Tracker helpers
+-- =============================================================================
+
+function Locked(loc: Location; self: TrackerOr): boolean;
+begin
+  return exists t: Tracker do
+    t != self & tracker[t].phase = TrkActive & tracker[t].location = loc
+  end;
+end;
+
+function WayFreeFor(t: Tracker): boolean;
+begin
+  return way.entry.format = FmtInv & !way.pinned & (way.reserved = TRACKER_COUNT | way.reserved = t);
+end;
+
+function WayEligible(t: Tracker): boolean;
+begin
+  return way.entry.format != FmtInv & !way.pinned & !Locked(LocWay, t);
+end;
+
+function VictimFreeFor(t: Tracker): boolean;
+begin
+  return victim.state = VicFree & (victim.reserved = TRACKER_COUNT | victim.reserved = t);
+end;
+
+function VictimEligible(t: Tracker): boolean;
+begin
+  return victim.state = VicValid & !Locked(LocVictim, t);
+end;
+
+procedure ClearTracker(t: Tracker);
+begin
+  undefine tracker[t];
+  tracker[t].phase := TrkFree;
+end;
+
+procedure SendToRequester(t: Tracker; kind: MsgType);
+var
+  m : Message;
+begin
+  m := NewMessage(kind, HOME_NODE, tracker[t].requester, tracker[t].line);
+  m.slot := tracker[t].slot;
+  m.tracker := t;
+  Send(m);
+end;
+
+procedure SendMemoryData(t: Tracker);
+var
+  m : Message;
+begin
+  m := NewMessage(CompData, HOME_NODE, tracker[t].requester, tracker[t].line);
+  m.slot := tracker[t].slot;
+  m.tracker := t;
+  m.state := tracker[t].grant;
+  m.fresh := memoryFresh[tracker[t].line];
+  if tracker[t].opcode = ReadOnce then
+    assert memoryFresh[tracker[t].line] "ReadOnce read stale memory";
+  end;
+  Send(m);
+end;
+
+-- Grant a credit for a freed tracker, round-robin over the requesters owed one.
+procedure GrantCredit();
+var
+  m     : Message;
+  r     : Requester;
+  found : boolean;
+begin
+  found := false;
+  r := grantPointer;
+  for k: Requester do
+    if !found & owed[r] > 0 then
+      found := true;
+      owed[r] := owed[r] - 1;
+      reservedTrk := reservedTrk + 1;
+      m := NewMessage(CreditGrant, HOME_NODE, r, 0);
+      Send(m);
+      if r = IO_NODE then grantPointer := 0; else grantPointer := r + 1; end;
+    end;
+    if !found then
+      if r = IO_NODE then r := 0; else r := r + 1; end;
+    end;
+  end;
+end;
+
+procedure CompleteTracker(t: Tracker);
+begin
+  for s: Tracker do
+    if tracker[s].phase = TrkChained & tracker[s].predKind = PredTracker & tracker[s].predTracker = t then
+      tracker[s].phase := TrkLookup;
+      tracker[s].predKind := PredNone;
+      undefine tracker[s].predTracker;
+    end;
+  end;
+  ClearTracker(t);
+  GrantCredit();
+end;
+
+function SnoopsIn(t: Tracker): boolean;
+begin
+  return !exists c: Core do tracker[t].snoopWait[c] end;
+end;
+
+-- Write completion of an I/O write or an atomic, once operand and snoops are in.
+procedure CommitWrite(t: Tracker);
+var
+  l    : Line;
+  base : boolean;
+  m    : Message;
+begin
+  l := tracker[t].line;
+  if tracker[t].baseKnown then
+    base := tracker[t].baseFresh;
+  else
+    base := memoryFresh[l];
+  end;
+  switch tracker[t].opcode
+    case WriteUniqueFull:
+      StaleOthers(l);
+      memoryFresh[l] := true;
+      SendToRequester(t, Comp);
+    case WriteUniquePtl:
+      StaleOthers(l);
+      memoryFresh[l] := base;
+      SendToRequester(t, Comp);
+    case AtomicLoad:
+      assert base "atomic operated on a stale line";
+      m := NewMessage(CompData, HOME_NODE, tracker[t].requester, l);
+      m.slot := tracker[t].slot;
+      m.tracker := t;
+      m.state := CacheI;
+      m.fresh := true;
+      StaleOthers(l);
+      memoryFresh[l] := true;
+      Send(m);
+  else
+    SendToRequester(t, Comp);
+  end;
+end;
+
+procedure Progress(t: Tracker);
+var
+  done : boolean;
+begin
+  if tracker[t].memoryData & SnoopsIn(t) then
+    SendMemoryData(t);
+    tracker[t].memoryData := false;
+  end;
+  if tracker[t].completion & !tracker[t].dataWait
+     & (SnoopsIn(t) | EarlyWriteCompletion(tracker[t].opcode)) then
+    CommitWrite(t);
+    tracker[t].completion := false;
+  end;
+  done := !tracker[t].memoryData & !tracker[t].completion & !tracker[t].ackWait
+          & !tracker[t].dataWait
+          & (SnoopsIn(t) | EarlyWriteCompletion(tracker[t].opcode));
+  if done then
+    CompleteTracker(t);
+  end;
+end;
+
+-- =============================================================================
+-- Flows
+-- =============================================================================
+
+function NewEntry(op: Opcode; e: Entry; r: Requester): Entry;
+begin
+  switch op
+    case ReadShared:
+      if e.format = FmtInv | (e.format = FmtEx & e.pointer = r) then
+        return PointerEntry(FmtEx, r);
+      end;
+      return AddSharer(e, r);
+    case ReadUnique, CleanUnique, MakeUnique:
+      return PointerEntry(FmtEx, r);
+    case Evict, WriteBackFull:
+      return RemovePointer(e, r);
+    case ReadOnce:
+      return e;
+  else
+    return InvalidEntry();
+  end;
+end;
+
+procedure Snoop(t: Tracker; kind: MsgType; targets: array [Core] of boolean);
+var
+  m : Message;
+begin
+  tracker[t].snoopKind := kind;
+  for c: Core do
+    tracker[t].snoopWait[c] := targets[c];
+    if targets[c] then
+      m := NewMessage(kind, HOME_NODE, c, tracker[t].line);
+      m.tracker := t;
+      if kind = SnpSharedFwd | kind = SnpUniqueFwd then
+        m.forward := tracker[t].requester;
+      end;
+      Send(m);
+    end;
+  end;
+end;
+
+procedure StartFlow(t: Tracker; e: Entry);
+var
+  r       : Requester;
+  op      : Opcode;
+  targets : array [Core] of boolean;
+  owner   : boolean;
+  any     : boolean;
+begin
+  r := tracker[t].requester;
+  op := tracker[t].opcode;
+  owner := e.format = FmtEx & e.pointer != r;
+  any := false;
+  for c: Core do targets[c] := false; end;
+  for c: Core do tracker[t].snoopWait[c] := false; end;
+  tracker[t].memoryData := false;
+  tracker[t].completion := false;
+  tracker[t].ackWait := false;
+  tracker[t].dataWait := false;
+  tracker[t].baseKnown := false;
+
+  switch op
+    case ReadShared:
+      tracker[t].ackWait := true;
+      if owner then
+        targets[e.pointer] := true;
+        Snoop(t, SnpSharedFwd, targets);
+        tracker[t].grant := CacheS;
+      else
+        if e.format = FmtInv | e.format = FmtEx then
+          tracker[t].grant := CacheE;
+        else
+          tracker[t].grant := CacheS;
+        end;
+        tracker[t].memoryData := true;
+      end;
+
+    case ReadUnique, CleanUnique:
+      tracker[t].ackWait := true;
+      tracker[t].grant := CacheE;
+      if op = CleanUnique & CleanUniqueListed(e, r) then
+        tracker[t].completion := true;
+      elsif owner then
+        targets[e.pointer] := true;
+        Snoop(t, SnpUniqueFwd, targets);
+      else
+        tracker[t].memoryData := true;
+      end;
+      if !owner & (e.format = FmtSh1 | e.format = FmtCoarse) then
+        for c: Core do targets[c] := Lists(e, c) & c != r; end;
+        Snoop(t, SnpInvalidate, targets);
+      end;
+
+    case MakeUnique:
+      tracker[t].ackWait := true;
+      tracker[t].completion := true;
+      for c: Core do targets[c] := Lists(e, c) & c != r; end;
+      Snoop(t, SnpInvalidate, targets);
+
+    case Evict:
+      SendToRequester(t, Comp);
+
+    case WriteBackFull:
+      tracker[t].dataWait := true;
+      SendToRequester(t, CompDBIDResp);
+
+    case ReadOnce:
+      tracker[t].grant := CacheI;
+      tracker[t].memoryData := true;
+      if e.format = FmtEx then
+        targets[e.pointer] := true;
+        Snoop(t, SnpOnce, targets);
+      end;
+
+    case WriteUniqueFull, WriteUniquePtl, AtomicLoad:
+      tracker[t].dataWait := true;
+      tracker[t].completion := true;
+      SendToRequester(t, DBIDResp);
+      if e.format = FmtEx & op != WriteUniqueFull then
+        targets[e.pointer] := true;
+        Snoop(t, SnpUnique, targets);
+      else
+        for c: Core do targets[c] := Lists(e, c); end;
+        Snoop(t, SnpInvalidate, targets);
+      end;
+  end;
+  Progress(t);
+end;
+
+-- =============================================================================
+-- Directory lookup and placement
+-- =============================================================================
+
+procedure StartBinv(l: Line; loc: Location; e: Entry; t: Tracker);
+var
+  m : Message;
+begin
+  binv.active := true;
+  binv.line := l;
+  binv.location := loc;
+  binv.parked := t;
+  for c: Core do
+    binv.snoopWait[c] := Lists(e, c);
+    if Lists(e, c) then
+      if e.format = FmtEx then
+        m := NewMessage(SnpUnique, HOME_NODE, c, l);
+      else
+        m := NewMessage(SnpInvalidate, HOME_NODE, c, l);
+      end;
+      m.fromBinv := true;
+      Send(m);
+    end;
+  end;
+  tracker[t].phase := TrkParkedBinv;
+end;
+
+-- Refill a freed way from an unlocked victim entry of its set.
+procedure Refill(t: Tracker);
+begin
+  if WayFreeFor(t) & way.reserved = TRACKER_COUNT & VictimEligible(t) then
+    way.entry := victim.entry;
+    way.line := victim.line;
+    undefine victim;
+    victim.state := VicFree;
+    victim.reserved := TRACKER_COUNT;
+  end;
+end;
+
+procedure FreeVictim();
+begin
+  undefine victim;
+  victim.state := VicFree;
+  victim.reserved := TRACKER_COUNT;
+end;
+
+procedure FreeWay();
+begin
+  undefine way;
+  way.entry := InvalidEntry();
+  way.pinned := false;
+  way.reserved := TRACKER_COUNT;
+end;
+
+-- With apply false only the outcome is computed, and nothing changes.
+procedure Placement(t: Tracker; hitWay: boolean; hitVictim: boolean; n: Entry; apply: boolean;
+                    var outcome: Outcome);
+var
+  l : Line;
+begin
+  l := tracker[t].line;
+  outcome := Placed;
+
+  if n.format = FmtInv then
+    if apply then
+      if hitWay then
+        FreeWay();
+        Refill(t);
+      elsif hitVictim then
+        FreeVictim();
+      end;
+      tracker[t].location := LocNone;
+    end;
+    return;
+  end;
+
+  if hitWay then
+    if apply then
+      way.entry := n;
+      tracker[t].location := LocWay;
+    end;
+    return;
+  end;
+
+  if hitVictim then
+    if apply then
+      if WayFreeFor(t) then
+        way.entry := n;
+        way.line := l;
+        way.reserved := TRACKER_COUNT;
+        FreeVictim();
+        tracker[t].location := LocWay;
+      elsif WayEligible(t) then
+        -- promotion swaps the way's entry into this victim slot
+        victim.entry := way.entry;
+        victim.line := way.line;
+        way.entry := n;
+        way.line := l;
+        tracker[t].location := LocWay;
+      else
+        victim.entry := n;
+        tracker[t].location := LocVictim;
+      end;
+    end;
+    return;
+  end;
+
+  -- miss with a valid new state
+  if WayFreeFor(t) then
+    if apply then
+      way.entry := n;
+      way.line := l;
+      way.reserved := TRACKER_COUNT;
+      tracker[t].location := LocWay;
+    end;
+    return;
+  end;
+
+  if WayEligible(t) then
+    if victimEnable & VictimFreeFor(t) then
+      if apply then
+        victim.state := VicValid;
+        victim.entry := way.entry;
+        victim.line := way.line;
+        victim.reserved := TRACKER_COUNT;
+        way.entry := n;
+        way.line := l;
+        tracker[t].location := LocWay;
+      end;
+      return;
+    end;
+    if !binv.active & victimEnable & VictimEligible(t) then
+      outcome := StartsBinv;
+      if apply then
+        victim.state := VicDraining;
+        StartBinv(victim.line, LocVictim, victim.entry, t);
+      end;
+      return;
+    end;
+    if !binv.active & !victimEnable then
+      outcome := StartsBinv;
+      if apply then
+        way.pinned := true;
+        StartBinv(way.line, LocWay, way.entry, t);
+      end;
+      return;
+    end;
+    outcome := Parks;
+    if apply then tracker[t].phase := TrkParked; end;
+    return;
+  end;
+
+  -- no eligible way
+  if victimEnable & VictimFreeFor(t) then
+    if apply then
+      victim.state := VicValid;
+      victim.entry := n;
+      victim.line := l;
+      victim.reserved := TRACKER_COUNT;
+      tracker[t].location := LocVictim;
+    end;
+    return;
+  end;
+  if !binv.active & victimEnable & VictimEligible(t) then
+    outcome := StartsBinv;
+    if apply then
+      victim.state := VicDraining;
+      StartBinv(victim.line, LocVictim, victim.entry, t);
+    end;
+    return;
+  end;
+  outcome := Parks;
+  if apply then tracker[t].phase := TrkParked; end;
+end;
+
+function HitWay(l: Line): boolean;
+begin
+  return way.entry.format != FmtInv & way.line = l;
+end;
+
+function HitVictim(l: Line): boolean;
+begin
+  return victim.state != VicFree & victim.line = l;
+end;
+
+function HitPinned(l: Line): boolean;
+begin
+  return (HitWay(l) & way.pinned) | (HitVictim(l) & victim.state = VicDraining);
+end;
+
+function OldEntry(l: Line): Entry;
+begin
+  if HitWay(l) then return way.entry; end;
+  if HitVictim(l) then return victim.entry; end;
+  return InvalidEntry();
+end;
+
+-- A parked tracker replays only when its lookup would no longer park unchanged.
+function CanProceed(t: Tracker): boolean;
+var
+  l       : Line;
+  outcome : Outcome;
+begin
+  l := tracker[t].line;
+  if HitPinned(l) then return false; end;
+  Placement(t, HitWay(l), HitVictim(l),
+            NewEntry(tracker[t].opcode, OldEntry(l), tracker[t].requester), false, outcome);
+  return outcome != Parks;
+end;
+
+procedure Lookup(t: Tracker);
+var
+  l       : Line;
+  e       : Entry;
+  n       : Entry;
+  hw      : boolean;
+  hv      : boolean;
+  outcome : Outcome;
+begin
+  l := tracker[t].line;
+  hw := HitWay(l);
+  hv := HitVictim(l);
+  assert !(hw & hv) "line held in both directories";
+  if HitPinned(l) then
+    tracker[t].phase := TrkWaitBinv;
+    return;
+  end;
+  e := OldEntry(l);
+  n := NewEntry(tracker[t].opcode, e, tracker[t].requester);
+  Placement(t, hw, hv, n, true, outcome);
+  if outcome = Placed then
+    if victim.reserved = t then victim.reserved := TRACKER_COUNT; end;
+    if way.reserved = t then way.reserved := TRACKER_COUNT; end;
+    tracker[t].phase := TrkActive;
+    StartFlow(t, e);
+  end;
+end;
+
+procedure CompleteBinv();
+var
+  p : TrackerOr;
+begin
+  p := binv.parked;
+  if binv.location = LocVictim then
+    FreeVictim();
+    victim.reserved := p;
+  else
+    FreeWay();
+    way.reserved := p;
+  end;
+  for t: Tracker do
+    if tracker[t].phase = TrkParkedBinv & t = p then
+      tracker[t].phase := TrkLookup;
+    end;
+    if tracker[t].phase = TrkWaitBinv & tracker[t].line = binv.line then
+      tracker[t].phase := TrkLookup;
+    end;
+    if tracker[t].phase = TrkChained & tracker[t].predKind = PredBinv & tracker[t].line = binv.line then
+      tracker[t].phase := TrkLookup;
+      tracker[t].predKind := PredNone;
+    end;
+  end;
+  undefine binv;
+  binv.active := false;
+end;
+
+-- =============================================================================
+-- Home receive
+-- =============================================================================
+
+procedure HomeRequest(m: Message);
+var
+  free     : 0 .. TRACKER_COUNT;
+  chosen   : TrackerOr;
+  tail     : TrackerOr;
+  behind   : boolean;
+  r        : Requester;
+  reply    : Message;
+begin
+  r := m.source;
+  free := 0;
+  chosen := TRACKER_COUNT;
+  for t: Tracker do
+    if tracker[t].phase = TrkFree then
+      free := free + 1;
+      if chosen = TRACKER_COUNT then chosen := t; end;
+    end;
+  end;
+
+  if m.credit then
+    assert reservedTrk > 0 & chosen != TRACKER_COUNT "credited request without a reservation";
+    reservedTrk := reservedTrk - 1;
+  elsif free <= reservedTrk then
+    reply := NewMessage(RetryAck, HOME_NODE, r, m.line);
+    reply.slot := m.slot;
+    Send(reply);
+    owed[r] := owed[r] + 1;
+    return;
+  end;
+
+  -- tail of the line chain in arrival order
+  tail := TRACKER_COUNT;
+  for t: Tracker do
+    if tracker[t].phase != TrkFree & tracker[t].line = m.line then
+      if !exists s: Tracker do
+           tracker[s].phase = TrkChained & tracker[s].predKind = PredTracker & tracker[s].predTracker = t
+         end then
+        tail := t;
+      end;
+    end;
+  end;
+  behind := binv.active & binv.line = m.line
+            & !exists s: Tracker do tracker[s].phase = TrkChained & tracker[s].predKind = PredBinv end
+            & JoinBinvChain(m.line);
+
+  undefine tracker[chosen];
+  tracker[chosen].opcode := m.opcode;
+  tracker[chosen].requester := r;
+  tracker[chosen].slot := m.slot;
+  tracker[chosen].line := m.line;
+  tracker[chosen].location := LocNone;
+  if behind then
+    tracker[chosen].phase := TrkChained;
+    tracker[chosen].predKind := PredBinv;
+  elsif tail != TRACKER_COUNT then
+    tracker[chosen].phase := TrkChained;
+    tracker[chosen].predKind := PredTracker;
+    tracker[chosen].predTracker := tail;
+  else
+    tracker[chosen].phase := TrkLookup;
+    tracker[chosen].predKind := PredNone;
+  end;
+end;
+
+procedure HomeSnoopResponse(m: Message);
+var
+  t    : Tracker;
+  c    : Core;
+  copy : Message;
+begin
+  c := m.source;
+  if m.fromBinv then
+    if !binv.active | binv.line != m.line | !binv.snoopWait[c] then
+      error "snoop response to an idle back-invalidation slot";
+    end;
+    binv.snoopWait[c] := false;
+    switch m.kind
+      case SnpResp:
+      case SnpRespData:
+        if m.mark = WbDirty then memoryFresh[m.line] := m.fresh; end;
+    else
+      error "unexpected response to a back-invalidation snoop";
+    end;
+    if !exists k: Core do binv.snoopWait[k] end then
+      CompleteBinv();
+    end;
+    return;
+  end;
+
+  t := m.tracker;
+  if tracker[t].phase != TrkActive | tracker[t].line != m.line | !tracker[t].snoopWait[c] then
+    error "snoop response to a reused tracker";
+  end;
+  tracker[t].snoopWait[c] := false;
+  switch tracker[t].snoopKind
+    case SnpSharedFwd, SnpUniqueFwd:
+      switch m.kind
+        case SnpRespFwded:
+        case SnpRespDataFwded:
+          if tracker[t].snoopKind != SnpSharedFwd then error "dirty data to home on SnpUniqueFwd"; end;
+          memoryFresh[m.line] := m.fresh;
+        case SnpResp:
+          -- the owner no longer holds the line, so memory supplies it
+          tracker[t].memoryData := true;
+      else
+        error "unexpected response to a forwarding snoop";
+      end;
+    case SnpOnce:
+      switch m.kind
+        case SnpRespData:
+          -- pass the copy on and leave memory alone
+          tracker[t].memoryData := false;
+          copy := NewMessage(CompData, HOME_NODE, tracker[t].requester, m.line);
+          copy.slot := tracker[t].slot;
+          copy.tracker := t;
+          copy.state := CacheI;
+          copy.fresh := m.fresh;
+          Send(copy);
+        case SnpResp:
+      else
+        error "unexpected response to SnpOnce";
+      end;
+    case SnpUnique:
+      switch m.kind
+        case SnpRespData:
+          tracker[t].baseKnown := true;
+          tracker[t].baseFresh := m.fresh;
+        case SnpResp:
+      else
+        error "unexpected response to SnpUnique";
+      end;
+    case SnpInvalidate:
+      if m.kind != SnpResp then error "data returned for SnpInvalidate"; end;
+  end;
+  Progress(t);
+end;
+procedure HomeData(m: Message);
+var
+  t : Tracker;
+begin
+  t := m.tracker;
+  if tracker[t].phase != TrkActive | tracker[t].line != m.line | tracker[t].requester != m.source then
+    error "message to a reused tracker";
+  end;
+  switch m.kind
+    case CompAck:
+      if !tracker[t].ackWait then error "unexpected CompAck"; end;
+      tracker[t].ackWait := false;
+    case CopyBackWrData:
+      if !tracker[t].dataWait | tracker[t].opcode != WriteBackFull then error "unexpected CopyBackWrData"; end;
+      tracker[t].dataWait := false;
+      -- clean and invalid writeback data is dropped
+      if m.mark = WbDirty then memoryFresh[m.line] := m.fresh; end;
+    case NonCopyBackWrData:
+      if !tracker[t].dataWait | tracker[t].opcode = WriteBackFull then error "unexpected NonCopyBackWrData"; end;
+      tracker[t].dataWait := false;
+  end;
+  Progress(t);
+end;
+
+-- =============================================================================
+-- Core receive
+-- =============================================================================
+
+procedure ReplyHome(kind: MsgType; snoop: Message);
+var
+  m : Message;
+begin
+  m := NewMessage(kind, snoop.target, HOME_NODE, snoop.line);
+  m.tracker := snoop.tracker;
+  m.fromBinv := snoop.fromBinv;
+  m.state := CacheI;
+  Send(m);
+end;
+
+procedure ReplyHomeData(kind: MsgType; snoop: Message; dirty: boolean; fresh: boolean);
+var
+  m : Message;
+begin
+  m := NewMessage(kind, snoop.target, HOME_NODE, snoop.line);
+  m.tracker := snoop.tracker;
+  m.fromBinv := snoop.fromBinv;
+  if dirty then m.mark := WbDirty; else m.mark := WbClean; end;
+  m.fresh := fresh;
+  Send(m);
+end;
+
+procedure Forward(snoop: Message; state: CacheState; fresh: boolean);
+var
+  m : Message;
+begin
+  m := NewMessage(CompData, snoop.target, snoop.forward, snoop.line);
+  m.slot := SlotRequest;
+  m.tracker := snoop.tracker;
+  m.state := state;
+  m.fresh := fresh;
+  Send(m);
+end;
+
+procedure DropLine(c: Core; l: Line);
+begin
+  cache[c][l].state := CacheI;
+  undefine cache[c][l].fresh;
+end;
+
+-- A pending writeback answers as if the line were still held.
+procedure CoreSnoop(m: Message);
+var
+  c       : Core;
+  l       : Line;
+  holds   : boolean;
+  pending : boolean;
+  dirty   : boolean;
+  fresh   : boolean;
+begin
+  c := m.target;
+  l := m.line;
+  pending := cache[c][l].eviction.phase != Idle & cache[c][l].eviction.opcode = WriteBackFull
+             & cache[c][l].eviction.mark != WbInvalid;
+  holds := cache[c][l].state != CacheI;
+  if holds then
+    dirty := cache[c][l].state = CacheM;
+    fresh := cache[c][l].fresh;
+  elsif pending then
+    dirty := cache[c][l].eviction.mark = WbDirty;
+    fresh := cache[c][l].eviction.fresh;
+  else
+    dirty := false;
+    fresh := false;
+  end;
+
+  switch m.kind
+    case SnpOnce:
+      if holds | pending then
+        ReplyHomeData(SnpRespData, m, dirty, fresh);
+        if pending then
+          cache[c][l].eviction.mark := MarkAfterSnpOnce(cache[c][l].eviction.mark);
+        end;
+      else
+        ReplyHome(SnpResp, m);
+      end;
+
+    case SnpSharedFwd:
+      if holds | pending then
+        Forward(m, CacheS, fresh);
+        if dirty then
+          ReplyHomeData(SnpRespDataFwded, m, true, fresh);
+        else
+          ReplyHome(SnpRespFwded, m);
+        end;
+        if holds then
+          cache[c][l].state := CacheS;
+        else
+          cache[c][l].eviction.mark := WbClean;
+        end;
+      else
+        ReplyHome(SnpResp, m);
+      end;
+
+    case SnpUniqueFwd:
+      if holds | pending then
+        if dirty then Forward(m, CacheM, fresh); else Forward(m, CacheE, fresh); end;
+        ReplyHome(SnpRespFwded, m);
+      else
+        ReplyHome(SnpResp, m);
+      end;
+      if holds then DropLine(c, l); end;
+      if pending then cache[c][l].eviction.mark := WbInvalid; end;
+
+    case SnpUnique:
+      if dirty then
+        ReplyHomeData(SnpRespData, m, true, fresh);
+      else
+        ReplyHome(SnpResp, m);
+      end;
+      if holds then DropLine(c, l); end;
+      if pending then cache[c][l].eviction.mark := WbInvalid; end;
+
+    case SnpInvalidate:
+      ReplyHome(SnpResp, m);
+      if holds then DropLine(c, l); end;
+      if pending then cache[c][l].eviction.mark := WbInvalid; end;
+  end;
+end;
+
+procedure SendAck(c: Core; m: Message);
+var
+  a : Message;
+begin
+  a := NewMessage(CompAck, c, HOME_NODE, m.line);
+  a.tracker := m.tracker;
+  Send(a);
+end;
+
+procedure CoreResponse(m: Message);
+var
+  c  : Core;
+  l  : Line;
+  d  : Message;
+begin
+  c := m.target;
+  l := m.line;
+  switch m.kind
+    case CreditGrant:
+      credits[c] := credits[c] + 1;
+
+    case RetryAck:
+      if m.slot = SlotRequest then
+        if cache[c][l].request.phase != Sent then error "unexpected RetryAck"; end;
+        cache[c][l].request.phase := Retried;
+      else
+        if cache[c][l].eviction.phase != Sent then error "unexpected RetryAck"; end;
+        cache[c][l].eviction.phase := Retried;
+      end;
+
+    case CompData:
+      if m.slot != SlotRequest then error "CompData for an eviction"; end;
+      switch cache[c][l].request.opcode
+        case ReadShared, ReadUnique, CleanUnique:
+          if cache[c][l].request.phase != Sent then error "unexpected CompData"; end;
+          if cache[c][l].request.opcode = ReadShared then
+            if m.state != CacheS & m.state != CacheE then error "ReadShared granted a dirty state"; end;
+          else
+            if m.state != CacheE & m.state != CacheM then error "unique read granted a shared state"; end;
+          end;
+          cache[c][l].state := m.state;
+          cache[c][l].fresh := m.fresh;
+          undefine cache[c][l].request;
+          cache[c][l].request.phase := Idle;
+          SendAck(c, m);
+        case AtomicLoad:
+          if cache[c][l].request.phase != WriteSent then error "unexpected CompData"; end;
+          undefine cache[c][l].request;
+          cache[c][l].request.phase := Idle;
+      else
+        error "unexpected CompData";
+      end;
+
+    case Comp:
+      if m.slot = SlotEviction then
+        if cache[c][l].eviction.phase != Sent | cache[c][l].eviction.opcode != Evict then
+          error "unexpected Comp for an eviction";
+        end;
+        undefine cache[c][l].eviction;
+        cache[c][l].eviction.phase := Idle;
+      else
+        if cache[c][l].request.phase != Sent then error "unexpected Comp"; end;
+        switch cache[c][l].request.opcode
+          case CleanUnique:
+            if cache[c][l].state != CacheS then
+              error "CleanUnique completed without data after its copy was invalidated";
+            end;
+            cache[c][l].state := CacheE;
+          case MakeUnique:
+            StaleOthers(l);
+            cache[c][l].state := CacheM;
+            cache[c][l].fresh := true;
+        else
+          error "unexpected Comp";
+        end;
+        undefine cache[c][l].request;
+        cache[c][l].request.phase := Idle;
+        SendAck(c, m);
+      end;
+
+    case CompDBIDResp:
+      if m.slot != SlotEviction | cache[c][l].eviction.phase != Sent
+         | cache[c][l].eviction.opcode != WriteBackFull then
+        error "unexpected CompDBIDResp";
+      end;
+      d := NewMessage(CopyBackWrData, c, HOME_NODE, l);
+      d.tracker := m.tracker;
+      d.mark := cache[c][l].eviction.mark;
+      if d.mark = WbDirty then d.fresh := cache[c][l].eviction.fresh; end;
+      Send(d);
+      undefine cache[c][l].eviction;
+      cache[c][l].eviction.phase := Idle;
+
+    case DBIDResp:
+      if m.slot != SlotRequest | cache[c][l].request.phase != Sent
+         | cache[c][l].request.opcode != AtomicLoad then
+        error "unexpected DBIDResp";
+      end;
+      d := NewMessage(NonCopyBackWrData, c, HOME_NODE, l);
+      d.tracker := m.tracker;
+      Send(d);
+      cache[c][l].request.phase := WriteSent;
+  else
+    error "unexpected message at a core";
+  end;
+end;
+
+procedure IoResponse(m: Message);
+var
+  d : Message;
+begin
+  switch m.kind
+    case CreditGrant:
+      credits[IO_NODE] := credits[IO_NODE] + 1;
+    case RetryAck:
+      if io.phase != Sent | io.line != m.line then error "unexpected RetryAck"; end;
+      io.phase := Retried;
+    case CompData:
+      if io.phase != Sent | io.opcode != ReadOnce | io.line != m.line then error "unexpected CompData"; end;
+      undefine io;
+      io.phase := Idle;
+    case DBIDResp:
+      if io.phase != Sent | io.opcode = ReadOnce | io.line != m.line then error "unexpected DBIDResp"; end;
+      d := NewMessage(NonCopyBackWrData, IO_NODE, HOME_NODE, m.line);
+      d.tracker := m.tracker;
+      Send(d);
+      io.phase := WriteSent;
+    case Comp:
+      if io.phase != WriteSent | io.line != m.line then error "unexpected Comp"; end;
+      undefine io;
+      io.phase := Idle;
+  else
+    error "unexpected message at the I/O requester";
+  end;
+end;
+
+-- =============================================================================
+-- Requester rules
+-- =============================================================================
+
+function Outstanding(): Count;
+var
+  n : Count;
+begin
+  n := 0;
+  for c: Core do
+    for l: Line do
+      if cache[c][l].request.phase != Idle then n := n + 1; end;
+      if cache[c][l].eviction.phase != Idle then n := n + 1; end;
+    end;
+  end;
+  if io.phase != Idle then n := n + 1; end;
+  return n;
+end;
+
+procedure SendRequest(r: Requester; l: Line; op: Opcode; s: Slot; credit: boolean);
+var
+  m : Message;
+begin
+  m := NewMessage(Request, r, HOME_NODE, l);
+  m.opcode := op;
+  m.slot := s;
+  m.credit := credit;
+  Send(m);
+end;
+
+function MayIssue(): boolean;
+begin
+  return Outstanding() < REQUEST_LIMIT & netCount + 3 <= NET_SIZE;
+end;
+
+-- Line 1 serves to force demotion, promotion and back-invalidation of line 0.
+function Uses(r: Requester; l: Line): boolean;
+begin
+  return l = 0 | r = 0;
+end;
+
+ruleset c: Core; l: Line do
+
+  ruleset op: Opcode do
+    rule "core request"
+      Uses(c, l) & cache[c][l].request.phase = Idle & EvictionDone(c, l)
+      & ((op = ReadShared | op = ReadUnique) & cache[c][l].state = CacheI
+         | op = CleanUnique & CORE_UPGRADES & cache[c][l].state = CacheS
+         | (op = MakeUnique & CORE_UPGRADES | op = AtomicLoad & CORE_ATOMICS)
+           & (cache[c][l].state = CacheI | cache[c][l].state = CacheS))
+      & MayIssue()
+    ==>
+    begin
+      cache[c][l].request.phase := Sent;
+      cache[c][l].request.opcode := op;
+      SendRequest(c, l, op, SlotRequest, false);
+    end;
+  end;
+
+  rule "core evict"
+    CORE_EVICTIONS & cache[c][l].request.phase = Idle & cache[c][l].eviction.phase = Idle
+    & (cache[c][l].state = CacheS | cache[c][l].state = CacheE) & MayIssue()
+  ==>
+  begin
+    DropLine(c, l);
+    cache[c][l].eviction.phase := Sent;
+    cache[c][l].eviction.opcode := Evict;
+    SendRequest(c, l, Evict, SlotEviction, false);
+  end;
+
+  rule "core writeback"
+    CORE_EVICTIONS & cache[c][l].request.phase = Idle & cache[c][l].eviction.phase = Idle
+    & cache[c][l].state = CacheM & MayIssue()
+  ==>
+  begin
+    cache[c][l].eviction.phase := Sent;
+    cache[c][l].eviction.opcode := WriteBackFull;
+    cache[c][l].eviction.mark := WbDirty;
+    cache[c][l].eviction.fresh := cache[c][l].fresh;
+    DropLine(c, l);
+    SendRequest(c, l, WriteBackFull, SlotEviction, false);
+  end;
+
+  rule "core store"
+    cache[c][l].state = CacheE
+  ==>
+  begin
+    StaleOthers(l);
+    cache[c][l].state := CacheM;
+    cache[c][l].fresh := true;
+  end;
+
+  rule "core resend request"
+    credits[c] > 0 & cache[c][l].request.phase = Retried & netCount < NET_SIZE
+  ==>
+  begin
+    credits[c] := credits[c] - 1;
+    cache[c][l].request.phase := Sent;
+    SendRequest(c, l, cache[c][l].request.opcode, SlotRequest, true);
+  end;
+
+  rule "core resend eviction"
+    credits[c] > 0 & cache[c][l].eviction.phase = Retried & netCount < NET_SIZE
+  ==>
+  begin
+    credits[c] := credits[c] - 1;
+    cache[c][l].eviction.phase := Sent;
+    SendRequest(c, l, cache[c][l].eviction.opcode, SlotEviction, true);
+  end;
+
+end;
+
+ruleset l: Line; op: Opcode do
+  rule "io request"
+    IO_REQUESTS & Uses(IO_NODE, l) & io.phase = Idle & (op = ReadOnce | op = WriteUniqueFull | op = WriteUniquePtl)
+    & MayIssue()
+  ==>
+  begin
+    io.phase := Sent;
+    io.opcode := op;
+    io.line := l;
+    SendRequest(IO_NODE, l, op, SlotRequest, false);
+  end;
+end;
+
+rule "io resend"
+  credits[IO_NODE] > 0 & io.phase = Retried & netCount < NET_SIZE
+==>
+begin
+  credits[IO_NODE] := credits[IO_NODE] - 1;
+  io.phase := Sent;
+  SendRequest(IO_NODE, io.line, io.opcode, SlotRequest, true);
+end;
+
+-- =============================================================================
+-- Network and home rules
+-- =============================================================================
+
+ruleset j: NetIndex do
+  rule "deliver"
+    j < netCount
+  ==>
+  var
+    m : Message;
+  begin
+    m := net[j];
+    Take(j);
+    if m.target = HOME_NODE then
+      switch m.kind
+        case Request:
+          HomeRequest(m);
+        case SnpResp, SnpRespFwded, SnpRespData, SnpRespDataFwded:
+          HomeSnoopResponse(m);
+        case CompAck, CopyBackWrData, NonCopyBackWrData:
+          HomeData(m);
+      else
+        error "unexpected message at home";
+      end;
+    elsif m.target = IO_NODE then
+      IoResponse(m);
+    else
+      switch m.kind
+        case SnpOnce, SnpUnique, SnpInvalidate, SnpSharedFwd, SnpUniqueFwd:
+          CoreSnoop(m);
+      else
+        CoreResponse(m);
+      end;
+    end;
+  end;
+end;
+
+ruleset t: Tracker do
+  rule "lookup"
+    tracker[t].phase = TrkLookup
+  ==>
+  begin
+    Lookup(t);
+  end;
+
+  rule "replay parked lookup"
+    tracker[t].phase = TrkParked & CanProceed(t)
+  ==>
+  begin
+    Lookup(t);
+  end;
+end;
+
+rule "toggle victim enable"
+  VICTIM_TOGGLE
+==>
+begin
+  victimEnable := !victimEnable;
+end;
+
+-- =============================================================================
+-- Start state
+-- =============================================================================
+
+startstate
+begin
+  undefine net;
+  netCount := 0;
+  for c: Core do
+    for l: Line do
+      undefine cache[c][l];
+      cache[c][l].state := CacheI;
+      cache[c][l].request.phase := Idle;
+      cache[c][l].eviction.phase := Idle;
+    end;
+  end;
+  undefine io;
+  io.phase := Idle;
+  for r: Requester do
+    credits[r] := 0;
+    owed[r] := 0;
+  end;
+  for t: Tracker do
+    ClearTracker(t);
+  end;
+  reservedTrk := 0;
+  grantPointer := 0;
+  FreeWay();
+  FreeVictim();
+  undefine binv;
+  binv.active := false;
+  for l: Line do
+    memoryFresh[l] := true;
+  end;
+  victimEnable := VICTIM_RESET;
+end;
+
+-- =============================================================================
+-- Invariants
+-- =============================================================================
+
+invariant "exclusive ownership"
+  forall l: Line do
+    forall a: Core do
+      (cache[a][l].state = CacheE | cache[a][l].state = CacheM)
+      -> forall b: Core do b = a | cache[b][l].state = CacheI end
+    end
+  end;
+
+invariant "cached copies hold the last write"
+  forall c: Core do
+    forall l: Line do
+      cache[c][l].state != CacheI -> cache[c][l].fresh
+    end
+  end;
+
+invariant "the last write is never lost"
+  forall l: Line do
+    memoryFresh[l]
+    | (exists c: Core do cache[c][l].state = CacheM & cache[c][l].fresh end)
+    | (exists c: Core do
+         cache[c][l].eviction.phase != Idle & cache[c][l].eviction.opcode = WriteBackFull
+         & cache[c][l].eviction.mark = WbDirty & cache[c][l].eviction.fresh
+       end)
+    | (exists i: NetIndex do
+         i < netCount & net[i].line = l & net[i].fresh
+         & ((net[i].kind = SnpRespData | net[i].kind = SnpRespDataFwded | net[i].kind = CopyBackWrData)
+            & net[i].mark = WbDirty
+            | net[i].kind = CompData & net[i].state = CacheM)
+       end)
+    | (exists t: Tracker do
+         tracker[t].phase = TrkActive & tracker[t].line = l
+         & (tracker[t].opcode = MakeUnique | tracker[t].opcode = WriteUniqueFull
+            | tracker[t].baseKnown & tracker[t].baseFresh)
+       end)
+  end;
+
+invariant "directory superset"
+  forall c: Core do
+    forall l: Line do
+      cache[c][l].state != CacheI
+      -> (HitWay(l) & Lists(way.entry, c))
+         | (HitVictim(l) & Lists(victim.entry, c))
+         | exists i: NetIndex do
+             i < netCount & net[i].target = c & net[i].line = l
+             & (net[i].kind = SnpUnique | net[i].kind = SnpInvalidate | net[i].kind = SnpUniqueFwd)
+           end
+    end
+  end;
+
+invariant "one directory per line"
+  forall l: Line do !(HitWay(l) & HitVictim(l)) end;
+
+invariant "tracker locations hold their lines"
+  forall t: Tracker do
+    tracker[t].phase = TrkActive
+    -> (tracker[t].location = LocWay -> HitWay(tracker[t].line))
+       & (tracker[t].location = LocVictim -> HitVictim(tracker[t].line))
+  end;
+
+invariant "one operation per line"
+  forall l: Line do
+    forall a: Tracker do
+      tracker[a].phase = TrkActive & tracker[a].line = l
+      -> !(binv.active & binv.line = l)
+         & forall b: Tracker do
+             b = a | !(tracker[b].phase = TrkActive & tracker[b].line = l)
+           end
+    end
+  end;
+
+invariant "reserved trackers are free"
+  reservedTrk <= TRACKER_COUNT
+  & (exists t: Tracker do tracker[t].phase = TrkFree end | reservedTrk = 0);
+
+invariant "requester waits for its own eviction"
+  forall c: Core do
+    forall l: Line do
+      !(cache[c][l].request.phase != Idle & cache[c][l].eviction.phase != Idle)
+    end
+  end;
+
+liveness "every request completes"
+  netCount = 0 & Outstanding() = 0 & !binv.active
+  & forall t: Tracker do tracker[t].phase = TrkFree end;

@@ -1,0 +1,154 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_models.sh : model-check the Murphi protocol models
+# =============================================================================
+#
+# Usage: scripts/run_models.sh [run ...]
+
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=${MODEL_BUILD_DIR:-$root/build/model}
+time_limit=300
+
+# =============================================================================
+# Configurations: name, model, constant settings
+# =============================================================================
+
+configurations=(
+  "msg_upgrade  mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false IO_REQUESTS=false VICTIM_TOGGLE=false"
+  "msg_io       mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false VICTIM_TOGGLE=false"
+  "msg_atomic   mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false"
+  "msg_retry    mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false"
+  "msg_victim   mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false"
+  "msg_chain    mhn_msg  TRACKER_COUNT=3 REQUEST_LIMIT=3 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
+  "pipe         mhn_pipe"
+)
+
+# =============================================================================
+# Variants: name, configuration, edit, expected message (separated by @)
+# =============================================================================
+
+# Each variant is a copy with one specification rule taken out, and it passes
+# only if the checker stops on the expected message.
+
+variants=(
+  "no_coarse_cleanunique_rule@msg_upgrade@/^function CleanUniqueListed/,/^end;/s/return .*;/return Lists(e, r);/@CleanUnique completed without data"
+  "snponce_marks_clean@msg_io@/^function MarkAfterSnpOnce/,/^end;/s/  return m;/  if m = WbDirty then return WbClean; end; return m;/@last write|stale"
+  "early_io_write_completion@msg_io@/^function EarlyWriteCompletion/,/^end;/s/return false;/return op = WriteUniqueFull | op = WriteUniquePtl;/@reused tracker|superset|exclusive ownership|last write"
+  "chain_behind_binv@msg_chain@/^function JoinBinvChain/,/^end;/s/return .*;/return true;/@one operation per line|exclusive ownership"
+  "request_during_eviction@msg_retry@/^function EvictionDone/,/^end;/s/return .*;/return true;/;/^invariant \"requester waits for its own eviction\"/,/;\$/d@directory superset|last write"
+  "no_same_set_stall@pipe@/^function SameSetStall/,/^end;/s/return true;/return false;/@stale row|write of its own set still pending"
+  "pending_victim_edits_hidden@pipe@/^function PendingEditsVisible/,/^end;/s/return true;/return false;/@claim one victim entry|lost or duplicated"
+)
+
+# =============================================================================
+# Helpers
+# =============================================================================
+
+fail() {
+  echo "run_models: $*" >&2
+  exit 1
+}
+
+for tool in rumur gcc timeout sed grep; do
+  command -v "$tool" > /dev/null || fail "missing tool: $tool"
+done
+mkdir -p "$work"
+
+# Write a configured copy of a model; every named constant must exist.
+configure() {
+  local name=$1 model=$2
+  shift 2
+  local source="$root/model/$model.m"
+  local copy="$work/$name.m"
+  [[ -f "$source" ]] || fail "missing model: $source"
+  cp "$source" "$copy"
+  local setting key value
+  for setting in "$@"; do
+    key=${setting%%=*}
+    value=${setting#*=}
+    grep -Eq "^  $key +: [^;]+;" "$copy" || fail "$name: no constant $key in $model.m"
+    sed -Ei "s/^(  $key +: )[^;]+;/\1$value;/" "$copy"
+  done
+}
+
+# Build and run a model copy; prints the result line and sets run_status.
+check() {
+  local name=$1
+  local copy="$work/$name.m"
+  local log="$work/$name.log"
+  rumur --value-type int16_t --output "$work/$name.c" "$copy" > "$work/$name.gen.log" 2>&1 \
+    || { cat "$work/$name.gen.log" >&2; fail "$name: rumur failed"; }
+  gcc -std=gnu11 -O2 -mcx16 -o "$work/$name" "$work/$name.c" -lpthread > "$work/$name.gcc.log" 2>&1 \
+    || { cat "$work/$name.gcc.log" >&2; fail "$name: gcc failed"; }
+  local start end code=0
+  start=$(date +%s)
+  timeout "$time_limit" "$work/$name" > "$log" 2>&1 || code=$?
+  end=$(date +%s)
+  run_seconds=$((end - start))
+  run_states=$(grep -Eo '^[[:space:]]*[0-9]+ states' "$log" | tail -1 | tr -dc '0-9' || true)
+  if [[ $code -eq 124 ]]; then
+    run_status=timeout
+  elif grep -q "No error found" "$log" && [[ $code -eq 0 ]]; then
+    run_status=pass
+  elif grep -Eq "error\(s\) found|The following is the error trace" "$log"; then
+    run_status=violation
+  else
+    run_status=unparsed
+  fi
+}
+
+# =============================================================================
+# Runs
+# =============================================================================
+
+selected=("$@")
+status=0
+
+wanted() {
+  [[ ${#selected[@]} -eq 0 ]] && return 0
+  local s
+  for s in "${selected[@]}"; do [[ $s == "$1" ]] && return 0; done
+  return 1
+}
+
+printf '%-30s %-12s %12s %8s\n' "run" "result" "states" "seconds"
+
+for entry in "${configurations[@]}"; do
+  read -r name model settings <<< "$entry"
+  wanted "$name" || continue
+  # shellcheck disable=SC2086
+  configure "$name" "$model" $settings
+  check "$name"
+  printf '%-30s %-12s %12s %8s\n' "$name" "$run_status" "${run_states:-?}" "$run_seconds"
+  if [[ $run_status != pass ]]; then
+    status=1
+    grep -m1 -A1 "error trace for the error" "$work/$name.log" || true
+  fi
+done
+
+for entry in "${variants[@]}"; do
+  IFS='@' read -r name base edit expected <<< "$entry"
+  wanted "$name" || continue
+  for config in "${configurations[@]}"; do
+    read -r cname model settings <<< "$config"
+    [[ $cname == "$base" ]] || continue
+    # shellcheck disable=SC2086
+    configure "$name" "$model" $settings
+  done
+  cp "$work/$name.m" "$work/$name.orig.m"
+  sed -i "$edit" "$work/$name.m"
+  cmp -s "$work/$name.m" "$work/$name.orig.m" && fail "$name: edit did not apply"
+  check "$name"
+  reason=$(grep -m1 -A2 "error trace for the error" "$work/$name.log" | tail -1 | sed 's/^[[:space:]]*//' || true)
+  if [[ $run_status == violation ]] && grep -Eq "$expected" <<< "$reason"; then
+    result=reproduced
+  else
+    result="not-reproduced($run_status)"
+    status=1
+  fi
+  printf '%-30s %-12s %12s %8s  %s\n' "$name" "$result" "${run_states:-?}" "$run_seconds" "$reason"
+done
+
+exit $status
