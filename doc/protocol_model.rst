@@ -252,7 +252,23 @@ lock is released.
 
 Each counterexample below was found by running the model with one rule
 taken out. The script applies the change to a copy and requires the
-named check to fail. Each becomes a directed test.
+named check to fail. Each becomes a directed test, as the table below
+shows. Two of them need back-invalidation or the victim directory, which
+are not built, so their tests are not written yet.
+
+=================================== ==========================================
+Counterexample                      Directed test
+=================================== ==========================================
+6.1 CleanUnique on a COARSE entry   ``top_cu_lost``
+6.2 ReadOnce crossing a writeback   ``top_readonce_wb_race``
+6.3 I/O write completing early      ``top_io_write_snoop_wait``
+6.4 Two chain heads                 not written (back-invalidation)
+6.5 Eviction overtaken by a re-read ``top_evict_retry_order`` and the
+                                    testbench's requester checker
+6.6 Same-set stall removed          ``dir_directed`` (same-set requests back
+                                    to back)
+6.7 Victim edits hidden from D3     not written (victim directory)
+=================================== ==========================================
 
 6.1 CleanUnique on a COARSE entry (``no_coarse_cleanunique_rule``,
 msg_upgrade). Core 1 holds line A in S and sends CleanUnique, which is
