@@ -28,6 +28,10 @@ SIM_RUN         := $(TOOLS_DIR)/sim_run.sh
 ELAB_RUN        := $(TOOLS_DIR)/elab.sh
 # synth.sh OUTDIR TOP FILELIST [+define+NAME ...]
 SYNTH_RUN       := $(TOOLS_DIR)/synth.sh
+# synth_report.sh SYNTHDIR YOSYSDIR TARGET
+SYNTH_REPORT    := $(TOOLS_DIR)/synth_report.sh
+# pnr.sh OUTDIR TOP FILELIST SDC CONFIG [DEFINE ...]
+PNR_RUN         := $(TOOLS_DIR)/pnr.sh
 
 # ----------------------------------------------------------------------------
 # Checks
