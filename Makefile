@@ -92,14 +92,28 @@ model:
 SYNTH_SDC    ?= $(wildcard syn/$(TOP).sdc)
 SYNTH_F      ?= $(TOP_F)
 
-synth:
-	$(call TOOLS_CHECK,$(SYNTHESIS))
-	@if [ ! -f $(SYNTH_F) ]; then echo "synth: $(SYNTH_F) is missing"; exit 1; fi
-	$(SYNTH_RUN) $(BUILD_DIR)/synth/$(TOP) $(TOP) $(SYNTH_F) $(SYNTH_SDC)
+FLOP_TARGET  := 28000
+SYNTH_YOSYS  := $(BUILD_DIR)/synth/yosys
 
+synth:
+	$(call TOOLS_CHECK,$(SYNTHESIS) yosys)
+	@if [ ! -f $(SYNTH_F) ]; then echo "synth: $(SYNTH_F) is missing"; exit 1; fi
+	@if [ -z "$(SYNTH_SDC)" ]; then echo "synth: syn/$(TOP).sdc is missing"; exit 1; fi
+	@if [ -z "$(SYNTH_REPORT)" ]; then echo "synth: SYNTH_REPORT is not set"; exit 1; fi
+	$(SYNTH_RUN) $(BUILD_DIR)/synth/$(TOP) $(TOP) $(SYNTH_F) $(SYNTH_SDC)
+	@rm -rf $(SYNTH_YOSYS) && mkdir -p $(SYNTH_YOSYS); \
+	TMPDIR=/tmp FLOP_STAT_TOP=$(TOP) FLOP_STAT_LIST=$(SYNTH_F) FLOP_STAT_DEFINES= \
+	  FLOP_STAT_OUT=$(SYNTH_YOSYS) \
+	  yosys -q -l $(SYNTH_YOSYS)/yosys.log -c syn/flop_stat.tcl > /dev/null 2>&1; \
+	echo $$? > $(SYNTH_YOSYS)/status
+	$(SYNTH_REPORT) $(BUILD_DIR)/synth/$(TOP) $(SYNTH_YOSYS) $(FLOP_TARGET)
+
+# The reduced build, placed and routed at both corners, then proved equal
 pnr:
-	@echo "pnr: not yet set up, because the top level does not exist yet"
-	@exit 1
+	$(call TOOLS_CHECK,$(SYNTHESIS) $(ROUTER) $(EQUIVALENCE) $(SIMULATOR))
+	@if [ ! -f $(TOP_F) ]; then echo "pnr: $(TOP_F) is missing"; exit 1; fi
+	@if [ -z "$(PNR_RUN)" ]; then echo "pnr: PNR_RUN is not set"; exit 1; fi
+	$(PNR_RUN) $(BUILD_DIR)/pnr $(TOP) $(TOP_F) syn/$(TOP).sdc syn/config.mk $(DEFINE_pnr)
 
 # ----------------------------------------------------------------------------
 # Mutants of the units listed in dv/mutants_ci.txt

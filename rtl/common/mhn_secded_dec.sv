@@ -43,7 +43,8 @@ module mhn_secded_dec #(
     assign data_flip[bit_index] = (position == DataColumn[bit_index][HammingBits-1:0]);
   end
 
-  assign check_bit_position = $onehot0(position);
+  // A check-bit position has at most one bit set
+  assign check_bit_position = ((position & (position - 1'b1)) == '0);
   assign known_position = check_bit_position || (|data_flip);
 
   // An odd error that names no codeword position has at least three bits

@@ -1,0 +1,342 @@
+=============================
+Malkoha-HN implementation
+=============================
+
+1 Builds
+========
+
+The slice is implemented on ASAP7 with one clock, ``clk``, at 384 MHz. Two
+builds of the same RTL are taken through the implementation flows. The full
+configuration is synthesized and timed at the slow corner. The reduced build
+(define ``MHN_CFG_PNR``) is small enough to be placed and routed on every
+release, and its routed netlist is proved equal to the RTL.
+
+The builds are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Sets x ways
+     - Trackers
+     - Victim entries
+     - Directory macros
+     - Make target
+   * - Full
+     - 2048 x 16
+     - 64
+     - 64
+     - 23 of 2048 x 39
+     - ``make synth``
+   * - Reduced
+     - 256 x 16
+     - 16
+     - 16
+     - 4 of 256 x 256
+     - ``make pnr``
+
+The programs behind each step, and their versions, are listed in
+``tools/README.rst``. Both targets run outside continuous integration.
+
+2 Constraints
+=============
+
+2.1 Clock and ports
+-------------------
+
+``syn/mhn_top.sdc`` holds the constraints of both builds. Times are in
+picoseconds, the unit of the ASAP7 libraries. The clock has a period of
+2604 ps, with an uncertainty of 30 ps for setup and 10 ps for hold.
+
+Every port except the clock has a separate minimum and maximum delay, given
+as a share of the period in the table below. A maximum input delay is the
+time the sender spends before the slice boundary, and a maximum output delay
+is the time the receiver needs after it. A path that crosses the slice from an
+input to an output without a register therefore gets 20 % of the period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Input max
+     - Input min
+     - Output max
+     - Output min
+   * - Mesh channels, AXI4 master, straps, ``irq_err``
+     - 40 %
+     - 10 %
+     - 40 %
+     - 0 %
+   * - APB4 registers
+     - 30 %
+     - 10 %
+     - 30 %
+     - 0 %
+   * - ``rst_n``
+     - 40 %
+     - 10 %
+     - (input only)
+     - (input only)
+
+Inputs are driven by a ``BUFx2_ASAP7_75t_R`` cell and outputs carry a load of
+2 fF.
+
+2.2 Exceptions
+--------------
+
+The constraints contain two exceptions, each with its reason in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exception
+     - Reason
+     - Held
+   * - False path from ``rst_n``
+     - The reset input is asynchronous and reaches only the reset
+       synchronizer, whose first stage takes the crossing.
+     - Always
+   * - False path to every asynchronous clear and preset pin
+     - Before placement the synchronized reset is one unbuffered net of over
+       10,000 loads. Its recovery and removal checks would otherwise be judged
+       on that net, and synthesis would treat the whole clock as missed.
+     - Until clock tree synthesis. ``syn/time_resets.tcl`` takes the
+       exception back before that step, so recovery and removal are timed on
+       the buffered reset net in every later step and in the final report.
+
+3 Synthesis of the full configuration
+=====================================
+
+3.1 Running
+-----------
+
+``make synth`` synthesizes ``mhn_top`` from ``rtl/mhn_top.f`` with
+``syn/mhn_top.sdc`` against the RVT cells of the slow corner (SS, 0.63 V,
+100 C) and the RAM macros. It writes the netlist, the cell and register
+reports and ``flops.txt`` into ``build/synth/mhn_top/``. Yosys then reads the
+same file list through ``read_slang``, keeps each unit instance of the top as
+one module and counts its flip-flop cells with ``stat``
+(``syn/flop_stat.tcl``, output in ``build/synth/yosys/``).
+
+``build/synth/summary.txt`` puts both counts side by side for each unit
+instance. The target fails if either count is missing or above 28,000, if
+Yosys cannot read the design, or if the setup slack of the layout estimate is
+negative.
+
+The flip-flop count of synthesis is read from its register record: each
+register cell is counted once, and bits that synthesis merged or removed are
+not counted. Flip-flops inside the RAM macros are not counted by either tool.
+
+3.2 Results
+-----------
+
+The table below gives the figures measured by ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - State
+   * - Flip-flops outside the macros, register record of synthesis
+     - at most 28,000
+     - 18,952
+     - met
+   * - Flip-flops outside the macros, Yosys ``stat``
+     - at most 28,000
+     - not measured
+     - fails, see section 6
+   * - Worst setup slack at the slow corner, layout estimate of synthesis
+     - at least 0 ps
+     - +4 ps
+     - met
+   * - Worst setup slack at the slow corner, ideal clocks, wires by fan-out
+     - (reported only)
+     - -739 ps
+     - before any repair
+   * - Cells
+     - (reported only)
+     - 115,179
+     -
+
+The flip-flops of each unit instance are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Flip-flops
+   * - ``u_trk``
+     - 7,317
+   * - ``u_dat``
+     - 6,259
+   * - ``u_dir``
+     - 2,184
+   * - ``u_axi``
+     - 1,343
+   * - ``u_snp``
+     - 909
+   * - ``u_req_in``
+     - 602
+   * - ``u_csr``
+     - 336
+   * - ``u_rst_sync``
+     - 2
+   * - Total
+     - 18,952
+
+The slack by ideal clocks is measured before timing repair and without a
+clock tree, so only the slack of the layout estimate is judged. The
+unrepaired figure is listed because it shows the longest logic: its worst path
+runs from the tracker phase registers (``u_trk``) to the line allocation of
+the data buffer (``u_dat``).
+
+4 Layout of the reduced build
+=============================
+
+4.1 Running
+-----------
+
+``make pnr`` runs four steps on the reduced build and writes
+``build/pnr/summary.txt``:
+
+1. Synthesis of ``mhn_top`` with ``MHN_CFG_PNR``, against the slow-corner
+   libraries of the flow and without the cells that the flow bars from use.
+2. The stock OpenROAD-flow-scripts flow from ``$FLOW_HOME``, with the router
+   in place of OpenROAD and the netlist of step 1 as ``SYNTH_NETLIST_FILES``,
+   up to the final report and GDS. ``syn/config.mk`` sets the platform, the
+   corners WC and BC, the 256 x 256 macros with a halo of 2 um, and the hooks
+   ``syn/time_resets.tcl`` and ``syn/corner_slack.tcl``.
+3. An equivalence check of the routed netlist (``6_final.v``) against the
+   RTL, with the macros compared at their pins.
+4. A simulation of the synthesized netlist from unknown state with the cell
+   models of the PDK (``dv/gate/tb_mhn_gate.sv``). All inputs are idle, reset
+   is held for 8 cycles, and every control output must be known (0 or 1) in
+   each of the 512 cycles after reset is released. The control outputs are
+   the valid and ready signals of every channel, ``apb_pready`` and
+   ``irq_err``.
+
+The target fails if any step fails or cannot run, if the router leaves a DRC
+violation or a wiring fault, if any setup or hold slack at either corner is
+negative or missing, or if the equivalence check ends without a proof.
+
+4.2 Results
+-----------
+
+The table below gives the figures measured by ``make pnr``. Slacks are taken
+after extraction of the routed design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - State
+   * - Synthesized cells and registers
+     - (reported only)
+     - 74,114 and 13,486
+     -
+   * - Router DRC violations
+     - 0
+     - 0
+     - met
+   * - Wiring faults (opens, dead ends)
+     - 0
+     - 0
+     - met
+   * - Setup slack, WC (SS, 0.63 V, 100 C)
+     - at least 0 ps
+     - +261.2 ps
+     - met
+   * - Hold slack, WC
+     - at least 0 ps
+     - +50.1 ps
+     - met
+   * - Setup slack, BC (FF, 0.77 V, 25 C)
+     - at least 0 ps
+     - +379.0 ps
+     - met
+   * - Hold slack, BC
+     - at least 0 ps
+     - +7.6 ps
+     - met
+   * - Equivalence of the routed netlist
+     - proved
+     - no answer within the budget of 1800 s
+     - fails, see section 6
+   * - Control outputs known after reset from unknown state
+     - all 13, in each of 512 cycles
+     - all 13 known
+     - met
+   * - Standard cell area, macro area, die area
+     - (reported only)
+     - 11,372 um2, 11,172 um2, 55,205 um2
+     - at 40 % core utilization
+
+The layout took 7 minutes on 8 cores of a loaded machine. Because the
+equivalence check gives no answer, ``make pnr`` fails at present.
+
+5 Equivalence check settings
+============================
+
+The reference is the RTL itself, read flat without any optimization.
+Registers may be merged or copied, and the check is one-way: every power-up
+state of the netlist must act as some power-up state of the RTL. The
+assumptions that narrow the claim are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - Both designs start with ``rst_n`` low for 4 cycles.
+     - Synthesis takes the reset to be asserted at power-up, and the slice is
+       specified to be reset before use.
+   * - A clock edge never meets the release of an asynchronous clear.
+     - The clear pins are released by the reset synchronizer, and their
+       recovery and removal checks are timed in layout (section 2.2).
+   * - An unknown value of the RTL may take any value in the netlist.
+     - Applied only where the reader of the reference finds one (an index
+       that can pass the end of an array, or an ``x`` constant). The reduced
+       build has two such findings, one index and one constant.
+       ``build/pnr/summary.txt`` states whether the assumption was used.
+
+The macros are compared at their pins only.
+
+6 Known issues
+==============
+
+The open points of the implementation flows are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Issue
+     - Effect
+   * - The equivalence check of the reduced build ends without an answer
+       after 1800 s, with no difference found.
+     - ``make pnr`` fails. Without the reset setting of section 5 the check
+       reported differences (at a directory macro enable and at
+       ``m_axi_arvalid``), in the synthesized netlist as well as the routed
+       one. Their input sequences, replayed in simulation from reset, give
+       the same outputs in RTL and netlist, also from random start states of
+       the netlist.
+   * - Yosys ``read_slang`` refuses ``$onehot0`` outside assertions
+       (``mhn_secded_dec``).
+     - The flip-flop count by Yosys ``stat`` is not measured, and
+       ``make synth`` fails for that reason alone.
+   * - Unknown values in the RTL (an index that can pass the end of an array in
+       ``mhn_dat`` and ``mhn_req_in``, and an ``x`` constant).
+     - The equivalence check lets these values take any value in the
+       netlist (section 5).
+   * - The synthesized netlist is not yet run through a top-level test.
+     - Only the reset check from unknown state runs on the netlist.
+   * - The victim directory, back-invalidation and atomic units are not in
+       the RTL yet.
+     - Both builds and all figures above leave them out.
+   * - The minimum output delay is 0 % of the period on every output.
+     - Hold at the receiving side is not budgeted beyond the clock
+       uncertainty.
