@@ -142,26 +142,27 @@ The table below gives the figures measured by ``make synth``.
      - State
    * - Flip-flops outside the macros, register record of synthesis
      - at most 28,000
-     - 18,952
+     - 18,961
      - met
    * - Flip-flops outside the macros, Yosys ``stat``
      - at most 28,000
-     - not measured
-     - fails, see section 6
+     - 19,634
+     - met
    * - Worst setup slack at the slow corner, layout estimate of synthesis
      - at least 0 ps
-     - +4 ps
+     - +18 ps
      - met
    * - Worst setup slack at the slow corner, ideal clocks, wires by fan-out
      - (reported only)
-     - -739 ps
+     - -591 ps
      - before any repair
    * - Cells
      - (reported only)
-     - 115,179
+     - 113,473
      -
 
-The flip-flops of each unit instance are given in the table below.
+The flip-flops of each unit instance, by the register record of synthesis, are given in the
+table below.
 
 .. list-table::
    :header-rows: 1
@@ -169,7 +170,7 @@ The flip-flops of each unit instance are given in the table below.
    * - Instance
      - Flip-flops
    * - ``u_trk``
-     - 7,317
+     - 7,326
    * - ``u_dat``
      - 6,259
    * - ``u_dir``
@@ -185,7 +186,7 @@ The flip-flops of each unit instance are given in the table below.
    * - ``u_rst_sync``
      - 2
    * - Total
-     - 18,952
+     - 18,961
 
 The slack by ideal clocks is measured before timing repair and without a
 clock tree, so only the slack of the layout estimate is judged. The
@@ -324,10 +325,6 @@ The open points of the implementation flows are listed in the table below.
        one. Their input sequences, replayed in simulation from reset, give
        the same outputs in RTL and netlist, also from random start states of
        the netlist.
-   * - Yosys ``read_slang`` refuses ``$onehot0`` outside assertions
-       (``mhn_secded_dec``).
-     - The flip-flop count by Yosys ``stat`` is not measured, and
-       ``make synth`` fails for that reason alone.
    * - Unknown values in the RTL (an index that can pass the end of an array in
        ``mhn_dat`` and ``mhn_req_in``, and an ``x`` constant).
      - The equivalence check lets these values take any value in the
