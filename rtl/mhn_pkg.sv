@@ -11,18 +11,18 @@ package mhn_pkg;
 `ifdef MHN_CFG_PNR
   localparam int NUM_SETS = 256;
   localparam int NUM_WAYS = 16;
-  localparam int NUM_TRK  = 16;
-  localparam int NUM_VIC  = 16;
+  localparam int NUM_TRK = 16;
+  localparam int NUM_VIC = 16;
 `elsif MHN_CFG_PROOF
   localparam int NUM_SETS = 4;
   localparam int NUM_WAYS = 2;
-  localparam int NUM_TRK  = 4;
-  localparam int NUM_VIC  = 4;
+  localparam int NUM_TRK = 4;
+  localparam int NUM_VIC = 4;
 `else
   localparam int NUM_SETS = 2048;
   localparam int NUM_WAYS = 16;
-  localparam int NUM_TRK  = 64;
-  localparam int NUM_VIC  = 64;
+  localparam int NUM_TRK = 64;
+  localparam int NUM_VIC = 64;
 `endif
 
   localparam int SET_W = $clog2(NUM_SETS);
@@ -30,27 +30,27 @@ package mhn_pkg;
   localparam int TRK_W = $clog2(NUM_TRK);
   localparam int VIC_W = $clog2(NUM_VIC);
 
-  localparam int NUM_BINV     = 8;
-  localparam int BINV_W       = 3;
-  localparam int NUM_DATBUF   = 8;
-  localparam int DATBUF_W     = 3;
-  localparam int NUM_WID      = 16;
-  localparam int NUM_RETIRE   = 8;
+  localparam int NUM_BINV = 8;
+  localparam int BINV_W = 3;
+  localparam int NUM_DATBUF = 8;
+  localparam int DATBUF_W = 3;
+  localparam int NUM_WID = 16;
+  localparam int NUM_RETIRE = 8;
   localparam int NUM_SNP_JOBS = 8;
-  localparam int SNP_JOB_W    = 3;
+  localparam int SNP_JOB_W = 3;
 
   // ==========================================================================
   // Nodes and identifiers
   // ==========================================================================
 
-  localparam int NODE_W    = 7;
+  localparam int NODE_W = 7;
   localparam int NUM_CORES = 64;
-  localparam int NUM_IO    = 8;
-  localparam int NUM_REQ   = NUM_CORES + NUM_IO;
-  localparam int CORE_W    = 6;
+  localparam int NUM_IO = 8;
+  localparam int NUM_REQ = NUM_CORES + NUM_IO;
+  localparam int CORE_W = 6;
   localparam int REQ_IDX_W = 7;
-  localparam int TXN_W     = 8;
-  localparam int DBID_W    = 8;
+  localparam int TXN_W = 8;
+  localparam int DBID_W = 8;
 
   // Snoop TxnIDs at or above this value belong to back-invalidation slots
   localparam int SNP_TXN_BINV_BASE = 64;
@@ -65,13 +65,13 @@ package mhn_pkg;
   // Addresses
   // ==========================================================================
 
-  localparam int PA_W       = 48;
+  localparam int PA_W = 48;
   localparam int LINE_OFS_W = 6;
-  localparam int SLICE_W    = 5;
+  localparam int SLICE_W = 5;
   // Stored line key is PA[47:11]; PA[10:6] is rebuilt from the slice index
-  localparam int LINE_W     = PA_W - LINE_OFS_W - SLICE_W;
-  localparam int TAG_W      = LINE_W - SET_W;
-  localparam int LINE_PA_W  = PA_W - LINE_OFS_W;
+  localparam int LINE_W = PA_W - LINE_OFS_W - SLICE_W;
+  localparam int TAG_W = LINE_W - SET_W;
+  localparam int LINE_PA_W = PA_W - LINE_OFS_W;
 
   typedef logic [PA_W-1:0] pa_t;
   typedef logic [LINE_W-1:0] line_t;
@@ -81,7 +81,7 @@ package mhn_pkg;
 
   function automatic slice_idx_t line_fold(line_t line);
     logic [39:0] padded;
-    slice_idx_t  fold;
+    slice_idx_t fold;
     padded = {{(40 - LINE_W) {1'b0}}, line};
     fold   = '0;
     for (int group = 0; group < 8; group++) begin
@@ -134,31 +134,31 @@ package mhn_pkg;
   } req_op_e;
 
   typedef enum logic [2:0] {
-    SNP_NONE        = 3'h0,
-    SNP_ONCE        = 3'h1,
-    SNP_UNIQUE      = 3'h2,
-    SNP_INVALIDATE  = 3'h3,
-    SNP_SHARED_FWD  = 3'h4,
-    SNP_UNIQUE_FWD  = 3'h5
+    SNP_NONE       = 3'h0,
+    SNP_ONCE       = 3'h1,
+    SNP_UNIQUE     = 3'h2,
+    SNP_INVALIDATE = 3'h3,
+    SNP_SHARED_FWD = 3'h4,
+    SNP_UNIQUE_FWD = 3'h5
   } snp_op_e;
 
   // Home to requester and requester to home share one encoding space
   typedef enum logic [3:0] {
-    RSP_COMP          = 4'h1,
-    RSP_COMP_DBID     = 4'h2,
-    RSP_DBID          = 4'h3,
-    RSP_RETRY_ACK     = 4'h4,
-    RSP_CREDIT_GRANT  = 4'h5,
-    RSP_COMP_ACK      = 4'h8,
-    RSP_SNP_RESP      = 4'h9,
+    RSP_COMP           = 4'h1,
+    RSP_COMP_DBID      = 4'h2,
+    RSP_DBID           = 4'h3,
+    RSP_RETRY_ACK      = 4'h4,
+    RSP_CREDIT_GRANT   = 4'h5,
+    RSP_COMP_ACK       = 4'h8,
+    RSP_SNP_RESP       = 4'h9,
     RSP_SNP_RESP_FWDED = 4'ha
   } rsp_op_e;
 
   typedef enum logic [2:0] {
-    DAT_COMP_DATA          = 3'h1,
-    DAT_SNP_RESP_DATA      = 3'h2,
-    DAT_SNP_RESP_DATA_FWDED = 3'h3,
-    DAT_COPY_BACK_WR_DATA  = 3'h4,
+    DAT_COMP_DATA             = 3'h1,
+    DAT_SNP_RESP_DATA         = 3'h2,
+    DAT_SNP_RESP_DATA_FWDED   = 3'h3,
+    DAT_COPY_BACK_WR_DATA     = 3'h4,
     DAT_NON_COPY_BACK_WR_DATA = 3'h5
   } dat_op_e;
 
@@ -193,7 +193,7 @@ package mhn_pkg;
   // ==========================================================================
 
   localparam int DATA_W = 256;
-  localparam int BE_W   = DATA_W / 8;
+  localparam int BE_W = DATA_W / 8;
 
   typedef struct packed {
     node_id_t   tgt_id;
@@ -207,13 +207,13 @@ package mhn_pkg;
   } req_flit_t;
 
   typedef struct packed {
-    node_id_t                tgt_id;
-    node_id_t                src_id;
-    txn_id_t                 txn_id;
-    snp_op_e                 opcode;
-    logic [LINE_PA_W-1:0]    addr;
-    node_id_t                fwd_nid;
-    txn_id_t                 fwd_txn_id;
+    node_id_t             tgt_id;
+    node_id_t             src_id;
+    txn_id_t              txn_id;
+    snp_op_e              opcode;
+    logic [LINE_PA_W-1:0] addr;
+    node_id_t             fwd_nid;
+    txn_id_t              fwd_txn_id;
   } snp_flit_t;
 
   typedef struct packed {
@@ -245,12 +245,12 @@ package mhn_pkg;
   // AXI4 master
   // ==========================================================================
 
-  localparam int AXI_ID_W   = 6;
+  localparam int AXI_ID_W = 6;
   localparam int AXI_ADDR_W = 48;
   localparam int AXI_DATA_W = 256;
   localparam int AXI_STRB_W = AXI_DATA_W / 8;
 
-  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
@@ -275,8 +275,8 @@ package mhn_pkg;
     FMT_COARSE = 3'h5
   } fmt_e;
 
-  localparam int SHR_W      = 18;
-  localparam int GROUPS     = 16;
+  localparam int SHR_W = 18;
+  localparam int GROUPS = 16;
   localparam int GROUP_SIZE = 4;
 
   typedef logic [SHR_W-1:0] sharers_t;
@@ -293,10 +293,10 @@ package mhn_pkg;
   } entry_t;
 
   localparam int ENTRY_DATA_W = $bits(entry_t);
-  localparam int ECC_W        = 7;
-  localparam int ENTRY_W      = ENTRY_DATA_W + ECC_W;
-  localparam int PLRU_W       = NUM_WAYS - 1;
-  localparam int ROW_W        = NUM_WAYS * ENTRY_W + PLRU_W;
+  localparam int ECC_W = 7;
+  localparam int ENTRY_W = ENTRY_DATA_W + ECC_W;
+  localparam int PLRU_W = NUM_WAYS - 1;
+  localparam int ROW_W = NUM_WAYS * ENTRY_W + PLRU_W;
 
   typedef struct packed {
     logic [ECC_W-1:0] check;
@@ -304,8 +304,8 @@ package mhn_pkg;
   } coded_entry_t;
 
   typedef struct packed {
-    logic [PLRU_W-1:0]                   plru;
-    coded_entry_t [NUM_WAYS-1:0]         ways;
+    logic [PLRU_W-1:0]           plru;
+    coded_entry_t [NUM_WAYS-1:0] ways;
   } dir_row_t;
 
   // Victim entry
@@ -324,8 +324,8 @@ package mhn_pkg;
 
   // Location of a line held by a tracker
   typedef struct packed {
-    logic                                        valid;
-    logic                                        in_vic;
+    logic                                         valid;
+    logic                                         in_vic;
     logic [((VIC_W > WAY_W) ? VIC_W : WAY_W)-1:0] index;
   } loc_t;
 
@@ -341,15 +341,15 @@ package mhn_pkg;
     logic [GROUPS-1:0] groups;
     groups = '0;
     unique case (state.fmt)
-      FMT_EX, FMT_SH1: groups[shr_ptr(state.sharers, 0)[CORE_W-1:2]] = 1'b1;
+      FMT_EX, FMT_SH1: groups[shr_ptr(state.sharers, 0) [CORE_W-1:2]] = 1'b1;
       FMT_SH2: begin
-        groups[shr_ptr(state.sharers, 0)[CORE_W-1:2]] = 1'b1;
-        groups[shr_ptr(state.sharers, 1)[CORE_W-1:2]] = 1'b1;
+        groups[shr_ptr(state.sharers, 0) [CORE_W-1:2]] = 1'b1;
+        groups[shr_ptr(state.sharers, 1) [CORE_W-1:2]] = 1'b1;
       end
       FMT_SH3: begin
-        groups[shr_ptr(state.sharers, 0)[CORE_W-1:2]] = 1'b1;
-        groups[shr_ptr(state.sharers, 1)[CORE_W-1:2]] = 1'b1;
-        groups[shr_ptr(state.sharers, 2)[CORE_W-1:2]] = 1'b1;
+        groups[shr_ptr(state.sharers, 0) [CORE_W-1:2]] = 1'b1;
+        groups[shr_ptr(state.sharers, 1) [CORE_W-1:2]] = 1'b1;
+        groups[shr_ptr(state.sharers, 2) [CORE_W-1:2]] = 1'b1;
       end
       FMT_COARSE: groups = state.sharers[GROUPS-1:0];
       default: groups = '0;
@@ -391,26 +391,26 @@ package mhn_pkg;
 
   // Add a sharer to a shared or coarse entry
   function automatic state_t shr_add(state_t state, core_id_t core);
-    state_t            next;
-    logic [GROUPS-1:0] groups;
+    state_t              next;
+    logic   [GROUPS-1:0] groups;
     next = state;
     if (shr_covers(state, core)) begin
       return next;
     end
     unique case (state.fmt)
       FMT_SH1: begin
-        next.fmt              = FMT_SH2;
-        next.sharers[11:6]    = core;
+        next.fmt           = FMT_SH2;
+        next.sharers[11:6] = core;
       end
       FMT_SH2: begin
-        next.fmt              = FMT_SH3;
-        next.sharers[17:12]   = core;
+        next.fmt            = FMT_SH3;
+        next.sharers[17:12] = core;
       end
       FMT_SH3: begin
-        next.fmt                    = FMT_COARSE;
-        groups                      = shr_groups(state);
-        groups[core[CORE_W-1:2]]    = 1'b1;
-        next.sharers                = {{(SHR_W - GROUPS) {1'b0}}, groups};
+        next.fmt                 = FMT_COARSE;
+        groups                   = shr_groups(state);
+        groups[core[CORE_W-1:2]] = 1'b1;
+        next.sharers             = {{(SHR_W - GROUPS) {1'b0}}, groups};
       end
       FMT_COARSE: begin
         groups                   = state.sharers[GROUPS-1:0];
@@ -482,9 +482,9 @@ package mhn_pkg;
 
   // Memory read of a flow
   typedef enum logic [1:0] {
-    MRD_NONE     = 2'h0,
-    MRD_DIRECT   = 2'h1,
-    MRD_BUFFERED = 2'h2,
+    MRD_NONE      = 2'h0,
+    MRD_DIRECT    = 2'h1,
+    MRD_BUFFERED  = 2'h2,
     MRD_IF_NODATA = 2'h3
   } mem_read_e;
 
@@ -538,11 +538,11 @@ package mhn_pkg;
     logic     other_ex;
     logic     shared;
 
-    core     = requester[CORE_W-1:0];
-    present  = (prior.fmt != FMT_INV);
-    own_ex   = (prior.fmt == FMT_EX) && (shr_ptr(prior.sharers, 0) == core);
-    other_ex = (prior.fmt == FMT_EX) && !own_ex;
-    shared   = present && (prior.fmt != FMT_EX);
+    core                = requester[CORE_W-1:0];
+    present             = (prior.fmt != FMT_INV);
+    own_ex              = (prior.fmt == FMT_EX) && (shr_ptr(prior.sharers, 0) == core);
+    other_ex            = (prior.fmt == FMT_EX) && !own_ex;
+    shared              = present && (prior.fmt != FMT_EX);
 
     flow.next           = prior;
     flow.snp_op         = SNP_NONE;
@@ -565,9 +565,7 @@ package mhn_pkg;
           flow.mem_read       = MRD_IF_NODATA;
           flow.grant          = ST_SC;
           flow.first_rsp      = RSP1_FWD;
-          flow.next           = shr_add(
-              state_t'{fmt: FMT_SH1, sharers: prior.sharers}, core
-          );
+          flow.next           = shr_add(state_t'{fmt: FMT_SH1, sharers: prior.sharers}, core);
         end else if (shared) begin
           flow.mem_read  = MRD_DIRECT;
           flow.grant     = ST_SC;
@@ -699,15 +697,15 @@ package mhn_pkg;
 
   // Intake to trackers, valid in I1
   typedef struct packed {
-    logic      valid;
-    trk_idx_t  trk;
-    req_op_e   opcode;
-    node_id_t  src_id;
-    txn_id_t   txn_id;
-    line_t     line;
+    logic                  valid;
+    trk_idx_t              trk;
+    req_op_e               opcode;
+    node_id_t              src_id;
+    txn_id_t               txn_id;
+    line_t                 line;
     logic [LINE_OFS_W-1:0] offset;
-    logic [2:0] size;
-    amo_op_e   amo_op;
+    logic [2:0]            size;
+    amo_op_e               amo_op;
   } req_trk_alloc_t;
 
   // Intake response (RetryAck, CreditGrant, error Comp)
@@ -744,12 +742,12 @@ package mhn_pkg;
   } dir_res_e;
 
   typedef struct packed {
-    trk_idx_t trk;
-    dir_res_e result;
-    logic     hit;
-    loc_t     loc;
-    state_t   prior;
-    flow_t    flow;
+    trk_idx_t    trk;
+    dir_res_e    result;
+    logic        hit;
+    loc_t        loc;
+    state_t      prior;
+    flow_t flow;
   } dir_trk_rsp_t;
 
   // Snoop job, one per tracker at most
@@ -780,12 +778,12 @@ package mhn_pkg;
   } dat_evt_e;
 
   typedef struct packed {
-    trk_idx_t                trk;
-    dat_evt_e                kind;
-    cstate_e                 resp;
-    logic                    pass_dirty;
-    logic                    fwded;
-    resp_err_e               err;
+    trk_idx_t  trk;
+    dat_evt_e  kind;
+    cstate_e   resp;
+    logic      pass_dirty;
+    logic      fwded;
+    resp_err_e err;
   } dat_trk_evt_t;
 
   // Buffer line sent on DAT out
@@ -834,19 +832,19 @@ package mhn_pkg;
 
   // Uncorrectable directory entry
   typedef struct packed {
-    set_idx_t             set;
-    logic [WAY_W-1:0]     way;
+    set_idx_t         set;
+    logic [WAY_W-1:0] way;
   } dir_ecc_log_t;
 
   // Error events logged by the registers
   typedef enum logic [2:0] {
-    REQERR_OPCODE   = 3'h0,
-    REQERR_CLASS    = 3'h1,
-    REQERR_SOURCE   = 3'h2,
-    REQERR_ADDRESS  = 3'h3,
-    REQERR_ATOMIC   = 3'h4,
-    REQERR_CREDIT   = 3'h5,
-    REQERR_OFFLINE  = 3'h6
+    REQERR_OPCODE  = 3'h0,
+    REQERR_CLASS   = 3'h1,
+    REQERR_SOURCE  = 3'h2,
+    REQERR_ADDRESS = 3'h3,
+    REQERR_ATOMIC  = 3'h4,
+    REQERR_CREDIT  = 3'h5,
+    REQERR_OFFLINE = 3'h6
   } req_err_e;
 
   typedef struct packed {
@@ -857,9 +855,9 @@ package mhn_pkg;
   } req_err_log_t;
 
   typedef struct packed {
-    logic     is_dat;
-    node_id_t src_id;
-    txn_id_t  txn_id;
+    logic       is_dat;
+    node_id_t   src_id;
+    txn_id_t    txn_id;
     logic [3:0] opcode;
   } unexp_log_t;
 

@@ -5,104 +5,104 @@
 module mhn_top
   import mhn_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Straps
-  input  slice_idx_t              strap_slice_idx,
-  input  node_id_t                strap_node_id,
+    // Straps
+    input slice_idx_t strap_slice_idx,
+    input node_id_t   strap_node_id,
 
-  // REQ in
-  input  logic                    req_in_valid,
-  output logic                    req_in_ready,
-  input  req_flit_t               req_in_flit,
+    // REQ in
+    input  logic      req_in_valid,
+    output logic      req_in_ready,
+    input  req_flit_t req_in_flit,
 
-  // SNP out
-  output logic                    snp_out_valid,
-  input  logic                    snp_out_ready,
-  output snp_flit_t               snp_out_flit,
+    // SNP out
+    output logic      snp_out_valid,
+    input  logic      snp_out_ready,
+    output snp_flit_t snp_out_flit,
 
-  // RSP in
-  input  logic                    rsp_in_valid,
-  output logic                    rsp_in_ready,
-  input  rsp_flit_t               rsp_in_flit,
+    // RSP in
+    input  logic      rsp_in_valid,
+    output logic      rsp_in_ready,
+    input  rsp_flit_t rsp_in_flit,
 
-  // RSP out
-  output logic                    rsp_out_valid,
-  input  logic                    rsp_out_ready,
-  output rsp_flit_t               rsp_out_flit,
+    // RSP out
+    output logic      rsp_out_valid,
+    input  logic      rsp_out_ready,
+    output rsp_flit_t rsp_out_flit,
 
-  // DAT in
-  input  logic                    dat_in_valid,
-  output logic                    dat_in_ready,
-  input  dat_flit_t               dat_in_flit,
+    // DAT in
+    input  logic      dat_in_valid,
+    output logic      dat_in_ready,
+    input  dat_flit_t dat_in_flit,
 
-  // DAT out
-  output logic                    dat_out_valid,
-  input  logic                    dat_out_ready,
-  output dat_flit_t               dat_out_flit,
+    // DAT out
+    output logic      dat_out_valid,
+    input  logic      dat_out_ready,
+    output dat_flit_t dat_out_flit,
 
-  // AXI4 write address
-  output logic                    m_axi_awvalid,
-  input  logic                    m_axi_awready,
-  output logic [AXI_ID_W-1:0]     m_axi_awid,
-  output logic [AXI_ADDR_W-1:0]   m_axi_awaddr,
-  output logic [7:0]              m_axi_awlen,
-  output logic [2:0]              m_axi_awsize,
-  output logic [1:0]              m_axi_awburst,
-  output logic                    m_axi_awlock,
-  output logic [3:0]              m_axi_awcache,
-  output logic [2:0]              m_axi_awprot,
-  output logic [3:0]              m_axi_awqos,
+    // AXI4 write address
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic [           3:0] m_axi_awqos,
 
-  // AXI4 write data
-  output logic                    m_axi_wvalid,
-  input  logic                    m_axi_wready,
-  output logic [AXI_DATA_W-1:0]   m_axi_wdata,
-  output logic [AXI_STRB_W-1:0]   m_axi_wstrb,
-  output logic                    m_axi_wlast,
+    // AXI4 write data
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
 
-  // AXI4 write response
-  input  logic                    m_axi_bvalid,
-  output logic                    m_axi_bready,
-  input  logic [AXI_ID_W-1:0]     m_axi_bid,
-  input  logic [1:0]              m_axi_bresp,
+    // AXI4 write response
+    input  logic                m_axi_bvalid,
+    output logic                m_axi_bready,
+    input  logic [AXI_ID_W-1:0] m_axi_bid,
+    input  logic [         1:0] m_axi_bresp,
 
-  // AXI4 read address
-  output logic                    m_axi_arvalid,
-  input  logic                    m_axi_arready,
-  output logic [AXI_ID_W-1:0]     m_axi_arid,
-  output logic [AXI_ADDR_W-1:0]   m_axi_araddr,
-  output logic [7:0]              m_axi_arlen,
-  output logic [2:0]              m_axi_arsize,
-  output logic [1:0]              m_axi_arburst,
-  output logic                    m_axi_arlock,
-  output logic [3:0]              m_axi_arcache,
-  output logic [2:0]              m_axi_arprot,
-  output logic [3:0]              m_axi_arqos,
+    // AXI4 read address
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic                  m_axi_arlock,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic [           3:0] m_axi_arqos,
 
-  // AXI4 read data
-  input  logic                    m_axi_rvalid,
-  output logic                    m_axi_rready,
-  input  logic [AXI_ID_W-1:0]     m_axi_rid,
-  input  logic [AXI_DATA_W-1:0]   m_axi_rdata,
-  input  logic [1:0]              m_axi_rresp,
-  input  logic                    m_axi_rlast,
+    // AXI4 read data
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
 
-  // APB4 registers
-  input  logic                    apb_psel,
-  input  logic                    apb_penable,
-  input  logic                    apb_pwrite,
-  input  logic [APB_ADDR_W-1:0]   apb_paddr,
-  input  logic [APB_DATA_W-1:0]   apb_pwdata,
-  input  logic [APB_DATA_W/8-1:0] apb_pstrb,
-  input  logic [2:0]              apb_pprot,
-  output logic                    apb_pready,
-  output logic [APB_DATA_W-1:0]   apb_prdata,
-  output logic                    apb_pslverr,
+    // APB4 registers
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    input  logic [  APB_ADDR_W-1:0] apb_paddr,
+    input  logic [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] apb_pstrb,
+    input  logic [             2:0] apb_pprot,
+    output logic                    apb_pready,
+    output logic [  APB_DATA_W-1:0] apb_prdata,
+    output logic                    apb_pslverr,
 
-  // Error interrupt
-  output logic                    irq_err
+    // Error interrupt
+    output logic irq_err
 );
 
   // ==========================================================================
@@ -112,9 +112,9 @@ module mhn_top
   logic rst_n_sync;
 
   mhn_rst_sync u_rst_sync (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .sync_rst_n(rst_n_sync)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sync_rst_n(rst_n_sync)
   );
 
   // ==========================================================================
@@ -122,79 +122,79 @@ module mhn_top
   // ==========================================================================
 
   // Intake
-  logic [NUM_TRK-1:0]     trk_req_free;
-  req_trk_alloc_t         req_trk_alloc;
-  logic                   req_trk_rsp_valid;
-  req_rsp_t               req_trk_rsp;
-  logic                   trk_req_rsp_ready;
+  logic           [  NUM_TRK-1:0] trk_req_free;
+  req_trk_alloc_t                 req_trk_alloc;
+  logic                           req_trk_rsp_valid;
+  req_rsp_t                       req_trk_rsp;
+  logic                           trk_req_rsp_ready;
 
   // Directory port
-  logic                   trk_dir_req_valid;
-  trk_dir_req_t           trk_dir_req;
-  logic                   dir_trk_req_ready;
-  logic                   trk_dir_kill;
-  logic                   dir_trk_rsp_valid;
-  dir_trk_rsp_t           dir_trk_rsp;
-  trk_lock_t              trk_dir_lock     [NUM_TRK];
+  logic                           trk_dir_req_valid;
+  trk_dir_req_t                   trk_dir_req;
+  logic                           dir_trk_req_ready;
+  logic                           trk_dir_kill;
+  logic                           dir_trk_rsp_valid;
+  dir_trk_rsp_t                   dir_trk_rsp;
+  trk_lock_t                      trk_dir_lock          [NUM_TRK];
 
   // Snoop engine
-  logic                   trk_snp_job_valid;
-  trk_snp_job_t           trk_snp_job;
-  logic                   snp_trk_job_ready;
-  logic [SNP_JOB_W:0]     snp_trk_free_jobs;
-  logic                   snp_trk_done_valid;
-  snp_trk_done_t          snp_trk_done;
+  logic                           trk_snp_job_valid;
+  trk_snp_job_t                   trk_snp_job;
+  logic                           snp_trk_job_ready;
+  logic           [  SNP_JOB_W:0] snp_trk_free_jobs;
+  logic                           snp_trk_done_valid;
+  snp_trk_done_t                  snp_trk_done;
 
   // Data buffer
-  logic                   trk_dat_alloc_valid;
-  trk_idx_t               trk_dat_alloc_trk;
-  logic                   dat_trk_alloc_ready;
-  logic [DATBUF_W-1:0]    dat_trk_alloc_line;
-  logic                   trk_dat_send_valid;
-  trk_dat_send_t          trk_dat_send;
-  logic                   dat_trk_send_ready;
-  logic                   trk_dat_free_valid;
-  logic [DATBUF_W-1:0]    trk_dat_free_line;
-  logic                   dat_trk_evt_valid;
-  dat_trk_evt_t           dat_trk_evt;
-  trk_idx_t               dat_trk_rid;
-  trk_dat_rhdr_t          trk_dat_rhdr;
+  logic                           trk_dat_alloc_valid;
+  trk_idx_t                       trk_dat_alloc_trk;
+  logic                           dat_trk_alloc_ready;
+  logic           [ DATBUF_W-1:0] dat_trk_alloc_line;
+  logic                           trk_dat_send_valid;
+  trk_dat_send_t                  trk_dat_send;
+  logic                           dat_trk_send_ready;
+  logic                           trk_dat_free_valid;
+  logic           [ DATBUF_W-1:0] trk_dat_free_line;
+  logic                           dat_trk_evt_valid;
+  dat_trk_evt_t                   dat_trk_evt;
+  trk_idx_t                       dat_trk_rid;
+  trk_dat_rhdr_t                  trk_dat_rhdr;
 
   // Memory
-  logic                   trk_axi_ar_valid;
-  trk_axi_ar_t            trk_axi_ar;
-  logic                   axi_trk_ar_ready;
-  logic                   trk_axi_aw_valid;
-  trk_axi_aw_t            trk_axi_aw;
-  logic                   axi_trk_aw_ready;
-  logic                   axi_trk_b_valid;
-  axi_trk_b_t             axi_trk_b;
-  logic                   axi_dat_wq_valid;
-  logic [DATBUF_W-1:0]    axi_dat_wq_line;
+  logic                           trk_axi_ar_valid;
+  trk_axi_ar_t                    trk_axi_ar;
+  logic                           axi_trk_ar_ready;
+  logic                           trk_axi_aw_valid;
+  trk_axi_aw_t                    trk_axi_aw;
+  logic                           axi_trk_aw_ready;
+  logic                           axi_trk_b_valid;
+  axi_trk_b_t                     axi_trk_b;
+  logic                           axi_dat_wq_valid;
+  logic           [ DATBUF_W-1:0] axi_dat_wq_line;
 
   // Registers and events
-  logic                   csr_req_open;
-  logic [NUM_CORES-1:0]   csr_offline_mask;
-  logic                   csr_dir_victim_enable;
-  logic                   req_csr_accept;
-  logic                   req_csr_retry;
-  logic                   req_csr_err_valid;
-  req_err_log_t           req_csr_err;
-  logic                   trk_csr_unexp_valid;
-  unexp_log_t             trk_csr_unexp;
-  logic                   snp_csr_unexp_valid;
-  unexp_log_t             snp_csr_unexp;
-  logic                   dat_csr_unexp_valid;
-  unexp_log_t             dat_csr_unexp;
-  logic                   axi_csr_werr_valid;
-  pa_t                    axi_csr_werr_addr;
-  logic [1:0]             axi_csr_werr_resp;
-  logic                   dir_csr_scrub_done;
-  logic                   dir_csr_ecc_valid;
-  dir_ecc_log_t           dir_csr_ecc;
-  logic [TRK_W:0]         trk_csr_active;
+  logic                           csr_req_open;
+  logic           [NUM_CORES-1:0] csr_offline_mask;
+  logic                           csr_dir_victim_enable;
+  logic                           req_csr_accept;
+  logic                           req_csr_retry;
+  logic                           req_csr_err_valid;
+  req_err_log_t                   req_csr_err;
+  logic                           trk_csr_unexp_valid;
+  unexp_log_t                     trk_csr_unexp;
+  logic                           snp_csr_unexp_valid;
+  unexp_log_t                     snp_csr_unexp;
+  logic                           dat_csr_unexp_valid;
+  unexp_log_t                     dat_csr_unexp;
+  logic                           axi_csr_werr_valid;
+  pa_t                            axi_csr_werr_addr;
+  logic           [          1:0] axi_csr_werr_resp;
+  logic                           dir_csr_scrub_done;
+  logic                           dir_csr_ecc_valid;
+  dir_ecc_log_t                   dir_csr_ecc;
+  logic           [      TRK_W:0] trk_csr_active;
 
-  logic rsp_in_fire;
+  logic                           rsp_in_fire;
 
   assign rsp_in_fire = rsp_in_valid & rsp_in_ready;
 
@@ -203,24 +203,24 @@ module mhn_top
   // ==========================================================================
 
   mhn_req_in u_req_in (
-    .clk              (clk),
-    .rst_n            (rst_n_sync),
-    .strap_slice_idx  (strap_slice_idx),
-    .strap_node_id    (strap_node_id),
-    .req_in_valid     (req_in_valid),
-    .req_in_ready     (req_in_ready),
-    .req_in_flit      (req_in_flit),
-    .csr_req_open     (csr_req_open),
-    .csr_offline_mask (csr_offline_mask),
-    .trk_req_free     (trk_req_free),
-    .req_trk_alloc    (req_trk_alloc),
-    .req_trk_rsp_valid(req_trk_rsp_valid),
-    .req_trk_rsp      (req_trk_rsp),
-    .trk_req_rsp_ready(trk_req_rsp_ready),
-    .req_csr_accept   (req_csr_accept),
-    .req_csr_retry    (req_csr_retry),
-    .req_csr_err_valid(req_csr_err_valid),
-    .req_csr_err      (req_csr_err)
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .strap_slice_idx  (strap_slice_idx),
+      .strap_node_id    (strap_node_id),
+      .req_in_valid     (req_in_valid),
+      .req_in_ready     (req_in_ready),
+      .req_in_flit      (req_in_flit),
+      .csr_req_open     (csr_req_open),
+      .csr_offline_mask (csr_offline_mask),
+      .trk_req_free     (trk_req_free),
+      .req_trk_alloc    (req_trk_alloc),
+      .req_trk_rsp_valid(req_trk_rsp_valid),
+      .req_trk_rsp      (req_trk_rsp),
+      .trk_req_rsp_ready(trk_req_rsp_ready),
+      .req_csr_accept   (req_csr_accept),
+      .req_csr_retry    (req_csr_retry),
+      .req_csr_err_valid(req_csr_err_valid),
+      .req_csr_err      (req_csr_err)
   );
 
   // ==========================================================================
@@ -228,57 +228,57 @@ module mhn_top
   // ==========================================================================
 
   mhn_trk u_trk (
-    .clk                (clk),
-    .rst_n              (rst_n_sync),
-    .strap_node_id      (strap_node_id),
-    .req_trk_alloc      (req_trk_alloc),
-    .trk_req_free       (trk_req_free),
-    .req_trk_rsp_valid  (req_trk_rsp_valid),
-    .req_trk_rsp        (req_trk_rsp),
-    .trk_req_rsp_ready  (trk_req_rsp_ready),
-    .rsp_out_valid      (rsp_out_valid),
-    .rsp_out_ready      (rsp_out_ready),
-    .rsp_out_flit       (rsp_out_flit),
-    .rsp_in_valid       (rsp_in_valid),
-    .rsp_in_ready       (rsp_in_ready),
-    .rsp_in_flit        (rsp_in_flit),
-    .trk_dir_req_valid  (trk_dir_req_valid),
-    .trk_dir_req        (trk_dir_req),
-    .dir_trk_req_ready  (dir_trk_req_ready),
-    .trk_dir_kill       (trk_dir_kill),
-    .dir_trk_rsp_valid  (dir_trk_rsp_valid),
-    .dir_trk_rsp        (dir_trk_rsp),
-    .trk_dir_lock       (trk_dir_lock),
-    .trk_snp_job_valid  (trk_snp_job_valid),
-    .trk_snp_job        (trk_snp_job),
-    .snp_trk_job_ready  (snp_trk_job_ready),
-    .snp_trk_free_jobs  (snp_trk_free_jobs),
-    .snp_trk_done_valid (snp_trk_done_valid),
-    .snp_trk_done       (snp_trk_done),
-    .trk_dat_alloc_valid(trk_dat_alloc_valid),
-    .trk_dat_alloc_trk  (trk_dat_alloc_trk),
-    .dat_trk_alloc_ready(dat_trk_alloc_ready),
-    .dat_trk_alloc_line (dat_trk_alloc_line),
-    .trk_dat_send_valid (trk_dat_send_valid),
-    .trk_dat_send       (trk_dat_send),
-    .dat_trk_send_ready (dat_trk_send_ready),
-    .trk_dat_free_valid (trk_dat_free_valid),
-    .trk_dat_free_line  (trk_dat_free_line),
-    .dat_trk_evt_valid  (dat_trk_evt_valid),
-    .dat_trk_evt        (dat_trk_evt),
-    .dat_trk_rid        (dat_trk_rid),
-    .trk_dat_rhdr       (trk_dat_rhdr),
-    .trk_axi_ar_valid   (trk_axi_ar_valid),
-    .trk_axi_ar         (trk_axi_ar),
-    .axi_trk_ar_ready   (axi_trk_ar_ready),
-    .trk_axi_aw_valid   (trk_axi_aw_valid),
-    .trk_axi_aw         (trk_axi_aw),
-    .axi_trk_aw_ready   (axi_trk_aw_ready),
-    .axi_trk_b_valid    (axi_trk_b_valid),
-    .axi_trk_b          (axi_trk_b),
-    .trk_csr_unexp_valid(trk_csr_unexp_valid),
-    .trk_csr_unexp      (trk_csr_unexp),
-    .trk_csr_active     (trk_csr_active)
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .strap_node_id      (strap_node_id),
+      .req_trk_alloc      (req_trk_alloc),
+      .trk_req_free       (trk_req_free),
+      .req_trk_rsp_valid  (req_trk_rsp_valid),
+      .req_trk_rsp        (req_trk_rsp),
+      .trk_req_rsp_ready  (trk_req_rsp_ready),
+      .rsp_out_valid      (rsp_out_valid),
+      .rsp_out_ready      (rsp_out_ready),
+      .rsp_out_flit       (rsp_out_flit),
+      .rsp_in_valid       (rsp_in_valid),
+      .rsp_in_ready       (rsp_in_ready),
+      .rsp_in_flit        (rsp_in_flit),
+      .trk_dir_req_valid  (trk_dir_req_valid),
+      .trk_dir_req        (trk_dir_req),
+      .dir_trk_req_ready  (dir_trk_req_ready),
+      .trk_dir_kill       (trk_dir_kill),
+      .dir_trk_rsp_valid  (dir_trk_rsp_valid),
+      .dir_trk_rsp        (dir_trk_rsp),
+      .trk_dir_lock       (trk_dir_lock),
+      .trk_snp_job_valid  (trk_snp_job_valid),
+      .trk_snp_job        (trk_snp_job),
+      .snp_trk_job_ready  (snp_trk_job_ready),
+      .snp_trk_free_jobs  (snp_trk_free_jobs),
+      .snp_trk_done_valid (snp_trk_done_valid),
+      .snp_trk_done       (snp_trk_done),
+      .trk_dat_alloc_valid(trk_dat_alloc_valid),
+      .trk_dat_alloc_trk  (trk_dat_alloc_trk),
+      .dat_trk_alloc_ready(dat_trk_alloc_ready),
+      .dat_trk_alloc_line (dat_trk_alloc_line),
+      .trk_dat_send_valid (trk_dat_send_valid),
+      .trk_dat_send       (trk_dat_send),
+      .dat_trk_send_ready (dat_trk_send_ready),
+      .trk_dat_free_valid (trk_dat_free_valid),
+      .trk_dat_free_line  (trk_dat_free_line),
+      .dat_trk_evt_valid  (dat_trk_evt_valid),
+      .dat_trk_evt        (dat_trk_evt),
+      .dat_trk_rid        (dat_trk_rid),
+      .trk_dat_rhdr       (trk_dat_rhdr),
+      .trk_axi_ar_valid   (trk_axi_ar_valid),
+      .trk_axi_ar         (trk_axi_ar),
+      .axi_trk_ar_ready   (axi_trk_ar_ready),
+      .trk_axi_aw_valid   (trk_axi_aw_valid),
+      .trk_axi_aw         (trk_axi_aw),
+      .axi_trk_aw_ready   (axi_trk_aw_ready),
+      .axi_trk_b_valid    (axi_trk_b_valid),
+      .axi_trk_b          (axi_trk_b),
+      .trk_csr_unexp_valid(trk_csr_unexp_valid),
+      .trk_csr_unexp      (trk_csr_unexp),
+      .trk_csr_active     (trk_csr_active)
   );
 
   // ==========================================================================
@@ -286,19 +286,19 @@ module mhn_top
   // ==========================================================================
 
   mhn_dir u_dir (
-    .clk                  (clk),
-    .rst_n                (rst_n_sync),
-    .trk_dir_req_valid    (trk_dir_req_valid),
-    .trk_dir_req          (trk_dir_req),
-    .dir_trk_req_ready    (dir_trk_req_ready),
-    .trk_dir_kill         (trk_dir_kill),
-    .dir_trk_rsp_valid    (dir_trk_rsp_valid),
-    .dir_trk_rsp          (dir_trk_rsp),
-    .trk_dir_lock         (trk_dir_lock),
-    .csr_dir_victim_enable(csr_dir_victim_enable),
-    .dir_csr_scrub_done   (dir_csr_scrub_done),
-    .dir_csr_ecc_valid    (dir_csr_ecc_valid),
-    .dir_csr_ecc          (dir_csr_ecc)
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .trk_dir_req_valid    (trk_dir_req_valid),
+      .trk_dir_req          (trk_dir_req),
+      .dir_trk_req_ready    (dir_trk_req_ready),
+      .trk_dir_kill         (trk_dir_kill),
+      .dir_trk_rsp_valid    (dir_trk_rsp_valid),
+      .dir_trk_rsp          (dir_trk_rsp),
+      .trk_dir_lock         (trk_dir_lock),
+      .csr_dir_victim_enable(csr_dir_victim_enable),
+      .dir_csr_scrub_done   (dir_csr_scrub_done),
+      .dir_csr_ecc_valid    (dir_csr_ecc_valid),
+      .dir_csr_ecc          (dir_csr_ecc)
   );
 
   // ==========================================================================
@@ -306,26 +306,26 @@ module mhn_top
   // ==========================================================================
 
   mhn_snp u_snp (
-    .clk                (clk),
-    .rst_n              (rst_n_sync),
-    .strap_slice_idx    (strap_slice_idx),
-    .strap_node_id      (strap_node_id),
-    .trk_snp_job_valid  (trk_snp_job_valid),
-    .trk_snp_job        (trk_snp_job),
-    .snp_trk_job_ready  (snp_trk_job_ready),
-    .snp_trk_free_jobs  (snp_trk_free_jobs),
-    .snp_out_valid      (snp_out_valid),
-    .snp_out_ready      (snp_out_ready),
-    .snp_out_flit       (snp_out_flit),
-    .rsp_in_valid       (rsp_in_fire),
-    .rsp_in_flit        (rsp_in_flit),
-    .dat_trk_evt_valid  (dat_trk_evt_valid),
-    .dat_trk_evt        (dat_trk_evt),
-    .snp_trk_done_valid (snp_trk_done_valid),
-    .snp_trk_done       (snp_trk_done),
-    .csr_offline_mask   (csr_offline_mask),
-    .snp_csr_unexp_valid(snp_csr_unexp_valid),
-    .snp_csr_unexp      (snp_csr_unexp)
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .strap_slice_idx    (strap_slice_idx),
+      .strap_node_id      (strap_node_id),
+      .trk_snp_job_valid  (trk_snp_job_valid),
+      .trk_snp_job        (trk_snp_job),
+      .snp_trk_job_ready  (snp_trk_job_ready),
+      .snp_trk_free_jobs  (snp_trk_free_jobs),
+      .snp_out_valid      (snp_out_valid),
+      .snp_out_ready      (snp_out_ready),
+      .snp_out_flit       (snp_out_flit),
+      .rsp_in_valid       (rsp_in_fire),
+      .rsp_in_flit        (rsp_in_flit),
+      .dat_trk_evt_valid  (dat_trk_evt_valid),
+      .dat_trk_evt        (dat_trk_evt),
+      .snp_trk_done_valid (snp_trk_done_valid),
+      .snp_trk_done       (snp_trk_done),
+      .csr_offline_mask   (csr_offline_mask),
+      .snp_csr_unexp_valid(snp_csr_unexp_valid),
+      .snp_csr_unexp      (snp_csr_unexp)
   );
 
   // ==========================================================================
@@ -333,43 +333,43 @@ module mhn_top
   // ==========================================================================
 
   mhn_dat u_dat (
-    .clk                (clk),
-    .rst_n              (rst_n_sync),
-    .strap_node_id      (strap_node_id),
-    .dat_in_valid       (dat_in_valid),
-    .dat_in_ready       (dat_in_ready),
-    .dat_in_flit        (dat_in_flit),
-    .dat_out_valid      (dat_out_valid),
-    .dat_out_ready      (dat_out_ready),
-    .dat_out_flit       (dat_out_flit),
-    .m_axi_rvalid       (m_axi_rvalid),
-    .m_axi_rready       (m_axi_rready),
-    .m_axi_rid          (m_axi_rid),
-    .m_axi_rdata        (m_axi_rdata),
-    .m_axi_rresp        (m_axi_rresp),
-    .m_axi_rlast        (m_axi_rlast),
-    .m_axi_wvalid       (m_axi_wvalid),
-    .m_axi_wready       (m_axi_wready),
-    .m_axi_wdata        (m_axi_wdata),
-    .m_axi_wstrb        (m_axi_wstrb),
-    .m_axi_wlast        (m_axi_wlast),
-    .trk_dat_alloc_valid(trk_dat_alloc_valid),
-    .trk_dat_alloc_trk  (trk_dat_alloc_trk),
-    .dat_trk_alloc_ready(dat_trk_alloc_ready),
-    .dat_trk_alloc_line (dat_trk_alloc_line),
-    .trk_dat_send_valid (trk_dat_send_valid),
-    .trk_dat_send       (trk_dat_send),
-    .dat_trk_send_ready (dat_trk_send_ready),
-    .trk_dat_free_valid (trk_dat_free_valid),
-    .trk_dat_free_line  (trk_dat_free_line),
-    .dat_trk_evt_valid  (dat_trk_evt_valid),
-    .dat_trk_evt        (dat_trk_evt),
-    .dat_trk_rid        (dat_trk_rid),
-    .trk_dat_rhdr       (trk_dat_rhdr),
-    .axi_dat_wq_valid   (axi_dat_wq_valid),
-    .axi_dat_wq_line    (axi_dat_wq_line),
-    .dat_csr_unexp_valid(dat_csr_unexp_valid),
-    .dat_csr_unexp      (dat_csr_unexp)
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .strap_node_id      (strap_node_id),
+      .dat_in_valid       (dat_in_valid),
+      .dat_in_ready       (dat_in_ready),
+      .dat_in_flit        (dat_in_flit),
+      .dat_out_valid      (dat_out_valid),
+      .dat_out_ready      (dat_out_ready),
+      .dat_out_flit       (dat_out_flit),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .trk_dat_alloc_valid(trk_dat_alloc_valid),
+      .trk_dat_alloc_trk  (trk_dat_alloc_trk),
+      .dat_trk_alloc_ready(dat_trk_alloc_ready),
+      .dat_trk_alloc_line (dat_trk_alloc_line),
+      .trk_dat_send_valid (trk_dat_send_valid),
+      .trk_dat_send       (trk_dat_send),
+      .dat_trk_send_ready (dat_trk_send_ready),
+      .trk_dat_free_valid (trk_dat_free_valid),
+      .trk_dat_free_line  (trk_dat_free_line),
+      .dat_trk_evt_valid  (dat_trk_evt_valid),
+      .dat_trk_evt        (dat_trk_evt),
+      .dat_trk_rid        (dat_trk_rid),
+      .trk_dat_rhdr       (trk_dat_rhdr),
+      .axi_dat_wq_valid   (axi_dat_wq_valid),
+      .axi_dat_wq_line    (axi_dat_wq_line),
+      .dat_csr_unexp_valid(dat_csr_unexp_valid),
+      .dat_csr_unexp      (dat_csr_unexp)
   );
 
   // ==========================================================================
@@ -377,48 +377,48 @@ module mhn_top
   // ==========================================================================
 
   mhn_axi u_axi (
-    .clk               (clk),
-    .rst_n             (rst_n_sync),
-    .strap_slice_idx   (strap_slice_idx),
-    .m_axi_awvalid     (m_axi_awvalid),
-    .m_axi_awready     (m_axi_awready),
-    .m_axi_awid        (m_axi_awid),
-    .m_axi_awaddr      (m_axi_awaddr),
-    .m_axi_awlen       (m_axi_awlen),
-    .m_axi_awsize      (m_axi_awsize),
-    .m_axi_awburst     (m_axi_awburst),
-    .m_axi_awlock      (m_axi_awlock),
-    .m_axi_awcache     (m_axi_awcache),
-    .m_axi_awprot      (m_axi_awprot),
-    .m_axi_awqos       (m_axi_awqos),
-    .m_axi_bvalid      (m_axi_bvalid),
-    .m_axi_bready      (m_axi_bready),
-    .m_axi_bid         (m_axi_bid),
-    .m_axi_bresp       (m_axi_bresp),
-    .m_axi_arvalid     (m_axi_arvalid),
-    .m_axi_arready     (m_axi_arready),
-    .m_axi_arid        (m_axi_arid),
-    .m_axi_araddr      (m_axi_araddr),
-    .m_axi_arlen       (m_axi_arlen),
-    .m_axi_arsize      (m_axi_arsize),
-    .m_axi_arburst     (m_axi_arburst),
-    .m_axi_arlock      (m_axi_arlock),
-    .m_axi_arcache     (m_axi_arcache),
-    .m_axi_arprot      (m_axi_arprot),
-    .m_axi_arqos       (m_axi_arqos),
-    .trk_axi_ar_valid  (trk_axi_ar_valid),
-    .trk_axi_ar        (trk_axi_ar),
-    .axi_trk_ar_ready  (axi_trk_ar_ready),
-    .trk_axi_aw_valid  (trk_axi_aw_valid),
-    .trk_axi_aw        (trk_axi_aw),
-    .axi_trk_aw_ready  (axi_trk_aw_ready),
-    .axi_trk_b_valid   (axi_trk_b_valid),
-    .axi_trk_b         (axi_trk_b),
-    .axi_dat_wq_valid  (axi_dat_wq_valid),
-    .axi_dat_wq_line   (axi_dat_wq_line),
-    .axi_csr_werr_valid(axi_csr_werr_valid),
-    .axi_csr_werr_addr (axi_csr_werr_addr),
-    .axi_csr_werr_resp (axi_csr_werr_resp)
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .strap_slice_idx   (strap_slice_idx),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awlock      (m_axi_awlock),
+      .m_axi_awcache     (m_axi_awcache),
+      .m_axi_awprot      (m_axi_awprot),
+      .m_axi_awqos       (m_axi_awqos),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arlock      (m_axi_arlock),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .m_axi_arqos       (m_axi_arqos),
+      .trk_axi_ar_valid  (trk_axi_ar_valid),
+      .trk_axi_ar        (trk_axi_ar),
+      .axi_trk_ar_ready  (axi_trk_ar_ready),
+      .trk_axi_aw_valid  (trk_axi_aw_valid),
+      .trk_axi_aw        (trk_axi_aw),
+      .axi_trk_aw_ready  (axi_trk_aw_ready),
+      .axi_trk_b_valid   (axi_trk_b_valid),
+      .axi_trk_b         (axi_trk_b),
+      .axi_dat_wq_valid  (axi_dat_wq_valid),
+      .axi_dat_wq_line   (axi_dat_wq_line),
+      .axi_csr_werr_valid(axi_csr_werr_valid),
+      .axi_csr_werr_addr (axi_csr_werr_addr),
+      .axi_csr_werr_resp (axi_csr_werr_resp)
   );
 
   // ==========================================================================
@@ -426,41 +426,41 @@ module mhn_top
   // ==========================================================================
 
   mhn_csr u_csr (
-    .clk                  (clk),
-    .rst_n                (rst_n_sync),
-    .strap_slice_idx      (strap_slice_idx),
-    .strap_node_id        (strap_node_id),
-    .apb_psel             (apb_psel),
-    .apb_penable          (apb_penable),
-    .apb_pwrite           (apb_pwrite),
-    .apb_paddr            (apb_paddr),
-    .apb_pwdata           (apb_pwdata),
-    .apb_pstrb            (apb_pstrb),
-    .apb_pprot            (apb_pprot),
-    .apb_pready           (apb_pready),
-    .apb_prdata           (apb_prdata),
-    .apb_pslverr          (apb_pslverr),
-    .irq_err              (irq_err),
-    .csr_req_open         (csr_req_open),
-    .csr_offline_mask     (csr_offline_mask),
-    .csr_dir_victim_enable(csr_dir_victim_enable),
-    .req_csr_accept       (req_csr_accept),
-    .req_csr_retry        (req_csr_retry),
-    .req_csr_err_valid    (req_csr_err_valid),
-    .req_csr_err          (req_csr_err),
-    .trk_csr_unexp_valid  (trk_csr_unexp_valid),
-    .trk_csr_unexp        (trk_csr_unexp),
-    .snp_csr_unexp_valid  (snp_csr_unexp_valid),
-    .snp_csr_unexp        (snp_csr_unexp),
-    .dat_csr_unexp_valid  (dat_csr_unexp_valid),
-    .dat_csr_unexp        (dat_csr_unexp),
-    .axi_csr_werr_valid   (axi_csr_werr_valid),
-    .axi_csr_werr_addr    (axi_csr_werr_addr),
-    .axi_csr_werr_resp    (axi_csr_werr_resp),
-    .dir_csr_scrub_done   (dir_csr_scrub_done),
-    .dir_csr_ecc_valid    (dir_csr_ecc_valid),
-    .dir_csr_ecc          (dir_csr_ecc),
-    .trk_csr_active       (trk_csr_active)
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .strap_slice_idx      (strap_slice_idx),
+      .strap_node_id        (strap_node_id),
+      .apb_psel             (apb_psel),
+      .apb_penable          (apb_penable),
+      .apb_pwrite           (apb_pwrite),
+      .apb_paddr            (apb_paddr),
+      .apb_pwdata           (apb_pwdata),
+      .apb_pstrb            (apb_pstrb),
+      .apb_pprot            (apb_pprot),
+      .apb_pready           (apb_pready),
+      .apb_prdata           (apb_prdata),
+      .apb_pslverr          (apb_pslverr),
+      .irq_err              (irq_err),
+      .csr_req_open         (csr_req_open),
+      .csr_offline_mask     (csr_offline_mask),
+      .csr_dir_victim_enable(csr_dir_victim_enable),
+      .req_csr_accept       (req_csr_accept),
+      .req_csr_retry        (req_csr_retry),
+      .req_csr_err_valid    (req_csr_err_valid),
+      .req_csr_err          (req_csr_err),
+      .trk_csr_unexp_valid  (trk_csr_unexp_valid),
+      .trk_csr_unexp        (trk_csr_unexp),
+      .snp_csr_unexp_valid  (snp_csr_unexp_valid),
+      .snp_csr_unexp        (snp_csr_unexp),
+      .dat_csr_unexp_valid  (dat_csr_unexp_valid),
+      .dat_csr_unexp        (dat_csr_unexp),
+      .axi_csr_werr_valid   (axi_csr_werr_valid),
+      .axi_csr_werr_addr    (axi_csr_werr_addr),
+      .axi_csr_werr_resp    (axi_csr_werr_resp),
+      .dir_csr_scrub_done   (dir_csr_scrub_done),
+      .dir_csr_ecc_valid    (dir_csr_ecc_valid),
+      .dir_csr_ecc          (dir_csr_ecc),
+      .trk_csr_active       (trk_csr_active)
   );
 
 endmodule
