@@ -6,8 +6,8 @@ Malkoha-HN Microarchitecture: Unit Interfaces
 ==========
 
 The slice is one clock domain. ``mhn_top`` synchronizes the reset through ``mhn_rst_sync`` and wires
-seven units by name: ``mhn_req_in``, ``mhn_trk`` (which contains ``mhn_haz``), ``mhn_dir``,
-``mhn_snp``, ``mhn_dat``, ``mhn_axi`` and ``mhn_csr``. The types of every net below are declared in
+seven units by name: ``mhn_req_in``, ``mhn_trk`` (which contains ``mhn_haz`` and ``mhn_binv``),
+``mhn_dir`` (which contains ``mhn_vic``), ``mhn_snp``, ``mhn_dat``, ``mhn_axi`` and ``mhn_csr``. The types of every net below are declared in
 ``mhn_pkg``. This document defines the unit boundaries. The behaviour seen at the slice ports is
 defined in the specification (Malkoha-HN Interface Specification).
 
@@ -54,26 +54,80 @@ the request chained behind another on the same line.
 ``dir_trk_rsp`` is a pulse in D3, exactly once for every operation that was not cancelled. Its
 ``result`` is one of:
 
-============== =====================================================================================
-Result         Meaning
-============== =====================================================================================
-DIR_RES_DONE   The flow in ``flow`` was decided and its new state will be written in D4. ``loc`` is
-               where the line now lives (``loc.valid`` is low when the new state is INV).
-               ``prior`` is the state before the update (INV on a miss).
-DIR_RES_PARK   A miss found no eligible way. Nothing is written. The tracker must request the
-               lookup again after a way lock is released or a tracker completes.
-DIR_RES_WAIT   The line is pinned by a back-invalidation. Nothing is written. The tracker requests
-               the lookup again when the pin is released.
-============== =====================================================================================
+================ ===================================================================================
+Result           Meaning
+================ ===================================================================================
+DIR_RES_DONE     The flow in ``flow`` was decided and its new state will be written. ``loc`` is
+                 where the line now lives, a way or a victim entry (``loc.valid`` is low when the
+                 new state is INV). ``prior`` is the state before the update (INV on a miss), and
+                 ``vic_hit`` is high when it came from a victim entry.
+DIR_RES_PARK     The operation needs a free victim entry and none is free. Nothing is written.
+                 With ``binv_owner`` high, a back-invalidation was started for this tracker
+                 (slot ``slot``) and the tracker waits for the CLEARED response that names it as
+                 owner. With ``binv_owner`` low, none could start, and the tracker requests the
+                 lookup again after the next wake event (a tracker with a lock completes, or a
+                 CLEARED response frees a slot).
+DIR_RES_WAIT     The line hits a draining victim entry or a pinned way. Nothing is written. The
+                 tracker requests the lookup again after the CLEARED response of slot ``slot``.
+DIR_RES_CLEARED  Answer to a clear operation. The location ``loc`` of slot ``slot`` is free. With
+                 ``owner_valid`` high it is kept for tracker ``trk``, which holds it as its lock
+                 from the next cycle and replays.
+================ ===================================================================================
 
 ``flow`` is ``mhn_pkg::flow_decode(opcode, prior, src_id)``, the single flow table of the slice.
+Replays (after PARK, WAIT or CLEARED) and clear operations go ahead of new lookups at the port,
+clears first.
 
 ``trk_dir_lock[i]`` is registered in ``mhn_trk``. It holds tracker i's location and set from the
-cycle after its DONE response until the cycle after it completes. The directory builds its lock
-mask in D2 from every entry whose set matches.
+cycle after its DONE or CLEARED response until the cycle after it completes or its next DONE
+response moves it. The directory builds its way and victim-entry lock masks in D1 from every entry
+whose set matches, leaving out the lock of the operation's own tracker, so a tracker may use the
+location kept for it. A lock on a free way or free victim entry keeps it from every other
+operation. The directory also counts as its own claims the decisions of earlier operations whose
+locks are not yet visible in ``trk_dir_lock``.
+
+3.1 Victim directory and back-invalidation
+------------------------------------------
+
+``mhn_vic`` is inside ``mhn_dir``. Its entries are the unpacked array ``entry_q`` of
+``vic_entry_t`` (``u_dir.u_vic.entry_q`` in ``mhn_top``), which the testbench reads by hierarchical
+name. Every change to it is decided in D3 and takes effect at the end of that cycle.
+
+``mhn_binv`` is inside ``mhn_trk``. The nets between it and the directory are listed below.
+
+======================== ========= ===============================================================
+Net                      Direction Meaning
+======================== ========= ===============================================================
+``dir_binv_start*``      dir > trk Pulse in D3: start slot ``slot`` on ``line`` at ``loc``, which
+                                   holds ``state``. ``in_place`` is high for a way of the set
+                                   (victim directory disabled) and low for a victim entry, which
+                                   D3 has marked draining. ``owner`` is the parked tracker that
+                                   the freed location is kept for.
+``binv_dir_busy``        trk > dir Registered. Bit s is high from the cycle after the start of
+                                   slot s until the cycle after its CLEARED response.
+``binv_dir_pin[s]``      trk > dir Registered. Location and set of slot s while it is busy. A way
+                                   pinned in place is not eligible, and a lookup that hits it
+                                   gets WAIT with that slot.
+======================== ========= ===============================================================
+
+A slot sends its snoop job (SnpUnique to an EX owner, SnpInvalidate to every other holder), reserves
+a buffer line first when the state is EX, writes dirty snoop data to memory without a BRESP, and
+once every response is in and any write is entered in ``mhn_axi`` it requests a clear operation
+(``op`` DIR_OP_CLEAR with ``slot``, ``loc``, ``line``, and ``trk`` and ``owner_valid`` naming the
+owner). The slot frees at the CLEARED response. Its line is held in ``mhn_haz`` from the start to
+the CLEARED response. A request that arrives for that line while no tracker holds it is chained
+behind the slot and woken by the CLEARED response.
+
+``dir_csr_vic_hit``, ``dir_csr_binv_ovf`` and ``dir_csr_binv_other`` are pulses in D3 for a lookup
+that hits a victim entry, a start on a victim entry, and a start in place.
 
 4 Trackers to snoop engine
 ==========================
+
+Snoop jobs, their results, buffer lines, buffer events and memory writes name an agent
+(``agent_t``): a tracker index, or a back-invalidation slot with the top bit set. A snoop carries
+``agent_snp_txn`` of its agent as TxnID, the tracker index or 64 plus the slot, and a response or
+snoop data finds its agent through ``snp_txn_agent``.
 
 ``snp_trk_free_jobs`` is the registered number of free job slots. ``mhn_trk`` issues a lookup only
 while the number of its operations in D0 to D3, plus jobs it holds for sending, is below that count,
@@ -82,14 +136,14 @@ prior state, the requester and its TxnID. Jobs with ``TGT_NONE`` are never sent.
 
 ``mhn_snp`` expands a job one target per cycle, skips the requester only for ``TGT_ALL_BUT_R``, and
 skips every core in ``csr_offline_mask``. Active jobs are served round-robin. A SNP flit carries
-``txn_id`` = tracker index, ``src_id`` = the slice node ID, the line address rebuilt with the slice
+``txn_id`` = the agent's snoop TxnID, ``src_id`` = the slice node ID, the line address rebuilt with the slice
 index, and for SnpSharedFwd and SnpUniqueFwd ``fwd_nid`` and ``fwd_txn_id`` = requester and its TxnID.
 
-``mhn_snp`` counts responses per tracker: SnpResp and SnpRespFwded from RSP in, and
+``mhn_snp`` counts responses per agent: SnpResp and SnpRespFwded from RSP in, and
 ``dat_trk_evt`` events of kind ``DEV_SNOOP_DATA``. Once the fan-out of a job is finished and every
 snoop sent has its response, ``snp_trk_done`` pulses once with the merged result. A job that reaches
 no target completes with no response. Completions that fall in one cycle are queued. A snoop
-response for a tracker with no outstanding snoop is reported on ``snp_csr_unexp`` and dropped.
+response for an agent with no outstanding snoop is reported on ``snp_csr_unexp`` and dropped.
 
 5 Trackers to data buffer
 =========================
@@ -99,7 +153,7 @@ The table below lists the nets between ``mhn_trk`` and ``mhn_dat``.
 ===================== ========= ==================================================================
 Net                   Direction Meaning
 ===================== ========= ==================================================================
-``trk_dat_alloc*``    trk > dat Reserves a buffer line for tracker ``trk_dat_alloc_trk``. Ready is
+``trk_dat_alloc*``    trk > dat Reserves a buffer line for agent ``trk_dat_alloc_agent``. Ready is
                                 high while a line is free, ``dat_trk_alloc_line`` names it.
 ``dat_trk_evt``       dat > trk Pulse when a whole message (both beats) is in a reserved line:
                                 write data, snoop data, or memory read data. Also read by
@@ -112,8 +166,9 @@ Net                   Direction Meaning
                                 beat that streams to DAT out through the skid register.
 ===================== ========= ==================================================================
 
-DAT in flits and R beats find their line by tracker index: a line is owned by the tracker that
-reserved it, and DAT in carries that index as DBID (write data) or as the snoop TxnID (snoop data).
+DAT in flits find their line by agent: a line is owned by the agent that reserved it, and DAT in
+carries the tracker index as DBID (write data) or the agent's snoop TxnID (snoop data). R beats find
+their line by ARID, the tracker index.
 A line is free once its tracker has given it up and no send or memory write of it is pending.
 A DAT in flit that matches no reserved line is reported on ``dat_csr_unexp`` and dropped.
 
@@ -127,7 +182,7 @@ the line has an outstanding write, until its BRESP.
 means the write is entered: this is the point at which a flow that writes memory may release its
 line. In the same cycle ``mhn_axi`` pushes the buffer line on ``axi_dat_wq``, and AW is issued in
 the order of entry, so W data leaves ``mhn_dat`` in AW order. With ``want_bresp`` set the BRESP
-returns on ``axi_trk_b``. Otherwise a write error is reported on ``axi_csr_werr``.
+returns on ``axi_trk_b`` to the agent that entered the write. Otherwise a write error is reported on ``axi_csr_werr``.
 
 7 Registers
 ===========

@@ -13,25 +13,30 @@ package mhn_pkg;
   localparam int NUM_WAYS = 16;
   localparam int NUM_TRK = 16;
   localparam int NUM_VIC = 16;
+  localparam int NUM_BINV = 8;
 `elsif MHN_CFG_PROOF
   localparam int NUM_SETS = 4;
   localparam int NUM_WAYS = 2;
   localparam int NUM_TRK = 4;
   localparam int NUM_VIC = 4;
+  localparam int NUM_BINV = 2;
 `else
   localparam int NUM_SETS = 2048;
   localparam int NUM_WAYS = 16;
   localparam int NUM_TRK = 64;
   localparam int NUM_VIC = 64;
+  localparam int NUM_BINV = 8;
 `endif
 
   localparam int SET_W = $clog2(NUM_SETS);
   localparam int WAY_W = (NUM_WAYS > 1) ? $clog2(NUM_WAYS) : 1;
   localparam int TRK_W = $clog2(NUM_TRK);
   localparam int VIC_W = $clog2(NUM_VIC);
+  localparam int BINV_W = $clog2(NUM_BINV);
 
-  localparam int NUM_BINV = 8;
-  localparam int BINV_W = 3;
+  // Trackers and back-invalidation slots share the snoop engine, the data
+  // buffer and the write path; an agent index with the top bit set is a slot
+  localparam int AGENT_W = ((TRK_W > BINV_W) ? TRK_W : BINV_W) + 1;
   localparam int NUM_DATBUF = 8;
   localparam int DATBUF_W = 3;
   localparam int NUM_WID = 16;
@@ -60,6 +65,53 @@ package mhn_pkg;
   typedef logic [DBID_W-1:0] dbid_t;
   typedef logic [CORE_W-1:0] core_id_t;
   typedef logic [TRK_W-1:0] trk_idx_t;
+  typedef logic [BINV_W-1:0] binv_idx_t;
+  typedef logic [AGENT_W-1:0] agent_t;
+
+  function automatic agent_t agent_of_trk(trk_idx_t trk);
+    return agent_t'(trk);
+  endfunction
+
+  function automatic agent_t agent_of_binv(binv_idx_t slot);
+    return {1'b1, (AGENT_W - 1)'(slot)};
+  endfunction
+
+  function automatic logic agent_is_binv(agent_t agent);
+    return agent[AGENT_W-1];
+  endfunction
+
+  // Index extractors read only part of their argument by design
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic trk_idx_t agent_trk(agent_t agent);
+    return agent[TRK_W-1:0];
+  endfunction
+
+  function automatic binv_idx_t agent_binv(agent_t agent);
+    return agent[BINV_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Snoop TxnID of an agent: the tracker index, or 64 plus the slot
+  function automatic txn_id_t agent_snp_txn(agent_t agent);
+    if (agent_is_binv(agent)) begin
+      return txn_id_t'(SNP_TXN_BINV_BASE) + txn_id_t'(agent_binv(agent));
+    end
+    return txn_id_t'(agent_trk(agent));
+  endfunction
+
+  // Agent named by a snoop response or snoop data TxnID, and whether any is
+  function automatic logic snp_txn_known(txn_id_t txn);
+    return (txn < txn_id_t'(NUM_TRK)) ||
+        ((txn >= txn_id_t'(SNP_TXN_BINV_BASE)) &&
+         (txn < txn_id_t'(SNP_TXN_BINV_BASE + NUM_BINV)));
+  endfunction
+
+  function automatic agent_t snp_txn_agent(txn_id_t txn);
+    if (txn >= txn_id_t'(SNP_TXN_BINV_BASE)) begin
+      return agent_of_binv(binv_idx_t'(txn - txn_id_t'(SNP_TXN_BINV_BASE)));
+    end
+    return agent_of_trk(trk_idx_t'(txn));
+  endfunction
 
   // ==========================================================================
   // Addresses
@@ -724,35 +776,62 @@ package mhn_pkg;
     DIR_OP_PURGE     = 2'h3
   } dir_op_e;
 
-  // Tracker to directory port
+  // Tracker to directory port. A clear names the slot that completed, the
+  // location it frees and the parked tracker that the location is kept for.
   typedef struct packed {
-    dir_op_e  op;
-    trk_idx_t trk;
-    req_op_e  opcode;
-    node_id_t src_id;
-    line_t    line;
-    logic     replay;
+    dir_op_e   op;
+    trk_idx_t  trk;
+    req_op_e   opcode;
+    node_id_t  src_id;
+    line_t     line;
+    logic      replay;
+    binv_idx_t slot;
+    loc_t      loc;
+    logic      owner_valid;
   } trk_dir_req_t;
 
   // Directory decision of one operation, valid in D3
   typedef enum logic [1:0] {
-    DIR_RES_DONE = 2'h0,
-    DIR_RES_PARK = 2'h1,
-    DIR_RES_WAIT = 2'h2
+    DIR_RES_DONE    = 2'h0,
+    DIR_RES_PARK    = 2'h1,
+    DIR_RES_WAIT    = 2'h2,
+    DIR_RES_CLEARED = 2'h3
   } dir_res_e;
 
   typedef struct packed {
-    trk_idx_t    trk;
-    dir_res_e    result;
-    logic        hit;
-    loc_t        loc;
-    state_t      prior;
-    flow_t flow;
+    trk_idx_t  trk;
+    dir_res_e  result;
+    logic      hit;
+    loc_t      loc;
+    state_t    prior;
+    flow_t     flow;
+    logic      vic_hit;
+    binv_idx_t slot;
+    logic      binv_owner;
+    logic      owner_valid;
   } dir_trk_rsp_t;
 
-  // Snoop job, one per tracker at most
+  // Back-invalidation started by the directory in D3
   typedef struct packed {
-    trk_idx_t trk;
+    binv_idx_t slot;
+    logic      in_place;
+    loc_t      loc;
+    line_t     line;
+    state_t    state;
+    logic      owner_valid;
+    trk_idx_t  owner;
+  } dir_binv_start_t;
+
+  // Line held by a back-invalidation slot, pinned for lookups
+  typedef struct packed {
+    logic     valid;
+    loc_t     loc;
+    set_idx_t set;
+  } binv_pin_t;
+
+  // Snoop job, one per agent at most
+  typedef struct packed {
+    agent_t   agent;
     snp_op_e  snp_op;
     snp_tgt_e snp_tgt;
     state_t   prior;
@@ -761,9 +840,9 @@ package mhn_pkg;
     line_t    line;
   } trk_snp_job_t;
 
-  // Merged snoop result of one tracker
+  // Merged snoop result of one agent
   typedef struct packed {
-    trk_idx_t trk;
+    agent_t   agent;
     logic     any_fwded;
     logic     any_data;
     logic     any_dirty;
@@ -778,7 +857,7 @@ package mhn_pkg;
   } dat_evt_e;
 
   typedef struct packed {
-    trk_idx_t  trk;
+    agent_t    agent;
     dat_evt_e  kind;
     cstate_e   resp;
     logic      pass_dirty;
@@ -813,14 +892,14 @@ package mhn_pkg;
   } trk_axi_ar_t;
 
   typedef struct packed {
-    trk_idx_t            trk;
+    agent_t              agent;
     line_t               line;
     logic [DATBUF_W-1:0] buf_line;
     logic                want_bresp;
   } trk_axi_aw_t;
 
   typedef struct packed {
-    trk_idx_t  trk;
+    agent_t    agent;
     resp_err_e err;
   } axi_trk_b_t;
 
