@@ -78,7 +78,9 @@ DIR_RES_CLEARED  Answer to a clear operation. The location ``loc`` of slot ``slo
 Replays (after PARK, WAIT or CLEARED) and clear operations go ahead of new lookups at the port,
 clears first.
 
-``trk_dir_lock[i]`` is registered in ``mhn_trk``. It holds tracker i's location and set from the
+``trk_dir_lock`` has ``NUM_LOCK`` elements: one per tracker, then one per CompAck entry (section 7.1
+of the slice architecture), whose lock is never an operation's own. ``trk_dir_lock[i]`` is
+registered in ``mhn_trk``. It holds tracker i's location and set from the
 cycle after its DONE or CLEARED response until the cycle after it completes or its next DONE
 response moves it. The directory builds its way and victim-entry lock masks in D1 from every entry
 whose set matches, leaving out the lock of the operation's own tracker, so a tracker may use the

@@ -14,18 +14,21 @@ package mhn_pkg;
   localparam int NUM_TRK = 16;
   localparam int NUM_VIC = 16;
   localparam int NUM_BINV = 8;
+  localparam int NUM_ACK = 8;
 `elsif MHN_CFG_PROOF
   localparam int NUM_SETS = 4;
   localparam int NUM_WAYS = 2;
   localparam int NUM_TRK = 4;
   localparam int NUM_VIC = 4;
   localparam int NUM_BINV = 2;
+  localparam int NUM_ACK = 2;
 `else
   localparam int NUM_SETS = 2048;
   localparam int NUM_WAYS = 16;
   localparam int NUM_TRK = 64;
   localparam int NUM_VIC = 64;
   localparam int NUM_BINV = 8;
+  localparam int NUM_ACK = 16;
 `endif
 
   localparam int SET_W = $clog2(NUM_SETS);
@@ -33,6 +36,10 @@ package mhn_pkg;
   localparam int TRK_W = $clog2(NUM_TRK);
   localparam int VIC_W = $clog2(NUM_VIC);
   localparam int BINV_W = $clog2(NUM_BINV);
+  localparam int ACK_W = $clog2(NUM_ACK);
+
+  // Way locks: the trackers first, then the CompAck entries
+  localparam int NUM_LOCK = NUM_TRK + NUM_ACK;
 
   // Trackers and back-invalidation slots share the snoop engine, the data
   // buffer and the write path; an agent index with the top bit set is a slot
@@ -59,6 +66,9 @@ package mhn_pkg;
 
   // Snoop TxnIDs at or above this value belong to back-invalidation slots
   localparam int SNP_TXN_BINV_BASE = 64;
+
+  // DBIDs at or above this value name CompAck entries
+  localparam int ACK_DBID_BASE = 128;
 
   typedef logic [NODE_W-1:0] node_id_t;
   typedef logic [TXN_W-1:0] txn_id_t;
