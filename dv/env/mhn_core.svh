@@ -88,13 +88,13 @@ class mhn_core;
   mhn_xbar         xbar;
   mhn_scoreboard   sb;
 
-  mhn_cache_line   lines           [line_addr_t];
+  mhn_cache_line   lines             [line_addr_t];
   mhn_core_req     by_txn[int];
-  mhn_core_req     by_line         [line_addr_t];
-  mhn_core_req     retry_queue     [  TB_SLICES] [$];
-  int              credits         [  TB_SLICES];
-  mhn_core_req     directed        [          $];
-  line_addr_t      pool            [          $];
+  mhn_core_req     by_line           [line_addr_t];
+  mhn_core_req     retry_queue       [  TB_SLICES] [$];
+  int              credits           [  TB_SLICES];
+  mhn_core_req     directed          [          $];
+  line_addr_t      pool              [          $];
   mhn_req_item     item;
 
   bit              random_on;
@@ -110,11 +110,14 @@ class mhn_core;
   int unsigned     retry_acks;
   int unsigned     credit_grants;
   int unsigned     snoops;
+  int unsigned     binv_snoops;
+  int unsigned     wb_crossings;
+  int unsigned     binv_wb_crossings;
   int unsigned     stores;
   int unsigned     error_responses;
-  int unsigned     op_count        [   req_op_e];
-  longint unsigned latency_sum     [   req_op_e];
-  int unsigned     latency_count   [   req_op_e];
+  int unsigned     op_count          [   req_op_e];
+  longint unsigned latency_sum       [   req_op_e];
+  int unsigned     latency_count     [   req_op_e];
 
   function new(int id, mhn_cfg cfg, mhn_xbar xbar, mhn_scoreboard sb);
     this.id   = id;
@@ -735,8 +738,14 @@ class mhn_core;
       writeback = by_line[line];
       state     = writeback.wb_resp == ST_UD ? CS_M : CS_S;
       data      = writeback.wb_data;
+      wb_crossings++;
     end else if (state != CS_I) begin
       data = lines[line].data;
+    end
+
+    if (flit.txn_id >= SNP_TXN_BINV_BASE) begin
+      binv_snoops++;
+      if (writeback != null) binv_wb_crossings++;
     end
 
     // A forwarding snoop to a line in SC is answered as for UC

@@ -2,10 +2,17 @@
 // mhn_dir_backdoor.sv  Testbench read access to both slice directories
 // ============================================================================
 
-// The row RAM and the victim entries are reached by hierarchical name. The
-// names below follow the directory unit and are the only place that holds them.
+// The row RAM, the victim entries and the busy slots are reached by
+// hierarchical name. The names below follow the directory unit and are the
+// only place that holds them.
 `ifndef MHN_DIR_ROW_RAM
 `define MHN_DIR_ROW_RAM u_dir.u_ram
+`endif
+`ifndef MHN_VIC_ENTRIES
+`define MHN_VIC_ENTRIES u_dir.u_vic.entry_q
+`endif
+`ifndef MHN_BINV_BUSY
+`define MHN_BINV_BUSY u_dir.binv_dir_busy
 `endif
 
 module mhn_dir_backdoor;
@@ -23,20 +30,16 @@ module mhn_dir_backdoor;
     endtask
 
     task read_victim(int slice, int index, output vic_entry_t entry);
-`ifdef MHN_VIC_ENTRIES
       if (slice == 0) entry = tb_mhn.u_slice0.`MHN_VIC_ENTRIES[index];
       else entry = tb_mhn.u_slice1.`MHN_VIC_ENTRIES[index];
-`else
-      entry = '0;
-`endif
     endtask
 
-    function bit victims_visible();
-`ifdef MHN_VIC_ENTRIES
-      return 1'b1;
-`else
-      return 1'b0;
-`endif
+    // Read only for the slot high-water mark of the overflow test
+    function int binv_busy_count(int slice);
+      logic [NUM_BINV-1:0] busy;
+      if (slice == 0) busy = tb_mhn.u_slice0.`MHN_BINV_BUSY;
+      else busy = tb_mhn.u_slice1.`MHN_BINV_BUSY;
+      return $countones(busy);
     endfunction
 
   endclass

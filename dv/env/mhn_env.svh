@@ -17,6 +17,7 @@ class mhn_env;
 
   line_addr_t         pool                [        $];
   int                 pool_sets           [        $];
+  bit                 touched_sets        [TB_SLICES][int];
 
   bit                 in_reset;
   bit                 running;
@@ -46,6 +47,8 @@ class mhn_env;
   bit                 req_open_seen       [TB_SLICES];
   int unsigned        irq_seen            [TB_SLICES];
   int unsigned        max_request_age;
+  bit                 binv_monitor;
+  int                 binv_busy_max       [TB_SLICES];
 
   function new(virtual mhn_port_if vif0, virtual mhn_port_if vif1);
     in_reset = 1'b1;
@@ -179,6 +182,7 @@ class mhn_env;
         req_open_cycle[slice] = mhn_log::cycle;
       end
       if (vif.req_valid && vif.req_ready) begin
+        touched_sets[slice][mhn_addr::set_of(vif.req_flit.addr[47:6])] = 1'b1;
         model.on_req(slice, vif.req_flit);
         req_accepted[slice]++;
         last_req_cycle[slice] = mhn_log::cycle;
@@ -227,6 +231,11 @@ class mhn_env;
       arvalid_before[slice] = vif.arvalid;
       if (mems[slice].sample()) progress();
       if (vif.irq_err) irq_seen[slice]++;
+      if (binv_monitor) begin
+        int busy;
+        busy = dir_access.binv_busy_count(slice);
+        if (busy > binv_busy_max[slice]) binv_busy_max[slice] = busy;
+      end
     end
   endfunction
 
@@ -280,6 +289,7 @@ class mhn_env;
     end
     foreach (responses[index]) begin
       if (is_io_node(responses[index].flit.tgt_id)) begin
+        rule_check.on_rsp_delivered(responses[index].flit);
         ios[responses[index].flit.tgt_id-NUM_CORES].on_rsp(responses[index].flit);
         continue;
       end
@@ -289,6 +299,7 @@ class mhn_env;
     end
     foreach (data[index]) begin
       if (is_io_node(data[index].flit.tgt_id)) begin
+        rule_check.on_dat_delivered(data[index].flit);
         ios[data[index].flit.tgt_id-NUM_CORES].on_dat(data[index].flit);
         continue;
       end
@@ -633,12 +644,18 @@ class mhn_env;
     end
   endfunction
 
-  // Quiescent checks of caches, memory and both directories
+  // Quiescent checks of caches, memory and both directories, over every set
+  // that a request reached since the start, resets included
   task check_quiet();
     pool_sets = pool_sets.unique();
     sb.check_values(mems);
     if (cfg.check_directory) begin
-      for (int slice = 0; slice < TB_SLICES; slice++) sb.check_directory(slice, pool_sets);
+      for (int slice = 0; slice < TB_SLICES; slice++) begin
+        int sets[$];
+        foreach (pool_sets[index]) touched_sets[slice][pool_sets[index]] = 1'b1;
+        foreach (touched_sets[slice][set]) sets.push_back(set);
+        sb.check_directory(slice, sets);
+      end
     end
   endtask
 

@@ -33,8 +33,10 @@ typedef enum int {
 // Address map
 // ----------------------------------------------------------------------------
 
-// Line address is PA[47:6], set PA[21:11], tag PA[47:22]. The slice index is
-// PA[10:6] XOR the 5-bit groups of PA[47:11], the last group zero-extended.
+// Line address is PA[47:6], and the set index is the low SET_W bits of
+// PA[47:11]. The slice index is PA[10:6] XOR the 5-bit groups of PA[47:11],
+// the last group zero-extended. make_pa places the set at PA[21:11], which is
+// also the set of the reduced builds while the set number fits their index.
 class mhn_addr;
 
   static function int fold_upper(bit [47:0] pa);
@@ -78,7 +80,7 @@ class mhn_addr;
   endfunction
 
   static function int set_of(line_addr_t line);
-    return int'(line[15:5]);
+    return int'(line[5+:SET_W]);
   endfunction
 
   static function bit [25:0] tag_of(line_addr_t line);

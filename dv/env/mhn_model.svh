@@ -208,10 +208,11 @@ endclass
 class mhn_model_line;
   line_addr_t   line;
   mhn_dir_entry state;
-  mhn_model_req queue      [$];
-  snoop_seen_t  snoops     [$];
+  mhn_model_req queue       [$];
+  snoop_seen_t  snoops      [$];
   int           binv_slot;
   mhn_dir_entry binv_prior;
+  int           binv_targets[$];
 
   function new(line_addr_t line);
     this.line = line;
@@ -235,6 +236,14 @@ class mhn_model;
   int            snoops_open       [  TB_SLICES] [SNP_TXN_BINV_BASE];
   line_addr_t    snoop_line        [  TB_SLICES] [SNP_TXN_BINV_BASE];
   int            snoop_data_flits  [  TB_SLICES] [SNP_TXN_BINV_BASE];
+
+  // Back-invalidation slots: snoops without a response, their line, and the
+  // number of back-invalidations seen at the ports
+  int            binv_open         [  TB_SLICES] [         NUM_BINV];
+  line_addr_t    binv_line         [  TB_SLICES] [         NUM_BINV];
+  int            binv_data_flits   [  TB_SLICES] [         NUM_BINV];
+  int unsigned   binv_starts       [  TB_SLICES];
+  line_addr_t    last_binv_line    [  TB_SLICES];
 
   // Credits
   int            owed              [  TB_SLICES] [          NUM_REQ];
@@ -269,7 +278,19 @@ class mhn_model;
         snoops_open[slice][trk]      = 0;
         snoop_data_flits[slice][trk] = 0;
       end
+      for (int slot = 0; slot < NUM_BINV; slot++) begin
+        binv_open[slice][slot]       = 0;
+        binv_data_flits[slice][slot] = 0;
+      end
+      binv_starts[slice] = 0;
     end
+  endfunction
+
+  function int binv_in_flight(int slice);
+    int count;
+    count = 0;
+    for (int slot = 0; slot < NUM_BINV; slot++) if (binv_open[slice][slot] > 0) count++;
+    return count;
   endfunction
 
   function new();
@@ -537,8 +558,8 @@ class mhn_model;
     int observed[$];
     int expected[$];
     expect_flow(request, record.state);
-    request.checked  = 1'b1;
-    record.binv_slot = -1;
+    request.checked = 1'b1;
+    if (record.binv_slot >= 0) close_binv(record);
     served++;
     begin
       string combination;
@@ -736,7 +757,7 @@ class mhn_model;
     record = line_rec(line);
 
     if (flit.txn_id >= SNP_TXN_BINV_BASE) begin
-      on_binv_snoop(record, flit);
+      on_binv_snoop(slice, record, flit);
       return;
     end
 
@@ -783,14 +804,52 @@ class mhn_model;
     end
   endfunction
 
-  function void on_binv_snoop(mhn_model_line record, snp_flit_t flit);
+  // The first snoop of a slot on a line starts its back-invalidation, which
+  // leaves the line INV for every request served after it (section 8.7)
+  function void on_binv_snoop(int slice, mhn_model_line record, snp_flit_t flit);
     int cores [$];
+    int slot;
     bit found;
     binv_snoops++;
+    slot = int'(flit.txn_id) - SNP_TXN_BINV_BASE;
+    if (slot >= NUM_BINV) begin
+      mhn_log::error($sformatf("model: slice %0d snoop TxnID %0d names no slot", slice, flit.txn_id
+                     ));
+      return;
+    end
+    if (binv_open[slice][slot] > 0 && binv_line[slice][slot] != record.line) begin
+      mhn_log::error($sformatf(
+                     "model: slice %0d slot %0d snoops %s while %0d snoops of %s are unanswered",
+                     slice,
+                     slot,
+                     mhn_addr::str(
+                         record.line
+                     ),
+                     binv_open[slice][slot],
+                     mhn_addr::str(
+                         binv_line[slice][slot]
+                     )
+                     ));
+    end
+    binv_open[slice][slot]++;
+    binv_line[slice][slot] = record.line;
     if (record.binv_slot != int'(flit.txn_id)) begin
+      if (record.binv_slot >= 0) close_binv(record);
       record.binv_slot  = flit.txn_id;
       record.binv_prior = record.state.copy();
+      record.binv_targets.delete();
       record.state.set_inv();
+      binv_starts[slice]++;
+      last_binv_line[slice] = record.line;
+      mhn_log::debug($sformatf(
+                     "model: slice %0d slot %0d back-invalidates %s %s",
+                     slice,
+                     slot,
+                     mhn_addr::str(
+                         record.line
+                     ),
+                     record.binv_prior.str()
+                     ));
     end
     if (record.binv_prior.fmt == FMT_INV) begin
       mhn_log::error(
@@ -811,6 +870,18 @@ class mhn_model;
                      record.binv_prior.str()
                      ));
     end
+    foreach (record.binv_targets[index]) begin
+      if (record.binv_targets[index] == flit.tgt_id) begin
+        mhn_log::error($sformatf(
+                       "model: back-invalidation of %s snoops core %0d twice",
+                       mhn_addr::str(
+                           record.line
+                       ),
+                       flit.tgt_id
+                       ));
+      end
+    end
+    record.binv_targets.push_back(flit.tgt_id);
     if (flit.opcode != (record.binv_prior.fmt == FMT_EX ? SNP_UNIQUE : SNP_INVALIDATE)) begin
       mhn_log::error($sformatf(
                      "model: back-invalidation of %s %s uses %s",
@@ -821,6 +892,34 @@ class mhn_model;
                      flit.opcode.name()
                      ));
     end
+  endfunction
+
+  // A back-invalidation is over once the line is served again or the test
+  // ends; by then it must have snooped every online holder
+  function void close_binv(mhn_model_line record);
+    int cores   [$];
+    int expected[$];
+    int seen    [$];
+    int slice;
+    slice = mhn_addr::slice_of_line(record.line);
+    record.binv_prior.holders(cores);
+    foreach (cores[index]) if (!offline[slice][cores[index]]) expected.push_back(cores[index]);
+    seen = record.binv_targets;
+    expected.sort();
+    seen.sort();
+    if (expected != seen) begin
+      mhn_log::error($sformatf(
+                     "model: back-invalidation of %s %s snooped %p, expected %p",
+                     mhn_addr::str(
+                         record.line
+                     ),
+                     record.binv_prior.str(),
+                     seen,
+                     expected
+                     ));
+    end
+    record.binv_slot = -1;
+    record.binv_targets.delete();
   endfunction
 
   function void on_rsp_out(int slice, rsp_flit_t flit);
@@ -1090,7 +1189,19 @@ class mhn_model;
   // --------------------------------------------------------------------------
 
   function void snoop_answered(int slice, int txn, string what);
-    if (txn >= SNP_TXN_BINV_BASE) return;
+    if (txn >= SNP_TXN_BINV_BASE) begin
+      int slot;
+      slot = txn - SNP_TXN_BINV_BASE;
+      if (slot >= NUM_BINV || binv_open[slice][slot] <= 0) begin
+        mhn_log::error(
+            $sformatf(
+            "model: slice %0d got %s for snoop TxnID %0d, which has no snoop open", slice, what, txn
+            ));
+        return;
+      end
+      binv_open[slice][slot]--;
+      return;
+    end
     snoop_responses++;
     if (snoops_open[slice][txn] <= 0) begin
       mhn_log::error(
@@ -1110,7 +1221,18 @@ class mhn_model;
   // A data response counts when both of its flits are in
   function void on_dat_in(int slice, dat_flit_t flit);
     if (!(flit.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED})) return;
-    if (flit.txn_id >= SNP_TXN_BINV_BASE) return;
+    if (flit.txn_id >= SNP_TXN_BINV_BASE) begin
+      int slot;
+      slot = int'(flit.txn_id) - SNP_TXN_BINV_BASE;
+      if (slot >= NUM_BINV) begin
+        snoop_answered(slice, flit.txn_id, flit.opcode.name());
+        return;
+      end
+      binv_data_flits[slice][slot]++;
+      if (binv_data_flits[slice][slot] % 2 == 0)
+        snoop_answered(slice, flit.txn_id, flit.opcode.name());
+      return;
+    end
     snoop_data_flits[slice][flit.txn_id]++;
     if (snoop_data_flits[slice][flit.txn_id] % 2 == 0) begin
       snoop_answered(slice, flit.txn_id, flit.opcode.name());
@@ -1216,6 +1338,22 @@ class mhn_model;
                        ));
       end
       lines[line].snoops.delete();
+      if (lines[line].binv_slot >= 0) close_binv(lines[line]);
+    end
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      for (int slot = 0; slot < NUM_BINV; slot++) begin
+        if (binv_open[slice][slot] != 0) begin
+          mhn_log::error($sformatf(
+                         "model: slice %0d slot %0d ends with %0d snoops of %s unanswered",
+                         slice,
+                         slot,
+                         binv_open[slice][slot],
+                         mhn_addr::str(
+                             binv_line[slice][slot]
+                         )
+                         ));
+        end
+      end
     end
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       for (int source = 0; source < NUM_REQ; source++) begin

@@ -2,9 +2,9 @@
 // mhn_req_check.svh  Requester rule checker on the mesh
 // ============================================================================
 
-// Checks the requester rules on the flits that cores send and receive. It
-// keeps its own record of each transaction and reads nothing of the core
-// models, so a core model that breaks a rule is caught here.
+// Checks the requester rules on the flits that cores and I/O requesters send
+// and receive. It keeps its own record of each transaction and reads nothing
+// of the requester models, so a model that breaks a rule is caught here.
 class mhn_req_check;
 
   typedef struct {
@@ -17,12 +17,13 @@ class mhn_req_check;
     bit         completed_by_home;
     int         dbid;
     int         beats;
+    int         data_beats;
   } open_t;
 
   open_t       open_by_txn[int];
   int          txn_by_line[bit                 [47:0]];
-  int          granted            [NUM_CORES]          [TB_SLICES];
-  int          retried_count      [NUM_CORES]          [TB_SLICES];
+  int          granted            [  NUM_REQ]          [TB_SLICES];
+  int          retried_count      [  NUM_REQ]          [TB_SLICES];
   int          snoops_open[bit                 [23:0]];
   bit          offline            [NUM_CORES];
 
@@ -30,6 +31,7 @@ class mhn_req_check;
   int unsigned allowed_violations;
   int unsigned resends_checked;
   int unsigned snoops_answered;
+  int unsigned io_transactions;
 
   static function bit [47:0] line_key(int core, line_addr_t line);
     return {core[5:0], line};
@@ -61,9 +63,15 @@ class mhn_req_check;
     mhn_log::error({"requester rule: ", text});
   endfunction
 
+  static function bit is_io(int node);
+    return node >= NUM_CORES && node < NUM_REQ;
+  endfunction
+
   function void close(int key);
     if (!open_by_txn.exists(key)) return;
-    txn_by_line.delete(line_key(open_by_txn[key].core, open_by_txn[key].line));
+    if (!is_io(open_by_txn[key].core)) begin
+      txn_by_line.delete(line_key(open_by_txn[key].core, open_by_txn[key].line));
+    end
     open_by_txn.delete(key);
   endfunction
 
@@ -76,12 +84,14 @@ class mhn_req_check;
     bit    [47:0] by_line;
     int           slice;
     open_t        entry;
-    if (flit.src_id >= NUM_CORES) return;
+    if (flit.src_id >= NUM_REQ) return;
     key     = flit.src_id * 256 + flit.txn_id;
     by_line = line_key(flit.src_id, flit.addr[47:6]);
     slice   = flit.tgt_id - HOME_NODE_BASE;
     if (slice < 0 || slice >= TB_SLICES) return;
-    if (offline[flit.src_id]) violation($sformatf("offline core %0d sent a request", flit.src_id));
+    if (!is_io(flit.src_id) && offline[flit.src_id]) begin
+      violation($sformatf("offline core %0d sent a request", flit.src_id));
+    end
 
     // Rule 10: a credited request is a resend that uses a granted credit
     if (flit.credited) begin
@@ -107,12 +117,13 @@ class mhn_req_check;
 
     // Rule 8: TxnIDs unique among open transactions
     if (open_by_txn.exists(key)) begin
-      violation($sformatf("core %0d reused txn %0d", flit.src_id, flit.txn_id));
+      violation($sformatf("requester %0d reused txn %0d", flit.src_id, flit.txn_id));
       return;
     end
 
-    // Rules 5 and 6: one request a line, none behind an Evict or WriteBackFull
-    if (txn_by_line.exists(by_line)) begin
+    // Rules 5 and 6: one request a line, none behind an Evict or WriteBackFull.
+    // I/O requesters may have several requests to one line.
+    if (!is_io(flit.src_id) && txn_by_line.exists(by_line)) begin
       open_t other;
       other = open_by_txn[txn_by_line[by_line]];
       violation($sformatf(
@@ -139,8 +150,10 @@ class mhn_req_check;
     entry.completed_by_home = 1'b0;
     entry.dbid              = -1;
     entry.beats             = 0;
+    entry.data_beats        = 0;
     open_by_txn[key]        = entry;
-    txn_by_line[by_line]    = key;
+    if (is_io(flit.src_id)) io_transactions++;
+    else txn_by_line[by_line] = key;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -150,7 +163,7 @@ class mhn_req_check;
   function void on_rsp_delivered(rsp_flit_t flit);
     int key;
     int slice;
-    if (flit.tgt_id >= NUM_CORES) return;
+    if (flit.tgt_id >= NUM_REQ) return;
     slice = flit.src_id - HOME_NODE_BASE;
     if (flit.opcode == RSP_CREDIT_GRANT) begin
       if (slice >= 0 && slice < TB_SLICES) granted[flit.tgt_id][slice]++;
@@ -164,28 +177,38 @@ class mhn_req_check;
         retried_count[flit.tgt_id][open_by_txn[key].slice]++;
         if (retried_count[flit.tgt_id][open_by_txn[key].slice] > 15) begin
           violation($sformatf(
-                    "core %0d has more than 15 retried requests at slice %0d",
+                    "requester %0d has more than 15 retried requests at slice %0d",
                     flit.tgt_id,
                     open_by_txn[key].slice
                     ));
         end
       end
       RSP_COMP: begin
-        if (flit.err == ERR_NDERR || open_by_txn[key].opcode == REQ_EVICT) close(key);
-        else open_by_txn[key].completed_by_home = 1'b1;
+        if (flit.err == ERR_NDERR || open_by_txn[key].opcode == REQ_EVICT || is_io(
+                flit.tgt_id
+            )) begin
+          close(key);
+        end else begin
+          open_by_txn[key].completed_by_home = 1'b1;
+        end
       end
       RSP_COMP_DBID: open_by_txn[key].dbid = flit.dbid;
+      RSP_DBID: open_by_txn[key].dbid = flit.dbid;
       default: ;
     endcase
   endfunction
 
   function void on_dat_delivered(dat_flit_t flit);
     int key;
-    if (flit.tgt_id >= NUM_CORES || flit.opcode != DAT_COMP_DATA) return;
+    if (flit.tgt_id >= NUM_REQ || flit.opcode != DAT_COMP_DATA) return;
     key = flit.tgt_id * 256 + flit.txn_id;
     if (!open_by_txn.exists(key)) return;
     open_by_txn[key].beats++;
-    if (open_by_txn[key].beats == 2) open_by_txn[key].completed_by_home = 1'b1;
+    if (open_by_txn[key].beats == 2) begin
+      // A ReadOnce is over with its data, and no CompAck follows
+      if (is_io(flit.tgt_id)) close(key);
+      else open_by_txn[key].completed_by_home = 1'b1;
+    end
   endfunction
 
   function void on_snp_delivered(snp_flit_t flit);
@@ -214,6 +237,10 @@ class mhn_req_check;
 
   function void on_rsp_sent(rsp_flit_t flit);
     int key;
+    if (is_io(flit.src_id) && mhn_xbar_home(flit.tgt_id)) begin
+      violation($sformatf("I/O requester %0d sent %s to a home", flit.src_id, flit.opcode.name()));
+      return;
+    end
     if (flit.src_id >= NUM_CORES || !mhn_xbar_home(flit.tgt_id)) return;
     case (flit.opcode)
       RSP_SNP_RESP, RSP_SNP_RESP_FWDED:
@@ -243,6 +270,10 @@ class mhn_req_check;
 
   function void on_dat_sent(dat_flit_t flit);
     int key;
+    if (is_io(flit.src_id) && mhn_xbar_home(flit.tgt_id)) begin
+      io_data_sent(flit);
+      return;
+    end
     if (flit.src_id >= NUM_CORES || !mhn_xbar_home(flit.tgt_id)) return;
     if (flit.opcode == DAT_SNP_RESP_DATA || flit.opcode == DAT_SNP_RESP_DATA_FWDED) begin
       if (flit.data_id == 1'b0) begin
@@ -276,6 +307,41 @@ class mhn_req_check;
     end
     open_by_txn[key].beats++;
     if (open_by_txn[key].beats == 2) close(key);
+  endfunction
+
+  // Rule 4 for I/O writes: NonCopyBackWrData after DBIDResp, with its DBID,
+  // sent once as two flits
+  function void io_data_sent(dat_flit_t flit);
+    int key;
+    key = flit.src_id * 256 + flit.txn_id;
+    if (flit.opcode != DAT_NON_COPY_BACK_WR_DATA) begin
+      violation($sformatf("I/O requester %0d sent DAT %s to a home", flit.src_id, flit.opcode.name()
+                ));
+      return;
+    end
+    if (!open_by_txn.exists(key) || open_by_txn[key].dbid < 0) begin
+      violation($sformatf(
+                "I/O requester %0d sent NonCopyBackWrData txn %0d without DBIDResp",
+                flit.src_id,
+                flit.txn_id
+                ));
+      return;
+    end
+    if (open_by_txn[key].dbid != int'(flit.dbid)) begin
+      violation($sformatf(
+                "I/O requester %0d sent NonCopyBackWrData txn %0d with DBID %0d, not %0d",
+                flit.src_id,
+                flit.txn_id,
+                flit.dbid,
+                open_by_txn[key].dbid
+                ));
+    end
+    open_by_txn[key].data_beats++;
+    if (open_by_txn[key].data_beats > 2) begin
+      violation(
+          $sformatf(
+          "I/O requester %0d sent write data of txn %0d more than once", flit.src_id, flit.txn_id));
+    end
   endfunction
 
   static function bit mhn_xbar_home(int node);

@@ -6,7 +6,7 @@
 virtual class mhn_dir_access;
   pure virtual task read_row(int slice, int set, output dir_row_t row);
   pure virtual task read_victim(int slice, int index, output vic_entry_t entry);
-  pure virtual function bit victims_visible();
+  pure virtual function int binv_busy_count(int slice);
 endclass
 
 mhn_dir_access dir_access;
@@ -18,12 +18,12 @@ typedef struct {
 
 class mhn_scoreboard;
 
-  mhn_core       cores            [  NUM_CORES];
+  mhn_core       cores             [  NUM_CORES];
   mhn_model      model;
-  line_data_t    latest_value     [line_addr_t];
-  bit            lost_lines       [line_addr_t];
-  int unsigned   writer_of        [line_addr_t];
-  value_change_t history          [line_addr_t] [$];
+  line_data_t    latest_value      [line_addr_t];
+  bit            lost_lines        [line_addr_t];
+  int unsigned   writer_of         [line_addr_t];
+  value_change_t history           [line_addr_t] [$];
   int unsigned   value_count;
 
   int unsigned   reads_checked;
@@ -33,6 +33,7 @@ class mhn_scoreboard;
   int unsigned   ownership_checks;
   int unsigned   directory_checks;
   int unsigned   lines_compared;
+  int unsigned   victim_lines_seen;
 
   function void clear();
     lost_lines.delete();
@@ -226,7 +227,8 @@ class mhn_scoreboard;
   endfunction
 
   // Every cached line is tracked once, as a superset of its holders, and
-  // the slice directory equals the model
+  // the slice directory equals the model. The sets are every set that the
+  // test touched; the victim entries are read whole.
   task check_directory(int slice, int sets[$]);
     mhn_dir_entry found  [line_addr_t];
     string        place  [line_addr_t];
@@ -266,21 +268,37 @@ class mhn_scoreboard;
         place[line] = $sformatf("set %0d way %0d", sets[position], way);
       end
     end
-    if (dir_access.victims_visible()) begin
-      for (int index = 0; index < NUM_VIC; index++) begin
-        line_addr_t line;
-        dir_access.read_victim(slice, index, victim);
-        if (victim.vstate == VIC_FREE) continue;
-        line = victim_line(victim.line, slice);
-        if (found.exists(line)) begin
-          mhn_log::error(
-              $sformatf(
-              "directory: %s in %s and in victim entry %0d", mhn_addr::str(line), place[line], index
-              ));
-        end
-        found[line] = decode(victim.fmt, victim.sharers);
-        place[line] = $sformatf("victim %0d", index);
+    for (int index = 0; index < NUM_VIC; index++) begin
+      line_addr_t line;
+      dir_access.read_victim(slice, index, victim);
+      if (victim.vstate == VIC_FREE) continue;
+      line = victim_line(victim.line, slice);
+      if (victim.vstate != VIC_VALID) begin
+        mhn_log::error($sformatf(
+                       "directory: slice %0d victim entry %0d for %s in state %0d at a quiet point",
+                       slice,
+                       index,
+                       mhn_addr::str(
+                           line
+                       ),
+                       victim.vstate
+                       ));
       end
+      if (!(victim.fmt inside {FMT_EX, FMT_SH1, FMT_SH2, FMT_SH3, FMT_COARSE})) begin
+        mhn_log::error($sformatf(
+                       "directory: slice %0d victim entry %0d format %0d", slice, index, victim.fmt
+                       ));
+        continue;
+      end
+      if (found.exists(line)) begin
+        mhn_log::error(
+            $sformatf(
+            "directory: %s in %s and in victim entry %0d", mhn_addr::str(line), place[line], index
+            ));
+      end
+      found[line] = decode(victim.fmt, victim.sharers);
+      place[line] = $sformatf("victim %0d", index);
+      victim_lines_seen++;
     end
 
     // Slice against the model

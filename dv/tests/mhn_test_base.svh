@@ -22,6 +22,9 @@ localparam bit [11:0] REG_WERR_ADDR_LO = 12'h048;
 localparam bit [11:0] REG_WERR_ADDR_HI = 12'h04c;
 localparam bit [11:0] REG_CNT_REQ = 12'h060;
 localparam bit [11:0] REG_CNT_RETRY = 12'h064;
+localparam bit [11:0] REG_CNT_BINV_OVF = 12'h068;
+localparam bit [11:0] REG_CNT_BINV_OTHER = 12'h06c;
+localparam bit [11:0] REG_CNT_VIC_HIT = 12'h070;
 localparam bit [11:0] REG_TRK_HWM = 12'h074;
 
 localparam bit [31:0] ID_VALUE = 32'h4d48_4e01;
@@ -176,6 +179,46 @@ class mhn_test;
                      expected,
                      mask
                      ));
+    end
+  endtask
+
+  // CTRL holds only VIC_EN and PURGE_START, which reads 0
+  task set_victim_enable(int slice, bit enable);
+    write_reg(slice, REG_CTRL, {31'h0, enable});
+  endtask
+
+  // The counters of both causes together against the back-invalidations that
+  // the ports showed since reset
+  task check_binv_counters(int slice, output bit [31:0] overflow, output bit [31:0] other);
+    read_reg(slice, REG_CNT_BINV_OVF, overflow);
+    read_reg(slice, REG_CNT_BINV_OTHER, other);
+    if (overflow + other != env.model.binv_starts[slice]) begin
+      mhn_log::error($sformatf(
+                     "slice %0d: CNT_BINV_OVF %0d plus CNT_BINV_OTHER %0d, but %0d back-invalidations at the ports",
+                     slice,
+                     overflow,
+                     other,
+                     env.model.binv_starts[slice]
+                     ));
+    end
+  endtask
+
+  // Waits for a number of back-invalidations of a slice, with a limit
+  task wait_binv_starts(int slice, int count, int limit = 5000);
+    int unsigned start;
+    start = mhn_log::cycle;
+    while (env.model.binv_starts[slice] < count) begin
+      env.wait_cycles(1);
+      if (mhn_log::cycle - start > limit) begin
+        env.report_stuck();
+        mhn_log::fatal($sformatf(
+                       "slice %0d: %0d of %0d back-invalidations in %0d cycles",
+                       slice,
+                       env.model.binv_starts[slice],
+                       count,
+                       limit
+                       ));
+      end
     end
   endtask
 

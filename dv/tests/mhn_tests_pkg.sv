@@ -12,6 +12,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_traffic.svh"
   `include "mhn_tests_errors.svh"
   `include "mhn_tests_io.svh"
+  `include "mhn_tests_victim.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -39,6 +40,19 @@ package mhn_tests_pkg;
     test_atomic_refused      atomic_refused_test;
     test_set_overflow        set_overflow_test;
     test_evict_snoop_race    evict_snoop_race_test;
+    test_vic_last_entry_race vic_last_entry_race_test;
+    test_victim_claims       victim_claims_test;
+    test_ovf_disabled        ovf_disabled_test;
+    test_hot_set_pinned      hot_set_pinned_test;
+    test_binv_vs_request     binv_vs_request_test;
+    test_chain_behind_binv   chain_behind_binv_test;
+    test_promote_locked      promote_locked_test;
+    test_wb_binv_race        wb_binv_race_test;
+    test_vic_full_draining   vic_full_draining_test;
+    test_vic_random          vic_random_test;
+    test_vic_backpressure    vic_backpressure_test;
+    test_vic_reset_mid       vic_reset_mid_test;
+    test_ovf_ratio           ovf_ratio_test;
     case (name)
       "ex_fwd": begin
         ex_fwd = new(env);
@@ -139,6 +153,58 @@ package mhn_tests_pkg;
       "evict_snoop_race": begin
         evict_snoop_race_test = new(env);
         return evict_snoop_race_test;
+      end
+      "vic_last_entry_race": begin
+        vic_last_entry_race_test = new(env);
+        return vic_last_entry_race_test;
+      end
+      "victim_claims": begin
+        victim_claims_test = new(env);
+        return victim_claims_test;
+      end
+      "ovf_disabled": begin
+        ovf_disabled_test = new(env);
+        return ovf_disabled_test;
+      end
+      "hot_set_pinned": begin
+        hot_set_pinned_test = new(env);
+        return hot_set_pinned_test;
+      end
+      "binv_vs_request": begin
+        binv_vs_request_test = new(env);
+        return binv_vs_request_test;
+      end
+      "chain_behind_binv": begin
+        chain_behind_binv_test = new(env);
+        return chain_behind_binv_test;
+      end
+      "promote_locked": begin
+        promote_locked_test = new(env);
+        return promote_locked_test;
+      end
+      "wb_binv_race": begin
+        wb_binv_race_test = new(env);
+        return wb_binv_race_test;
+      end
+      "vic_full_draining": begin
+        vic_full_draining_test = new(env);
+        return vic_full_draining_test;
+      end
+      "vic_random": begin
+        vic_random_test = new(env);
+        return vic_random_test;
+      end
+      "vic_backpressure": begin
+        vic_backpressure_test = new(env);
+        return vic_backpressure_test;
+      end
+      "vic_reset_mid": begin
+        vic_reset_mid_test = new(env);
+        return vic_reset_mid_test;
+      end
+      "ovf_ratio": begin
+        ovf_ratio_test = new(env);
+        return ovf_ratio_test;
       end
       default: return null;
     endcase
