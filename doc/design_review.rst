@@ -23,18 +23,18 @@ R1   ReadShared forwarded from a dirty EX owner.  high     A tracker completes o
      tracker frees, a queued read gets stale               are in and the data's memory write is       delays per flit
      memory, and the late snoop response lands in          entered (specification 6.9)
      the reused tracker.
-R2   Two demotions in different sets, one cycle   high     Every victim change is decided in D3 in     ``vic_last_entry_race`` (planned),
-     apart, both claim the last free victim                pipeline order, entries matched by          ``vic_purge_draining`` (planned),
-     entry, and a line is lost. Also a                     operations in flight count as locked, and   SVA on victim entry ownership
-     back-invalidation picks an entry matched              the purge edits only valid, non-draining
-     in D1, and a purge rewrites a draining                entries
+R2   Two demotions in different sets, one cycle   high     Every victim change is decided in D3 in     ``top_vic_last_entry_race``,
+     apart, both claim the last free victim                pipeline order, entries matched by          ``top_victim_claims``,
+     entry, and a line is lost. Also a                     operations in flight count as locked, and   ``vic_purge_draining`` (planned,
+     back-invalidation picks an entry matched              the purge edits only valid, non-draining    purge not built), SVA on victim
+     in D1, and a purge rewrites a draining                entries                                     entry ownership
      entry.
-R3   Victim directory disabled, 8 ways pinned by  high     Lookups that hit a pinned way wait and      ``ovf_disabled`` (planned),
-     back-invalidation and 8 locked. The next              replay, parked trackers wake on slot        ``hot_set_pinned`` (planned) with
+R3   Victim directory disabled, 8 ways pinned by  high     Lookups that hit a pinned way wait and      ``top_ovf_disabled``,
+     back-invalidation and 8 locked. The next              replay, parked trackers wake on slot        ``top_hot_set_pinned`` with
      miss parks with nothing to wake it. A hit on          completion or lock release, replays go      the cycle watchdog
      a pinned way is erased by the later clear.            first, and a freed way or entry is
                                                            reserved for its parked tracker
-R4   60% occupancy with uniform lines. Demoted    high     Refill of a freed way from the victim       ``ovf_ratio`` (planned), which
+R4   60% occupancy with uniform lines. Demoted    high     Refill of a freed way from the victim       ``top_ovf_ratio``, which
      lines only return on a hit, so about 80% of           directory in the same row write, and        reports both counts and the ratio.
      demotions become back-invalidations                   back-invalidation on demand so all 64       An estimate still gives about 0.45
      against a target of 20%.                              entries are used. The size stays 64.        against 0.2, so the target may miss.
@@ -66,7 +66,7 @@ R11  AtomicLoad add of 8 bytes. Operand and old   high     Operand and old line 
 R12  AtomicLoad sends CompData and frees its      high     Every flow that writes memory releases its  ``write_then_read_wid_full``
      line while its write waits for a write ID.            line only after the write is entered in     (planned)
      A chained ReadShared reads the old value.             the memory master
-R13  With a full victim directory each demotion   medium   A slot completes once responses are in and  ``ovf_ratio`` (planned), which
+R13  With a full victim directory each demotion   medium   A slot completes once responses are in and  ``top_ovf_ratio``, which
      parks through a whole back-invalidation,              its write is entered, and every parked      reports the slot high-water mark
      BRESP included, and only two run at once.             demotion starts its own, up to 8
 R14  A purge is started by APB in the first       medium   A purge start before the scrub is done is   ``csr_unit`` (refusal), purge not built
@@ -99,9 +99,9 @@ C3   WriteUniqueFull sends Comp before the        high     WriteUniqueFull and W
      still reads its old copy after the write              only after every snoop response and the
      completed, and a late response could reach            write's BRESP (specification 6.6, 6.9)
      a reused tracker.
-C4   A request waits behind a back-               high     Later requests to a line held by a tracker  ``binv_vs_request`` (planned),
-     invalidation slot. A later request to                 join the tail of that tracker's chain. A    protocol model
-     the line that matched the slot, not the               slot has successors only when no tracker
+C4   A request waits behind a back-               high     Later requests to a line held by a tracker  ``top_binv_vs_request``,
+     invalidation slot. A later request to                 join the tail of that tracker's chain. A    ``top_chain_behind_binv``,
+     the line that matched the slot, not the               slot has successors only when no tracker    protocol model
      chain tail, could start its lookup with               holds the line (specification 8.7)
      or ahead of the earlier one when the slot
      completes.
@@ -112,3 +112,24 @@ C5   A core sends ReadShared for a line while     high     A requester rule: no 
      removes the core from the entry while it
      holds the line.
 ==== ============================================ ======== =========================================== ===================================
+
+=====================================================================================================
+3 Corner cases of the requirements
+=====================================================================================================
+
+The requirements name corner cases that the tests must reach. The table below gives the tests for
+those of the victim directory and back-invalidation.
+
+============================================ ==========================================================
+Case                                         Covered by
+============================================ ==========================================================
+A writeback crossing a back-invalidation     ``top_wb_binv_race``, which fails unless at least one
+snoop of its line                            owner answers the snoop from its pending writeback
+A promotion into a set whose PLRU way is     ``top_promote_locked``: 15 of 16 ways locked, so the
+locked                                       promotion takes the one eligible way, then all 16 locked,
+                                             so the victim entry is updated in place
+A full victim directory with every entry     ``top_vic_full_draining`` in the layout build (16 victim
+pinned by back-invalidation                  entries, 8 slots): all 8 slots drain while further
+                                             demotions and a hit on a draining entry wait. At most 8
+                                             entries can drain at once, so the other 8 stay valid.
+============================================ ==========================================================

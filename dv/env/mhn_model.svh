@@ -244,6 +244,7 @@ class mhn_model;
   int            binv_data_flits   [  TB_SLICES] [         NUM_BINV];
   int unsigned   binv_starts       [  TB_SLICES];
   line_addr_t    last_binv_line    [  TB_SLICES];
+  line_addr_t    binv_history      [  TB_SLICES] [                $];
 
   // Credits
   int            owed              [  TB_SLICES] [          NUM_REQ];
@@ -283,6 +284,7 @@ class mhn_model;
         binv_data_flits[slice][slot] = 0;
       end
       binv_starts[slice] = 0;
+      binv_history[slice].delete();
     end
   endfunction
 
@@ -841,6 +843,7 @@ class mhn_model;
       record.state.set_inv();
       binv_starts[slice]++;
       last_binv_line[slice] = record.line;
+      binv_history[slice].push_back(record.line);
       mhn_log::debug($sformatf(
                      "model: slice %0d slot %0d back-invalidates %s %s",
                      slice,

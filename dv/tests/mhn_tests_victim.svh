@@ -30,7 +30,11 @@ class mhn_victim_test extends mhn_test;
       if (handles[index].err != ERR_OK) begin
         mhn_log::error($sformatf("ReadUnique of %s failed", mhn_addr::str(handles[index].line)));
       end
-      if (dirty) env.cores[(first_core+index)%NUM_CORES].store(handles[index].line);
+      if (dirty && env.cores[(first_core+index)%NUM_CORES].state_of(
+              handles[index].line
+          ) == CS_E) begin
+        env.cores[(first_core+index)%NUM_CORES].store(handles[index].line);
+      end
     end
   endtask
 
@@ -520,7 +524,9 @@ class test_chain_behind_binv extends mhn_victim_test;
 
     target_index = -1;
     foreach (lines[index]) begin
-      if (lines[index] == env.model.last_binv_line[0]) target_index = index;
+      if (env.model.binv_history[0].size() != 0 && lines[index] == env.model.binv_history[0][0]) begin
+        target_index = index;
+      end
       if (seconds[index].done_cycle <= firsts[index].done_cycle) begin
         mhn_log::error($sformatf(
                        "line %0d: second read done at %0d, first at %0d",
@@ -873,7 +879,7 @@ class test_vic_reset_mid extends mhn_victim_test;
       int          saved_min;
       int          saved_max;
       int          saved_gap;
-      for (int slice = 0; slice < TB_SLICES; slice++) set_victim_enable(slice, round == 0);
+      for (int slice = 0; slice < TB_SLICES; slice++) set_victim_enable(slice, 1'b0);
       env.start_random(env.cfg.requests_per_core);
       start = mhn_log::cycle;
       while (env.model.binv_in_flight(
@@ -910,11 +916,9 @@ class test_vic_reset_mid extends mhn_victim_test;
                        first.granted.name()
                        ));
       end
-      if (env.req_accepted[0] == accepted_before ||
-          env.last_req_line[0] != first.line && env.req_accepted[0] == accepted_before + 1) begin
-        mhn_log::error("the request offered at the release of reset was not the first one taken");
-      end else if (env.req_accepted[0] == accepted_before + 1 &&
-                   env.last_req_cycle[0] != env.req_open_cycle[0]) begin
+      if (env.req_accepted[0] != accepted_before + 1 || env.last_req_line[0] != first.line) begin
+        mhn_log::error("the request offered at the release of reset was not the only one taken");
+      end else if (env.last_req_cycle[0] != env.req_open_cycle[0]) begin
         mhn_log::error($sformatf(
                        "request taken at cycle %0d, REQ open from cycle %0d",
                        env.last_req_cycle[0],
