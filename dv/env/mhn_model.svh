@@ -195,6 +195,10 @@ class mhn_model_req;
   int            beat_dbid      [$];
   int            beats_checked;
 
+  // Served and not yet complete as seen at the ports, so the line is held
+  bit            holding;
+  int            wb_flits;
+
   // I/O writes: DBIDResp and the memory write behind the Comp
   int            write_dbid;
   int unsigned   bresps_at_dbid;
@@ -212,6 +216,7 @@ class mhn_model_line;
   snoop_seen_t  snoops      [$];
   int           binv_slot;
   mhn_dir_entry binv_prior;
+  mhn_model_req holders     [$];
   int           binv_targets[$];
 
   function new(line_addr_t line);
@@ -380,6 +385,9 @@ class mhn_model;
           $sformatf(
           "model: requester %0d reused txn %0d while it was open", request.source, request.txn));
     end
+    // A TxnID is reused only after the last message of its transaction was
+    // sent, so a CompAck or write data still on the mesh has ended the hold
+    if (by_key.exists(key)) release_line(by_key[key]);
     by_key[key] = request;
     if (request.error_kind >= 0) begin
       // A credited request refused by a field check gives its reservation back
@@ -534,12 +542,36 @@ class mhn_model;
     request.seen_first  = seen;
     request.seen_snoop  = seen_snoop;
     request.seen_target = seen_target;
+    if (request.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE,
+                               REQ_WRITE_BACK_FULL}) begin
+      hold_line(record, request);
+    end
     foreach (record.snoops[index]) begin
       if (record.snoops[index].trk == trk) request.snoops.push_back(record.snoops[index]);
       else kept.push_back(record.snoops[index]);
     end
     record.snoops = kept;
     advance(record);
+  endfunction
+
+  // A request holds its line from its first response until the port shows
+  // its end: CompAck in, both write data flits in, or the Comp of an I/O
+  // write. The tracker or CompAck entry may hold it a little longer.
+  function void hold_line(mhn_model_line record, mhn_model_req request);
+    request.holding = 1'b1;
+    record.holders.push_back(request);
+  endfunction
+
+  function void release_line(mhn_model_req request);
+    mhn_model_line record;
+    mhn_model_req kept[$];
+    if (!request.holding) return;
+    request.holding = 1'b0;
+    record          = line_rec(request.line);
+    foreach (record.holders[index]) begin
+      if (record.holders[index] != request) kept.push_back(record.holders[index]);
+    end
+    record.holders = kept;
   endfunction
 
   function void advance(mhn_model_line record);
@@ -837,6 +869,19 @@ class mhn_model;
     binv_line[slice][slot] = record.line;
     if (record.binv_slot != int'(flit.txn_id)) begin
       if (record.binv_slot >= 0) close_binv(record);
+      if (record.holders.size() != 0) begin
+        mhn_log::error($sformatf(
+                       "model: slice %0d slot %0d back-invalidates %s while requester %0d txn %0d %s holds it",
+                       slice,
+                       slot,
+                       mhn_addr::str(
+                           record.line
+                       ),
+                       record.holders[0].source,
+                       record.holders[0].txn,
+                       record.holders[0].opcode.name()
+                       ));
+      end
       record.binv_slot  = flit.txn_id;
       record.binv_prior = record.state.copy();
       record.binv_targets.delete();
@@ -1024,7 +1069,10 @@ class mhn_model;
     case (flit.opcode)
       RSP_COMP: begin
         request.comp_resp = flit.resp;
-        if (is_io_write(request.opcode)) check_io_comp(slice, request, flit);
+        if (is_io_write(request.opcode)) begin
+          check_io_comp(slice, request, flit);
+          release_line(request);
+        end
         resolve(request, flit.dbid, FIRST_COMP, SNP_NONE, -1);
       end
       RSP_DBID: begin
@@ -1044,6 +1092,7 @@ class mhn_model;
         end
         request.write_dbid     = flit.dbid;
         request.bresps_at_dbid = mems[slice].bresps_of(request.line);
+        hold_line(line_rec(request.line), request);
       end
       RSP_COMP_DBID: begin
         if (flit.resp != ST_I) begin
@@ -1219,10 +1268,21 @@ class mhn_model;
     if (flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) begin
       snoop_answered(slice, flit.txn_id, flit.opcode.name());
     end
+    if (flit.opcode == RSP_COMP_ACK && by_key.exists(key_of(flit.src_id, flit.txn_id))) begin
+      release_line(by_key[key_of(flit.src_id, flit.txn_id)]);
+    end
   endfunction
 
   // A data response counts when both of its flits are in
   function void on_dat_in(int slice, dat_flit_t flit);
+    if (flit.opcode == DAT_COPY_BACK_WR_DATA && by_key.exists(
+            key_of(flit.src_id, flit.txn_id)
+        )) begin
+      mhn_model_req request;
+      request = by_key[key_of(flit.src_id, flit.txn_id)];
+      request.wb_flits++;
+      if (request.wb_flits == 2) release_line(request);
+    end
     if (!(flit.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED})) return;
     if (flit.txn_id >= SNP_TXN_BINV_BASE) begin
       int slot;
