@@ -42,20 +42,26 @@ class mhn_victim_test extends mhn_test;
     return env.model.state_of(line).owner();
   endfunction
 
-  // A request whose snoop response is held back keeps its tracker, and the
-  // lock of the line's location, for the delay. An owner is asked to
-  // forward, a shared line is made unique.
-  function mhn_core_req hold_lock(line_addr_t line, int reader, int delay);
-    mhn_dir_entry state;
-    int           home;
-    state = env.model.state_of(line);
-    home  = mhn_addr::home_of_line(line);
-    if (state.fmt == FMT_EX) begin
-      env.xbar.add_rule(1'b0, state.owner(), home, int'(RSP_SNP_RESP_FWDED), delay, 1);
-      return env.cores[reader].queue_request(REQ_READ_SHARED, line);
+  // A second holder turns an owned line into a shared one, so that later
+  // reads of it need no snoop
+  task share_lines(line_addr_t lines[$], int first_reader);
+    mhn_core_req handles[$];
+    foreach (lines[index]) begin
+      if (env.model.state_of(lines[index]).fmt != FMT_EX) continue;
+      handles.push_back(env.cores[free_reader(lines[index], first_reader+index)].queue_request(
+                        REQ_READ_SHARED, lines[index]));
     end
-    env.xbar.add_rule(1'b0, state.pointers[0], home, int'(RSP_SNP_RESP), delay, 1);
-    return env.cores[reader].queue_request(REQ_READ_UNIQUE, line);
+    foreach (handles[index]) env.wait_done(handles[index]);
+  endtask
+
+  // A read of a shared line waits for its memory data while the memory holds
+  // reads, and keeps the lock of the line's location meanwhile. It holds no
+  // snoop job, because the snoop engine's jobs gate every lookup.
+  function mhn_core_req hold_lock(line_addr_t line, int reader);
+    if (!env.model.state_of(line).is_shared()) begin
+      mhn_log::error($sformatf("lock of %s, which is not shared", mhn_addr::str(line)));
+    end
+    return env.cores[reader].queue_request(REQ_READ_SHARED, line);
   endfunction
 
   // Delays the answer of an owner to the next snoop it gets from a home
@@ -329,12 +335,12 @@ class test_hot_set_pinned extends mhn_victim_test;
   task run();
     int                 set;
     int                 other_set;
-    line_addr_t         lines     [$];
-    line_addr_t         filled    [$];
-    mhn_core_req        locks     [$];
-    mhn_core_req        misses    [$];
-    mhn_core_req        waiting   [$];
-    mhn_core_req        readers   [$];
+    line_addr_t         lines       [$];
+    line_addr_t         lines_locked[$];
+    mhn_core_req        locks       [$];
+    mhn_core_req        misses      [$];
+    mhn_core_req        waiting     [$];
+    mhn_core_req        readers     [$];
     mhn_core_req        late;
     bit          [31:0] overflow;
     bit          [31:0] other;
@@ -343,17 +349,18 @@ class test_hot_set_pinned extends mhn_victim_test;
     set = $urandom_range(NUM_SETS - 1, 0);
     own_lines(0, set, 0, NUM_WAYS, 1'b0, lines);
 
-    // Half the ways locked by trackers whose forwarding answers are late
-    for (int index = 0; index < NUM_WAYS / 2; index++) begin
-      locks.push_back(hold_lock(lines[index], 16 + index, Hold));
-    end
+    // Half the ways locked by reads whose memory data is held back
+    for (int index = 0; index < NUM_WAYS / 2; index++) lines_locked.push_back(lines[index]);
+    share_lines(lines_locked, 16);
+    env.mems[0].hold_reads = 1'b1;
+    foreach (lines_locked[index]) locks.push_back(hold_lock(lines_locked[index], 24 + index));
     env.wait_cycles(300);
 
     // The other half pinned by back-invalidations whose answers are late
     for (int index = NUM_WAYS / 2; index < NUM_WAYS; index++)
       hold_snoop_answer(index, 0, 1'b0, Hold);
     for (int index = 0; index < NUM_WAYS / 2; index++) begin
-      misses.push_back(env.cores[24+index].queue_request(REQ_READ_UNIQUE, fresh_line(0, set)));
+      misses.push_back(env.cores[32+index].queue_request(REQ_READ_UNIQUE, fresh_line(0, set)));
     end
     wait_binv_starts(0, NUM_WAYS / 2);
     if (env.model.binv_in_flight(0) != NUM_BINV) begin
@@ -363,19 +370,22 @@ class test_hot_set_pinned extends mhn_victim_test;
     end
 
     // A further miss has no way, and a read of a pinned line waits
-    waiting.push_back(env.cores[32].queue_request(REQ_READ_UNIQUE, fresh_line(0, set)));
-    waiting.push_back(env.cores[33].queue_request(REQ_READ_SHARED, env.model.last_binv_line[0]));
+    waiting.push_back(env.cores[40].queue_request(REQ_READ_UNIQUE, fresh_line(0, set)));
+    waiting.push_back(env.cores[41].queue_request(REQ_READ_SHARED, env.model.last_binv_line[0]));
     env.wait_cycles(800);
-    if (count_done(waiting) != 0 || count_done(misses) != 0) begin
+    if (count_done(waiting) != 0 || count_done(misses) != 0 || count_done(locks) != 0) begin
       mhn_log::error($sformatf(
                      "%0d requests done while every way of the set was locked or pinned",
                      count_done(
                          waiting
                      ) + count_done(
                          misses
+                     ) + count_done(
+                         locks
                      )
                      ));
     end
+    env.mems[0].hold_reads = 1'b0;
     wait_all(locks);
     wait_all(misses);
     wait_all(waiting);
@@ -384,13 +394,11 @@ class test_hot_set_pinned extends mhn_victim_test;
     // A1: every way locked by a CompAck entry or tracker whose CompAck is late
     other_set = (set + 1) % NUM_SETS;
     for (int index = 0; index < NUM_WAYS; index++) begin
-      env.xbar.add_rule(1'b0, 40 + index % 24, HOME_NODE_BASE, int'(RSP_COMP_ACK), 1500, 1);
+      env.xbar.add_rule(1'b0, 44 + index, HOME_NODE_BASE, int'(RSP_COMP_ACK), 1500, 1);
     end
     for (int index = 0; index < NUM_WAYS; index++) begin
-      line_addr_t line;
-      line = fresh_line(0, other_set);
-      filled.push_back(line);
-      readers.push_back(env.cores[40+index%24].queue_request(REQ_READ_SHARED, line));
+      readers.push_back(env.cores[44+index].queue_request(REQ_READ_SHARED, fresh_line(0, other_set)
+                        ));
     end
     wait_all(readers);
     late = env.cores[0].queue_request(REQ_READ_UNIQUE, fresh_line(0, other_set));
@@ -554,22 +562,54 @@ endclass
 // ----------------------------------------------------------------------------
 
 class test_promote_locked extends mhn_victim_test;
-  localparam int Hold = 2000;
+  localparam int Limit = 2000;
 
   function new(mhn_env env);
     super.new(env);
   endfunction
 
+  // Locks every listed line, then reads the victim line, which must not wait
+  // for the locks
+  task hit_with_locks(line_addr_t locked[$], line_addr_t victim, int first_reader);
+    mhn_core_req locks[$];
+    mhn_core_req hit;
+    share_lines(locked, first_reader);
+    env.mems[0].hold_reads = 1'b1;
+    foreach (locked[index]) begin
+      locks.push_back(hold_lock(locked[index], free_reader(locked[index], first_reader + 16)));
+    end
+    env.wait_cycles(300);
+    hit = env.cores[free_reader(victim, first_reader+32)].queue_request(REQ_READ_SHARED, victim);
+    env.wait_done(hit, Limit);
+    if (count_done(locks) != 0) mhn_log::error("a lock ended before the memory data was released");
+    env.mems[0].hold_reads = 1'b0;
+    wait_all(locks);
+    checkpoint();
+  endtask
+
+  function void expect_victims(int set, line_addr_t expected, string what);
+    line_addr_t held[$];
+    victim_lines(0, set, held);
+    if (held.size() != 1 || held[0] != expected) begin
+      mhn_log::error($sformatf(
+                     "%s: set %0d has %0d victim entries, expected only %s",
+                     what,
+                     set,
+                     held.size(),
+                     mhn_addr::str(
+                         expected
+                     )
+                     ));
+    end
+  endfunction
+
   task run();
-    int                 set;
-    line_addr_t         lines   [$];
-    line_addr_t         in_set  [$];
-    line_addr_t         demoted [$];
-    line_addr_t         spare;
-    mhn_core_req        locks   [$];
-    mhn_core_req        promote;
-    bit          [31:0] hits;
-    int                 reader;
+    int                set;
+    line_addr_t        lines  [$];
+    line_addr_t        demoted[$];
+    line_addr_t        locked [$];
+    line_addr_t        spare;
+    bit         [31:0] hits;
     boot();
     set = $urandom_range(NUM_SETS - 1, 0);
     own_lines(0, set, 0, NUM_WAYS + 1, 1'b0, lines);
@@ -580,63 +620,32 @@ class test_promote_locked extends mhn_victim_test;
                      ));
     end
 
-    // Every way but one locked, so the only eligible way takes the promotion
-    foreach (lines[index]) if (lines[index] != demoted[0]) in_set.push_back(lines[index]);
-    spare = in_set[0];
-    for (int index = 1; index < in_set.size(); index++) begin
-      locks.push_back(hold_lock(in_set[index], free_reader(in_set[index], 20 + index), Hold));
-    end
-    env.wait_cycles(300);
-    reader  = free_reader(demoted[0], 50);
-    promote = env.cores[reader].queue_request(REQ_READ_SHARED, demoted[0]);
-    env.wait_done(promote, Hold / 2);
-    wait_all(locks);
-    checkpoint();
-    victim_lines(0, set, lines);
-    if (lines.size() != 1 || lines[0] != spare) begin
-      mhn_log::error($sformatf(
-                     "after the promotion set %0d has %0d victim entries, expected only %s",
-                     set,
-                     lines.size(),
-                     mhn_addr::str(
-                         spare
-                     )
-                     ));
-    end
+    // Every way but one locked, so the one eligible way takes the promotion
+    // and its line drops into the victim entry
+    foreach (lines[index]) if (lines[index] != demoted[0]) locked.push_back(lines[index]);
+    spare = locked.pop_front();
+    hit_with_locks(locked, demoted[0], 16);
+    expect_victims(set, spare, "after the promotion");
 
-    // Every way locked, so a victim hit is updated in place
-    locks.delete();
-    in_set.delete();
+    // Every way locked, so the victim hit is updated in place
+    locked.delete();
     foreach (env.model.lines[line]) begin
       if (mhn_addr::slice_of_line(
               line
           ) == 0 && mhn_addr::set_of(
               line
           ) == set && line != spare && env.model.lines[line].state.fmt != FMT_INV) begin
-        in_set.push_back(line);
+        locked.push_back(line);
       end
     end
-    foreach (in_set[index])
-      locks.push_back(hold_lock(in_set[index], free_reader(in_set[index], 36 + index), Hold));
-    env.wait_cycles(300);
-    reader  = free_reader(spare, 60);
-    promote = env.cores[reader].queue_request(REQ_READ_SHARED, spare);
-    env.wait_done(promote, Hold / 2);
-    wait_all(locks);
-    checkpoint();
-    victim_lines(0, set, lines);
-    if (lines.size() != 1 || lines[0] != spare) begin
-      mhn_log::error(
-          $sformatf(
-          "a victim hit with every way locked left %0d victim entries in set %0d", lines.size(), set
-          ));
-    end
+    hit_with_locks(locked, spare, 0);
+    expect_victims(set, spare, "after a hit with every way locked");
     read_reg(0, REG_CNT_VIC_HIT, hits);
     if (hits != 2) mhn_log::error($sformatf("CNT_VIC_HIT %0d after two victim hits", hits));
     env.finish($sformatf(
                "promotion with %0d ways locked, then update in place with %0d locked",
                NUM_WAYS - 1,
-               in_set.size()
+               locked.size()
                ));
   endtask
 endclass
