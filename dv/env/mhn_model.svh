@@ -197,6 +197,7 @@ class mhn_model_req;
 
   // Served and not yet complete as seen at the ports, so the line is held
   bit            holding;
+  bit            acked;
   int            wb_flits;
 
   // I/O writes: DBIDResp and the memory write behind the Comp
@@ -247,6 +248,7 @@ class mhn_model;
   int            binv_open         [  TB_SLICES] [         NUM_BINV];
   line_addr_t    binv_line         [  TB_SLICES] [         NUM_BINV];
   int            binv_data_flits   [  TB_SLICES] [         NUM_BINV];
+  mhn_model_req  trk_holder        [  TB_SLICES] [SNP_TXN_BINV_BASE];
   int unsigned   binv_starts       [  TB_SLICES];
   line_addr_t    last_binv_line    [  TB_SLICES];
   line_addr_t    binv_history      [  TB_SLICES] [                $];
@@ -256,6 +258,7 @@ class mhn_model;
   int            granted           [  TB_SLICES] [          NUM_REQ];
   int unsigned   owed_since        [  TB_SLICES] [          NUM_REQ];
   int unsigned   last_grant        [  TB_SLICES] [          NUM_REQ];
+  int unsigned   credits_full_until[  TB_SLICES] [          NUM_REQ];
   bit            ever_granted      [  TB_SLICES] [          NUM_REQ];
 
   // Statistics
@@ -275,14 +278,16 @@ class mhn_model;
     by_key.delete();
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       for (int source = 0; source < NUM_REQ; source++) begin
-        owed[slice][source]         = 0;
-        granted[slice][source]      = 0;
-        ever_granted[slice][source] = 1'b0;
+        owed[slice][source]               = 0;
+        granted[slice][source]            = 0;
+        ever_granted[slice][source]       = 1'b0;
+        credits_full_until[slice][source] = 0;
       end
       for (int core = 0; core < NUM_CORES; core++) offline[slice][core] = 1'b0;
       for (int trk = 0; trk < SNP_TXN_BINV_BASE; trk++) begin
         snoops_open[slice][trk]      = 0;
         snoop_data_flits[slice][trk] = 0;
+        trk_holder[slice][trk]       = null;
       end
       for (int slot = 0; slot < NUM_BINV; slot++) begin
         binv_open[slice][slot]       = 0;
@@ -391,11 +396,11 @@ class mhn_model;
     by_key[key] = request;
     if (request.error_kind >= 0) begin
       // A credited request refused by a field check gives its reservation back
-      if (flit.credited && granted[slice][flit.src_id] > 0) granted[slice][flit.src_id]--;
+      if (flit.credited && granted[slice][flit.src_id] > 0) use_credit(slice, flit.src_id);
       request.status = MR_ERROR_DUE;
       return;
     end
-    if (flit.credited) granted[slice][flit.src_id]--;
+    if (flit.credited) use_credit(slice, flit.src_id);
     request.status = MR_QUEUED;
     line_rec(request.line).queue.push_back(request);
   endfunction
@@ -545,6 +550,7 @@ class mhn_model;
     if (request.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE,
                                REQ_WRITE_BACK_FULL}) begin
       hold_line(record, request);
+      if (trk >= 0 && trk < SNP_TXN_BINV_BASE) trk_holder[request.slice][trk] = request;
     end
     foreach (record.snoops[index]) begin
       if (record.snoops[index].trk == trk) request.snoops.push_back(record.snoops[index]);
@@ -554,9 +560,10 @@ class mhn_model;
     advance(record);
   endfunction
 
-  // A request holds its line from its first response until the port shows
-  // its end: CompAck in, both write data flits in, or the Comp of an I/O
-  // write. The tracker or CompAck entry may hold it a little longer.
+  // A request holds its line from its first response until the ports show
+  // its end: CompAck and every snoop answer in, both write data flits in, or
+  // the Comp of an I/O write. The tracker may hold it a little longer, until
+  // a memory write is entered.
   function void hold_line(mhn_model_line record, mhn_model_req request);
     request.holding = 1'b1;
     record.holders.push_back(request);
@@ -1262,14 +1269,26 @@ class mhn_model;
       return;
     end
     snoops_open[slice][txn]--;
+    if (snoops_open[slice][txn] == 0 && trk_holder[slice][txn] != null &&
+        trk_holder[slice][txn].acked) begin
+      release_line(trk_holder[slice][txn]);
+      trk_holder[slice][txn] = null;
+    end
   endfunction
 
   function void on_rsp_in(int slice, rsp_flit_t flit);
     if (flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) begin
       snoop_answered(slice, flit.txn_id, flit.opcode.name());
     end
+    // A read holds its line until its CompAck and every snoop answer are in
     if (flit.opcode == RSP_COMP_ACK && by_key.exists(key_of(flit.src_id, flit.txn_id))) begin
-      release_line(by_key[key_of(flit.src_id, flit.txn_id)]);
+      mhn_model_req request;
+      request       = by_key[key_of(flit.src_id, flit.txn_id)];
+      request.acked = 1'b1;
+      if (request.trk < 0 || request.trk >= SNP_TXN_BINV_BASE ||
+          snoops_open[slice][request.trk] == 0) begin
+        release_line(request);
+      end
     end
   endfunction
 
@@ -1312,6 +1331,13 @@ class mhn_model;
   // only when it was owed for GrantSlack cycles before that previous grant.
   localparam int GrantSlack = 64;
 
+  // A requester that holds three unused granted credits is passed over, so
+  // the time its third credit was last used bounds the fairness check
+  function void use_credit(int slice, int source);
+    if (granted[slice][source] >= 3) credits_full_until[slice][source] = mhn_log::cycle;
+    granted[slice][source]--;
+  endfunction
+
   function void on_grant(int slice, int target);
     // A CreditGrant may overtake the RetryAck that it answers. One that was
     // issued just before its core went offline is returned by the slice.
@@ -1323,6 +1349,8 @@ class mhn_model;
       for (int other = 0; other < NUM_REQ; other++) begin
         if (other != target && owed[slice][other] > 0 &&
             owed_since[slice][other] + GrantSlack < last_grant[slice][target] &&
+            granted[slice][other] < 3 &&
+            credits_full_until[slice][other] + GrantSlack < last_grant[slice][target] &&
             (!ever_granted[slice][other] ||
              last_grant[slice][other] < last_grant[slice][target])) begin
           unfair_grants++;
