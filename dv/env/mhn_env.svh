@@ -651,9 +651,11 @@ class mhn_env;
     sb.check_values(mems);
     if (cfg.check_directory) begin
       for (int slice = 0; slice < TB_SLICES; slice++) begin
-        int sets[$];
+        int sets   [$];
+        bit touched[int];
         foreach (pool_sets[index]) touched_sets[slice][pool_sets[index]] = 1'b1;
-        foreach (touched_sets[slice][set]) sets.push_back(set);
+        touched = touched_sets[slice];
+        foreach (touched[set]) sets.push_back(set);
         sb.check_directory(slice, sets);
       end
     end

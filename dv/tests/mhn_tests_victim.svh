@@ -587,7 +587,7 @@ class test_promote_locked extends mhn_victim_test;
     checkpoint();
   endtask
 
-  function void expect_victims(int set, line_addr_t expected, string what);
+  task expect_victims(int set, line_addr_t expected, string what);
     line_addr_t held[$];
     victim_lines(0, set, held);
     if (held.size() != 1 || held[0] != expected) begin
@@ -601,7 +601,7 @@ class test_promote_locked extends mhn_victim_test;
                      )
                      ));
     end
-  endfunction
+  endtask
 
   task run();
     int                set;
