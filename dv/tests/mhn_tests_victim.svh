@@ -8,8 +8,6 @@
 
 class mhn_victim_test extends mhn_test;
 
-  int unsigned victim_hits_start;
-
   function new(mhn_env env);
     super.new(env);
   endfunction
