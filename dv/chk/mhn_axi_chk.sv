@@ -61,6 +61,12 @@ module mhn_axi_chk
       {m_axi_awid, m_axi_awaddr}
   ));
 
+  // Back-invalidation slots take no BRESP
+  a_slot_no_bresp :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_axi_aw_valid && agent_is_binv(
+      trk_axi_aw.agent
+  ) |-> !trk_axi_aw.want_bresp);
+
   // The W queue push is the write entry
   a_wq_is_entry :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)

@@ -53,6 +53,10 @@ module mhn_snp_chk
   a_snoop_to_core :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       snp_out_valid |-> snp_out_flit.tgt_id < node_id_t'(NUM_CORES));
+  a_snoop_txn_agent :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) snp_out_valid |-> snp_txn_known(
+      snp_out_flit.txn_id
+  ));
 
   // Counting: a response lands on one slot at most
   a_rsp_one_slot :

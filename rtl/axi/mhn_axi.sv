@@ -83,8 +83,8 @@ module mhn_axi
 
   // Per write, kept in its ID queue until the BRESP
   typedef struct packed {
-    logic     want_bresp;
-    trk_idx_t trk;
+    logic   want_bresp;
+    agent_t agent;
   } write_info_t;
 
   function automatic resp_err_e axi_err(logic [1:0] resp);
@@ -129,7 +129,7 @@ module mhn_axi
   wid_t                     aw_wid;
 
   assign aw_info.want_bresp = trk_axi_aw.want_bresp;
-  assign aw_info.trk        = trk_axi_aw.trk;
+  assign aw_info.agent      = trk_axi_aw.agent;
 
   for (genvar id = 0; id < NumIds; id++) begin : gen_id
     // Busy is the queue's valid, so its count is not needed
@@ -294,8 +294,8 @@ module mhn_axi
       b_valid_q    <= b_fire && b_info.want_bresp;
       werr_valid_q <= b_fire && !b_info.want_bresp && b_error;
       if (b_fire && b_info.want_bresp) begin
-        b_q.trk <= b_info.trk;
-        b_q.err <= axi_err(m_axi_bresp);
+        b_q.agent <= b_info.agent;
+        b_q.err   <= axi_err(m_axi_bresp);
       end
       if (b_fire && !b_info.want_bresp && b_error) begin
         werr_addr_q <= line_pa(id_line[b_wid], strap_slice_idx);

@@ -36,7 +36,7 @@ module mhn_dat
 
     // Trackers
     input  logic                         trk_dat_alloc_valid,
-    input  trk_idx_t                     trk_dat_alloc_trk,
+    input  agent_t                       trk_dat_alloc_agent,
     output logic                         dat_trk_alloc_ready,
     output logic          [DATBUF_W-1:0] dat_trk_alloc_line,
     input  logic                         trk_dat_send_valid,
@@ -111,7 +111,7 @@ module mhn_dat
   // ==========================================================================
 
   logic          [   NumLines-1:0]                    line_owned;
-  trk_idx_t                                           line_owner      [NumLines];
+  agent_t                                             line_owner      [NumLines];
   logic          [ SendCountW-1:0]                    line_sends      [NumLines];
   logic          [WriteCountW-1:0]                    line_writes     [NumLines];
   logic          [   NumLines-1:0][NumKinds-1:0][1:0] line_seen;
@@ -222,7 +222,7 @@ module mhn_dat
         line_sends[line]  <= line_sends_next[line];
         line_writes[line] <= line_writes_next[line];
         if (alloc_fire && alloc_line_q == line_idx_t'(line)) begin
-          line_owner[line] <= trk_dat_alloc_trk;
+          line_owner[line] <= trk_dat_alloc_agent;
         end
       end
     end
@@ -242,7 +242,8 @@ module mhn_dat
   logic       [   KindW-1:0] in_kind_d1;
   logic                      in_snoop_d1;
   logic                      in_fwded_d1;
-  logic       [   TXN_W-1:0] in_index_d1;
+  agent_t                    in_agent_d1;
+  logic                      in_named_d1;
   logic       [NumLines-1:0] in_match_d1;
   line_idx_t                 in_line_d1;
   logic                      in_dup_d1;
@@ -270,39 +271,41 @@ module mhn_dat
     end
   end
 
-  // Message kind, and the field that names the tracker
+  // Message kind, and the agent named by DBID or TxnID
   always_comb begin
     in_known_d1 = 1'b1;
     in_kind_d1  = KindW'(KindWrite);
     in_fwded_d1 = 1'b0;
-    in_index_d1 = in_flit_d1.dbid;
+    in_agent_d1 = agent_of_trk(trk_idx_t'(in_flit_d1.dbid));
+    in_named_d1 = (in_flit_d1.dbid < dbid_t'(NUM_TRK));
     case (in_flit_d1.opcode)
       DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA: begin
-        in_kind_d1  = KindW'(KindWrite);
-        in_index_d1 = in_flit_d1.dbid;
+        in_kind_d1 = KindW'(KindWrite);
       end
       DAT_SNP_RESP_DATA: begin
         in_kind_d1  = KindW'(KindSnoop);
-        in_index_d1 = in_flit_d1.txn_id;
+        in_agent_d1 = snp_txn_agent(in_flit_d1.txn_id);
+        in_named_d1 = snp_txn_known(in_flit_d1.txn_id);
       end
       DAT_SNP_RESP_DATA_FWDED: begin
         in_kind_d1  = KindW'(KindSnoop);
-        in_index_d1 = in_flit_d1.txn_id;
+        in_agent_d1 = snp_txn_agent(in_flit_d1.txn_id);
+        in_named_d1 = snp_txn_known(in_flit_d1.txn_id);
         in_fwded_d1 = 1'b1;
       end
       default: in_known_d1 = 1'b0;
     endcase
   end
 
-  // Owned lines of the tracker that are not being sent or written
+  // Owned lines of the agent that are not being sent or written
   always_comb begin
     for (int line = 0; line < NumLines; line++) begin
-      in_match_d1[line] = line_owned[line] && (in_index_d1 == TXN_W'(line_owner[line])) &&
+      in_match_d1[line] = line_owned[line] && in_named_d1 && (in_agent_d1 == line_owner[line]) &&
           (line_sends[line] == '0) && (line_writes[line] == '0);
     end
   end
 
-  // A tracker with two lines receives DAT in data in the lower one
+  // An agent with two lines receives DAT in data in the lower one
   always_comb begin
     in_line_d1 = '0;
     for (int line = NumLines - 1; line >= 0; line--) begin
@@ -522,7 +525,7 @@ module mhn_dat
     end else begin
       event_valid_q <= event_grant_valid;
       if (event_grant_valid) begin
-        event_q.trk        <= line_owner[event_line];
+        event_q.agent      <= line_owner[event_line];
         event_q.kind       <= dat_evt_e'(event_kind);
         event_q.resp       <= event_hdr.resp;
         event_q.pass_dirty <= event_hdr.pass_dirty;

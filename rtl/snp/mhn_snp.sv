@@ -55,7 +55,7 @@ module mhn_snp
   // yet loaded, and pending the cores of the current group. Otherwise pending
   // marks the pointers still to be snooped.
   typedef struct packed {
-    trk_idx_t     trk;
+    agent_t       agent;
     snp_op_e      snp_op;
     logic         coarse;
     logic         owner_job;
@@ -157,6 +157,7 @@ module mhn_snp
 
   logic                             rsp_is_snoop;
   logic                             rsp_in_range;
+  agent_t                           rsp_agent;
   logic        [  NUM_SNP_JOBS-1:0] rsp_hit;
   logic                             rsp_unexpected;
   logic                             dat_is_snoop;
@@ -199,7 +200,7 @@ module mhn_snp
   // and when each coarse group is loaded.
   always_comb begin
     job_new                = '0;
-    job_new.trk            = trk_snp_job.trk;
+    job_new.agent          = trk_snp_job.agent;
     job_new.snp_op         = trk_snp_job.snp_op;
     job_new.owner_job      = (trk_snp_job.snp_tgt == TGT_OWNER);
     job_new.skip_requester = (trk_snp_job.snp_tgt == TGT_ALL_BUT_R);
@@ -309,7 +310,7 @@ module mhn_snp
     if (emit_send) begin
       snp_out_flit.tgt_id <= node_id_t'(emit_core);
       snp_out_flit.src_id <= strap_node_id;
-      snp_out_flit.txn_id <= txn_id_t'(emit_job.trk);
+      snp_out_flit.txn_id <= agent_snp_txn(emit_job.agent);
       snp_out_flit.opcode <= emit_job.snp_op;
       snp_out_flit.addr   <= emit_line_pa[PA_W-1:LINE_OFS_W];
       if (emit_job.snp_op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD}) begin
@@ -328,7 +329,8 @@ module mhn_snp
 
   assign rsp_is_snoop = rsp_in_valid &&
       ((rsp_in_flit.opcode == RSP_SNP_RESP) || (rsp_in_flit.opcode == RSP_SNP_RESP_FWDED));
-  assign rsp_in_range = (rsp_in_flit.txn_id < txn_id_t'(NUM_TRK));
+  assign rsp_in_range = snp_txn_known(rsp_in_flit.txn_id);
+  assign rsp_agent = snp_txn_agent(rsp_in_flit.txn_id);
   assign dat_is_snoop = dat_trk_evt_valid && (dat_trk_evt.kind == DEV_SNOOP_DATA);
 
   // A response counts only against a slot with a snoop outstanding. When a
@@ -336,9 +338,9 @@ module mhn_snp
   always_comb begin
     for (int slot = 0; slot < NUM_SNP_JOBS; slot++) begin
       rsp_hit[slot] = rsp_is_snoop && rsp_in_range && slot_active[slot] &&
-          (slot_job[slot].trk == trk_idx_t'(rsp_in_flit.txn_id)) && (slot_count[slot] != '0);
+          (slot_job[slot].agent == rsp_agent) && (slot_count[slot] != '0);
       dat_hit[slot] = dat_is_snoop && slot_active[slot] &&
-          (slot_job[slot].trk == dat_trk_evt.trk) &&
+          (slot_job[slot].agent == dat_trk_evt.agent) &&
           (slot_count[slot] > count_t'(rsp_hit[slot]));
     end
   end
@@ -357,7 +359,7 @@ module mhn_snp
       snp_csr_unexp.opcode = rsp_in_flit.opcode;
     end else begin
       snp_csr_unexp.is_dat = 1'b1;
-      snp_csr_unexp.txn_id = txn_id_t'(dat_trk_evt.trk);
+      snp_csr_unexp.txn_id = agent_snp_txn(dat_trk_evt.agent);
       snp_csr_unexp.opcode = dat_trk_evt.fwded ? 4'(DAT_SNP_RESP_DATA_FWDED) :
           4'(DAT_SNP_RESP_DATA);
     end
@@ -535,7 +537,7 @@ module mhn_snp
 
   always_ff @(posedge clk) begin
     if (done_fire) begin
-      snp_trk_done.trk         <= slot_job[done_slot].trk;
+      snp_trk_done.agent       <= slot_job[done_slot].agent;
       snp_trk_done.any_fwded   <= slot_merge[done_slot].any_fwded;
       snp_trk_done.any_data    <= slot_merge[done_slot].any_data;
       snp_trk_done.any_dirty   <= slot_merge[done_slot].any_dirty;

@@ -11,20 +11,21 @@ module tb_mhn_axi;
   localparam int NumWriteIds = 16;
   localparam int HotLines = 6;
   localparam slice_idx_t SliceIndex = 5'h13;
+  localparam int SlotBase = 1 << (AGENT_W - 1);
 
   typedef struct {
-    int       serial;
-    trk_idx_t trk;
-    line_t    line;
-    logic     want_bresp;
-    int       earlier;
-    int       id;
-    int       issue_cycle;
+    int     serial;
+    agent_t agent;
+    line_t  line;
+    logic   want_bresp;
+    int     earlier;
+    int     id;
+    int     issue_cycle;
   } write_t;
 
   typedef struct {
     logic       is_error_log;
-    trk_idx_t   trk;
+    agent_t     agent;
     resp_err_e  err;
     pa_t        addr;
     logic [1:0] resp;
@@ -253,7 +254,7 @@ module tb_mhn_axi;
       if (trk_axi_aw_valid && axi_trk_aw_ready) begin
         write_t entry;
         entry.serial      = write_serial++;
-        entry.trk         = trk_axi_aw.trk;
+        entry.agent       = trk_axi_aw.agent;
         entry.line        = trk_axi_aw.line;
         entry.want_bresp  = trk_axi_aw.want_bresp;
         entry.earlier     = -1;
@@ -272,11 +273,17 @@ module tb_mhn_axi;
       if (directed_mode || (trk_axi_aw_valid && !axi_trk_aw_ready)) begin
         // the request is held, or driven by a directed sequence
       end else if (traffic_on && $urandom_range(99) < aw_percent) begin
-        trk_axi_aw_valid      <= 1'b1;
-        trk_axi_aw.trk        <= trk_idx_t'($urandom_range(NUM_TRK - 1));
-        trk_axi_aw.line       <= random_line();
-        trk_axi_aw.buf_line   <= DATBUF_W'($urandom);
-        trk_axi_aw.want_bresp <= 1'($urandom_range(1));
+        trk_axi_aw_valid    <= 1'b1;
+        trk_axi_aw.line     <= random_line();
+        trk_axi_aw.buf_line <= DATBUF_W'($urandom);
+        // Slots enter their writes without a BRESP
+        if ($urandom_range(99) < 15) begin
+          trk_axi_aw.agent      <= slot_agent($urandom_range(NUM_BINV - 1));
+          trk_axi_aw.want_bresp <= 1'b0;
+        end else begin
+          trk_axi_aw.agent      <= agent_t'($urandom_range(NUM_TRK - 1));
+          trk_axi_aw.want_bresp <= 1'($urandom_range(1));
+        end
       end else begin
         trk_axi_aw_valid <= 1'b0;
       end
@@ -413,7 +420,7 @@ module tb_mhn_axi;
           line_writes.delete(entry.line);
         end
         result.is_error_log = !entry.want_bresp;
-        result.trk          = entry.trk;
+        result.agent        = entry.agent;
         result.err          = expected_err(m_axi_bresp);
         result.addr         = expected_addr(entry.line);
         result.resp         = m_axi_bresp;
@@ -464,10 +471,10 @@ module tb_mhn_axi;
               error_count++;
             end
           end else begin
-            if (!axi_trk_b_valid || axi_csr_werr_valid || axi_trk_b.trk !== expected.trk ||
+            if (!axi_trk_b_valid || axi_csr_werr_valid || axi_trk_b.agent !== expected.agent ||
                 axi_trk_b.err !== expected.err) begin
-              $error("write result trk %0d err %0d, expected %0d %0d", axi_trk_b.trk,
-                     axi_trk_b.err, expected.trk, expected.err);
+              $error("write result agent %0d err %0d, expected %0d %0d", axi_trk_b.agent,
+                     axi_trk_b.err, expected.agent, expected.err);
               error_count++;
             end
           end
@@ -536,11 +543,11 @@ module tb_mhn_axi;
   endtask
 
   // Directed writes hold their request until it is entered
-  task automatic present_write(line_t line, trk_idx_t trk, logic want_bresp);
+  task automatic present_write(line_t line, agent_t agent, logic want_bresp);
     trk_axi_aw_valid      <= 1'b1;
-    trk_axi_aw.trk        <= trk;
+    trk_axi_aw.agent      <= agent;
     trk_axi_aw.line       <= line;
-    trk_axi_aw.buf_line   <= DATBUF_W'(trk);
+    trk_axi_aw.buf_line   <= DATBUF_W'(agent);
     trk_axi_aw.want_bresp <= want_bresp;
   endtask
 
@@ -556,9 +563,9 @@ module tb_mhn_axi;
     end
   endtask
 
-  task automatic enter_write(line_t line, trk_idx_t trk, logic want_bresp, string what);
+  task automatic enter_write(line_t line, agent_t agent, logic want_bresp, string what);
     bit taken;
-    present_write(line, trk, want_bresp);
+    present_write(line, agent, want_bresp);
     wait_entered(20, taken);
     if (!taken) begin
       $error("%s refused", what);
@@ -567,9 +574,9 @@ module tb_mhn_axi;
   endtask
 
   // A write refused while B is held must go in once B is released
-  task automatic refused_until_bresp(line_t line, trk_idx_t trk, string what);
+  task automatic refused_until_bresp(line_t line, agent_t agent, string what);
     bit taken;
-    present_write(line, trk, 1'b1);
+    present_write(line, agent, 1'b1);
     wait_entered(20, taken);
     if (taken) begin
       $error("%s entered", what);
@@ -580,6 +587,37 @@ module tb_mhn_axi;
     if (!taken) begin
       $error("%s never entered after BRESP", what);
       error_count++;
+    end
+  endtask
+
+  function automatic agent_t slot_agent(int slot);
+    return agent_t'(SlotBase + slot);
+  endfunction
+
+  // Every slot and the tracker of the same low index write the same line, the
+  // slot first. The tracker gets its BRESP and the slot never does, and every
+  // slot write that fails is logged with its address.
+  task automatic directed_slot_writes();
+    line_t base;
+    base          = 37'h0_0abc_0100;
+    b_hold        = 1'b1;
+    directed_mode = 1'b1;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      enter_write(base + line_t'(slot), slot_agent(slot), 1'b0, "write by a slot");
+      enter_write(base + line_t'(slot), agent_t'(slot), 1'b1, "write by a tracker");
+    end
+    b_hold        = 1'b0;
+    directed_mode = 1'b0;
+    drain("slot writes");
+    for (int round = 0; round < 20; round++) begin
+      b_hold        = 1'b1;
+      directed_mode = 1'b1;
+      for (int slot = 0; slot < NUM_BINV; slot++) begin
+        enter_write(base + line_t'(slot + 8 * round), slot_agent(slot), 1'b0, "write by a slot");
+      end
+      b_hold        = 1'b0;
+      directed_mode = 1'b0;
+      drain("slot writes");
     end
   endtask
 
@@ -656,6 +694,7 @@ module tb_mhn_axi;
     #1 rst_n = 1'b1;
 
     directed_pool_full();
+    directed_slot_writes();
 
     traffic_on = 1'b1;
     repeat (ResetCycle) @(posedge clk);

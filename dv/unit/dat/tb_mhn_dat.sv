@@ -20,7 +20,11 @@ module tb_mhn_dat;
   localparam int JobMemorySend = 4;
   localparam int JobStream = 5;
   localparam int JobMergeMemory = 6;
-  localparam int NumJobKinds = 7;
+  localparam int JobSlotWrite = 7;
+  localparam int NumJobKinds = 8;
+
+  // Agent numbering: trackers from 0, back-invalidation slots from SlotBase
+  localparam int SlotBase = 1 << (AGENT_W - 1);
 
   typedef logic [DATA_W-1:0] beat_data_t;
 
@@ -62,7 +66,7 @@ module tb_mhn_dat;
   logic          [AXI_STRB_W-1:0] m_axi_wstrb;
   logic                           m_axi_wlast;
   logic                           trk_dat_alloc_valid;
-  trk_idx_t                       trk_dat_alloc_trk;
+  agent_t                         trk_dat_alloc_agent;
   logic                           dat_trk_alloc_ready;
   logic          [  DATBUF_W-1:0] dat_trk_alloc_line;
   logic                           trk_dat_send_valid;
@@ -101,7 +105,7 @@ module tb_mhn_dat;
       .m_axi_wstrb        (m_axi_wstrb),
       .m_axi_wlast        (m_axi_wlast),
       .trk_dat_alloc_valid(trk_dat_alloc_valid),
-      .trk_dat_alloc_trk  (trk_dat_alloc_trk),
+      .trk_dat_alloc_agent(trk_dat_alloc_agent),
       .dat_trk_alloc_ready(dat_trk_alloc_ready),
       .dat_trk_alloc_line (dat_trk_alloc_line),
       .trk_dat_send_valid (trk_dat_send_valid),
@@ -150,9 +154,10 @@ module tb_mhn_dat;
 
   // Tracker side
   bit                           trk_busy      [ NUM_TRK];
+  bit                           slot_busy     [NUM_BINV];
   bit                           txn_busy      [     256];
   trk_dat_rhdr_t                rhdr_table    [ NUM_TRK];
-  trk_idx_t                     alloc_requests[       $];
+  agent_t                       alloc_requests[       $];
   int                           alloc_result  [int];
   trk_dat_send_t                send_queue    [       $];
   int                           send_done     [int];
@@ -197,8 +202,18 @@ module tb_mhn_dat;
     endcase
   endfunction
 
-  function automatic int event_key(trk_idx_t trk, dat_evt_e kind);
-    return int'(trk) * 4 + int'(kind);
+  function automatic int event_key(agent_t agent, dat_evt_e kind);
+    return int'(agent) * 4 + int'(kind);
+  endfunction
+
+  function automatic agent_t slot_agent(int slot);
+    return agent_t'(SlotBase + slot);
+  endfunction
+
+  // Snoop TxnID of an agent: the tracker index, or 64 plus the slot
+  function automatic txn_id_t agent_txn(agent_t agent);
+    if (int'(agent) >= SlotBase) return txn_id_t'(64 + int'(agent) - SlotBase);
+    return txn_id_t'(agent);
   endfunction
 
   function automatic int out_key(txn_id_t txn, logic data_id);
@@ -270,6 +285,19 @@ module tb_mhn_dat;
     end
   endtask
 
+  task automatic get_slot(output agent_t agent);
+    int pick;
+    forever begin
+      pick = $urandom_range(NUM_BINV - 1);
+      if (!slot_busy[pick]) begin
+        slot_busy[pick] = 1'b1;
+        agent = slot_agent(pick);
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
   task automatic get_txn(output txn_id_t txn);
     int pick;
     forever begin
@@ -283,39 +311,46 @@ module tb_mhn_dat;
     end
   endtask
 
-  task automatic alloc_line(trk_idx_t trk, output int line);
-    alloc_requests.push_back(trk);
-    while (!alloc_result.exists(int'(trk))) @(posedge clk);
-    line = alloc_result[int'(trk)];
-    alloc_result.delete(int'(trk));
+  task automatic alloc_line(agent_t agent, output int line);
+    alloc_requests.push_back(agent);
+    while (!alloc_result.exists(int'(agent))) @(posedge clk);
+    line = alloc_result[int'(agent)];
+    alloc_result.delete(int'(agent));
   endtask
 
   task automatic wait_cycles(int low, int high);
     repeat ($urandom_range(high, low)) @(posedge clk);
   endtask
 
-  task automatic wait_event(trk_idx_t trk, dat_evt_e kind);
+  task automatic wait_event(agent_t agent, dat_evt_e kind);
     int key;
-    key = event_key(trk, kind);
-    while (!event_seen[key]) @(posedge clk);
+    int waited;
+    key    = event_key(agent, kind);
+    waited = 0;
+    while (!event_seen[key]) begin
+      @(posedge clk);
+      waited++;
+      // Directed sequences run with no job counted, so they keep a watchdog of their own
+      if (waited > WatchdogLimit) $fatal(1, "no event for agent %0d kind %0d", agent, kind);
+    end
     event_seen[key] = 1'b0;
   endtask
 
-  task automatic expect_event(trk_idx_t trk, dat_evt_e kind, cstate_e resp, logic pass_dirty,
+  task automatic expect_event(agent_t agent, dat_evt_e kind, cstate_e resp, logic pass_dirty,
                               logic fwded, resp_err_e err);
     dat_trk_evt_t expected;
-    expected.trk                         = trk;
-    expected.kind                        = kind;
-    expected.resp                        = resp;
-    expected.pass_dirty                  = pass_dirty;
-    expected.fwded                       = fwded;
-    expected.err                         = err;
-    event_expected[event_key(trk, kind)] = expected;
-    event_seen[event_key(trk, kind)]     = 1'b0;
+    expected.agent                         = agent;
+    expected.kind                          = kind;
+    expected.resp                          = resp;
+    expected.pass_dirty                    = pass_dirty;
+    expected.fwded                         = fwded;
+    expected.err                           = err;
+    event_expected[event_key(agent, kind)] = expected;
+    event_seen[event_key(agent, kind)]     = 1'b0;
   endtask
 
   // Two flits of one DAT in message go into the pool, to leave in any order
-  task automatic send_in(dat_op_e opcode, trk_idx_t trk, int line, beat_data_t data[2],
+  task automatic send_in(dat_op_e opcode, agent_t agent, int line, beat_data_t data[2],
                          logic [BE_W-1:0] be[2], cstate_e resp, logic pass_dirty);
     dat_flit_t flit;
     for (int beat = 0; beat < 2; beat++) begin
@@ -330,12 +365,12 @@ module tb_mhn_dat;
       flit.be         = be[beat];
       flit.data       = data[beat];
       if (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_FWDED) begin
-        flit.txn_id = TXN_W'(trk);
+        flit.txn_id = agent_txn(agent);
         flit.dbid   = '0;
         model_fill(line, beat, data[beat]);
       end else begin
         flit.txn_id = txn_id_t'($urandom);
-        flit.dbid   = DBID_W'(trk);
+        flit.dbid   = DBID_W'(agent);
         model_write(line, beat, data[beat], be[beat]);
       end
       in_pool.push_back(flit);
@@ -437,6 +472,34 @@ module tb_mhn_dat;
   // Jobs
   // ==========================================================================
 
+  // A slot takes snoop data and writes it to memory when it is dirty
+  task automatic run_slot_job();
+    agent_t                agent;
+    int                    line;
+    int                    slot;
+    beat_data_t            data       [2];
+    logic       [BE_W-1:0] full_be    [2];
+    logic                  pass_dirty;
+    cstate_e               resp;
+
+    get_slot(agent);
+    slot       = int'(agent) - SlotBase;
+    full_be    = '{'1, '1};
+    data       = '{random_data(), random_data()};
+    pass_dirty = ($urandom_range(3) != 0);
+    resp       = ST_I;
+    alloc_line(agent, line);
+    expect_event(agent, DEV_SNOOP_DATA, resp, pass_dirty, 1'b0, ERR_OK);
+    send_in(DAT_SNP_RESP_DATA, agent, line, data, full_be, resp, pass_dirty);
+    wait_event(agent, DEV_SNOOP_DATA);
+    if (pass_dirty) begin
+      write_line(line);
+    end
+    wait_cycles(0, 3);
+    free_line(line);
+    slot_busy[slot] = 1'b0;
+  endtask
+
   task automatic run_job(int kind);
     trk_idx_t              trk;
     txn_id_t               txn;
@@ -449,6 +512,11 @@ module tb_mhn_dat;
     resp_err_e             err;
     logic                  pass_dirty;
     logic                  fwded;
+
+    if (kind == JobSlotWrite) begin
+      run_slot_job();
+      return;
+    end
 
     get_trk(trk);
     full_be = '{'1, '1};
@@ -574,7 +642,7 @@ module tb_mhn_dat;
   always @(posedge clk) begin
     if (!rst_n) begin
       trk_dat_alloc_valid <= 1'b0;
-      trk_dat_alloc_trk   <= '0;
+      trk_dat_alloc_agent <= '0;
     end else begin
       if (trk_dat_alloc_valid && dat_trk_alloc_ready) begin
         void'(alloc_requests.pop_front());
@@ -584,11 +652,11 @@ module tb_mhn_dat;
         end
         model_owned[dat_trk_alloc_line] = 1'b1;
         model_clear(int'(dat_trk_alloc_line));
-        alloc_result[int'(trk_dat_alloc_trk)] = int'(dat_trk_alloc_line);
+        alloc_result[int'(trk_dat_alloc_agent)] = int'(dat_trk_alloc_line);
       end
       if (alloc_requests.size() != 0 && $urandom_range(3) != 0) begin
         trk_dat_alloc_valid <= 1'b1;
-        trk_dat_alloc_trk   <= alloc_requests[0];
+        trk_dat_alloc_agent <= alloc_requests[0];
       end else begin
         trk_dat_alloc_valid <= 1'b0;
       end
@@ -730,15 +798,15 @@ module tb_mhn_dat;
 
       if (dat_trk_evt_valid) begin
         int key;
-        key = event_key(dat_trk_evt.trk, dat_trk_evt.kind);
+        key = event_key(dat_trk_evt.agent, dat_trk_evt.kind);
         idle_cycles = 0;
         event_count++;
         if (!event_expected.exists(key)) begin
-          $error("unexpected event trk %0d kind %0d", dat_trk_evt.trk, dat_trk_evt.kind);
+          $error("unexpected event agent %0d kind %0d", dat_trk_evt.agent, dat_trk_evt.kind);
           error_count++;
         end else begin
           if (dat_trk_evt !== event_expected[key]) begin
-            $error("event trk %0d kind %0d: got %p, expected %p", dat_trk_evt.trk,
+            $error("event agent %0d kind %0d: got %p, expected %p", dat_trk_evt.agent,
                    dat_trk_evt.kind, dat_trk_evt, event_expected[key]);
             error_count++;
           end
@@ -860,6 +928,9 @@ module tb_mhn_dat;
     for (int trk = 0; trk < NUM_TRK; trk++) begin
       trk_busy[trk]   = 1'b0;
       rhdr_table[trk] = '0;
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      slot_busy[slot] = 1'b0;
     end
     for (int txn = 0; txn < 256; txn++) begin
       txn_busy[txn] = 1'b0;
@@ -994,6 +1065,61 @@ module tb_mhn_dat;
     end
   endtask
 
+  // A slot and the tracker of the same low index each own a line, and snoop
+  // data for either lands in its own line. Slot TxnIDs with no line, or past
+  // the last slot, are logged.
+  task automatic directed_slots();
+    agent_t                slot;
+    agent_t                trk;
+    int                    slot_line;
+    int                    trk_line;
+    beat_data_t            slot_data [2];
+    beat_data_t            trk_data  [2];
+    logic       [BE_W-1:0] full_be   [2];
+    dat_flit_t             flit;
+    unexp_log_t            expected;
+
+    slot_busy[3] = 1'b1;
+    trk_busy[3]  = 1'b1;
+    slot         = slot_agent(3);
+    trk          = agent_t'(3);
+    full_be      = '{'1, '1};
+    slot_data    = '{random_data(), random_data()};
+    trk_data     = '{random_data(), random_data()};
+    alloc_line(slot, slot_line);
+    alloc_line(trk, trk_line);
+    expect_event(slot, DEV_SNOOP_DATA, ST_I, 1'b1, 1'b0, ERR_OK);
+    expect_event(trk, DEV_SNOOP_DATA, ST_SC, 1'b0, 1'b1, ERR_OK);
+    send_in(DAT_SNP_RESP_DATA, slot, slot_line, slot_data, full_be, ST_I, 1'b1);
+    send_in(DAT_SNP_RESP_DATA_FWDED, trk, trk_line, trk_data, full_be, ST_SC, 1'b0);
+    wait_event(slot, DEV_SNOOP_DATA);
+    wait_event(trk, DEV_SNOOP_DATA);
+    write_line(slot_line);
+    write_line(trk_line);
+
+    for (int index = 0; index < 2; index++) begin
+      flit         = '0;
+      flit.src_id  = 7'd20;
+      flit.opcode  = DAT_SNP_RESP_DATA;
+      flit.txn_id  = (index == 0) ? agent_txn(slot_agent(5)) : txn_id_t'(64 + NUM_BINV);
+      flit.data_id = 1'b0;
+      expected     = '{is_dat: 1'b1, src_id: 7'd20, txn_id: flit.txn_id, opcode: 4'h2};
+      unexp_expected.push_back(expected);
+      in_pool.push_back(flit);
+      repeat (10) @(posedge clk);
+    end
+
+    free_line(slot_line);
+    free_line(trk_line);
+    slot_busy[3] = 1'b0;
+    trk_busy[3]  = 1'b0;
+    repeat (20) @(posedge clk);
+    if (unexp_expected.size() != 0) begin
+      $error("%0d slot TxnID logs missing", unexp_expected.size());
+      error_count++;
+    end
+  endtask
+
   // A flit offered in the first cycle after reset waits one cycle and is taken once
   task automatic first_cycle_access();
     dat_flit_t  flit;
@@ -1042,6 +1168,8 @@ module tb_mhn_dat;
     drain("reservation");
     directed_unexpected();
     drain("unexpected");
+    directed_slots();
+    drain("slots");
 
     // Each kind alone, then all mixed
     for (int kind = 0; kind < NumJobKinds; kind++) begin

@@ -11,6 +11,7 @@ module tb_mhn_snp;
   localparam int WatchdogLimit = 2000;
   localparam int DoneLatency = 12;
   localparam int RandomJobs = 1500;
+  localparam int SlotBase = 1 << (AGENT_W - 1);
 
   // ==========================================================================
   // DUT
@@ -87,27 +88,28 @@ module tb_mhn_snp;
     dat_trk_evt_t evt;
   } response_t;
 
-  job_model_t   jobs               [int];
-  response_t    responses          [$];
-  trk_snp_job_t job_queue          [$];
-  int           first_delay        [int];
-  int           error_count;
-  int           cycle;
-  int           idle_cycles;
-  int           occupied;
-  int           ready_percent;
-  int           respond_delay;
-  int           snoops_seen;
-  int           dones_seen;
-  int           unexpected_sent;
-  int           unexpected_seen;
-  bit           unexpected_rsp_now;
-  bit           unexpected_dat_now;
-  int           answer_dat_percent;
-  logic         inject_rsp_valid;
-  rsp_flit_t    inject_rsp;
-  logic         inject_dat_valid;
-  dat_trk_evt_t inject_dat;
+  job_model_t                  jobs               [int];
+  response_t                   responses          [$];
+  trk_snp_job_t                job_queue          [$];
+  int                          first_delay        [int];
+  int                          error_count;
+  int                          cycle;
+  int                          idle_cycles;
+  int                          occupied;
+  int                          ready_percent;
+  int                          respond_delay;
+  int                          snoops_seen;
+  int                          dones_seen;
+  int                          unexpected_sent;
+  int                          unexpected_seen;
+  bit                          unexpected_rsp_now;
+  bit                          unexpected_dat_now;
+  int                          answer_dat_percent;
+  logic         [NUM_BINV-1:0] binv_txn_seen;
+  logic                        inject_rsp_valid;
+  rsp_flit_t                   inject_rsp;
+  logic                        inject_dat_valid;
+  dat_trk_evt_t                inject_dat;
 
   // Line address rebuilt with the slice index, from the architecture's fold
   function automatic logic [41:0] line_address(line_t line);
@@ -118,6 +120,28 @@ module tb_mhn_snp;
     for (int low = 11; low < 48; low += 5) fold ^= 5'(addr >> low);
     addr[10:6] = fold;
     return addr[47:6];
+  endfunction
+
+  // Agent numbering of the testbench: trackers from 0, slots from SlotBase
+  function automatic int slot_agent(int slot);
+    return SlotBase + slot;
+  endfunction
+
+  function automatic int agent_txn(int agent);
+    if (agent >= SlotBase) return 64 + agent - SlotBase;
+    return agent;
+  endfunction
+
+  // -1 for a TxnID that names no agent
+  function automatic int txn_agent(int txn);
+    if (txn < NUM_TRK) return txn;
+    if (txn >= 64 && txn < 64 + NUM_BINV) return SlotBase + txn - 64;
+    return -1;
+  endfunction
+
+  function automatic int random_agent();
+    if ($urandom_range(99) < 15) return slot_agent($urandom_range(NUM_BINV - 1));
+    return $urandom_range(NUM_TRK - 1);
   endfunction
 
   function automatic int pointer(trk_snp_job_t job, int slot);
@@ -152,11 +176,12 @@ module tb_mhn_snp;
     return target;
   endfunction
 
-  function automatic trk_snp_job_t make_job(int trk, fmt_e fmt, snp_tgt_e tgt, snp_op_e op, int req,
-                                            int ptr0, int ptr1, int ptr2, logic [15:0] groups);
+  function automatic trk_snp_job_t make_job(int agent, fmt_e fmt, snp_tgt_e tgt, snp_op_e op,
+                                            int req, int ptr0, int ptr1, int ptr2,
+                                            logic [15:0] groups);
     trk_snp_job_t job;
     job           = '0;
-    job.trk       = trk_idx_t'(trk);
+    job.agent     = agent_t'(agent);
     job.snp_op    = op;
     job.snp_tgt   = tgt;
     job.prior.fmt = fmt;
@@ -173,7 +198,7 @@ module tb_mhn_snp;
     return job;
   endfunction
 
-  function automatic trk_snp_job_t random_job(int trk);
+  function automatic trk_snp_job_t random_job(int agent);
     int       pick;
     int       cores[3];
     fmt_e     fmt;
@@ -206,7 +231,7 @@ module tb_mhn_snp;
     else if (pick < 55) req = $urandom_range(64, 71);
     else req = $urandom_range(63);
     return make_job(
-        trk,
+        agent,
         fmt,
         tgt,
         op,
@@ -219,9 +244,9 @@ module tb_mhn_snp;
     );
   endfunction
 
-  function automatic bit trk_in_use(int trk);
-    if (jobs.exists(trk)) return 1'b1;
-    foreach (job_queue[index]) if (job_queue[index].trk == trk) return 1'b1;
+  function automatic bit agent_in_use(int agent);
+    if (jobs.exists(agent)) return 1'b1;
+    foreach (job_queue[index]) if (job_queue[index].agent == agent) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -291,7 +316,7 @@ module tb_mhn_snp;
     answer.rsp    = '0;
     answer.evt    = '0;
     if (answer.is_dat) begin
-      answer.evt.trk        = trk_idx_t'(flit.txn_id);
+      answer.evt.agent      = agent_t'(txn_agent(flit.txn_id));
       answer.evt.kind       = DEV_SNOOP_DATA;
       answer.evt.resp       = cstate_e'($urandom_range(4));
       answer.evt.pass_dirty = $urandom_range(1);
@@ -324,31 +349,31 @@ module tb_mhn_snp;
 
       // Completion
       if (snp_trk_done_valid) begin
-        int trk;
+        int agent;
         idle_cycles = 0;
         dones_seen++;
         occupied--;
-        trk = snp_trk_done.trk;
-        if (!jobs.exists(trk)) begin
-          $error("done for tracker %0d, which has no job", trk);
+        agent = snp_trk_done.agent;
+        if (!jobs.exists(agent)) begin
+          $error("done for agent %0d, which has no job", agent);
           error_count++;
-        end else if (jobs[trk].sent != jobs[trk].to_send ||
-                     jobs[trk].answered != jobs[trk].to_send) begin
-          $error("done for tracker %0d with %0d of %0d snoops sent and %0d answered", trk,
-                 jobs[trk].sent, jobs[trk].to_send, jobs[trk].answered);
+        end else if (jobs[agent].sent != jobs[agent].to_send ||
+                     jobs[agent].answered != jobs[agent].to_send) begin
+          $error("done for agent %0d with %0d of %0d snoops sent and %0d answered", agent,
+                 jobs[agent].sent, jobs[agent].to_send, jobs[agent].answered);
           error_count++;
-          jobs.delete(trk);
+          jobs.delete(agent);
         end else begin
-          if (snp_trk_done.any_fwded !== jobs[trk].any_fwded ||
-              snp_trk_done.any_data !== jobs[trk].any_data ||
-              snp_trk_done.any_dirty !== jobs[trk].any_dirty ||
-              snp_trk_done.owner_final !== jobs[trk].owner_final) begin
-            $error("tracker %0d merge %p, expected fwded %b data %b dirty %b owner %s", trk,
-                   snp_trk_done, jobs[trk].any_fwded, jobs[trk].any_data, jobs[trk].any_dirty,
-                   jobs[trk].owner_final.name());
+          if (snp_trk_done.any_fwded !== jobs[agent].any_fwded ||
+              snp_trk_done.any_data !== jobs[agent].any_data ||
+              snp_trk_done.any_dirty !== jobs[agent].any_dirty ||
+              snp_trk_done.owner_final !== jobs[agent].owner_final) begin
+            $error("agent %0d merge %p, expected fwded %b data %b dirty %b owner %s", agent,
+                   snp_trk_done, jobs[agent].any_fwded, jobs[agent].any_data,
+                   jobs[agent].any_dirty, jobs[agent].owner_final.name());
             error_count++;
           end
-          jobs.delete(trk);
+          jobs.delete(agent);
         end
       end
 
@@ -374,37 +399,40 @@ module tb_mhn_snp;
         model.complete_cycle = (model.to_send == 0) ? cycle : -1;
         model.accept_cycle   = cycle;
         model.first_snoop    = -1;
-        if (jobs.exists(int'(trk_snp_job.trk))) begin
-          $error("tracker %0d sent a second job", trk_snp_job.trk);
+        if (jobs.exists(int'(trk_snp_job.agent))) begin
+          $error("agent %0d sent a second job", trk_snp_job.agent);
           error_count++;
         end
-        jobs[int'(trk_snp_job.trk)] = model;
+        jobs[int'(trk_snp_job.agent)] = model;
         void'(job_queue.pop_front());
         occupied++;
       end
 
       // SNP out
       if (snp_out_valid && snp_out_ready) begin
-        int trk;
+        int agent;
         int core;
         idle_cycles = 0;
         snoops_seen++;
-        trk  = snp_out_flit.txn_id;
-        core = snp_out_flit.tgt_id;
-        if (!jobs.exists(trk) || core >= NUM_CORES) begin
-          $error("snoop to %0d for tracker %0d, which has no job", core, trk);
+        agent = txn_agent(snp_out_flit.txn_id);
+        core  = snp_out_flit.tgt_id;
+        if (snp_out_flit.txn_id >= 64 && snp_out_flit.txn_id < 64 + NUM_BINV) begin
+          binv_txn_seen[snp_out_flit.txn_id-64] = 1'b1;
+        end
+        if (!jobs.exists(agent) || core >= NUM_CORES) begin
+          $error("snoop to %0d for agent %0d, which has no job", core, agent);
           error_count++;
-        end else if (!jobs[trk].target[core]) begin
-          $error("snoop to core %0d for tracker %0d is not expected", core, trk);
+        end else if (!jobs[agent].target[core]) begin
+          $error("snoop to core %0d for agent %0d is not expected", core, agent);
           error_count++;
         end else begin
           trk_snp_job_t job;
-          job = jobs[trk].job;
-          jobs[trk].target[core] = 1'b0;
-          jobs[trk].sent++;
-          if (jobs[trk].first_snoop < 0) begin
-            jobs[trk].first_snoop = cycle;
-            first_delay[trk] = cycle - jobs[trk].accept_cycle;
+          job = jobs[agent].job;
+          jobs[agent].target[core] = 1'b0;
+          jobs[agent].sent++;
+          if (jobs[agent].first_snoop < 0) begin
+            jobs[agent].first_snoop = cycle;
+            first_delay[agent] = cycle - jobs[agent].accept_cycle;
           end
           if (snp_out_flit.src_id !== NodeId || snp_out_flit.opcode !== job.snp_op ||
               snp_out_flit.addr !== line_address(
@@ -412,7 +440,7 @@ module tb_mhn_snp;
               ) || ((job.snp_op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD}) &&
                     (snp_out_flit.fwd_nid !== job.req_id ||
                      snp_out_flit.fwd_txn_id !== job.req_txn))) begin
-            $error("snoop fields %p for tracker %0d", snp_out_flit, trk);
+            $error("snoop fields %p for agent %0d", snp_out_flit, agent);
             error_count++;
           end
           if (csr_offline_mask[core]) begin
@@ -427,25 +455,25 @@ module tb_mhn_snp;
       unexpected_rsp_now = 1'b0;
       unexpected_dat_now = 1'b0;
       if (rsp_in_valid && rsp_in_flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) begin
-        int trk;
-        trk = rsp_in_flit.txn_id;
-        if (jobs.exists(trk) && jobs[trk].answered < jobs[trk].sent) begin
-          jobs[trk].answered++;
-          if (rsp_in_flit.opcode == RSP_SNP_RESP_FWDED) jobs[trk].any_fwded = 1'b1;
-          if (jobs[trk].job.snp_tgt == TGT_OWNER) jobs[trk].owner_final = rsp_in_flit.resp;
+        int agent;
+        agent = txn_agent(rsp_in_flit.txn_id);
+        if (jobs.exists(agent) && jobs[agent].answered < jobs[agent].sent) begin
+          jobs[agent].answered++;
+          if (rsp_in_flit.opcode == RSP_SNP_RESP_FWDED) jobs[agent].any_fwded = 1'b1;
+          if (jobs[agent].job.snp_tgt == TGT_OWNER) jobs[agent].owner_final = rsp_in_flit.resp;
         end else begin
           unexpected_rsp_now = 1'b1;
         end
       end
       if (dat_trk_evt_valid && dat_trk_evt.kind == DEV_SNOOP_DATA) begin
-        int trk;
-        trk = dat_trk_evt.trk;
-        if (jobs.exists(trk) && jobs[trk].answered < jobs[trk].sent) begin
-          jobs[trk].answered++;
-          jobs[trk].any_data = 1'b1;
-          if (dat_trk_evt.fwded) jobs[trk].any_fwded = 1'b1;
-          if (dat_trk_evt.pass_dirty) jobs[trk].any_dirty = 1'b1;
-          if (jobs[trk].job.snp_tgt == TGT_OWNER) jobs[trk].owner_final = dat_trk_evt.resp;
+        int agent;
+        agent = dat_trk_evt.agent;
+        if (jobs.exists(agent) && jobs[agent].answered < jobs[agent].sent) begin
+          jobs[agent].answered++;
+          jobs[agent].any_data = 1'b1;
+          if (dat_trk_evt.fwded) jobs[agent].any_fwded = 1'b1;
+          if (dat_trk_evt.pass_dirty) jobs[agent].any_dirty = 1'b1;
+          if (jobs[agent].job.snp_tgt == TGT_OWNER) jobs[agent].owner_final = dat_trk_evt.resp;
         end else begin
           unexpected_dat_now = 1'b1;
         end
@@ -466,23 +494,25 @@ module tb_mhn_snp;
         end
       end else if (unexpected_dat_now) begin
         unexpected_seen++;
-        if (snp_csr_unexp.is_dat !== 1'b1 || snp_csr_unexp.txn_id !== txn_id_t'(dat_trk_evt.trk)) begin
+        if (snp_csr_unexp.is_dat !== 1'b1 || snp_csr_unexp.txn_id !== txn_id_t'(agent_txn(
+                dat_trk_evt.agent
+            ))) begin
           $error("unexpected DAT report %p", snp_csr_unexp);
           error_count++;
         end
       end
 
       // Every finished job completes within a bound
-      foreach (jobs[trk]) begin
-        if (jobs[trk].complete_cycle < 0 && jobs[trk].sent == jobs[trk].to_send &&
-            jobs[trk].answered == jobs[trk].to_send) begin
-          jobs[trk].complete_cycle = cycle;
+      foreach (jobs[agent]) begin
+        if (jobs[agent].complete_cycle < 0 && jobs[agent].sent == jobs[agent].to_send &&
+            jobs[agent].answered == jobs[agent].to_send) begin
+          jobs[agent].complete_cycle = cycle;
         end
-        if (jobs[trk].complete_cycle >= 0 && cycle - jobs[trk].complete_cycle > DoneLatency) begin
-          $error("tracker %0d finished at cycle %0d and is not done", trk,
-                 jobs[trk].complete_cycle);
+        if (jobs[agent].complete_cycle >= 0 && cycle - jobs[agent].complete_cycle > DoneLatency) begin
+          $error("agent %0d finished at cycle %0d and is not done", agent,
+                 jobs[agent].complete_cycle);
           error_count++;
-          jobs[trk].complete_cycle = cycle;
+          jobs[agent].complete_cycle = cycle;
         end
       end
 
@@ -515,22 +545,22 @@ module tb_mhn_snp;
 
   // Injections are set just after a rising edge, so the driver picks them up
   // at the next falling edge with no race
-  task automatic inject_unexpected_rsp(int trk, rsp_op_e op);
+  task automatic inject_unexpected_rsp(int txn, rsp_op_e op);
     do @(posedge clk); while (inject_rsp_valid);
     #1;
     inject_rsp        = '0;
     inject_rsp.src_id = node_id_t'($urandom_range(63));
-    inject_rsp.txn_id = txn_id_t'(trk);
+    inject_rsp.txn_id = txn_id_t'(txn);
     inject_rsp.opcode = op;
     inject_rsp_valid  = 1'b1;
     unexpected_sent++;
   endtask
 
-  task automatic inject_unexpected_dat(int trk);
+  task automatic inject_unexpected_dat(int agent);
     do @(posedge clk); while (inject_dat_valid);
     #1;
     inject_dat       = '0;
-    inject_dat.trk   = trk_idx_t'(trk);
+    inject_dat.agent = agent_t'(agent);
     inject_dat.kind  = DEV_SNOOP_DATA;
     inject_dat.fwded = $urandom_range(1);
     inject_dat_valid = 1'b1;
@@ -630,16 +660,75 @@ module tb_mhn_snp;
     do @(posedge clk); while (inject_dat_valid);
     #1;
     inject_dat       = '0;
-    inject_dat.trk   = trk_idx_t'(54);
+    inject_dat.agent = agent_t'(54);
     inject_dat.kind  = DEV_WRITE_DATA;
     inject_dat_valid = 1'b1;
-    // A TxnID of a back-invalidation slot has no tracker here
+    // Slot TxnIDs with no job, and TxnIDs that name no agent
     inject_unexpected_rsp(64 + 3, RSP_SNP_RESP);
+    inject_unexpected_dat(slot_agent(NUM_BINV - 1));
+    inject_unexpected_rsp(64 + NUM_BINV, RSP_SNP_RESP);
+    inject_unexpected_rsp(NUM_TRK, RSP_SNP_RESP_FWDED);
+    inject_unexpected_rsp(255, RSP_SNP_RESP);
     wait_idle();
     if (unexpected_seen != unexpected_sent) begin
       $error("%0d unexpected responses reported of %0d", unexpected_seen, unexpected_sent);
       error_count++;
     end
+  endtask
+
+  // Every slot beside the tracker of the same low index, so that TxnIDs
+  // 64 to 71 and 0 to 7 are outstanding together
+  task automatic run_binv();
+    binv_txn_seen = '0;
+    respond_delay = 12;
+    answer_dat_percent = 50;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (slot % 2 == 0) begin
+        add_job(make_job(slot_agent(slot), FMT_EX, TGT_OWNER, SNP_UNIQUE, 0, 8 * slot, 0, 0, 0));
+      end else begin
+        add_job(make_job(
+                slot_agent(slot), FMT_SH3, TGT_ALL, SNP_INVALIDATE, 0, slot, slot + 20, slot + 40, 0
+                ));
+      end
+      add_job(make_job(slot, FMT_SH2, TGT_ALL, SNP_INVALIDATE, 1, 8 * slot + 1, 8 * slot + 2, 0, 0
+              ));
+    end
+    add_job(make_job(slot_agent(3), FMT_COARSE, TGT_ALL, SNP_INVALIDATE, 0, 0, 0, 0, 16'h1111));
+    wait_idle();
+    if (binv_txn_seen != '1) begin
+      $error("slot TxnIDs seen on SNP out: %b", binv_txn_seen);
+      error_count++;
+    end
+  endtask
+
+  // Responses to other slots while one slot waits for its owner
+  task automatic run_binv_unexpected();
+    int guard;
+    int reports_before;
+    respond_delay      = 60;
+    answer_dat_percent = 0;
+    first_delay.delete();
+    add_job(make_job(slot_agent(2), FMT_EX, TGT_OWNER, SNP_UNIQUE, 0, 33, 0, 0, 0));
+    guard = 0;
+    while (!first_delay.exists(
+        slot_agent(2)
+    )) begin
+      @(posedge clk);
+      guard++;
+      if (guard > WatchdogLimit) $fatal(1, "slot snoop never sent");
+    end
+    reports_before = unexpected_seen;
+    inject_unexpected_rsp(64 + 1, RSP_SNP_RESP);
+    inject_unexpected_dat(slot_agent(5));
+    inject_unexpected_rsp(2, RSP_SNP_RESP);
+    wait_idle();
+    if (unexpected_seen - reports_before != 3) begin
+      $error("slot responses: %0d unexpected reports, expected 3",
+             unexpected_seen - reports_before);
+      error_count++;
+    end
+    respond_delay      = 6;
+    answer_dat_percent = 30;
   endtask
 
   task automatic run_meeting_responses();
@@ -667,7 +756,7 @@ module tb_mhn_snp;
     inject_rsp.resp   = ST_SC;
     inject_rsp_valid  = 1'b1;
     inject_dat        = '0;
-    inject_dat.trk    = trk_idx_t'(45);
+    inject_dat.agent  = agent_t'(45);
     inject_dat.kind   = DEV_SNOOP_DATA;
     inject_dat_valid  = 1'b1;
     unexpected_seen   = 0;
@@ -706,18 +795,18 @@ module tb_mhn_snp;
         answer_dat_percent = $urandom_range(0, 60);
       end
       if (job_queue.size() < 3 && $urandom_range(99) < 40) begin
-        int trk;
-        trk = $urandom_range(NUM_TRK - 1);
-        if (!trk_in_use(trk)) begin
-          add_job(random_job(trk));
+        int agent;
+        agent = random_agent();
+        if (!agent_in_use(agent)) begin
+          add_job(random_job(agent));
           added++;
         end
       end
       if ($urandom_range(999) < 5) begin
-        int trk;
-        trk = $urandom_range(NUM_TRK - 1);
-        if (!trk_in_use(trk) && !inject_rsp_valid) begin
-          inject_unexpected_rsp(trk, RSP_SNP_RESP);
+        int agent;
+        agent = random_agent();
+        if (!agent_in_use(agent) && !inject_rsp_valid) begin
+          inject_unexpected_rsp(agent_txn(agent), RSP_SNP_RESP);
         end
       end
       // The offline mask changes only while no job is held
@@ -762,6 +851,8 @@ module tb_mhn_snp;
     run_offline();
     run_round_robin();
     run_unexpected();
+    run_binv();
+    run_binv_unexpected();
     run_meeting_responses();
     run_same_cycle();
 
