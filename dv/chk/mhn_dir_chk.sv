@@ -6,38 +6,44 @@ module mhn_dir_chk
   import mhn_pkg::*;
   import mhn_dir_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         trk_dir_req_valid,
-    input trk_dir_req_t                 trk_dir_req,
-    input logic                         dir_trk_req_ready,
-    input logic                         trk_dir_kill,
-    input logic                         dir_trk_rsp_valid,
-    input dir_trk_rsp_t                 dir_trk_rsp,
-    input logic                         dir_csr_scrub_done,
-    input logic                         dir_csr_ecc_valid,
-    input dir_ecc_log_t                 dir_csr_ecc,
-    input logic                         valid_d0,
-    input logic                         valid_d1,
-    input logic                         valid_d2,
-    input logic                         valid_d3,
-    input logic                         valid_d4,
-    input dir_stage_op_t                op_d0,
-    input dir_stage_op_t                op_d1,
-    input dir_stage_op_t                op_d2,
-    input dir_stage_op_t                op_d3,
-    input set_idx_t                     set_d4,
-    input logic                         corrected_d2,
-    input logic                         corrected_d3,
-    input logic                         retry_d2,
-    input logic                         advance_d2,
-    input logic                         row_write_d3,
-    input logic                         write_now_d4,
-    input logic          [NUM_WAYS-1:0] hit_ways_d2,
-    input logic                         report_valid,
-    input logic                         report_active_valid,
-    input logic                         report_active_last,
-    input logic                         report_queued_valid
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           trk_dir_req_valid,
+    input trk_dir_req_t                   trk_dir_req,
+    input logic                           dir_trk_req_ready,
+    input logic                           trk_dir_kill,
+    input logic                           dir_trk_rsp_valid,
+    input dir_trk_rsp_t                   dir_trk_rsp,
+    input logic                           dir_binv_start_valid,
+    input dir_binv_start_t                dir_binv_start,
+    input logic            [NUM_BINV-1:0] binv_dir_busy,
+    input logic                           dir_csr_vic_hit,
+    input logic                           dir_csr_binv_ovf,
+    input logic                           dir_csr_binv_other,
+    input logic                           dir_csr_scrub_done,
+    input logic                           dir_csr_ecc_valid,
+    input dir_ecc_log_t                   dir_csr_ecc,
+    input logic                           valid_d0,
+    input logic                           valid_d1,
+    input logic                           valid_d2,
+    input logic                           valid_d3,
+    input logic                           valid_d4,
+    input dir_stage_op_t                  op_d0,
+    input dir_stage_op_t                  op_d1,
+    input dir_stage_op_t                  op_d2,
+    input dir_stage_op_t                  op_d3,
+    input set_idx_t                       set_d4,
+    input logic                           corrected_d2,
+    input logic                           corrected_d3,
+    input logic                           retry_d2,
+    input logic                           advance_d2,
+    input logic                           row_write_d3,
+    input logic                           write_now_d4,
+    input logic            [NUM_WAYS-1:0] hit_ways_d2,
+    input logic                           report_valid,
+    input logic                           report_active_valid,
+    input logic                           report_active_last,
+    input logic                           report_queued_valid
 );
 
   // ==========================================================================
@@ -63,10 +69,10 @@ module mhn_dir_chk
   // Tracker port
   // ==========================================================================
 
-  // Re-install, clear and purge operations are not built
-  a_lookup_only :
+  // Re-install and purge operations are not built
+  a_supported_op :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      trk_dir_req_valid |-> (trk_dir_req.op == DIR_OP_LOOKUP));
+      trk_dir_req_valid |-> (trk_dir_req.op == DIR_OP_LOOKUP) || (trk_dir_req.op == DIR_OP_CLEAR));
 
   a_request_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_dir_req_valid |-> !$isunknown(
@@ -81,19 +87,71 @@ module mhn_dir_chk
       {dir_trk_rsp.result, dir_trk_rsp.hit, dir_trk_rsp.loc}
   ));
 
-  a_no_wait_result :
+  a_cleared_answers_clear :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      dir_trk_rsp_valid |-> (dir_trk_rsp.result != DIR_RES_WAIT) && !dir_trk_rsp.loc.in_vic);
+      dir_trk_rsp_valid |-> ((dir_trk_rsp.result == DIR_RES_CLEARED) == (op_d3.op == DIR_OP_CLEAR)));
 
   a_park_is_miss :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_PARK) |->
       !dir_trk_rsp.hit && !dir_trk_rsp.loc.valid && (dir_trk_rsp.flow.next.fmt != FMT_INV));
 
+  a_wait_is_hit :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_WAIT) |->
+      dir_trk_rsp.hit && !dir_trk_rsp.loc.valid && binv_dir_busy[dir_trk_rsp.slot]);
+
   a_location_valid :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      dir_trk_rsp_valid |-> dir_trk_rsp.loc.valid ==
+      dir_trk_rsp_valid && (dir_trk_rsp.result != DIR_RES_CLEARED) |-> dir_trk_rsp.loc.valid ==
       ((dir_trk_rsp.result == DIR_RES_DONE) && (dir_trk_rsp.flow.next.fmt != FMT_INV)));
+
+  a_cleared_location :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED) |-> dir_trk_rsp.loc.valid);
+
+  a_vic_hit_is_hit :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && dir_trk_rsp.vic_hit |-> dir_trk_rsp.hit);
+
+  // ==========================================================================
+  // Back-invalidation start
+  // ==========================================================================
+
+  a_start_in_d3 :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_binv_start_valid |-> dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_PARK) &&
+      dir_trk_rsp.binv_owner && (dir_trk_rsp.slot == dir_binv_start.slot));
+
+  a_owner_has_start :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_PARK) && dir_trk_rsp.binv_owner |->
+      dir_binv_start_valid);
+
+  a_start_slot_idle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_binv_start_valid |-> !binv_dir_busy[dir_binv_start.slot]);
+
+  a_start_payload :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_binv_start_valid |-> dir_binv_start.loc.valid && dir_binv_start.owner_valid &&
+      (dir_binv_start.owner == op_d3.trk) && (dir_binv_start.loc.in_vic == !dir_binv_start.in_place) &&
+      (dir_binv_start.state.fmt != FMT_INV) && !$isunknown(
+      dir_binv_start
+  ));
+
+  a_start_counted :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (int'(dir_csr_binv_ovf) + int'(dir_csr_binv_other)) == int'(dir_binv_start_valid));
+
+  a_start_cause :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_binv_start_valid |-> (dir_csr_binv_other == dir_binv_start.in_place));
+
+  a_vic_hit_counted :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_csr_vic_hit |-> dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE) &&
+      dir_trk_rsp.vic_hit);
 
   a_miss_prior_invalid :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -173,7 +231,9 @@ module mhn_dir_chk
   ))));
 
   a_hit_onehot :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) advance_d2 |-> $onehot0(hit_ways_d2));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) advance_d2 |-> $onehot0(
+      hit_ways_d2
+  ));
 
   // ==========================================================================
   // Uncorrectable reports
@@ -209,40 +269,56 @@ module mhn_dir_chk
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_dir_kill);
   c_report_queued :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) report_queued_valid);
+  c_wait :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_WAIT));
+  c_cleared :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED));
+  c_start_in_place :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_csr_binv_other);
+  c_start_entry :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_csr_binv_ovf);
 
 endmodule
 
 bind mhn_dir mhn_dir_chk u_mhn_dir_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .trk_dir_req_valid  (trk_dir_req_valid),
-    .trk_dir_req        (trk_dir_req),
-    .dir_trk_req_ready  (dir_trk_req_ready),
-    .trk_dir_kill       (trk_dir_kill),
-    .dir_trk_rsp_valid  (dir_trk_rsp_valid),
-    .dir_trk_rsp        (dir_trk_rsp),
-    .dir_csr_scrub_done (dir_csr_scrub_done),
-    .dir_csr_ecc_valid  (dir_csr_ecc_valid),
-    .dir_csr_ecc        (dir_csr_ecc),
-    .valid_d0           (valid_d0),
-    .valid_d1           (valid_d1),
-    .valid_d2           (valid_d2),
-    .valid_d3           (valid_d3),
-    .valid_d4           (valid_d4),
-    .op_d0              (op_d0),
-    .op_d1              (op_d1),
-    .op_d2              (op_d2),
-    .op_d3              (op_d3),
-    .set_d4             (set_d4),
-    .corrected_d2       (corrected_d2),
-    .corrected_d3       (corrected_d3),
-    .retry_d2           (retry_d2),
-    .advance_d2         (advance_d2),
-    .row_write_d3       (row_write_d3),
-    .write_now_d4       (write_now_d4),
-    .hit_ways_d2        (u_lookup.hit_ways),
-    .report_valid       (u_retire.report_valid),
-    .report_active_valid(u_retire.active_valid),
-    .report_active_last (u_retire.active_last),
-    .report_queued_valid(u_retire.queued_valid)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .trk_dir_req_valid   (trk_dir_req_valid),
+    .trk_dir_req         (trk_dir_req),
+    .dir_trk_req_ready   (dir_trk_req_ready),
+    .trk_dir_kill        (trk_dir_kill),
+    .dir_trk_rsp_valid   (dir_trk_rsp_valid),
+    .dir_trk_rsp         (dir_trk_rsp),
+    .dir_binv_start_valid(dir_binv_start_valid),
+    .dir_binv_start      (dir_binv_start),
+    .binv_dir_busy       (binv_dir_busy),
+    .dir_csr_vic_hit     (dir_csr_vic_hit),
+    .dir_csr_binv_ovf    (dir_csr_binv_ovf),
+    .dir_csr_binv_other  (dir_csr_binv_other),
+    .dir_csr_scrub_done  (dir_csr_scrub_done),
+    .dir_csr_ecc_valid   (dir_csr_ecc_valid),
+    .dir_csr_ecc         (dir_csr_ecc),
+    .valid_d0            (valid_d0),
+    .valid_d1            (valid_d1),
+    .valid_d2            (valid_d2),
+    .valid_d3            (valid_d3),
+    .valid_d4            (valid_d4),
+    .op_d0               (op_d0),
+    .op_d1               (op_d1),
+    .op_d2               (op_d2),
+    .op_d3               (op_d3),
+    .set_d4              (set_d4),
+    .corrected_d2        (corrected_d2),
+    .corrected_d3        (corrected_d3),
+    .retry_d2            (retry_d2),
+    .advance_d2          (advance_d2),
+    .row_write_d3        (row_write_d3),
+    .write_now_d4        (write_now_d4),
+    .hit_ways_d2         (u_lookup.hit_ways),
+    .report_valid        (u_retire.report_valid),
+    .report_active_valid (u_retire.active_valid),
+    .report_active_last  (u_retire.active_last),
+    .report_queued_valid (u_retire.queued_valid)
 );

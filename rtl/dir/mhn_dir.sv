@@ -16,13 +16,22 @@ module mhn_dir
     input  logic         trk_dir_kill,
     output logic         dir_trk_rsp_valid,
     output dir_trk_rsp_t dir_trk_rsp,
-    input  trk_lock_t    trk_dir_lock     [NUM_TRK],
+    input  trk_lock_t    trk_dir_lock     [NUM_LOCK],
+
+    // Back-invalidation
+    output logic                           dir_binv_start_valid,
+    output dir_binv_start_t                dir_binv_start,
+    input  logic            [NUM_BINV-1:0] binv_dir_busy,
+    input  binv_pin_t                      binv_dir_pin        [NUM_BINV],
 
     // Registers
     input  logic         csr_dir_victim_enable,
     output logic         dir_csr_scrub_done,
     output logic         dir_csr_ecc_valid,
-    output dir_ecc_log_t dir_csr_ecc
+    output dir_ecc_log_t dir_csr_ecc,
+    output logic         dir_csr_vic_hit,
+    output logic         dir_csr_binv_ovf,
+    output logic         dir_csr_binv_other
 );
 
   // ==========================================================================
@@ -30,70 +39,97 @@ module mhn_dir
   // ==========================================================================
 
   // Stage valids and operations
-  logic                         valid_d0;
-  logic                         valid_d1;
-  logic                         valid_d2;
-  logic                         valid_d3;
-  logic                         valid_d4;
-  dir_stage_op_t                op_d0;
-  dir_stage_op_t                op_d1;
-  dir_stage_op_t                op_d2;
-  dir_stage_op_t                op_d3;
-  set_idx_t                     set_d0;
-  set_idx_t                     set_d1;
-  set_idx_t                     set_d2;
-  set_idx_t                     set_d3;
-  set_idx_t                     set_d4;
+  logic                           valid_d0;
+  logic                           valid_d1;
+  logic                           valid_d2;
+  logic                           valid_d3;
+  logic                           valid_d4;
+  dir_stage_op_t                  op_d0;
+  dir_stage_op_t                  op_d1;
+  dir_stage_op_t                  op_d2;
+  dir_stage_op_t                  op_d3;
+  set_idx_t                       set_d0;
+  set_idx_t                       set_d1;
+  set_idx_t                       set_d2;
+  set_idx_t                       set_d3;
+  set_idx_t                       set_d4;
 
   // Second pass of D2 on a corrected row, and its uncorrectable ways
-  logic                         corrected_d2;
-  logic          [NUM_WAYS-1:0] bad_ways_d2;
-  logic                         corrected_d3;
-  logic          [NUM_WAYS-1:0] bad_ways_d3;
+  logic                           corrected_d2;
+  logic            [NUM_WAYS-1:0] bad_ways_d2;
+  logic                           corrected_d3;
+  logic            [NUM_WAYS-1:0] bad_ways_d3;
 
   // Row registers: read row for D2 and D3, write row for a slow D3 and D4
-  dir_row_t                     read_row_d2;
-  dir_data_row_t                write_row_d4;
+  dir_row_t                       read_row_d2;
+  dir_data_row_t                  write_row_d4;
 
   // D2 results
-  dir_match_t                   match_d2;
-  dir_match_t                   match_d3;
-  logic                         error_found_d2;
-  entry_t        [NUM_WAYS-1:0] corrected_entries_d2;
-  logic          [NUM_WAYS-1:0] uncorrectable_ways_d2;
+  dir_match_t                     match_d2;
+  dir_match_t                     match_d3;
+  logic                           error_found_d2;
+  entry_t          [NUM_WAYS-1:0] corrected_entries_d2;
+  logic            [NUM_WAYS-1:0] uncorrectable_ways_d2;
 
-  // Way masks, compared in D1 and used in D2
-  logic          [NUM_WAYS-1:0] locked_ways_d1;
-  logic          [NUM_WAYS-1:0] retired_ways_d1;
-  logic          [NUM_WAYS-1:0] locked_ways_d2;
-  logic          [NUM_WAYS-1:0] retired_ways_d2;
+  // Way and entry masks, compared in D1 and used in D2
+  logic            [NUM_WAYS-1:0] locked_ways_d1;
+  logic            [NUM_WAYS-1:0] retired_ways_d1;
+  logic            [NUM_WAYS-1:0] locked_ways_d2;
+  logic            [NUM_WAYS-1:0] retired_ways_d2;
+  logic            [ NUM_VIC-1:0] locked_entries_d1;
+  logic            [ NUM_VIC-1:0] locked_entries_q;
+  logic            [ NUM_VIC-1:0] locked_entries_d2;
+
+  // Victim entry claimed in D3, before its lock shows
+  logic                           claim_valid_q;
+  vic_idx_t                       claim_index_q;
+
+  // Pins of the set in D2
+  logic            [NUM_WAYS-1:0] pinned_ways_d2;
+  binv_idx_t                      pin_slots_d2          [NUM_WAYS];
+
+  // Victim directory results
+  logic                           vic_hit_d2;
+  state_t                         vic_state_d2;
+  vic_match_t                     vic_match_d3;
+  logic                           binv_valid_d3;
+  vic_idx_t                       binv_index_d3;
+  vic_entry_t                     binv_entry_d3;
+  vic_entry_t                     refill_entry_d3;
+  vic_commit_t                    vic_commit_d3;
+  vic_commit_t                    vic_commit;
+  logic                           binv_start_d3;
+  dir_binv_start_t                binv_start_data_d3;
+  logic                           count_vic_hit_d3;
+  logic                           count_binv_ovf_d3;
+  logic                           count_binv_other_d3;
 
   // D3 results
-  dir_data_row_t                row_d3;
-  dir_data_row_t                new_row_d3;
-  dir_trk_rsp_t                 rsp_d3;
-  logic                         row_write_d3;
+  dir_data_row_t                  row_d3;
+  dir_data_row_t                  new_row_d3;
+  dir_trk_rsp_t                   rsp_d3;
+  logic                           row_write_d3;
 
   // Port
-  logic                         scrub_active;
-  set_idx_t                     scrub_set;
-  logic                         write_now_d4;
-  logic                         ram_enable;
-  logic                         ram_write;
-  set_idx_t                     ram_address;
-  dir_row_t                     ram_write_data;
-  dir_row_t                     ram_read_data;
-  dir_row_t                     scrub_row;
-  dir_row_t                     encoded_row_d4;
+  logic                           scrub_active;
+  set_idx_t                       scrub_set;
+  logic                           write_now_d4;
+  logic                           ram_enable;
+  logic                           ram_write;
+  set_idx_t                       ram_address;
+  dir_row_t                       ram_write_data;
+  dir_row_t                       ram_read_data;
+  dir_row_t                       scrub_row;
+  dir_row_t                       encoded_row_d4;
 
   // Control
-  logic                         accept;
-  logic                         same_set_busy;
-  logic                         slow_busy;
-  logic                         report_busy;
-  logic                         advance_d2;
-  logic                         retry_d2;
-  set_idx_t                     request_set;
+  logic                           accept;
+  logic                           same_set_busy;
+  logic                           slow_busy;
+  logic                           report_busy;
+  logic                           advance_d2;
+  logic                           retry_d2;
+  set_idx_t                       request_set;
 
   // ==========================================================================
   // Request acceptance
@@ -137,10 +173,14 @@ module mhn_dir
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      op_d0.trk    <= trk_dir_req.trk;
-      op_d0.opcode <= trk_dir_req.opcode;
-      op_d0.src_id <= trk_dir_req.src_id;
-      op_d0.line   <= trk_dir_req.line;
+      op_d0.op          <= trk_dir_req.op;
+      op_d0.trk         <= trk_dir_req.trk;
+      op_d0.opcode      <= trk_dir_req.opcode;
+      op_d0.src_id      <= trk_dir_req.src_id;
+      op_d0.line        <= trk_dir_req.line;
+      op_d0.slot        <= trk_dir_req.slot;
+      op_d0.loc         <= trk_dir_req.loc;
+      op_d0.owner_valid <= trk_dir_req.owner_valid;
     end
     if (valid_d0) begin
       op_d1 <= op_d0;
@@ -148,19 +188,26 @@ module mhn_dir
   end
 
   // ==========================================================================
-  // D1: way locks and retired ways of the set
+  // D1: locks and retired ways
   // ==========================================================================
 
-  // The lock compare runs a cycle early to keep it out of the PLRU path of D2.
-  // Locks of a set are only added after a response for that set, which the
-  // same-set stall keeps apart from this lookup, so the early sample can only
-  // hold a lock that is released in D1 for one more cycle.
+  // The lock compare runs a cycle early to keep it out of the PLRU paths of
+  // D2. Way locks of a set are only added after a response for that set,
+  // which the same-set stall keeps apart from this lookup, so the early
+  // sample can only hold a released lock for one more cycle. Entry locks are
+  // not tied to the set, and the claim register below covers the one added
+  // by the operation in D3.
   always_comb begin
-    locked_ways_d1 = '0;
-    for (int index = 0; index < NUM_TRK; index++) begin
-      if (trk_dir_lock[index].loc.valid && !trk_dir_lock[index].loc.in_vic &&
-          (trk_dir_lock[index].set == set_d1)) begin
-        locked_ways_d1[trk_dir_lock[index].loc.index[WAY_W-1:0]] = 1'b1;
+    locked_ways_d1    = '0;
+    locked_entries_d1 = '0;
+    for (int index = 0; index < NUM_LOCK; index++) begin
+      if (trk_dir_lock[index].loc.valid &&
+          !((index < NUM_TRK) && (trk_idx_t'(index) == op_d1.trk))) begin
+        if (trk_dir_lock[index].loc.in_vic) begin
+          locked_entries_d1[trk_dir_lock[index].loc.index[VIC_W-1:0]] = 1'b1;
+        end else if (trk_dir_lock[index].set == set_d1) begin
+          locked_ways_d1[trk_dir_lock[index].loc.index[WAY_W-1:0]] = 1'b1;
+        end
       end
     end
   end
@@ -169,6 +216,36 @@ module mhn_dir
     if (valid_d1) begin
       locked_ways_d2  <= locked_ways_d1;
       retired_ways_d2 <= retired_ways_d1;
+    end
+  end
+
+  // The claim is folded in on the first D2 cycle, so a second pass keeps it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_entries_q <= '0;
+    end else if (valid_d1) begin
+      locked_entries_q <= locked_entries_d1;
+    end else if (valid_d2 && !corrected_d2) begin
+      locked_entries_q <= locked_entries_d2;
+    end
+  end
+
+  always_comb begin
+    locked_entries_d2 = locked_entries_q;
+    if (claim_valid_q) begin
+      locked_entries_d2[claim_index_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_valid_q <= 1'b0;
+      claim_index_q <= '0;
+    end else begin
+      claim_valid_q <= valid_d3 && dir_trk_rsp.loc.valid && dir_trk_rsp.loc.in_vic &&
+          ((dir_trk_rsp.result == DIR_RES_DONE) ||
+           ((dir_trk_rsp.result == DIR_RES_CLEARED) && dir_trk_rsp.owner_valid));
+      claim_index_q <= dir_trk_rsp.loc.index[VIC_W-1:0];
     end
   end
 
@@ -276,6 +353,42 @@ module mhn_dir
     end
   end
 
+  // Ways of the set pinned by a back-invalidation in place
+  always_comb begin
+    pinned_ways_d2 = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      pin_slots_d2[way] = '0;
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (binv_dir_pin[slot].valid && !binv_dir_pin[slot].loc.in_vic &&
+          (binv_dir_pin[slot].set == set_d2)) begin
+        pinned_ways_d2[binv_dir_pin[slot].loc.index[WAY_W-1:0]] = 1'b1;
+        pin_slots_d2[binv_dir_pin[slot].loc.index[WAY_W-1:0]]   = BINV_W'(slot);
+      end
+    end
+  end
+
+  mhn_vic u_vic (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .valid_d1         (valid_d1),
+      .line_d1          (op_d1.line),
+      .valid_d2         (valid_d2),
+      .corrected_d2     (corrected_d2),
+      .advance_d2       (advance_d2),
+      .set_d2           (set_d2),
+      .locked_entries_d2(locked_entries_d2),
+      .binv_dir_pin     (binv_dir_pin),
+      .hit_d2           (vic_hit_d2),
+      .hit_state_d2     (vic_state_d2),
+      .match_d3         (vic_match_d3),
+      .binv_valid_d3    (binv_valid_d3),
+      .binv_index_d3    (binv_index_d3),
+      .binv_entry_d3    (binv_entry_d3),
+      .refill_entry_d3  (refill_entry_d3),
+      .commit           (vic_commit)
+  );
+
   mhn_dir_lookup u_lookup (
       .row               (read_row_d2),
       .line              (op_d2.line),
@@ -285,6 +398,10 @@ module mhn_dir
       .bad_ways          (corrected_d2 ? bad_ways_d2 : '0),
       .locked_ways       (locked_ways_d2),
       .retired_ways      (retired_ways_d2),
+      .pinned_ways       (pinned_ways_d2),
+      .pin_slots         (pin_slots_d2),
+      .vic_hit           (vic_hit_d2),
+      .vic_state         (vic_state_d2),
       .match             (match_d2),
       .error_found       (error_found_d2),
       .corrected_entries (corrected_entries_d2),
@@ -327,17 +444,43 @@ module mhn_dir
   end
 
   mhn_dir_update u_update (
-      .op       (op_d3),
-      .match    (match_d3),
-      .row      (row_d3),
-      .corrected(corrected_d3),
-      .rsp      (rsp_d3),
-      .row_write(row_write_d3),
-      .new_row  (new_row_d3)
+      .op              (op_d3),
+      .match           (match_d3),
+      .vic             (vic_match_d3),
+      .row             (row_d3),
+      .corrected       (corrected_d3),
+      .victim_enable   (csr_dir_victim_enable),
+      .binv_busy       (binv_dir_busy),
+      .binv_entry_valid(binv_valid_d3),
+      .binv_index      (binv_index_d3),
+      .binv_entry      (binv_entry_d3),
+      .refill_entry    (refill_entry_d3),
+      .rsp             (rsp_d3),
+      .row_write       (row_write_d3),
+      .new_row         (new_row_d3),
+      .vic_commit      (vic_commit_d3),
+      .binv_start_valid(binv_start_d3),
+      .binv_start      (binv_start_data_d3),
+      .count_vic_hit   (count_vic_hit_d3),
+      .count_binv_ovf  (count_binv_ovf_d3),
+      .count_binv_other(count_binv_other_d3)
   );
 
   assign dir_trk_rsp_valid = valid_d3;
   assign dir_trk_rsp       = rsp_d3;
+
+  // Victim changes take effect at the end of D3
+  always_comb begin
+    vic_commit       = vic_commit_d3;
+    vic_commit.write = valid_d3 && vic_commit_d3.write;
+    vic_commit.touch = valid_d3 && vic_commit_d3.touch;
+  end
+
+  assign dir_binv_start_valid = valid_d3 && binv_start_d3;
+  assign dir_binv_start       = binv_start_data_d3;
+  assign dir_csr_vic_hit      = valid_d3 && count_vic_hit_d3;
+  assign dir_csr_binv_ovf     = valid_d3 && count_binv_ovf_d3;
+  assign dir_csr_binv_other   = valid_d3 && count_binv_other_d3;
 
   // ==========================================================================
   // D4: encode and write
@@ -398,8 +541,8 @@ module mhn_dir
   // Unused inputs
   // ==========================================================================
 
-  // The victim directory is not built, so its enable has no effect
-  logic unused_inputs;
-  assign unused_inputs = csr_dir_victim_enable ^ trk_dir_req.replay ^ (^trk_dir_req.op);
+  // Replays take the same path as first lookups
+  logic unused_replay;
+  assign unused_replay = trk_dir_req.replay;
 
 endmodule

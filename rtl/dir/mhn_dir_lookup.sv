@@ -14,6 +14,10 @@ module mhn_dir_lookup
     input  logic       [NUM_WAYS-1:0] bad_ways,
     input  logic       [NUM_WAYS-1:0] locked_ways,
     input  logic       [NUM_WAYS-1:0] retired_ways,
+    input  logic       [NUM_WAYS-1:0] pinned_ways,
+    input  binv_idx_t                 pin_slots         [NUM_WAYS],
+    input  logic                      vic_hit,
+    input  state_t                    vic_state,
     output dir_match_t                match,
     output logic                      error_found,
     output entry_t     [NUM_WAYS-1:0] corrected_entries,
@@ -88,15 +92,35 @@ module mhn_dir_lookup
     assign free_ways[way] = (format == FMT_INV) && !excluded_ways[way] && !locked_ways[way];
   end
 
+  state_t way_prior;
+
   always_comb begin
-    hit_way     = '0;
-    match.prior = '0;
+    hit_way   = '0;
+    way_prior = '0;
     for (int way = 0; way < NUM_WAYS; way++) begin
       hit_way = hit_way | ({WAY_W{hit_ways[way]}} & WAY_W'(way));
-      match.prior = match.prior | ({$bits(state_t) {hit_ways[way]}} &
-                                   {row.ways[way].entry.fmt, row.ways[way].entry.sharers});
+      way_prior = way_prior | ({$bits(state_t) {hit_ways[way]}} &
+                               {row.ways[way].entry.fmt, row.ways[way].entry.sharers});
     end
   end
+
+  // A line is never in its set and in the victim directory at once
+  assign match.hit   = |hit_ways;
+  assign match.way   = hit_way;
+  assign match.prior = match.hit ? way_prior : (vic_hit ? vic_state : '0);
+
+  // Pinned hit and its slot
+  binv_idx_t pin_slot;
+
+  always_comb begin
+    pin_slot = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      pin_slot = pin_slot | ({BINV_W{hit_ways[way]}} & pin_slots[way]);
+    end
+  end
+
+  assign match.pin_slot = pin_slot;
+  assign match.pinned   = |(hit_ways & pinned_ways);
 
   // ==========================================================================
   // Lowest free way
@@ -115,35 +139,40 @@ module mhn_dir_lookup
     end
   end
 
-  // The PLRU bits are updated in D3 and play no part in choosing a way
-  logic unused_plru;
-  assign unused_plru = ^row.plru;
+  assign match.free_valid = free_valid;
+  assign match.free_way   = free_way;
 
   // ==========================================================================
-  // Way to write
+  // PLRU eligible way
   // ==========================================================================
 
-  // A miss allocates when the flow leaves the line valid. Deciding it here
-  // keeps the flow table off the row-select path of D3.
+  logic [NUM_WAYS-1:0] eligible_ways;
+  logic [  PLRU_W-1:0] unused_plru_next;
+
+  assign eligible_ways = ~(excluded_ways | locked_ways | pinned_ways);
+
+  mhn_plru_tree #(
+      .N(NUM_WAYS)
+  ) u_plru (
+      .plru_state  (row.plru),
+      .eligible    (eligible_ways),
+      .victim_valid(match.evict_valid),
+      .victim_way  (match.evict_way),
+      .touch_enable(1'b0),
+      .touch_way   ('0),
+      .plru_next   (unused_plru_next)
+  );
+
+  // ==========================================================================
+  // Miss allocation
+  // ==========================================================================
+
+  // Deciding here whether a miss allocates keeps the flow table off the
+  // row-select path of D3
   flow_t miss_flow;
-  logic  miss_allocates;
 
-  assign miss_flow      = flow_decode(opcode, state_t'{fmt: FMT_INV, sharers: '0}, src_id);
-  assign miss_allocates = (miss_flow.next.fmt != FMT_INV);
-
-  // With no victim directory to take a demoted line, replacing a valid way
-  // would lose track of its holders, so a miss that needs a way parks until
-  // one is free.
-  always_comb begin
-    match.hit = |hit_ways;
-    if (match.hit) begin
-      match.way = hit_way;
-    end else begin
-      match.way = free_way;
-    end
-    match.park        = !match.hit && miss_allocates && !free_valid;
-    match.entry_write = match.hit || (miss_allocates && !match.park);
-  end
+  assign miss_flow            = flow_decode(opcode, state_t'{fmt: FMT_INV, sharers: '0}, src_id);
+  assign match.miss_allocates = (miss_flow.next.fmt != FMT_INV);
 
   logic unused_miss_flow;
   assign unused_miss_flow = ^{miss_flow.snp_op, miss_flow.snp_tgt, miss_flow.snp_owner_data,

@@ -6,12 +6,18 @@ package mhn_dir_pkg;
 
   import mhn_pkg::*;
 
+  typedef logic [VIC_W-1:0] vic_idx_t;
+
   // Operation carried down the pipeline
   typedef struct packed {
-    trk_idx_t trk;
-    req_op_e  opcode;
-    node_id_t src_id;
-    line_t    line;
+    dir_op_e   op;
+    trk_idx_t  trk;
+    req_op_e   opcode;
+    node_id_t  src_id;
+    line_t     line;
+    binv_idx_t slot;
+    loc_t      loc;
+    logic      owner_valid;
   } dir_stage_op_t;
 
   // Row without check bits, as decided in D3 and encoded in D4
@@ -20,13 +26,47 @@ package mhn_dir_pkg;
     entry_t [NUM_WAYS-1:0] entries;
   } dir_data_row_t;
 
-  // D2 results used by the D3 decision
+  // D2 results of the row, used by the D3 decision. The prior state is that
+  // of the way or of the victim entry that holds the line.
   typedef struct packed {
     logic             hit;
+    logic             pinned;
+    binv_idx_t        pin_slot;
     state_t           prior;
     logic [WAY_W-1:0] way;
-    logic             entry_write;
-    logic             park;
+    logic             free_valid;
+    logic [WAY_W-1:0] free_way;
+    logic             evict_valid;
+    logic [WAY_W-1:0] evict_way;
+    logic             miss_allocates;
   } dir_match_t;
+
+  // D2 results of the victim directory, used by the D3 decision
+  typedef struct packed {
+    logic      hit;
+    logic      draining;
+    vic_idx_t  hit_index;
+    binv_idx_t drain_slot;
+    logic      free_valid;
+    vic_idx_t  free_index;
+    logic      refill_valid;
+    vic_idx_t  refill_index;
+    logic      target_valid;
+    vic_idx_t  target_index;
+    logic      low_valid;
+    vic_idx_t  low_index;
+    vic_idx_t  high_index;
+  } vic_match_t;
+
+  // Victim entry change decided in D3. A commit that keeps the line of the
+  // entry (marking it draining, or an update in place) leaves the registered
+  // match of the next operation standing.
+  typedef struct packed {
+    logic       write;
+    vic_idx_t   index;
+    vic_entry_t entry;
+    logic       keep_line;
+    logic       touch;
+  } vic_commit_t;
 
 endpackage

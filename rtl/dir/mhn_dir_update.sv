@@ -1,44 +1,183 @@
 // ============================================================================
-// mhn_dir_update.sv : D3 decision, new entry and PLRU update
+// mhn_dir_update.sv : D3 decision, row and victim changes
 // ============================================================================
 
 module mhn_dir_update
   import mhn_pkg::*;
   import mhn_dir_pkg::*;
 (
-    input  dir_stage_op_t op,
-    input  dir_match_t    match,
-    input  dir_data_row_t row,
-    input  logic          corrected,
-    output dir_trk_rsp_t  rsp,
-    output logic          row_write,
-    output dir_data_row_t new_row
+    input dir_stage_op_t                op,
+    input dir_match_t                   match,
+    input vic_match_t                   vic,
+    input dir_data_row_t                row,
+    input logic                         corrected,
+    input logic                         victim_enable,
+    input logic          [NUM_BINV-1:0] binv_busy,
+    input logic                         binv_entry_valid,
+    input vic_idx_t                     binv_index,
+    input vic_entry_t                   binv_entry,
+    input vic_entry_t                   refill_entry,
+
+    output dir_trk_rsp_t    rsp,
+    output logic            row_write,
+    output dir_data_row_t   new_row,
+    output vic_commit_t     vic_commit,
+    output logic            binv_start_valid,
+    output dir_binv_start_t binv_start,
+    output logic            count_vic_hit,
+    output logic            count_binv_ovf,
+    output logic            count_binv_other
 );
 
   // ==========================================================================
   // Flow
   // ==========================================================================
 
-  state_t prior;
-  flow_t  flow;
-  logic   new_valid;
+  set_idx_t set;
+  flow_t    flow;
+  logic     new_valid;
+  entry_t   new_entry;
 
-  assign prior     = match.hit ? match.prior : state_t'{fmt: FMT_INV, sharers: '0};
-  assign flow      = flow_decode(op.opcode, prior, op.src_id);
-  assign new_valid = (flow.next.fmt != FMT_INV);
+  assign set               = line_set(op.line);
+  assign flow              = flow_decode(op.opcode, match.prior, op.src_id);
+  assign new_valid         = (flow.next.fmt != FMT_INV);
 
   // A way that the flow leaves invalid keeps its tag, because every invalid
   // state of the flow table has empty sharers and nothing matches on an
   // invalid entry. This keeps the new-state decode off the row data select.
-  entry_t new_entry;
-
   assign new_entry.tag     = line_tag(op.line);
   assign new_entry.fmt     = flow.next.fmt;
   assign new_entry.sharers = flow.next.sharers;
 
   // ==========================================================================
-  // New row
+  // Free back-invalidation slot
   // ==========================================================================
+
+  logic      slot_free;
+  binv_idx_t free_slot;
+
+  always_comb begin
+    slot_free = !(&binv_busy);
+    free_slot = '0;
+    for (int slot = NUM_BINV - 1; slot >= 0; slot--) begin
+      if (!binv_busy[slot]) begin
+        free_slot = BINV_W'(slot);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+
+  logic is_clear;
+  logic clear_way;
+  logic clear_entry;
+  logic wait_way;
+  logic wait_entry;
+  logic hold;
+  logic lookup;
+  logic way_hit;
+  logic entry_hit;
+  logic miss;
+  logic promote_free;
+  logic promote_swap;
+  logic entry_update;
+  logic entry_drop;
+  logic fill_free;
+  logic need_entry;
+  logic demote;
+  logic straight;
+  logic entry_open;
+  logic demote_now;
+  logic straight_now;
+  logic start_in_place;
+  logic start_entry;
+  logic park;
+  logic way_freed;
+  logic refill;
+
+  assign is_clear = (op.op == DIR_OP_CLEAR);
+  assign clear_way = is_clear && !op.loc.in_vic;
+  assign clear_entry = is_clear && op.loc.in_vic;
+
+  // A pinned way or a draining entry is left alone until its clear
+  assign wait_way = !is_clear && match.hit && match.pinned;
+  assign wait_entry = !is_clear && !match.hit && vic.hit && vic.draining;
+  assign hold = wait_way || wait_entry;
+  assign lookup = !is_clear && !hold;
+
+  assign way_hit = lookup && match.hit;
+  assign entry_hit = lookup && !match.hit && vic.hit;
+  assign miss = lookup && !match.hit && !vic.hit;
+
+  // Victim hit: promotion, update in place or drop. A swap inserts the
+  // demoted way, so it is left out while the victim directory is disabled.
+  assign promote_free = entry_hit && new_valid && match.free_valid;
+  assign promote_swap = entry_hit && new_valid && !match.free_valid && match.evict_valid &&
+      victim_enable;
+  assign entry_update = entry_hit && new_valid && !promote_free && !promote_swap;
+  assign entry_drop = entry_hit && !new_valid;
+
+  // Miss that allocates
+  assign fill_free = miss && match.miss_allocates && match.free_valid;
+  assign need_entry = miss && match.miss_allocates && !match.free_valid;
+  assign demote = need_entry && match.evict_valid;
+  assign straight = need_entry && !match.evict_valid;
+  assign entry_open = victim_enable && vic.free_valid;
+  assign demote_now = demote && entry_open;
+  assign straight_now = straight && entry_open;
+
+  assign start_in_place = demote && !victim_enable && slot_free;
+  assign start_entry = need_entry && victim_enable && !vic.free_valid && binv_entry_valid &&
+      slot_free;
+  assign park = need_entry && !demote_now && !straight_now;
+
+  // A way left free takes a victim entry of the set, unless it is kept for a
+  // parked tracker
+  assign way_freed = (way_hit && !new_valid) || (clear_way && !op.owner_valid);
+  assign refill = way_freed && vic.refill_valid;
+
+  // ==========================================================================
+  // Row
+  // ==========================================================================
+
+  logic               way_write;
+  logic   [WAY_W-1:0] way_index;
+  entry_t             way_entry;
+  entry_t             evicted_entry;
+  entry_t             refill_way_entry;
+  line_t              evicted_line;
+
+  assign evicted_entry = row.entries[match.evict_way];
+  assign evicted_line = {evicted_entry.tag, set};
+
+  assign refill_way_entry.tag = line_tag(refill_entry.line);
+  assign refill_way_entry.fmt = refill_entry.fmt;
+  assign refill_way_entry.sharers = refill_entry.sharers;
+
+  always_comb begin
+    way_write = 1'b1;
+    way_index = match.way;
+    way_entry = new_entry;
+    if (refill) begin
+      way_index = clear_way ? op.loc.index[WAY_W-1:0] : match.way;
+      way_entry = refill_way_entry;
+    end else if (clear_way) begin
+      way_index = op.loc.index[WAY_W-1:0];
+      way_entry = row.entries[op.loc.index[WAY_W-1:0]];
+      way_entry.fmt = FMT_INV;
+      way_entry.sharers = '0;
+    end else if (way_hit) begin
+      way_index = match.way;
+    end else if (promote_free || fill_free) begin
+      way_index = match.free_way;
+    end else if (promote_swap || demote_now) begin
+      way_index = match.evict_way;
+    end else begin
+      way_write = 1'b0;
+    end
+  end
 
   logic [PLRU_W-1:0] plru_next;
   logic              unused_victim_valid;
@@ -51,8 +190,8 @@ module mhn_dir_update
       .eligible    ('1),
       .victim_valid(unused_victim_valid),
       .victim_way  (unused_victim_way),
-      .touch_enable(match.entry_write),
-      .touch_way   (match.way),
+      .touch_enable(way_write),
+      .touch_way   (way_index),
       .plru_next   (plru_next)
   );
 
@@ -60,29 +199,151 @@ module mhn_dir_update
     new_row      = row;
     new_row.plru = plru_next;
     for (int way = 0; way < NUM_WAYS; way++) begin
-      if (match.entry_write && (match.way == WAY_W'(way))) begin
-        new_row.entries[way] = new_entry;
+      if (way_write && (way_index == WAY_W'(way))) begin
+        new_row.entries[way] = way_entry;
       end
     end
   end
 
-  // A parked miss writes only a row that the second pass corrected
-  assign row_write = !match.park || corrected;
+  // ==========================================================================
+  // Victim entry
+  // ==========================================================================
+
+  vic_entry_t new_vic_entry;
+  vic_entry_t demoted_entry;
+
+  assign new_vic_entry.vstate  = VIC_VALID;
+  assign new_vic_entry.line    = op.line;
+  assign new_vic_entry.fmt     = flow.next.fmt;
+  assign new_vic_entry.sharers = flow.next.sharers;
+
+  assign demoted_entry.vstate  = VIC_VALID;
+  assign demoted_entry.line    = evicted_line;
+  assign demoted_entry.fmt     = evicted_entry.fmt;
+  assign demoted_entry.sharers = evicted_entry.sharers;
+
+  always_comb begin
+    vic_commit           = '0;
+    vic_commit.write     = 1'b1;
+    vic_commit.index     = vic.hit_index;
+    vic_commit.entry     = '0;
+    vic_commit.keep_line = 1'b0;
+    vic_commit.touch     = 1'b0;
+    if (refill) begin
+      vic_commit.index = vic.refill_index;
+    end else if (clear_entry) begin
+      vic_commit.index = op.loc.index[VIC_W-1:0];
+    end else if (promote_free || entry_drop) begin
+      vic_commit.index = vic.hit_index;
+    end else if (promote_swap) begin
+      vic_commit.index = vic.hit_index;
+      vic_commit.entry = demoted_entry;
+      vic_commit.touch = 1'b1;
+    end else if (entry_update) begin
+      vic_commit.index     = vic.hit_index;
+      vic_commit.entry     = new_vic_entry;
+      vic_commit.keep_line = 1'b1;
+      vic_commit.touch     = 1'b1;
+    end else if (demote_now) begin
+      vic_commit.index = vic.free_index;
+      vic_commit.entry = demoted_entry;
+      vic_commit.touch = 1'b1;
+    end else if (straight_now) begin
+      vic_commit.index = vic.free_index;
+      vic_commit.entry = new_vic_entry;
+      vic_commit.touch = 1'b1;
+    end else if (start_entry) begin
+      vic_commit.index        = binv_index;
+      vic_commit.entry        = binv_entry;
+      vic_commit.entry.vstate = VIC_DRAINING;
+      vic_commit.keep_line    = 1'b1;
+    end else begin
+      vic_commit.write = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Back-invalidation start
+  // ==========================================================================
+
+  assign binv_start_valid = start_in_place || start_entry;
+
+  always_comb begin
+    binv_start             = '0;
+    binv_start.slot        = free_slot;
+    binv_start.in_place    = start_in_place;
+    binv_start.loc.valid   = 1'b1;
+    binv_start.owner_valid = 1'b1;
+    binv_start.owner       = op.trk;
+    if (start_in_place) begin
+      binv_start.loc.in_vic = 1'b0;
+      binv_start.loc.index  = $bits(binv_start.loc.index)'(match.evict_way);
+      binv_start.line       = evicted_line;
+      binv_start.state      = {evicted_entry.fmt, evicted_entry.sharers};
+    end else begin
+      binv_start.loc.in_vic = 1'b1;
+      binv_start.loc.index  = $bits(binv_start.loc.index)'(binv_index);
+      binv_start.line       = binv_entry.line;
+      binv_start.state      = {binv_entry.fmt, binv_entry.sharers};
+    end
+  end
 
   // ==========================================================================
   // Response
   // ==========================================================================
 
+  // A parked miss or a waiting lookup writes only a row that the second pass
+  // corrected
+  assign row_write = !(park || hold) || corrected;
+
   always_comb begin
-    rsp            = '0;
-    rsp.trk        = op.trk;
-    rsp.result     = match.park ? DIR_RES_PARK : DIR_RES_DONE;
-    rsp.hit        = match.hit;
-    rsp.loc.valid  = new_valid && !match.park;
-    rsp.loc.in_vic = 1'b0;
-    rsp.loc.index  = $bits(rsp.loc.index)'(match.way);
-    rsp.prior      = prior;
-    rsp.flow       = flow;
+    rsp             = '0;
+    rsp.trk         = op.trk;
+    rsp.hit         = match.hit || vic.hit;
+    rsp.vic_hit     = !match.hit && vic.hit;
+    rsp.prior       = match.prior;
+    rsp.flow        = flow;
+    rsp.loc.valid   = 1'b0;
+    rsp.loc.in_vic  = 1'b0;
+    rsp.loc.index   = '0;
+    rsp.slot        = '0;
+    rsp.binv_owner  = 1'b0;
+    rsp.owner_valid = 1'b0;
+    if (is_clear) begin
+      rsp.result      = DIR_RES_CLEARED;
+      rsp.loc         = op.loc;
+      rsp.slot        = op.slot;
+      rsp.owner_valid = op.owner_valid;
+    end else if (hold) begin
+      rsp.result = DIR_RES_WAIT;
+      rsp.slot   = wait_way ? match.pin_slot : vic.drain_slot;
+    end else if (park) begin
+      rsp.result     = DIR_RES_PARK;
+      rsp.binv_owner = binv_start_valid;
+      rsp.slot       = free_slot;
+    end else begin
+      rsp.result    = DIR_RES_DONE;
+      rsp.loc.valid = new_valid;
+      if (entry_update || straight_now) begin
+        rsp.loc.in_vic = 1'b1;
+        rsp.loc.index  = $bits(rsp.loc.index)'(straight_now ? vic.free_index : vic.hit_index);
+      end else begin
+        rsp.loc.index = $bits(rsp.loc.index)'(way_index);
+      end
+    end
   end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  assign count_vic_hit    = entry_hit;
+  assign count_binv_ovf   = start_entry;
+  assign count_binv_other = start_in_place;
+
+  // The target choice is settled in the victim directory
+  logic unused_choice;
+  assign unused_choice = ^{vic.target_valid, vic.target_index, vic.low_valid, vic.low_index,
+                           vic.high_index, refill_entry.vstate};
 
 endmodule

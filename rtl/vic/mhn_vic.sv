@@ -1,0 +1,242 @@
+// ============================================================================
+// mhn_vic.sv : Victim directory entries, match and choices
+// ============================================================================
+
+module mhn_vic
+  import mhn_pkg::*;
+  import mhn_dir_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // D1 compare
+    input logic  valid_d1,
+    input line_t line_d1,
+
+    // D2 choices
+    input  logic                    valid_d2,
+    input  logic                    corrected_d2,
+    input  logic                    advance_d2,
+    input  set_idx_t                set_d2,
+    input  logic      [NUM_VIC-1:0] locked_entries_d2,
+    input  binv_pin_t               binv_dir_pin     [NUM_BINV],
+    output logic                    hit_d2,
+    output state_t                  hit_state_d2,
+
+    // D3 choices and entry reads
+    output vic_match_t match_d3,
+    output logic       binv_valid_d3,
+    output vic_idx_t   binv_index_d3,
+    output vic_entry_t binv_entry_d3,
+    output vic_entry_t refill_entry_d3,
+
+    // D3 commit
+    input vic_commit_t commit
+);
+
+  // ==========================================================================
+  // Entries and PLRU
+  // ==========================================================================
+
+  vic_entry_t               entry_q          [NUM_VIC];
+  logic       [NUM_VIC-2:0] plru_q;
+  logic       [NUM_VIC-2:0] plru_next;
+
+  logic       [NUM_VIC-1:0] valid_entries;
+  logic       [NUM_VIC-1:0] draining_entries;
+  logic       [NUM_VIC-1:0] free_entries;
+
+  for (genvar index = 0; index < NUM_VIC; index++) begin : gen_state
+    assign valid_entries[index]    = (entry_q[index].vstate == VIC_VALID);
+    assign draining_entries[index] = (entry_q[index].vstate == VIC_DRAINING);
+    assign free_entries[index]     = (entry_q[index].vstate == VIC_FREE);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < NUM_VIC; index++) begin
+        entry_q[index] <= '0;
+      end
+      plru_q <= '0;
+    end else begin
+      if (commit.write) begin
+        entry_q[commit.index] <= commit.entry;
+      end
+      plru_q <= plru_next;
+    end
+  end
+
+  // ==========================================================================
+  // D1 compare
+  // ==========================================================================
+
+  logic [NUM_VIC-1:0] match_d1;
+  logic [NUM_VIC-1:0] match_q;
+  logic [NUM_VIC-1:0] match_d2;
+
+  for (genvar index = 0; index < NUM_VIC; index++) begin : gen_compare
+    assign match_d1[index] = !free_entries[index] && (entry_q[index].line == line_d1);
+  end
+
+  // The previous operation commits in the cycle of this compare. A commit
+  // that writes another line into an entry drops that entry from the match,
+  // which is restored in the first D2 cycle so that a second pass keeps it.
+  logic     dropped_valid_q;
+  vic_idx_t dropped_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_valid_q <= 1'b0;
+      dropped_index_q <= '0;
+    end else begin
+      dropped_valid_q <= commit.write && !commit.keep_line;
+      dropped_index_q <= commit.index;
+    end
+  end
+
+  always_comb begin
+    match_d2 = match_q;
+    if (dropped_valid_q) begin
+      match_d2[dropped_index_q] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_q <= '0;
+    end else if (valid_d1) begin
+      match_q <= match_d1;
+    end else if (valid_d2 && !corrected_d2) begin
+      match_q <= match_d2;
+    end
+  end
+
+  // ==========================================================================
+  // D2: hit
+  // ==========================================================================
+
+  logic     [NUM_VIC-1:0] hit_entries;
+  vic_idx_t               hit_index;
+  logic                   hit_draining;
+
+  assign hit_entries  = match_d2 & ~free_entries;
+  assign hit_d2       = |hit_entries;
+  assign hit_draining = |(hit_entries & draining_entries);
+
+  always_comb begin
+    hit_index    = '0;
+    hit_state_d2 = '0;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      hit_index = hit_index | ({VIC_W{hit_entries[index]}} & VIC_W'(index));
+      hit_state_d2 = hit_state_d2 |
+          ({$bits(state_t) {hit_entries[index]}} & {entry_q[index].fmt, entry_q[index].sharers});
+    end
+  end
+
+  // Slot that drains the hit entry
+  binv_idx_t drain_slot;
+
+  always_comb begin
+    drain_slot = '0;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (binv_dir_pin[slot].valid && binv_dir_pin[slot].loc.in_vic &&
+          hit_entries[binv_dir_pin[slot].loc.index[VIC_W-1:0]]) begin
+        drain_slot = BINV_W'(slot);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // D2: free entry, refill entry and back-invalidation target
+  // ==========================================================================
+
+  function automatic vic_idx_t lowest_entry(logic [NUM_VIC-1:0] entries);
+    vic_idx_t index;
+    index = '0;
+    for (int scan = NUM_VIC - 1; scan >= 0; scan--) begin
+      if (entries[scan]) begin
+        index = VIC_W'(scan);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic vic_idx_t highest_entry(logic [NUM_VIC-1:0] entries);
+    vic_idx_t index;
+    index = '0;
+    for (int scan = 0; scan < NUM_VIC; scan++) begin
+      if (entries[scan]) begin
+        index = VIC_W'(scan);
+      end
+    end
+    return index;
+  endfunction
+
+  logic     [NUM_VIC-1:0] open_entries;
+  logic     [NUM_VIC-1:0] refill_entries;
+  logic     [NUM_VIC-1:0] eligible_entries;
+  logic                   target_valid;
+  vic_idx_t               target_index;
+
+  for (genvar index = 0; index < NUM_VIC; index++) begin : gen_choice
+    assign refill_entries[index] = valid_entries[index] && !locked_entries_d2[index] && (line_set(
+        entry_q[index].line
+    ) == set_d2);
+  end
+
+  assign open_entries     = free_entries & ~locked_entries_d2;
+  assign eligible_entries = valid_entries & ~locked_entries_d2;
+
+  mhn_plru_tree #(
+      .N(NUM_VIC)
+  ) u_plru (
+      .plru_state  (plru_q),
+      .eligible    (eligible_entries),
+      .victim_valid(target_valid),
+      .victim_way  (target_index),
+      .touch_enable(commit.touch),
+      .touch_way   (commit.index),
+      .plru_next   (plru_next)
+  );
+
+  always_ff @(posedge clk) begin
+    if (advance_d2) begin
+      match_d3.hit          <= hit_d2;
+      match_d3.draining     <= hit_draining;
+      match_d3.hit_index    <= hit_index;
+      match_d3.drain_slot   <= drain_slot;
+      match_d3.free_valid   <= |open_entries;
+      match_d3.free_index   <= lowest_entry(open_entries);
+      match_d3.refill_valid <= |refill_entries;
+      match_d3.refill_index <= lowest_entry(refill_entries);
+      match_d3.target_valid <= target_valid;
+      match_d3.target_index <= target_index;
+      match_d3.low_valid    <= |eligible_entries;
+      match_d3.low_index    <= lowest_entry(eligible_entries);
+      match_d3.high_index   <= highest_entry(eligible_entries);
+    end
+  end
+
+  // ==========================================================================
+  // D3: target against the operation in D1
+  // ==========================================================================
+
+  // The operation in D1 has just matched its line. If that is the PLRU
+  // target, the lowest eligible entry is taken instead, or the highest when
+  // the lowest is the target. Lines are unique, so the other one is free of
+  // the match.
+  logic     conflict;
+  vic_idx_t spare_index;
+  logic     spare_valid;
+
+  assign conflict = valid_d1 && (entry_q[match_d3.target_index].line == line_d1);
+  assign spare_index = (match_d3.low_index != match_d3.target_index) ? match_d3.low_index :
+      match_d3.high_index;
+  assign spare_valid = match_d3.low_valid && (spare_index != match_d3.target_index);
+
+  assign binv_valid_d3 = match_d3.target_valid && (!conflict || spare_valid);
+  assign binv_index_d3 = conflict ? spare_index : match_d3.target_index;
+  assign binv_entry_d3 = entry_q[binv_index_d3];
+  assign refill_entry_d3 = entry_q[match_d3.refill_index];
+
+endmodule
