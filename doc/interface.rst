@@ -1255,33 +1255,64 @@ In the layout configuration the same construction covers 50 data bits, with p(49
 The PLRU of a set is a tree over its 16 ways in heap order. Bit 0 is the root, and node k has the
 children 2k+1 (lower half of its ways) and 2k+2 (upper half). A node bit of 1 points the victim walk
 at the upper half. The walk starts at the root and follows the node bits, but turns to the other
-child when the one pointed at has no eligible way below it. Every operation that leaves a line in a
-way of the set touches that way, which sets every node on the way's path to point away from it.
+child when the one pointed at has no eligible way below it. Every operation that writes a way of
+the set touches that way, which sets every node on the way's path to point away from it. A write
+that leaves the way INV touches it as well.
 
-A way is eligible for replacement when it is neither locked nor retired. A way is locked while a
-tracker that has made its update holds its line there, or while a back-invalidation pins it. A new
-entry goes to the lowest-numbered free way that is not retired. If there is none, the PLRU walk over
-the eligible ways picks a way whose entry is moved to the victim directory. If no way is eligible,
-the new entry goes straight to a free victim entry. If no victim entry is free either, the PLRU
-victim entry that is neither locked nor draining is back-invalidated and the request waits for it.
+A way is eligible for replacement when it is neither locked, retired nor pinned. A way is locked
+while a tracker or CompAck entry that has made its update holds its line there, or while the way is
+kept free for a parked request. A way is pinned while a back-invalidation in place runs on it. A
+free way is an INV way that is neither locked nor retired, and the lowest-numbered one is taken
+first.
 
-A request that hits a victim entry and leaves a valid entry moves it back into its set (promotion),
-into a free way or the PLRU eligible way, whose entry drops into the victim slot in the same row
-write. When an operation frees a way of set S and the victim directory holds a valid entry of set S
-that is neither draining nor locked, that entry moves into the freed way in the same row write.
+A request whose new state is valid is placed as in the table below. A victim entry is free when
+its state is free and no other request holds it locked. CTRL.VIC_EN is read once for each request,
+when its placement is decided, so the bit may change at any time.
 
-While CTRL.VIC_EN is 0, no entry is moved into the victim directory. A way that would be moved is
-back-invalidated in place instead, and entries already in the victim directory leave by
-promotion, refill or invalidation.
+=============================================== ===================================================
+Case                                            Placement
+=============================================== ===================================================
+Line in a way                                   That way is updated.
+Line in a valid victim entry, a free way        The entry moves to the lowest free way and the
+                                                victim entry becomes free (promotion).
+Line in a valid victim entry, no free way, an   The entry moves to the PLRU eligible way, whose
+eligible way, VIC_EN 1                          entry moves into the promoted entry's victim slot
+                                                in the same row write (swap).
+Line in a valid victim entry, otherwise         The victim entry is updated in place.
+Miss, a free way                                The lowest free way.
+Miss, no free way, an eligible way, VIC_EN 1,   The entry of the PLRU eligible way moves to the
+a free victim entry                             lowest free victim entry (demotion), and the new
+                                                entry takes the way.
+Miss, no eligible way, VIC_EN 1, a free victim  The lowest free victim entry.
+entry
+Miss, VIC_EN 1, no free way and no free victim  The PLRU victim entry is back-invalidated
+entry                                           (CNT_BINV_OVF), and the request waits.
+Miss, no free way, an eligible way, VIC_EN 0    The PLRU eligible way is back-invalidated in place
+                                                (CNT_BINV_OTHER), and the request waits.
+Miss, no free way and no eligible way, VIC_EN 0 The request waits.
+=============================================== ===================================================
 
-The victim directory and back-invalidation are not built in this release (section 14). Until they
-are, a request that misses and would leave a valid entry takes the lowest free way that is neither
-retired nor locked, and if there is none its tracker parks without writing anything. A way of a
-set becomes free only when a request leaves some line of the set INV (an Evict or WriteBackFull of
-its last holder, or an I/O write), and a parked tracker repeats its lookup after such an update in
-its own set. No valid entry is ever replaced, so tracking is
-never lost. A set whose 16 ways hold lines that their cores dropped silently stays full, and a
-request for a new line in that set then waits until one of those lines is evicted or written back.
+A request whose new state is INV leaves a way INV if its line was in a way, and frees the victim
+entry if its line was in one. When a way of set S is left INV and a victim entry of set S is valid
+and not locked, the lowest-numbered such entry moves into that way in the same row write (refill).
+A way that a completed back-invalidation leaves INV for a waiting request is not refilled.
+
+The victim entry chosen for back-invalidation is the one picked by the victim walk of the 63-bit
+victim PLRU over the valid entries that are not locked. When the request that follows two cycles
+behind in the directory pipeline is for the line of that entry, the lowest-numbered such entry is
+taken instead, or the highest-numbered when the lowest is the PLRU entry itself. The chosen entry
+becomes draining. Every operation that writes a valid line into a victim entry touches that entry
+in the victim PLRU. A back-invalidation takes the lowest-numbered idle slot.
+
+A back-invalidation started for a request keeps the location that it frees (the victim entry, or
+the way in place) for that request, which then repeats its lookup. A request that waits without a
+back-invalidation of its own repeats its lookup after a lock is dropped or a back-invalidation
+completes. A request that finds its line in a draining victim entry or in a pinned way waits until
+that back-invalidation completes, and then repeats its lookup.
+
+While CTRL.VIC_EN is 0, no line is put into the victim directory, by demotion, swap or otherwise.
+Entries already there are still found by lookups and leave by promotion, refill, invalidation or
+back-invalidation.
 
 10.5 Victim entry
 -----------------
@@ -1299,8 +1330,10 @@ fmt         20:18   Format, as in the main directory
 sharers     17:0    Sharer field, as in the main directory
 =========== ======= ==========================================================================
 
-A draining entry stays visible to lookups until its back-invalidation completes, and a request
-that hits it waits for that completion (section 8.7).
+Entries are numbered from 0. A draining entry stays visible to lookups until its back-invalidation
+completes, and a request that hits it waits for that completion (section 8.7). A line is never held
+in a way of its set and in a victim entry at the same time, and no two victim entries that are not
+free hold the same line.
 
 =====================================================================================================
 11 Registers

@@ -95,6 +95,29 @@ locks are not yet visible in ``trk_dir_lock``.
 ``vic_entry_t`` (``u_dir.u_vic.entry_q`` in ``mhn_top``), which the testbench reads by hierarchical
 name. Every change to it is decided in D3 and takes effect at the end of that cycle.
 
+The work of the victim directory is spread over the pipeline as below. Operations are at least two
+cycles apart, so the operation in D1 meets the D3 commit of the one before it, and no other.
+
+===== ============================================================================================
+Stage Work
+===== ============================================================================================
+D1    The line is compared with every entry that is not free, and the match is registered. Entry
+      locks are built from every element of ``trk_dir_lock`` with ``in_vic`` set, whatever its
+      set, except the operation's own tracker.
+D2    An entry that the commit of the previous cycle wrote with another line is dropped from the
+      match, and the state of the matched entry is read again. The lowest free unlocked entry,
+      the lowest valid unlocked entry of the set (refill), and the PLRU, lowest and highest valid
+      unlocked entries (back-invalidation target and its spares) are chosen and registered.
+D3    The target is compared with the line of the operation then in D1, and a spare is taken on
+      a match. The decision writes at most one entry and touches the victim PLRU, at the end of
+      the cycle.
+===== ============================================================================================
+
+A DONE or CLEARED response that places its location in a victim entry shows in ``trk_dir_lock``
+one cycle later, so ``mhn_dir`` keeps it in a claim register for that cycle and adds it to the entry
+locks of the operation in D2. On a second D2 pass (corrected row) the match and entry locks of the
+first pass are kept, with the dropped entry and the claim included.
+
 ``mhn_binv`` is inside ``mhn_trk``. The nets between it and the directory are listed below.
 
 ======================== ========= ===============================================================
