@@ -84,6 +84,11 @@ module mhn_dir
   logic                           claim_valid_q;
   vic_idx_t                       claim_index_q;
 
+  // Inputs sampled ahead of D3, so that no port reaches the response
+  // through the decision
+  logic                           victim_enable_q;
+  logic            [NUM_BINV-1:0] binv_busy_d3;
+
   // Pins of the set in D2
   logic            [NUM_WAYS-1:0] pinned_ways_d2;
   binv_idx_t                      pin_slots_d2          [NUM_WAYS];
@@ -443,14 +448,32 @@ module mhn_dir
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_enable_q <= 1'b1;
+    end else begin
+      victim_enable_q <= csr_dir_victim_enable;
+    end
+  end
+
+  // A slot started by the previous operation is busy from the cycle after
+  // its start, which is no later than this sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      binv_busy_d3 <= '1;
+    end else if (advance_d2) begin
+      binv_busy_d3 <= binv_dir_busy;
+    end
+  end
+
   mhn_dir_update u_update (
       .op              (op_d3),
       .match           (match_d3),
       .vic             (vic_match_d3),
       .row             (row_d3),
       .corrected       (corrected_d3),
-      .victim_enable   (csr_dir_victim_enable),
-      .binv_busy       (binv_dir_busy),
+      .victim_enable   (victim_enable_q),
+      .binv_busy       (binv_busy_d3),
       .binv_entry_valid(binv_valid_d3),
       .binv_index      (binv_index_d3),
       .binv_entry      (binv_entry_d3),

@@ -225,18 +225,23 @@ module mhn_vic
   // target, the lowest eligible entry is taken instead, or the highest when
   // the lowest is the target. Lines are unique, so the other one is free of
   // the match.
-  logic     conflict;
-  vic_idx_t spare_index;
-  logic     spare_valid;
+  logic       conflict;
+  vic_idx_t   spare_index;
+  logic       spare_valid;
+  vic_entry_t target_entry;
+  vic_entry_t spare_entry;
 
-  assign conflict = valid_d1 && (entry_q[match_d3.target_index].line == line_d1);
+  // Both candidates are read at once, to keep the compare ahead of one mux
   assign spare_index = (match_d3.low_index != match_d3.target_index) ? match_d3.low_index :
       match_d3.high_index;
   assign spare_valid = match_d3.low_valid && (spare_index != match_d3.target_index);
+  assign target_entry = entry_q[match_d3.target_index];
+  assign spare_entry = entry_q[spare_index];
+  assign conflict = valid_d1 && (target_entry.line == line_d1);
 
   assign binv_valid_d3 = match_d3.target_valid && (!conflict || spare_valid);
   assign binv_index_d3 = conflict ? spare_index : match_d3.target_index;
-  assign binv_entry_d3 = entry_q[binv_index_d3];
+  assign binv_entry_d3 = conflict ? spare_entry : target_entry;
   assign refill_entry_d3 = entry_q[match_d3.refill_index];
 
 endmodule
