@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_mhn_dir.sv : Unit test of the directory pipeline
+// tb_mhn_dir.sv : Unit test of the directory and victim directory
 // ============================================================================
 
 module tb_mhn_dir;
@@ -11,41 +11,65 @@ module tb_mhn_dir;
   // ==========================================================================
 
   localparam int ClockHalf = 5;
-  localparam int WatchdogCycles = 2000;
+  localparam int WatchdogCycles = 3000;
   localparam int FastLatency = 4;
   localparam int SlowLatency = 5;
   localparam int CodedW = ENTRY_W;
   localparam int HammingW = ECC_W - 1;
+  localparam int RowCheckDelay = 4;
+  localparam int ClaimWindow = 12;
 
   // Tracker states of the testbench
   localparam int TrkIdle = 0;
   localparam int TrkWaiting = 1;
   localparam int TrkInflight = 2;
   localparam int TrkLocked = 3;
-  localparam int TrkParked = 4;
+  localparam int TrkParkOwner = 4;
+  localparam int TrkParkWake = 5;
+  localparam int TrkWaitSlot = 6;
+
+  // Last result seen by a tracker
+  localparam int ResNone = 0;
+  localparam int ResDone = 1;
+  localparam int ResPark = 2;
+  localparam int ResWait = 3;
+  localparam int ResCleared = 4;
+  localparam int ResParkOwner = 5;
 
   // Injected fault kinds
   localparam int FaultSingle = 1;
   localparam int FaultDouble = 2;
   localparam int FaultReserved = 3;
 
+  // Victim entry states of the model
+  localparam int VicFree = 0;
+  localparam int VicValid = 1;
+  localparam int VicDraining = 2;
+
   // ==========================================================================
   // Design under test
   // ==========================================================================
 
-  logic         clk;
-  logic         rst_n;
-  logic         trk_dir_req_valid;
-  trk_dir_req_t trk_dir_req;
-  logic         dir_trk_req_ready;
-  logic         trk_dir_kill;
-  logic         dir_trk_rsp_valid;
-  dir_trk_rsp_t dir_trk_rsp;
-  trk_lock_t    trk_dir_lock          [NUM_TRK];
-  logic         csr_dir_victim_enable;
-  logic         dir_csr_scrub_done;
-  logic         dir_csr_ecc_valid;
-  dir_ecc_log_t dir_csr_ecc;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           trk_dir_req_valid;
+  trk_dir_req_t                   trk_dir_req;
+  logic                           dir_trk_req_ready;
+  logic                           trk_dir_kill;
+  logic                           dir_trk_rsp_valid;
+  dir_trk_rsp_t                   dir_trk_rsp;
+  trk_lock_t                      trk_dir_lock          [NUM_LOCK];
+  logic                           dir_binv_start_valid;
+  dir_binv_start_t                dir_binv_start;
+  logic            [NUM_BINV-1:0] binv_dir_busy;
+  binv_pin_t                      binv_dir_pin          [NUM_BINV];
+  logic                           csr_dir_victim_enable;
+  logic                           dir_csr_scrub_done;
+  logic                           dir_csr_ecc_valid;
+  dir_ecc_log_t                   dir_csr_ecc;
+  logic                           dir_csr_vic_hit;
+  logic                           dir_csr_binv_ovf;
+  logic                           dir_csr_binv_other;
 
   mhn_dir u_dut (
       .clk                  (clk),
@@ -57,10 +81,17 @@ module tb_mhn_dir;
       .dir_trk_rsp_valid    (dir_trk_rsp_valid),
       .dir_trk_rsp          (dir_trk_rsp),
       .trk_dir_lock         (trk_dir_lock),
+      .dir_binv_start_valid (dir_binv_start_valid),
+      .dir_binv_start       (dir_binv_start),
+      .binv_dir_busy        (binv_dir_busy),
+      .binv_dir_pin         (binv_dir_pin),
       .csr_dir_victim_enable(csr_dir_victim_enable),
       .dir_csr_scrub_done   (dir_csr_scrub_done),
       .dir_csr_ecc_valid    (dir_csr_ecc_valid),
-      .dir_csr_ecc          (dir_csr_ecc)
+      .dir_csr_ecc          (dir_csr_ecc),
+      .dir_csr_vic_hit      (dir_csr_vic_hit),
+      .dir_csr_binv_ovf     (dir_csr_binv_ovf),
+      .dir_csr_binv_other   (dir_csr_binv_other)
   );
 
   initial begin
@@ -69,7 +100,7 @@ module tb_mhn_dir;
   end
 
   // ==========================================================================
-  // Model of the directory
+  // Model types
   // ==========================================================================
 
   // Holders in a form independent of the pointer layout
@@ -86,36 +117,134 @@ module tb_mhn_dir;
   } model_way_t;
 
   typedef struct {
-    model_way_t      ways[NUM_WAYS];
-    bit [PLRU_W-1:0] plru;
+    model_way_t ways[NUM_WAYS];
+    bit [63:0]  plru;
   } model_set_t;
 
+  typedef struct {
+    int       vstate;
+    line_t    line;
+    holders_t holders;
+  } model_vic_t;
+
+  typedef struct {
+    model_vic_t entries[NUM_VIC];
+    bit [63:0]  plru;
+  } model_victim_t;
+
+  // Back-invalidation slot as the testbench plays it
+  typedef struct {
+    bit       busy;
+    bit       in_place;
+    int       index;
+    int       set;
+    line_t    line;
+    bit       owner_valid;
+    int       owner;
+    int       clear_due;
+    bit       clear_sent;
+    bit       clear_hold;
+  } slot_t;
+
+  // Operation accepted by the port and not yet answered
+  typedef struct {
+    bit                clear;
+    int                trk;
+    line_t             line;
+    req_op_e           opcode;
+    int                source;
+    bit                replay;
+    int                slot;
+    bit                loc_in_vic;
+    int                loc_index;
+    bit                owner_valid;
+    int                accept_cycle;
+    bit                sampled;
+    bit [NUM_WAYS-1:0] way_locks;
+    bit [63:0]         vic_locks;
+    bit                enable_d1;
+    bit                expect_slow;
+  } op_t;
+
+  // Location that an answered operation holds before its lock is visible
+  typedef struct {
+    int cycle;
+    int trk;
+    int set;
+    bit in_vic;
+    int index;
+  } claim_t;
+
+  // Expected answer of one operation and what it changes
+  typedef struct {
+    dir_res_e result;
+    int       slot;
+    bit       binv_owner;
+    bit       hit;
+    bit       vic_hit;
+    holders_t prior;
+    holders_t next;
+    bit       loc_valid;
+    bit       loc_in_vic;
+    int       loc_index;
+    bit       start;
+    bit       start_in_place;
+    int       start_index;
+    line_t    start_line;
+    holders_t start_holders;
+    int       cleared_slot;
+    bit       vic_matched;
+    string    events[$];
+  } expect_t;
+
   model_set_t              model          [NUM_SETS];
+  model_victim_t           victim;
+  slot_t                   slots          [NUM_BINV];
 
   // Faults written through the backdoor and not yet seen by a lookup
   int                      fault_kind     [NUM_SETS] [NUM_WAYS];
   bit         [CodedW-1:0] fault_raw      [NUM_SETS] [NUM_WAYS];
   bit                      set_touched    [NUM_SETS];
 
-  // Retire table
   int                      retired_set    [       $];
   int                      retired_way    [       $];
-
-  // Expected uncorrectable reports
   int                      expect_ecc_set [       $];
   int                      expect_ecc_way [       $];
+
+  op_t                     inflight       [       $];
+  claim_t                  claims         [       $];
+  int                      row_check_set  [       $];
+  int                      row_check_due  [       $];
+  int                      events         [string];
 
   int                      error_count;
   int                      check_count;
   int                      cycle_count;
   int                      last_progress;
   int                      response_count;
-  int                      park_count;
-  int                      hit_count;
-  int                      slow_count;
   int                      kill_count;
   int                      ecc_count;
-  int                      free_count;
+  int                      toggle_count;
+  bit                      victim_check_due;
+
+  function automatic void fail(string message);
+    error_count++;
+    $error("t=%0t cycle %0d: %s", $time, cycle_count, message);
+    if (error_count >= 50) $fatal(1, "stopped after %0d errors", error_count);
+  endfunction
+
+  function automatic void count_event(string name);
+    if (events.exists(name)) events[name]++;
+    else events[name] = 1;
+  endfunction
+
+  function automatic int event_total(string name);
+    return events.exists(name) ? events[name] : 0;
+  endfunction
+
+  // ==========================================================================
+  // Holders
+  // ==========================================================================
 
   function automatic holders_t holders_none();
     holders_t holders;
@@ -187,7 +316,6 @@ module tb_mhn_dir;
     endcase
   endfunction
 
-  // Requester added to a shared or coarse line
   function automatic holders_t holders_add(holders_t prior, int core);
     holders_t next;
     next = prior;
@@ -209,7 +337,7 @@ module tb_mhn_dir;
     return next;
   endfunction
 
-  // Requester removed from the pointers; a coarse line keeps every group
+  // A coarse line keeps every group
   function automatic holders_t holders_remove(holders_t prior, int core);
     holders_t next;
     next = prior;
@@ -220,22 +348,20 @@ module tb_mhn_dir;
     return next;
   endfunction
 
-  // The flows of the architecture: the entry after each request
+  // Entry after each request, from the flow table of the architecture
   function automatic holders_t model_flow(req_op_e opcode, holders_t prior, int requester);
-    int core;
+    int       core;
+    holders_t next;
     core = requester % 64;
     case (opcode)
       REQ_READ_SHARED: begin
         if (prior.fmt == FMT_INV) return holders_ex(core);
         if (prior.fmt == FMT_EX) begin
           if (prior.cores[core]) return prior;
-          begin
-            holders_t next;
-            next = prior;
-            next.cores[core] = 1'b1;
-            next.fmt = FMT_SH2;
-            return next;
-          end
+          next = prior;
+          next.cores[core] = 1'b1;
+          next.fmt = FMT_SH2;
+          return next;
         end
         return holders_add(prior, core);
       end
@@ -247,9 +373,7 @@ module tb_mhn_dir;
   endfunction
 
   // ==========================================================================
-  // SECDED code of the entries: data bit i sits at the i-th codeword
-  // position that is not a power of two, and the top check bit is the
-  // parity of the whole codeword
+  // SECDED code of the entries
   // ==========================================================================
 
   int code_position[ENTRY_DATA_W];
@@ -277,42 +401,41 @@ module tb_mhn_dir;
 
   function automatic bit [ENTRY_DATA_W-1:0] model_entry_data(model_way_t way);
     entry_t entry;
+    int     slot;
     entry = '0;
     entry.tag = way.tag;
     if (!way.valid) return entry;
     entry.fmt = way.holders.fmt;
-    case (way.holders.fmt)
-      FMT_COARSE: entry.sharers = SHR_W'(way.holders.groups);
-      default: begin
-        int slot;
-        slot = 0;
-        for (int core = 0; core < 64; core++) begin
-          if (way.holders.cores[core]) begin
-            entry.sharers[slot*6+:6] = 6'(core);
-            slot++;
-          end
+    if (way.holders.fmt == FMT_COARSE) begin
+      entry.sharers = SHR_W'(way.holders.groups);
+    end else begin
+      slot = 0;
+      for (int core = 0; core < 64; core++) begin
+        if (way.holders.cores[core]) begin
+          entry.sharers[slot*6+:6] = 6'(core);
+          slot++;
         end
       end
-    endcase
+    end
     return entry;
   endfunction
 
   // ==========================================================================
-  // Tree PLRU: node k has children 2k+1 and 2k+2, and a touch of the lower
-  // half sets the node bit
+  // Tree PLRU over the ways of a set and over the victim entries. Node k has
+  // children 2k+1 and 2k+2, and a set node bit points at the upper half.
   // ==========================================================================
 
-  function automatic bit [PLRU_W-1:0] plru_touch(bit [PLRU_W-1:0] state, int way);
+  function automatic bit [63:0] tree_touch(bit [63:0] state, int leaves, int leaf);
     int low;
     int high;
     int node;
+    int middle;
     low  = 0;
-    high = NUM_WAYS;
+    high = leaves;
     node = 0;
     while (high - low > 1) begin
-      int middle;
       middle = (low + high) / 2;
-      if (way < middle) begin
+      if (leaf < middle) begin
         state[node] = 1'b1;
         high        = middle;
         node        = 2 * node + 1;
@@ -325,35 +448,81 @@ module tb_mhn_dir;
     return state;
   endfunction
 
+  function automatic bit any_between(bit [63:0] mask, int low, int high);
+    for (int index = low; index < high; index++) if (mask[index]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The walk turns away from a half with no eligible leaf
+  function automatic int tree_walk(bit [63:0] state, int leaves, bit [63:0] eligible);
+    int low;
+    int high;
+    int node;
+    int middle;
+    bit upper;
+    if (!any_between(eligible, 0, leaves)) return -1;
+    low  = 0;
+    high = leaves;
+    node = 0;
+    while (high - low > 1) begin
+      middle = (low + high) / 2;
+      upper  = state[node];
+      if (upper && !any_between(eligible, middle, high)) upper = 1'b0;
+      if (!upper && !any_between(eligible, low, middle)) upper = 1'b1;
+      if (upper) begin
+        low  = middle;
+        node = 2 * node + 2;
+      end else begin
+        high = middle;
+        node = 2 * node + 1;
+      end
+    end
+    return low;
+  endfunction
+
+  function automatic int lowest_set(bit [63:0] mask, int size);
+    for (int index = 0; index < size; index++) if (mask[index]) return index;
+    return -1;
+  endfunction
+
   // ==========================================================================
-  // Testbench trackers
+  // Testbench trackers and CompAck entries
   // ==========================================================================
 
-  int                      trk_state          [ NUM_TRK];
-  line_t                   trk_line           [ NUM_TRK];
-  req_op_e                 trk_opcode         [ NUM_TRK];
-  node_id_t                trk_src            [ NUM_TRK];
-  int                      trk_timer          [ NUM_TRK];
-  int                      trk_accept_cycle   [ NUM_TRK];
-  bit                      trk_expect_slow    [ NUM_TRK];
-  bit                      trk_lock_valid     [ NUM_TRK];
-  int                      trk_lock_set       [ NUM_TRK];
-  int                      trk_lock_way       [ NUM_TRK];
-  bit                      trk_hold_forever   [ NUM_TRK];
-  int                      trk_last_result    [ NUM_TRK];
-  int                      trk_responses      [ NUM_TRK];
+  int                      trk_state        [NUM_TRK];
+  line_t                   trk_line         [NUM_TRK];
+  req_op_e                 trk_opcode       [NUM_TRK];
+  node_id_t                trk_src          [NUM_TRK];
+  int                      trk_timer        [NUM_TRK];
+  bit                      trk_hold_forever [NUM_TRK];
+  bit                      trk_replay       [NUM_TRK];
+  int                      trk_wait_slot    [NUM_TRK];
+  int                      trk_last_result  [NUM_TRK];
+  int                      trk_last_slot    [NUM_TRK];
+  bit                      trk_last_in_vic  [NUM_TRK];
+  int                      trk_last_index   [NUM_TRK];
+  int                      trk_responses    [NUM_TRK];
+  int                      trk_wake_seen    [NUM_TRK];
+  bit                      trk_no_kill      [NUM_TRK];
+  trk_lock_t               lock_drive       [NUM_LOCK];
+  line_t                   ack_line         [NUM_ACK];
+  int                      ack_timer        [NUM_ACK];
+  bit                      ack_hold_forever [NUM_ACK];
 
-  // Locked ways of the set as driven in the D1 cycle of each lookup
-  bit       [NUM_WAYS-1:0] trk_locks_seen     [ NUM_TRK];
-
-  int                      set_inflight       [NUM_SETS];
-  int                      set_quiet_after    [NUM_SETS];
+  int                      set_inflight     [NUM_SETS];
+  int                      set_quiet_after  [NUM_SETS];
 
   int                      presented_trk;
+  int                      presented_slot;
   int                      present_pointer;
   int                      kill_percent;
   int                      lock_hold_max;
-  bit                      random_issue;
+  int                      ack_percent;
+  int                      ack_hold_max;
+  int                      clear_delay_min;
+  int                      clear_delay_max;
+  bit                      hold_clears;
+  int                      wake_count;
   int                      accepted_count;
   int                      first_accept_cycle;
   int                      last_accept_cycle;
@@ -362,23 +531,15 @@ module tb_mhn_dir;
     for (int index = 0; index < NUM_TRK; index++) begin
       if (trk_state[index] != TrkIdle && trk_line[index] == line) return 1'b1;
     end
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (lock_drive[NUM_TRK+index].loc.valid && ack_line[index] == line) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
   function automatic bit set_quiet(int set);
     return (set_inflight[set] == 0) && (set_quiet_after[set] <= cycle_count) &&
         !(trk_dir_req_valid && line_set(trk_dir_req.line) == set_idx_t'(set));
-  endfunction
-
-  function automatic bit [NUM_WAYS-1:0] locked_ways(int set);
-    bit [NUM_WAYS-1:0] ways;
-    ways = '0;
-    for (int index = 0; index < NUM_TRK; index++) begin
-      if (trk_dir_lock[index].loc.valid && int'(trk_dir_lock[index].set) == set) begin
-        ways[trk_dir_lock[index].loc.index[WAY_W-1:0]] = 1'b1;
-      end
-    end
-    return ways;
   endfunction
 
   function automatic bit [NUM_WAYS-1:0] retired_ways(int set);
@@ -390,43 +551,523 @@ module tb_mhn_dir;
     return ways;
   endfunction
 
-  function automatic void fail(string message);
-    error_count++;
-    $error("t=%0t cycle %0d: %s", $time, cycle_count, message);
+  // Ways of a set pinned in place, and the slot of each
+  function automatic bit [NUM_WAYS-1:0] pinned_ways(int set, output int pin_slot[NUM_WAYS]);
+    bit [NUM_WAYS-1:0] ways;
+    ways = '0;
+    for (int way = 0; way < NUM_WAYS; way++) pin_slot[way] = -1;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (slots[slot].busy && slots[slot].in_place && slots[slot].set == set) begin
+        ways[slots[slot].index] = 1'b1;
+        pin_slot[slots[slot].index] = slot;
+      end
+    end
+    return ways;
+  endfunction
+
+  function automatic int draining_slot(int entry);
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (slots[slot].busy && !slots[slot].in_place && slots[slot].index == entry) return slot;
+    end
+    return -1;
+  endfunction
+
+  function automatic int lowest_free_slot();
+    for (int slot = 0; slot < NUM_BINV; slot++) if (!slots[slot].busy) return slot;
+    return -1;
+  endfunction
+
+  function automatic int victim_match(line_t line);
+    for (int entry = 0; entry < NUM_VIC; entry++) begin
+      if (victim.entries[entry].vstate != VicFree && victim.entries[entry].line == line) return entry;
+    end
+    return -1;
+  endfunction
+
+  // Lock masks as the design builds them in D1, leaving out the own tracker
+  function automatic op_t sample_locks(op_t op);
+    op.way_locks = '0;
+    op.vic_locks = '0;
+    for (int index = 0; index < NUM_LOCK; index++) begin
+      if (!trk_dir_lock[index].loc.valid) continue;
+      if (!op.clear && index == op.trk) continue;
+      if (trk_dir_lock[index].loc.in_vic) begin
+        op.vic_locks[trk_dir_lock[index].loc.index] = 1'b1;
+      end else if (trk_dir_lock[index].set == line_set(op.line)) begin
+        op.way_locks[trk_dir_lock[index].loc.index[WAY_W-1:0]] = 1'b1;
+      end
+    end
+    op.enable_d1 = csr_dir_victim_enable;
+    op.sampled   = 1'b1;
+    return op;
+  endfunction
+
+  // ==========================================================================
+  // Decision of one operation in D3
+  // ==========================================================================
+
+  function automatic void expect_init(output expect_t result);
+    result.result         = DIR_RES_DONE;
+    result.slot           = 0;
+    result.binv_owner     = 1'b0;
+    result.hit            = 1'b0;
+    result.vic_hit        = 1'b0;
+    result.prior          = holders_none();
+    result.next           = holders_none();
+    result.loc_valid      = 1'b0;
+    result.loc_in_vic     = 1'b0;
+    result.loc_index      = 0;
+    result.start          = 1'b0;
+    result.start_in_place = 1'b0;
+    result.start_index    = 0;
+    result.start_line     = '0;
+    result.start_holders  = holders_none();
+    result.cleared_slot   = -1;
+    result.vic_matched    = 1'b0;
+    result.events.delete();
+  endfunction
+
+  // A way freed in the set takes the lowest valid, unlocked entry of the set
+  function automatic void refill(int set, int way, bit [63:0] vic_locks, ref model_set_t row,
+                                 ref model_victim_t vic, ref expect_t result);
+    for (int entry = 0; entry < NUM_VIC; entry++) begin
+      if (vic.entries[entry].vstate == VicValid && !vic_locks[entry] &&
+          int'(line_set(vic.entries[entry].line)) == set) begin
+        row.ways[way].valid   = 1'b1;
+        row.ways[way].tag     = line_tag(vic.entries[entry].line);
+        row.ways[way].holders = vic.entries[entry].holders;
+        row.plru              = tree_touch(row.plru, NUM_WAYS, way);
+        vic.entries[entry].vstate = VicFree;
+        result.events.push_back("refill");
+        return;
+      end
+    end
+  endfunction
+
+  // Back-invalidation of the PLRU victim entry that is neither locked nor draining
+  function automatic void start_victim_binv(bit [63:0] vic_locks, ref model_victim_t vic,
+                                            ref expect_t result);
+    bit [63:0] candidates;
+    int        entry;
+    int        slot;
+    candidates = '0;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      candidates[index] = (vic.entries[index].vstate == VicValid) && !vic_locks[index];
+    end
+    entry = tree_walk(vic.plru, NUM_VIC, candidates);
+    slot  = lowest_free_slot();
+    result.result = DIR_RES_PARK;
+    if (entry < 0 || slot < 0) begin
+      result.events.push_back(entry < 0 ? "park_no_entry" : "park_no_slot");
+      return;
+    end
+    result.binv_owner     = 1'b1;
+    result.slot           = slot;
+    result.start          = 1'b1;
+    result.start_in_place = 1'b0;
+    result.start_index    = entry;
+    result.start_line     = vic.entries[entry].line;
+    result.start_holders  = vic.entries[entry].holders;
+    vic.entries[entry].vstate = VicDraining;
+    result.events.push_back("binv_victim");
+  endfunction
+
+  function automatic void start_way_binv(int set, int way, ref model_set_t row,
+                                         ref expect_t result);
+    int slot;
+    slot = lowest_free_slot();
+    result.result = DIR_RES_PARK;
+    if (slot < 0) begin
+      result.events.push_back("park_no_slot");
+      return;
+    end
+    result.binv_owner     = 1'b1;
+    result.slot           = slot;
+    result.start          = 1'b1;
+    result.start_in_place = 1'b1;
+    result.start_index    = way;
+    result.start_line     = {row.ways[way].tag, set_idx_t'(set)};
+    result.start_holders  = row.ways[way].holders;
+    result.events.push_back("binv_in_place");
+  endfunction
+
+  // The decision works on copies of the row and the victim directory, so that
+  // it can be taken again with the other enable value when the enable changed
+  // while the operation was in flight
+  function automatic void decide(op_t op, bit enable, bit [NUM_WAYS-1:0] way_locks,
+                                 bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
+                                 ref model_set_t row, ref model_victim_t vic,
+                                 output expect_t result);
+    int                set;
+    tag_t              tag;
+    int                hit_way;
+    int                hit_vic;
+    int                free_way;
+    int                plru_way;
+    int                free_vic;
+    int                pin_slot      [NUM_WAYS];
+    bit [NUM_WAYS-1:0] pinned;
+    bit [NUM_WAYS-1:0] retired;
+    bit [  63:0]       free_ways;
+    bit [  63:0]       eligible;
+    bit [  63:0]       free_entries;
+    holders_t          prior;
+    holders_t          next;
+    bit                next_valid;
+
+    expect_init(result);
+    set     = int'(line_set(op.line));
+    tag     = line_tag(op.line);
+    retired = retired_ways(set);
+    pinned  = pinned_ways(set, pin_slot);
+
+    // Entries that fail decoding are lost before the decision
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (bad[way]) begin
+        row.ways[way].valid   = 1'b0;
+        row.ways[way].tag     = '0;
+        row.ways[way].holders = holders_none();
+      end
+    end
+
+    // Clear of a finished back-invalidation
+    if (op.clear) begin
+      result.result       = DIR_RES_CLEARED;
+      result.slot         = op.slot;
+      result.loc_valid    = 1'b1;
+      result.loc_in_vic   = op.loc_in_vic;
+      result.loc_index    = op.loc_index;
+      result.cleared_slot = op.slot;
+      if (op.loc_in_vic) begin
+        vic.entries[op.loc_index].vstate = VicFree;
+        result.events.push_back("cleared_victim");
+      end else begin
+        row.ways[op.loc_index].valid   = 1'b0;
+        row.ways[op.loc_index].holders = holders_none();
+        result.events.push_back("cleared_way");
+        if (!op.owner_valid) refill(set, op.loc_index, vic_locks, row, vic, result);
+      end
+      return;
+    end
+
+    hit_way = -1;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (row.ways[way].valid && row.ways[way].tag == tag) hit_way = way;
+    end
+    hit_vic = -1;
+    for (int entry = 0; entry < NUM_VIC; entry++) begin
+      if (vic.entries[entry].vstate != VicFree && vic.entries[entry].line == op.line) begin
+        hit_vic = entry;
+      end
+    end
+    result.vic_matched = (hit_vic >= 0);
+
+    // Draining entries and pinned ways send the lookup to wait
+    if (hit_vic >= 0 && vic.entries[hit_vic].vstate == VicDraining) begin
+      result.result = DIR_RES_WAIT;
+      result.slot   = draining_slot(hit_vic);
+      result.events.push_back("wait_draining");
+      return;
+    end
+    if (hit_way >= 0 && pinned[hit_way]) begin
+      result.result = DIR_RES_WAIT;
+      result.slot   = pin_slot[hit_way];
+      result.events.push_back("wait_pinned");
+      return;
+    end
+
+    prior = holders_none();
+    if (hit_way >= 0) prior = row.ways[hit_way].holders;
+    else if (hit_vic >= 0) prior = vic.entries[hit_vic].holders;
+    next          = model_flow(op.opcode, prior, op.source);
+    next_valid    = (next.fmt != FMT_INV);
+    result.hit    = (hit_way >= 0) || (hit_vic >= 0);
+    result.prior  = prior;
+    result.next   = next;
+
+    free_ways = '0;
+    eligible  = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      free_ways[way] = !row.ways[way].valid && !retired[way] && !bad[way] && !way_locks[way];
+      eligible[way]  = row.ways[way].valid && !retired[way] && !way_locks[way] && !pinned[way];
+    end
+    free_entries = '0;
+    for (int entry = 0; entry < NUM_VIC; entry++) begin
+      free_entries[entry] = (vic.entries[entry].vstate == VicFree) && !vic_locks[entry];
+    end
+    free_way = lowest_set(free_ways, NUM_WAYS);
+    plru_way = tree_walk(row.plru, NUM_WAYS, eligible);
+    begin
+      bit [63:0] valid_ways;
+      valid_ways = '0;
+      for (int way = 0; way < NUM_WAYS; way++) valid_ways[way] = row.ways[way].valid;
+      if (free_way < 0 && plru_way >= 0 && plru_way != tree_walk(row.plru, NUM_WAYS, valid_ways)) begin
+        result.events.push_back("plru_turned");
+      end
+    end
+    free_vic = lowest_set(free_entries, NUM_VIC);
+
+    // Hit in the row
+    if (hit_way >= 0) begin
+      if (next_valid) begin
+        row.ways[hit_way].holders = next;
+        row.plru                  = tree_touch(row.plru, NUM_WAYS, hit_way);
+        result.loc_valid          = 1'b1;
+        result.loc_index          = hit_way;
+        result.events.push_back("row_update");
+      end else begin
+        row.ways[hit_way].valid   = 1'b0;
+        row.ways[hit_way].holders = holders_none();
+        result.events.push_back("row_free");
+        refill(set, hit_way, vic_locks, row, vic, result);
+      end
+      return;
+    end
+
+    // Hit in the victim directory
+    if (hit_vic >= 0) begin
+      result.vic_hit = 1'b1;
+      if (!next_valid) begin
+        vic.entries[hit_vic].vstate = VicFree;
+        result.events.push_back("victim_free");
+      end else if (free_way >= 0) begin
+        row.ways[free_way].valid    = 1'b1;
+        row.ways[free_way].tag      = tag;
+        row.ways[free_way].holders  = next;
+        row.plru                    = tree_touch(row.plru, NUM_WAYS, free_way);
+        vic.entries[hit_vic].vstate = VicFree;
+        result.loc_valid            = 1'b1;
+        result.loc_index            = free_way;
+        result.events.push_back("promote_free");
+      end else if (plru_way >= 0 && !enable) begin
+        // The way that the swap would move out is back-invalidated in place
+        start_way_binv(set, plru_way, row, result);
+        result.events.push_back("promote_blocked");
+      end else if (plru_way >= 0) begin
+        vic.entries[hit_vic].line    = {row.ways[plru_way].tag, set_idx_t'(set)};
+        vic.entries[hit_vic].holders = row.ways[plru_way].holders;
+        vic.plru                     = tree_touch(vic.plru, NUM_VIC, hit_vic);
+        row.ways[plru_way].tag       = tag;
+        row.ways[plru_way].holders   = next;
+        row.plru                     = tree_touch(row.plru, NUM_WAYS, plru_way);
+        result.loc_valid             = 1'b1;
+        result.loc_index             = plru_way;
+        result.events.push_back("promote_swap");
+      end else begin
+        vic.entries[hit_vic].holders = next;
+        vic.plru                     = tree_touch(vic.plru, NUM_VIC, hit_vic);
+        result.loc_valid             = 1'b1;
+        result.loc_in_vic            = 1'b1;
+        result.loc_index             = hit_vic;
+        result.events.push_back("victim_update");
+      end
+      return;
+    end
+
+    // Miss
+    if (!next_valid) begin
+      result.events.push_back("miss_no_entry");
+      return;
+    end
+    if (free_way >= 0) begin
+      row.ways[free_way].valid   = 1'b1;
+      row.ways[free_way].tag     = tag;
+      row.ways[free_way].holders = next;
+      row.plru                   = tree_touch(row.plru, NUM_WAYS, free_way);
+      result.loc_valid           = 1'b1;
+      result.loc_index           = free_way;
+      result.events.push_back("allocate");
+      return;
+    end
+    if (!enable) begin
+      if (plru_way >= 0) start_way_binv(set, plru_way, row, result);
+      else begin
+        result.result = DIR_RES_PARK;
+        result.events.push_back("park_no_way");
+      end
+      return;
+    end
+    if (free_vic < 0) begin
+      start_victim_binv(vic_locks, vic, result);
+      return;
+    end
+    if (plru_way >= 0) begin
+      vic.entries[free_vic].vstate  = VicValid;
+      vic.entries[free_vic].line    = {row.ways[plru_way].tag, set_idx_t'(set)};
+      vic.entries[free_vic].holders = row.ways[plru_way].holders;
+      vic.plru                      = tree_touch(vic.plru, NUM_VIC, free_vic);
+      row.ways[plru_way].tag        = tag;
+      row.ways[plru_way].holders    = next;
+      row.plru                      = tree_touch(row.plru, NUM_WAYS, plru_way);
+      result.loc_valid              = 1'b1;
+      result.loc_index              = plru_way;
+      result.events.push_back("demote");
+    end else begin
+      vic.entries[free_vic].vstate  = VicValid;
+      vic.entries[free_vic].line    = op.line;
+      vic.entries[free_vic].holders = next;
+      vic.plru                      = tree_touch(vic.plru, NUM_VIC, free_vic);
+      result.loc_valid              = 1'b1;
+      result.loc_in_vic             = 1'b1;
+      result.loc_index              = free_vic;
+      result.events.push_back("victim_insert");
+    end
   endfunction
 
   // ==========================================================================
   // Response check against the model
   // ==========================================================================
 
-  function automatic void check_response(dir_trk_rsp_t rsp);
-    int                      trk;
-    int                      set;
-    tag_t                    tag;
-    bit       [NUM_WAYS-1:0] bad;
-    bit       [NUM_WAYS-1:0] retired;
-    bit       [NUM_WAYS-1:0] locked;
-    bit                      slow;
-    int                      hit_way;
-    holders_t                prior;
-    holders_t                next;
-    holders_t                seen_prior;
-    holders_t                seen_next;
-    bit                      well_formed;
-    bit                      next_valid;
-    bit                      expect_park;
-    int                      target;
-    int                      latency;
+  function automatic string compare_response(op_t op, expect_t result, dir_trk_rsp_t rsp);
+    string    problems;
+    holders_t seen_prior;
+    holders_t seen_next;
+    bit       well_formed;
+    flow_t    flow;
 
-    trk = int'(rsp.trk);
+    problems = "";
+    if (int'(rsp.trk) != op.trk) problems = {problems, $sformatf(" trk %0d", rsp.trk)};
+    if (rsp.result != result.result) begin
+      problems = {problems, $sformatf(" result %s, expected %s", rsp.result.name(),
+                                      result.result.name())};
+      return problems;
+    end
+
+    case (result.result)
+      DIR_RES_DONE: begin
+        seen_prior = holders_from_state(rsp.prior, well_formed);
+        if (!well_formed) problems = {problems, " prior badly formed"};
+        seen_next = holders_from_state(rsp.flow.next, well_formed);
+        if (!well_formed) problems = {problems, " new state badly formed"};
+        if (rsp.hit != result.hit) problems = {problems, $sformatf(" hit %0d", rsp.hit)};
+        if (rsp.vic_hit != result.vic_hit) begin
+          problems = {problems, $sformatf(" vic_hit %0d", rsp.vic_hit)};
+        end
+        if (!holders_equal(seen_prior, result.prior)) begin
+          problems = {problems, $sformatf(" prior %s, expected %s", holders_text(seen_prior),
+                                          holders_text(result.prior))};
+        end
+        if (!holders_equal(seen_next, result.next)) begin
+          problems = {problems, $sformatf(" new %s, expected %s", holders_text(seen_next),
+                                          holders_text(result.next))};
+        end
+        flow = flow_decode(op.opcode, rsp.prior, node_id_t'(op.source));
+        if (rsp.flow != flow) problems = {problems, " flow differs from the flow table"};
+        if (rsp.loc.valid != result.loc_valid) begin
+          problems = {problems, $sformatf(" loc.valid %0d", rsp.loc.valid)};
+        end else if (result.loc_valid && (rsp.loc.in_vic != result.loc_in_vic ||
+                                          int'(rsp.loc.index) != result.loc_index)) begin
+          problems = {problems, $sformatf(" loc %s %0d, expected %s %0d",
+                                          rsp.loc.in_vic ? "entry" : "way", rsp.loc.index,
+                                          result.loc_in_vic ? "entry" : "way", result.loc_index)};
+        end
+      end
+      DIR_RES_PARK: begin
+        if (rsp.binv_owner != result.binv_owner) begin
+          problems = {problems, $sformatf(" binv_owner %0d", rsp.binv_owner)};
+        end else if (result.binv_owner && int'(rsp.slot) != result.slot) begin
+          problems = {problems, $sformatf(" slot %0d, expected %0d", rsp.slot, result.slot)};
+        end
+      end
+      DIR_RES_WAIT: begin
+        if (int'(rsp.slot) != result.slot) begin
+          problems = {problems, $sformatf(" slot %0d, expected %0d", rsp.slot, result.slot)};
+        end
+      end
+      default: begin
+        if (int'(rsp.slot) != result.slot) problems = {problems, $sformatf(" slot %0d", rsp.slot)};
+        if (rsp.owner_valid != op.owner_valid) problems = {problems, " owner_valid"};
+        if (!rsp.loc.valid || rsp.loc.in_vic != result.loc_in_vic ||
+            int'(rsp.loc.index) != result.loc_index) begin
+          problems = {problems, " location differs from the clear"};
+        end
+      end
+    endcase
+
+    // Back-invalidation start and counter pulses of the same cycle
+    if (dir_binv_start_valid != result.start) begin
+      problems = {problems, $sformatf(" binv start %0d, expected %0d", dir_binv_start_valid,
+                                      result.start)};
+    end else if (result.start) begin
+      seen_next = holders_from_state(dir_binv_start.state, well_formed);
+      if (int'(dir_binv_start.slot) != result.slot || dir_binv_start.in_place != result.start_in_place ||
+          !dir_binv_start.loc.valid || dir_binv_start.loc.in_vic != !result.start_in_place ||
+          int'(dir_binv_start.loc.index) != result.start_index ||
+          dir_binv_start.line != result.start_line || !holders_equal(seen_next,
+                                                                        result.start_holders) ||
+          !dir_binv_start.owner_valid || int'(dir_binv_start.owner) != op.trk) begin
+        problems = {problems, $sformatf(
+            " binv start slot %0d in_place %0d %s %0d line %h owner %0d, expected slot %0d in_place %0d index %0d line %h owner %0d",
+            dir_binv_start.slot, dir_binv_start.in_place,
+            dir_binv_start.loc.in_vic ? "entry" : "way", dir_binv_start.loc.index,
+            dir_binv_start.line, dir_binv_start.owner, result.slot, result.start_in_place,
+            result.start_index, result.start_line, op.trk)};
+      end
+    end
+    if (dir_csr_binv_ovf != (result.start && !result.start_in_place)) begin
+      problems = {problems, $sformatf(" dir_csr_binv_ovf %0d", dir_csr_binv_ovf)};
+    end
+    if (dir_csr_binv_other != (result.start && result.start_in_place)) begin
+      problems = {problems, $sformatf(" dir_csr_binv_other %0d", dir_csr_binv_other)};
+    end
+    // The pulse is only checked where the counter definition is plain
+    if (result.result == DIR_RES_DONE && result.vic_hit && !dir_csr_vic_hit) begin
+      problems = {problems, " no dir_csr_vic_hit for a victim hit"};
+    end
+    if (!result.vic_matched && dir_csr_vic_hit) problems = {problems, " dir_csr_vic_hit without a victim hit"};
+    return problems;
+  endfunction
+
+  function automatic string op_text(op_t op);
+    if (op.clear) begin
+      return $sformatf("clear slot %0d %s %0d line %h owner %0d", op.slot,
+                       op.loc_in_vic ? "entry" : "way", op.loc_index, op.line, op.trk);
+    end
+    return $sformatf("tracker %0d %s from %0d line %h (set %0d)%s", op.trk, op.opcode.name(),
+                     op.source, op.line, line_set(op.line), op.replay ? " replay" : "");
+  endfunction
+
+  function automatic void wake_parked();
+    wake_count++;
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (trk_state[index] == TrkParkWake) begin
+        trk_state[index]  = TrkWaiting;
+        trk_replay[index] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void drop_lock(int index);
+    if (lock_drive[index].loc.valid) begin
+      lock_drive[index] = '0;
+      wake_parked();
+    end
+  endfunction
+
+  function automatic void check_response(dir_trk_rsp_t rsp);
+    op_t                        op;
+    int                         set;
+    int                         latency;
+    bit       [NUM_WAYS-1:0]    bad;
+    bit       [NUM_WAYS-1:0]    way_locks;
+    bit       [      63:0]      vic_locks;
+    bit                         slow;
+    bit                         enable;
+    model_set_t                 row;
+    model_victim_t              vic;
+    expect_t                    result;
+    string                      problems;
+    int                         trk;
+
     check_count++;
     response_count++;
-    if (trk_state[trk] != TrkInflight) begin
-      fail($sformatf("response for tracker %0d, which has no lookup", trk));
+    if (inflight.size() == 0) begin
+      fail($sformatf("response for tracker %0d with no operation in flight", rsp.trk));
       return;
     end
-    set  = int'(line_set(trk_line[trk]));
-    tag  = line_tag(trk_line[trk]);
+    op  = inflight.pop_front();
+    set = int'(line_set(op.line));
+
     slow = 1'b0;
     bad  = '0;
     for (int way = 0; way < NUM_WAYS; way++) begin
@@ -435,110 +1076,75 @@ module tb_mhn_dir;
         bad[way] = 1'b1;
       end
     end
-    if (slow) slow_count++;
-
-    // Latency from acceptance
-    latency = cycle_count - trk_accept_cycle[trk];
+    latency = cycle_count - op.accept_cycle;
     if (latency != (slow ? SlowLatency : FastLatency)) begin
-      fail($sformatf(
-           "tracker %0d answered after %0d cycles, expected %0d",
-           trk,
-           latency,
-           slow ? SlowLatency : FastLatency
-           ));
+      fail($sformatf("%s answered after %0d cycles, expected %0d", op_text(op), latency,
+                     slow ? SlowLatency : FastLatency));
     end
-    if (slow != trk_expect_slow[trk]) fail("fault state changed while a lookup was in flight");
+    if (slow != op.expect_slow) fail("fault state changed while an operation was in flight");
+    if (!op.sampled) fail($sformatf("%s was never in D1", op_text(op)));
 
-    // Entries that fail decoding are lost before the decision
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      if (bad[way]) begin
-        model[set].ways[way].valid = 1'b0;
-        model[set].ways[way].tag   = '0;
+    // Locks seen in D1, claims answered since, and entries matched in flight
+    way_locks = op.way_locks;
+    vic_locks = op.vic_locks;
+    foreach (claims[index]) begin
+      if (claims[index].cycle < op.accept_cycle + 2 || claims[index].cycle >= cycle_count) continue;
+      if (!op.clear && claims[index].trk == op.trk) continue;
+      if (claims[index].in_vic) vic_locks[claims[index].index] = 1'b1;
+      else if (claims[index].set == set) way_locks[claims[index].index] = 1'b1;
+    end
+    foreach (inflight[index]) begin
+      int entry;
+      if (cycle_count - inflight[index].accept_cycle < 2) continue;
+      entry = victim_match(inflight[index].line);
+      if (entry >= 0 && !vic_locks[entry]) begin
+        vic_locks[entry] = 1'b1;
+        count_event("inflight_match");
       end
     end
 
-    retired = retired_ways(set);
-    locked  = trk_locks_seen[trk];
-    hit_way = -1;
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      if (model[set].ways[way].valid && model[set].ways[way].tag == tag) hit_way = way;
-    end
-
-    prior = (hit_way >= 0) ? model[set].ways[hit_way].holders : holders_none();
-    next = model_flow(trk_opcode[trk], prior, int'(trk_src[trk]));
-    next_valid = (next.fmt != FMT_INV);
-
-    target = hit_way;
-    expect_park = 1'b0;
-    // A miss that allocates takes the lowest free way, or parks when the set
-    // has none, because no valid way is ever replaced
-    if (hit_way < 0 && next_valid) begin
-      for (int way = NUM_WAYS - 1; way >= 0; way--) begin
-        if (!model[set].ways[way].valid && !retired[way] && !bad[way] && !locked[way]) target = way;
+    enable = csr_dir_victim_enable;
+    row    = model[set];
+    vic    = victim;
+    decide(op, enable, way_locks, vic_locks, bad, row, vic, result);
+    problems = compare_response(op, result, rsp);
+    if (problems != "" && op.enable_d1 != enable) begin
+      model_set_t    other_row;
+      model_victim_t other_vic;
+      expect_t       other;
+      other_row = model[set];
+      other_vic = victim;
+      decide(op, op.enable_d1, way_locks, vic_locks, bad, other_row, other_vic, other);
+      if (compare_response(op, other, rsp) == "") begin
+        problems = "";
+        row      = other_row;
+        vic      = other_vic;
+        result   = other;
+        count_event("enable_from_d1");
       end
-      if (target < 0) expect_park = 1'b1;
+    end
+    if (problems != "") fail($sformatf("%s:%s", op_text(op), problems));
+
+    // Commit the expected change, not the seen one
+    model[set] = row;
+    victim     = vic;
+    foreach (result.events[index]) count_event(result.events[index]);
+    if (result.start) begin
+      slots[result.slot].busy        = 1'b1;
+      slots[result.slot].in_place    = result.start_in_place;
+      slots[result.slot].index       = result.start_index;
+      slots[result.slot].set         = result.start_in_place ?
+          set : int'(line_set(result.start_line));
+      slots[result.slot].line        = result.start_line;
+      slots[result.slot].owner_valid = 1'b1;
+      slots[result.slot].owner       = op.trk;
+      slots[result.slot].clear_due   = cycle_count + clear_delay_min +
+          $urandom_range(clear_delay_max - clear_delay_min);
+      slots[result.slot].clear_sent  = 1'b0;
+      slots[result.slot].clear_hold  = hold_clears;
     end
 
-    // Compare
-    seen_prior = holders_from_state(rsp.prior, well_formed);
-    if (!well_formed) fail($sformatf("tracker %0d: prior state badly formed", trk));
-    seen_next = holders_from_state(rsp.flow.next, well_formed);
-    if (!well_formed) fail($sformatf("tracker %0d: new state badly formed", trk));
-
-    if (rsp.hit != (hit_way >= 0)) begin
-      fail($sformatf(
-           "tracker %0d line %h: hit %0d, expected %0d", trk, trk_line[trk], rsp.hit, hit_way >= 0
-           ));
-    end
-    if (!holders_equal(seen_prior, prior)) begin
-      fail($sformatf(
-           "tracker %0d: prior %s, expected %s", trk, holders_text(seen_prior), holders_text(prior)
-           ));
-    end
-    if (!holders_equal(seen_next, next)) begin
-      fail($sformatf(
-           "tracker %0d %s from %0d: new %s, expected %s",
-           trk,
-           trk_opcode[trk].name(),
-           trk_src[trk],
-           holders_text(
-               seen_next
-           ),
-           holders_text(
-               next
-           )
-           ));
-    end
-    if (rsp.result != (expect_park ? DIR_RES_PARK : DIR_RES_DONE)) begin
-      fail($sformatf(
-           "tracker %0d: result %s, expected %s",
-           trk,
-           rsp.result.name(),
-           expect_park ? "PARK" : "DONE"
-           ));
-    end
-    if (rsp.loc.valid != (next_valid && !expect_park)) begin
-      fail($sformatf("tracker %0d: location valid %0d", trk, rsp.loc.valid));
-    end
-    if (rsp.loc.valid && (rsp.loc.in_vic || int'(rsp.loc.index) != target)) begin
-      fail($sformatf("tracker %0d: location way %0d, expected %0d", trk, rsp.loc.index, target));
-    end
-
-    // Update the model
-    if (!expect_park && target >= 0) begin
-      if (next_valid) begin
-        model[set].ways[target].valid   = 1'b1;
-        model[set].ways[target].tag     = tag;
-        model[set].ways[target].holders = next;
-      end else begin
-        model[set].ways[target].valid = 1'b0;
-      end
-      model[set].plru = plru_touch(model[set].plru, target);
-    end
-    if (rsp.hit) hit_count++;
-    if (expect_park) park_count++;
-
-    // The second pass writes the corrected row back, even for a parked miss
+    // The second pass writes the corrected row back, whatever the result
     if (slow) begin
       for (int way = 0; way < NUM_WAYS; way++) begin
         if (bad[way]) begin
@@ -558,23 +1164,183 @@ module tb_mhn_dir;
       end
     end
 
-    trk_last_result[trk] = expect_park ? 2 : 1;
-    trk_responses[trk]++;
     set_inflight[set]--;
     set_quiet_after[set] = cycle_count + 3;
-    if (expect_park) begin
-      trk_state[trk] = TrkParked;
-      trk_timer[trk] = 4 + $urandom_range(20);
-    end else if (rsp.loc.valid) begin
-      trk_state[trk]      = TrkLocked;
-      trk_lock_valid[trk] = 1'b1;
-      trk_lock_set[trk]   = set;
-      trk_lock_way[trk]   = target;
-      trk_timer[trk]      = $urandom_range(lock_hold_max);
-    end else begin
-      trk_state[trk] = TrkIdle;
+    row_check_set.push_back(set);
+    row_check_due.push_back(cycle_count + RowCheckDelay);
+
+    // Testbench trackers and slots act on what the model expected
+    trk = op.trk;
+    if (op.clear) begin
+      slots[op.slot].busy = 1'b0;
+      if (op.owner_valid) begin
+        claims.push_back('{cycle_count, trk, int'(line_set(trk_line[trk])), op.loc_in_vic,
+                           op.loc_index});
+        lock_drive[trk].loc.valid  = 1'b1;
+        lock_drive[trk].loc.in_vic = op.loc_in_vic;
+        lock_drive[trk].loc.index  = $bits(lock_drive[trk].loc.index)'(op.loc_index);
+        lock_drive[trk].set        = line_set(trk_line[trk]);
+        if (trk_state[trk] != TrkParkOwner) fail($sformatf("owner %0d was not parked", trk));
+        trk_state[trk]       = TrkWaiting;
+        trk_replay[trk]      = 1'b1;
+        trk_last_result[trk] = ResCleared;
+        trk_responses[trk]++;
+      end
+      for (int index = 0; index < NUM_TRK; index++) begin
+        if (trk_state[index] == TrkWaitSlot && trk_wait_slot[index] == op.slot) begin
+          trk_state[index]  = TrkWaiting;
+          trk_replay[index] = 1'b1;
+        end
+      end
+      wake_parked();
+      last_progress = cycle_count;
+      return;
+    end
+
+    trk_responses[trk]++;
+    trk_last_slot[trk] = result.slot;
+    case (result.result)
+      DIR_RES_DONE: begin
+        last_progress         = cycle_count;
+        trk_last_result[trk]  = ResDone;
+        trk_last_in_vic[trk]  = result.loc_in_vic;
+        trk_last_index[trk]   = result.loc_valid ? result.loc_index : -1;
+        if (result.loc_valid) begin
+          claims.push_back('{cycle_count, trk, set, result.loc_in_vic, result.loc_index});
+          lock_drive[trk].loc.valid  = 1'b1;
+          lock_drive[trk].loc.in_vic = result.loc_in_vic;
+          lock_drive[trk].loc.index  = $bits(lock_drive[trk].loc.index)'(result.loc_index);
+          lock_drive[trk].set        = set_idx_t'(set);
+          trk_state[trk]             = TrkLocked;
+          trk_timer[trk]             = $urandom_range(lock_hold_max);
+        end else begin
+          drop_lock(trk);
+          trk_state[trk] = TrkIdle;
+        end
+      end
+      DIR_RES_PARK: begin
+        trk_replay[trk] = 1'b1;
+        if (result.binv_owner) begin
+          trk_last_result[trk] = ResParkOwner;
+          trk_state[trk]       = TrkParkOwner;
+        end else begin
+          trk_last_result[trk] = ResPark;
+          // A wake event while the lookup was in flight is not lost
+          trk_state[trk] = (wake_count != trk_wake_seen[trk]) ? TrkWaiting : TrkParkWake;
+        end
+      end
+      default: begin
+        trk_last_result[trk] = ResWait;
+        trk_replay[trk]      = 1'b1;
+        trk_state[trk]       = TrkWaitSlot;
+        trk_wait_slot[trk]   = result.slot;
+      end
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // State checks
+  // ==========================================================================
+
+  // Invariant 1: a line is in at most one of its row and the victim entries
+  function automatic void check_model_invariant(int set);
+    for (int entry = 0; entry < NUM_VIC; entry++) begin
+      if (victim.entries[entry].vstate == VicFree) continue;
+      for (int other = entry + 1; other < NUM_VIC; other++) begin
+        if (victim.entries[other].vstate != VicFree &&
+            victim.entries[other].line == victim.entries[entry].line) begin
+          fail($sformatf("model: line %h in entries %0d and %0d", victim.entries[entry].line,
+                         entry, other));
+        end
+      end
+      if (int'(line_set(victim.entries[entry].line)) != set) continue;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (model[set].ways[way].valid &&
+            model[set].ways[way].tag == line_tag(victim.entries[entry].line)) begin
+          fail($sformatf("model: line %h in way %0d and entry %0d", victim.entries[entry].line,
+                         way, entry));
+        end
+      end
     end
   endfunction
+
+  // Entries of the design against the model, after every change
+  function automatic void check_victim();
+    vic_entry_t seen;
+    holders_t   holders;
+    bit         well_formed;
+    check_count++;
+    for (int entry = 0; entry < NUM_VIC; entry++) begin
+      seen = u_dut.u_vic.entry_q[entry];
+      if (int'(seen.vstate) != victim.entries[entry].vstate) begin
+        fail($sformatf("entry %0d: state %0d, expected %0d (line %h, expected %h)", entry,
+                       seen.vstate, victim.entries[entry].vstate, seen.line,
+                       victim.entries[entry].line));
+        continue;
+      end
+      if (victim.entries[entry].vstate == VicFree) continue;
+      holders = holders_from_state({seen.fmt, seen.sharers}, well_formed);
+      if (seen.line != victim.entries[entry].line || !well_formed ||
+          !holders_equal(holders, victim.entries[entry].holders)) begin
+        fail($sformatf("entry %0d: line %h %s, expected line %h %s", entry, seen.line,
+                       holders_text(holders), victim.entries[entry].line,
+                       holders_text(victim.entries[entry].holders)));
+      end
+    end
+  endfunction
+
+  task automatic read_row(int set, output dir_row_t row);
+    logic [ROW_W-1:0] bits;
+    u_dut.u_ram.backdoor_read(set_idx_t'(set), bits);
+    row = dir_row_t'(bits);
+  endtask
+
+  task automatic write_row(int set, dir_row_t row);
+    u_dut.u_ram.backdoor_write(set_idx_t'(set), ROW_W'(row));
+  endtask
+
+  task automatic check_row(int set);
+    dir_row_t row;
+    read_row(set, row);
+    check_count++;
+    check_model_invariant(set);
+    if (row.plru != model[set].plru[PLRU_W-1:0]) begin
+      fail($sformatf("set %0d: PLRU %h, expected %h", set, row.plru,
+                     model[set].plru[PLRU_W-1:0]));
+    end
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      bit [CodedW-1:0] expected;
+      if (fault_kind[set][way] != 0) begin
+        expected = fault_raw[set][way];
+      end else begin
+        bit [ENTRY_DATA_W-1:0] data;
+        data     = model_entry_data(model[set].ways[way]);
+        expected = {model_check(data), data};
+      end
+      if (row.ways[way] !== expected) begin
+        bit       well_formed;
+        holders_t holders;
+        holders = holders_from_state({row.ways[way].entry.fmt, row.ways[way].entry.sharers},
+                                     well_formed);
+        // Pointer order is free, so compare the holders when the bits differ
+        if (fault_kind[set][way] == 0 && model[set].ways[way].valid && well_formed &&
+            row.ways[way].entry.tag == model[set].ways[way].tag &&
+            holders_equal(holders, model[set].ways[way].holders) &&
+            row.ways[way].check == model_check(row.ways[way].entry)) begin
+          continue;
+        end
+        fail($sformatf("set %0d way %0d: row holds %h, expected %h", set, way, row.ways[way],
+                       expected));
+      end
+    end
+  endtask
+
+  task automatic check_rows(bit touched_only);
+    for (int set = 0; set < NUM_SETS; set++) begin
+      if (touched_only && !set_touched[set]) continue;
+      check_row(set);
+    end
+  endtask
 
   // ==========================================================================
   // Cycle engine: sample at the rising edge, drive at the falling edge, and
@@ -583,11 +1349,10 @@ module tb_mhn_dir;
 
   bit kill_next;
   bit accepted_now;
-  int accepted_trk;
   bit engine_on;
 
   always @(posedge clk) begin
-    if (engine_on) sample ();
+    if (engine_on) sample();
   end
 
   always @(negedge clk) begin
@@ -599,9 +1364,22 @@ module tb_mhn_dir;
     #1;
   endtask
 
-  function automatic void sample ();
+  function automatic bit demand();
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (trk_state[index] != TrkIdle && trk_state[index] != TrkLocked) return 1'b1;
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (slots[slot].busy && !slots[slot].clear_hold) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void sample();
     cycle_count++;
     accepted_now = 1'b0;
+
+    // Entries as left by the previous D3
+    if (rst_n) check_victim();
 
     // Uncorrectable reports
     if (rst_n && dir_csr_ecc_valid) begin
@@ -615,100 +1393,166 @@ module tb_mhn_dir;
         way = expect_ecc_way.pop_front();
         check_count++;
         if (int'(dir_csr_ecc.set) != set || int'(dir_csr_ecc.way) != way) begin
-          fail($sformatf(
-               "report set %0d way %0d, expected set %0d way %0d",
-               dir_csr_ecc.set,
-               dir_csr_ecc.way,
-               set,
-               way
-               ));
+          fail($sformatf("report set %0d way %0d, expected set %0d way %0d", dir_csr_ecc.set,
+                         dir_csr_ecc.way, set, way));
         end
       end
     end
 
-    // Parks and their retries do not count as progress, so that a miss
-    // parked for good trips the watchdog
     if (rst_n && dir_trk_rsp_valid) begin
       check_response(dir_trk_rsp);
-      if (dir_trk_rsp.result != DIR_RES_PARK) last_progress = cycle_count;
+    end else if (rst_n && (dir_binv_start_valid || dir_csr_binv_ovf || dir_csr_binv_other ||
+                           dir_csr_vic_hit)) begin
+      fail("back-invalidation start or counter pulse without a response");
     end
 
     if (rst_n && trk_dir_req_valid && dir_trk_req_ready) begin
-      int trk;
-      trk = presented_trk;
-      accepted_now = 1'b1;
-      accepted_trk = trk;
-      trk_state[trk] = TrkInflight;
-      trk_accept_cycle[trk] = cycle_count;
-      trk_expect_slow[trk] = 1'b0;
+      op_t op;
+      op.clear        = (presented_slot >= 0);
+      op.sampled      = 1'b0;
+      op.way_locks    = '0;
+      op.vic_locks    = '0;
+      op.enable_d1    = 1'b0;
+      op.accept_cycle = cycle_count;
+      op.line         = trk_dir_req.line;
+      op.opcode       = trk_dir_req.opcode;
+      op.source       = int'(trk_dir_req.src_id);
+      op.replay       = trk_dir_req.replay;
+      op.trk          = int'(trk_dir_req.trk);
+      op.slot         = int'(trk_dir_req.slot);
+      op.loc_in_vic   = trk_dir_req.loc.in_vic;
+      op.loc_index    = int'(trk_dir_req.loc.index);
+      op.owner_valid  = trk_dir_req.owner_valid;
+      op.expect_slow  = 1'b0;
       for (int way = 0; way < NUM_WAYS; way++) begin
-        if (fault_kind[int'(line_set(trk_line[trk]))][way] != 0) trk_expect_slow[trk] = 1'b1;
+        if (fault_kind[int'(line_set(op.line))][way] != 0) op.expect_slow = 1'b1;
       end
-      set_inflight[int'(line_set(trk_line[trk]))]++;
-      set_touched[int'(line_set(trk_line[trk]))] = 1'b1;
-      accepted_count++;
-      if (first_accept_cycle < 0) first_accept_cycle = cycle_count;
-      last_accept_cycle = cycle_count;
-      if (trk_last_result[trk] != 2) last_progress = cycle_count;
-      kill_next = ($urandom_range(99) < kill_percent);
+      inflight.push_back(op);
+      accepted_now = 1'b1;
+      set_inflight[int'(line_set(op.line))]++;
+      set_touched[int'(line_set(op.line))] = 1'b1;
+      if (op.clear) begin
+        slots[presented_slot].clear_sent = 1'b1;
+        kill_next = 1'b0;
+      end else begin
+        trk_state[presented_trk]     = TrkInflight;
+        trk_wake_seen[presented_trk] = wake_count;
+        accepted_count++;
+        if (first_accept_cycle < 0) first_accept_cycle = cycle_count;
+        last_accept_cycle = cycle_count;
+        if (!op.replay) last_progress = cycle_count;
+        kill_next = !op.replay && !trk_no_kill[presented_trk] && ($urandom_range(99) < kill_percent);
+      end
     end
 
-    // The design samples the locks in D1, two cycles after acceptance
-    for (int index = 0; index < NUM_TRK; index++) begin
-      if (trk_state[index] == TrkInflight && cycle_count == trk_accept_cycle[index] + 2) begin
-        trk_locks_seen[index] = locked_ways(int'(line_set(trk_line[index])));
+    // Locks as the design samples them in D1
+    foreach (inflight[index]) begin
+      if (inflight[index].accept_cycle == cycle_count - 2) begin
+        inflight[index] = sample_locks(inflight[index]);
       end
     end
+    while (claims.size() > 0 && claims[0].cycle < cycle_count - ClaimWindow) void'(claims.pop_front());
 
+    if (!demand()) last_progress = cycle_count;
     if (cycle_count - last_progress > WatchdogCycles) begin
-      $fatal(1, "watchdog: no new lookup and no completion for %0d cycles", WatchdogCycles);
+      $fatal(1, "watchdog: no lookup finished and no new lookup for %0d cycles", WatchdogCycles);
     end
+  endfunction
+
+  // A completing tracker hands its lock to a CompAck entry or drops it
+  function automatic void complete_tracker(int trk);
+    int entry;
+    entry = -1;
+    if (lock_drive[trk].loc.valid && $urandom_range(99) < ack_percent) begin
+      for (int index = 0; index < NUM_ACK; index++) begin
+        if (!lock_drive[NUM_TRK+index].loc.valid && entry < 0) entry = index;
+      end
+    end
+    if (entry >= 0) begin
+      lock_drive[NUM_TRK+entry] = lock_drive[trk];
+      ack_line[entry]           = trk_line[trk];
+      ack_timer[entry]          = $urandom_range(ack_hold_max);
+      ack_hold_forever[entry]   = 1'b0;
+      lock_drive[trk]           = '0;
+      count_event("ack_handover");
+    end else begin
+      drop_lock(trk);
+    end
+    trk_state[trk] = TrkIdle;
   endfunction
 
   function automatic void drive();
     // Kill in the cycle after acceptance
     trk_dir_kill = 1'b0;
     if (accepted_now && kill_next) begin
-      int trk;
-      trk = accepted_trk;
+      op_t op;
+      op = inflight.pop_back();
       trk_dir_kill = 1'b1;
       kill_count++;
-      set_inflight[int'(line_set(trk_line[trk]))]--;
-      trk_state[trk] = TrkWaiting;
+      set_inflight[int'(line_set(op.line))]--;
+      trk_state[op.trk] = TrkWaiting;
       kill_next = 1'b0;
     end
 
-    // Lock hold and park wait
+    // Lock holds
     for (int index = 0; index < NUM_TRK; index++) begin
       if (trk_state[index] == TrkLocked && !trk_hold_forever[index]) begin
-        if (trk_timer[index] > 0) begin
-          trk_timer[index]--;
-        end else begin
-          trk_lock_valid[index] = 1'b0;
-          trk_state[index]      = TrkIdle;
-        end
-      end else if (trk_state[index] == TrkParked) begin
         if (trk_timer[index] > 0) trk_timer[index]--;
-        else trk_state[index] = TrkWaiting;
+        else complete_tracker(index);
       end
     end
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (lock_drive[NUM_TRK+index].loc.valid && !ack_hold_forever[index]) begin
+        if (ack_timer[index] > 0) ack_timer[index]--;
+        else drop_lock(NUM_TRK + index);
+      end
+    end
+    for (int index = 0; index < NUM_LOCK; index++) trk_dir_lock[index] = lock_drive[index];
 
-    for (int index = 0; index < NUM_TRK; index++) begin
-      trk_dir_lock[index].loc.valid  = trk_lock_valid[index];
-      trk_dir_lock[index].loc.in_vic = 1'b0;
-      trk_dir_lock[index].loc.index  = $bits(trk_dir_lock[index].loc.index)'(trk_lock_way[index]);
-      trk_dir_lock[index].set        = set_idx_t'(trk_lock_set[index]);
+    // Slots as mhn_binv registers them
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      binv_dir_busy[slot]              = slots[slot].busy;
+      binv_dir_pin[slot]               = '0;
+      binv_dir_pin[slot].valid         = slots[slot].busy;
+      binv_dir_pin[slot].loc.valid     = slots[slot].busy;
+      binv_dir_pin[slot].loc.in_vic    = !slots[slot].in_place;
+      binv_dir_pin[slot].loc.index     = $bits(binv_dir_pin[slot].loc.index)'(slots[slot].index);
+      binv_dir_pin[slot].set           = set_idx_t'(slots[slot].set);
     end
 
-    // One waiting tracker is offered each cycle, in turn
+    // Clears first, then replays, then new lookups
     trk_dir_req_valid = 1'b0;
+    trk_dir_req       = '0;
     presented_trk     = -1;
-    for (int step = 0; step < NUM_TRK; step++) begin
-      int index;
-      index = (present_pointer + step) % NUM_TRK;
-      if (trk_state[index] == TrkWaiting) begin
-        presented_trk = index;
-        break;
+    presented_slot    = -1;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (slots[slot].busy && !slots[slot].clear_sent && !slots[slot].clear_hold &&
+          slots[slot].clear_due <= cycle_count && presented_slot < 0) begin
+        presented_slot = slot;
+      end
+    end
+    if (presented_slot >= 0) begin
+      slot_t slot;
+      slot = slots[presented_slot];
+      trk_dir_req_valid       = 1'b1;
+      trk_dir_req.op          = DIR_OP_CLEAR;
+      trk_dir_req.trk         = trk_idx_t'(slot.owner);
+      trk_dir_req.line        = slot.line;
+      trk_dir_req.slot        = binv_idx_t'(presented_slot);
+      trk_dir_req.loc.valid   = 1'b1;
+      trk_dir_req.loc.in_vic  = !slot.in_place;
+      trk_dir_req.loc.index   = $bits(trk_dir_req.loc.index)'(slot.index);
+      trk_dir_req.owner_valid = slot.owner_valid;
+      return;
+    end
+    for (int pass = 0; pass < 2 && presented_trk < 0; pass++) begin
+      for (int step = 0; step < NUM_TRK; step++) begin
+        int index;
+        index = (present_pointer + step) % NUM_TRK;
+        if (trk_state[index] == TrkWaiting && trk_replay[index] == (pass == 0)) begin
+          presented_trk = index;
+          break;
+        end
       end
     end
     if (presented_trk >= 0) begin
@@ -719,9 +1563,7 @@ module tb_mhn_dir;
       trk_dir_req.opcode = trk_opcode[presented_trk];
       trk_dir_req.src_id = trk_src[presented_trk];
       trk_dir_req.line   = trk_line[presented_trk];
-      trk_dir_req.replay = (trk_last_result[presented_trk] == 2);
-    end else begin
-      trk_dir_req = '0;
+      trk_dir_req.replay = trk_replay[presented_trk];
     end
   endfunction
 
@@ -747,92 +1589,62 @@ module tb_mhn_dir;
     return count;
   endfunction
 
-  // Ways of the set whose line the model knows and no tracker is using
-  function automatic void known_ways(int set, ref int ways[$]);
-    ways.delete();
+  // Lines of the set, in its ways or victim entries, that nothing is using
+  function automatic void known_lines(int set, ref line_t lines[$], ref holders_t holders[$]);
+    lines.delete();
+    holders.delete();
     for (int way = 0; way < NUM_WAYS; way++) begin
-      if (model[set].ways[way].valid && fault_kind[set][way] == 0 && !line_busy(
-              {model[set].ways[way].tag, set_idx_t'(set)}
-          ))
-        ways.push_back(way);
+      line_t line;
+      line = {model[set].ways[way].tag, set_idx_t'(set)};
+      if (model[set].ways[way].valid && fault_kind[set][way] == 0 && !line_busy(line)) begin
+        lines.push_back(line);
+        holders.push_back(model[set].ways[way].holders);
+      end
+    end
+    for (int entry = 0; entry < NUM_VIC; entry++) begin
+      if (victim.entries[entry].vstate == VicValid &&
+          int'(line_set(victim.entries[entry].line)) == set &&
+          !line_busy(victim.entries[entry].line)) begin
+        lines.push_back(victim.entries[entry].line);
+        holders.push_back(victim.entries[entry].holders);
+      end
     end
   endfunction
 
-  // One holder of a known line of the set, or -1 when there is none. A coarse
-  // line gives a core of one of its groups.
+  // One holder of a known line of the set, or -1. A coarse line gives a core
+  // of one of its groups.
   function automatic int known_holder(int set, output line_t line);
-    int       ways    [$];
-    int       way;
+    line_t    lines   [$];
+    holders_t holders [$];
+    int       pick;
     int       cores   [$];
-    holders_t holders;
-    known_ways(set, ways);
-    if (ways.size() == 0) return -1;
-    way     = ways[$urandom_range(ways.size()-1)];
-    line    = {model[set].ways[way].tag, set_idx_t'(set)};
-    holders = model[set].ways[way].holders;
+    known_lines(set, lines, holders);
+    if (lines.size() == 0) return -1;
+    pick = $urandom_range(lines.size() - 1);
+    line = lines[pick];
     for (int core = 0; core < 64; core++) begin
-      if (holders.fmt == FMT_COARSE ? holders.groups[core/4] : holders.cores[core]) begin
+      if (holders[pick].fmt == FMT_COARSE ? holders[pick].groups[core/4] :
+                                            holders[pick].cores[core]) begin
         cores.push_back(core);
       end
     end
     if (cores.size() == 0) return -1;
-    return cores[$urandom_range(cores.size()-1)];
+    return cores[$urandom_range(cores.size() - 1)];
   endfunction
-
-  // Frees a way in the set of a parked tracker: the only holder of a line
-  // gives it up, or a non-caching request invalidates the line
-  task automatic free_parked_way();
-    int       parked  [$];
-    int       ways    [$];
-    int       trk;
-    int       set;
-    int       way;
-    int       source;
-    line_t    line;
-    holders_t holders;
-    req_op_e  opcode;
-    for (int index = 0; index < NUM_TRK; index++) begin
-      if (trk_state[index] == TrkParked) parked.push_back(index);
-    end
-    trk = free_tracker();
-    if (parked.size() == 0 || trk < 0) return;
-    set = int'(line_set(trk_line[parked[$urandom_range(parked.size()-1)]]));
-    known_ways(set, ways);
-    if (ways.size() == 0) return;
-    way     = ways[$urandom_range(ways.size()-1)];
-    line    = {model[set].ways[way].tag, set_idx_t'(set)};
-    holders = model[set].ways[way].holders;
-    if (holders.fmt != FMT_COARSE && count_bits(holders.cores) == 1 && $urandom_range(1) == 0) begin
-      for (int core = 0; core < 64; core++) begin
-        if (holders.cores[core]) source = core;
-      end
-      opcode = ($urandom_range(1) == 0) ? REQ_EVICT : REQ_WRITE_BACK_FULL;
-    end else begin
-      source = 64 + $urandom_range(7);
-      case ($urandom_range(
-          3
-      ))
-        0: opcode = REQ_WRITE_UNIQUE_FULL;
-        1: opcode = REQ_WRITE_UNIQUE_PTL;
-        2: opcode = REQ_ATOMIC_SWAP;
-        default: opcode = REQ_ATOMIC_STORE;
-      endcase
-    end
-    start_job(trk, line, opcode, source, 1'b0);
-    free_count++;
-  endtask
 
   // A new job drops the lock of the previous one
   task automatic start_job(int trk, line_t line, req_op_e opcode, int source, bit hold);
-    trk_lock_valid[trk]   = 1'b0;
+    drop_lock(trk);
     trk_line[trk]         = line;
     trk_opcode[trk]       = opcode;
     trk_src[trk]          = node_id_t'(source);
     trk_hold_forever[trk] = hold;
-    trk_last_result[trk]  = 0;
+    trk_replay[trk]       = 1'b0;
+    trk_last_result[trk]  = ResNone;
     trk_state[trk]        = TrkWaiting;
   endtask
 
+  // Waits until the tracker has an answer that ends its lookup or parks it
   task automatic wait_tracker(int trk);
     int start;
     start = cycle_count;
@@ -842,36 +1654,45 @@ module tb_mhn_dir;
     end
   endtask
 
+  // Last result and location of a tracker against what the test expects
+  function automatic void expect_result(int trk, int result, int in_vic = -1, int index = -1);
+    check_count++;
+    if (trk_last_result[trk] != result) begin
+      fail($sformatf("tracker %0d: result %0d, the test expected %0d", trk, trk_last_result[trk],
+                     result));
+    end
+    if (in_vic >= 0 && trk_last_in_vic[trk] != in_vic[0]) begin
+      fail($sformatf("tracker %0d: in_vic %0d, the test expected %0d", trk, trk_last_in_vic[trk],
+                     in_vic));
+    end
+    if (index >= 0 && trk_last_index[trk] != index) begin
+      fail($sformatf("tracker %0d: index %0d, the test expected %0d", trk, trk_last_index[trk],
+                     index));
+    end
+  endfunction
+
   task automatic run_op(int trk, line_t line, req_op_e opcode, int source, bit hold,
-                        int expect_result);
+                        int result);
     start_job(trk, line, opcode, source, hold);
     wait_tracker(trk);
-    if (trk_last_result[trk] != expect_result) begin
-      fail(
-          $sformatf(
-          "tracker %0d: result %0d, the test expected %0d", trk, trk_last_result[trk], expect_result
-          ));
-    end
+    if (result != ResNone) expect_result(trk, result);
   endtask
 
-  // Next response of a tracker that is parked or retrying
-  task automatic await_retry(int trk, int expect_result);
+  // Waits for a later answer of a parked or waiting tracker
+  task automatic await_answer(int trk, int result);
     int start;
     int responses;
+    bit settled;
     start     = cycle_count;
     responses = trk_responses[trk];
-    while (trk_responses[trk] == responses) begin
+    do begin
       cycle();
-      if (cycle_count - start > WatchdogCycles) $fatal(1, "tracker %0d never retried", trk);
-    end
-    if (trk_last_result[trk] != expect_result) begin
-      fail($sformatf(
-           "tracker %0d: retry result %0d, the test expected %0d",
-           trk,
-           trk_last_result[trk],
-           expect_result
-           ));
-    end
+      if (cycle_count - start > WatchdogCycles) $fatal(1, "tracker %0d never answered", trk);
+      settled = (trk_state[trk] != TrkWaiting) && (trk_state[trk] != TrkInflight);
+      if (result == ResNone) settled &= (trk_responses[trk] != responses);
+      else settled &= (trk_last_result[trk] == result);
+    end while (!settled);
+    expect_result(trk, result);
   endtask
 
   task automatic release_lock(int trk);
@@ -881,39 +1702,55 @@ module tb_mhn_dir;
 
   task automatic release_all();
     for (int index = 0; index < NUM_TRK; index++) release_lock(index);
+    for (int index = 0; index < NUM_ACK; index++) begin
+      ack_hold_forever[index] = 1'b0;
+      ack_timer[index]        = 0;
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) slots[slot].clear_hold = 1'b0;
+    hold_clears = 1'b0;
   endtask
 
-  task automatic drain(bit free_ways = 1'b0);
+  // Moves the lock of a tracker that holds one to a CompAck entry held until released
+  task automatic hand_to_ack(int trk, int entry);
+    if (!lock_drive[trk].loc.valid || lock_drive[NUM_TRK+entry].loc.valid) begin
+      fail($sformatf("tracker %0d cannot hand its lock to entry %0d", trk, entry));
+      return;
+    end
+    @(negedge clk);
+    lock_drive[NUM_TRK+entry] = lock_drive[trk];
+    ack_line[entry]           = trk_line[trk];
+    ack_hold_forever[entry]   = 1'b1;
+    lock_drive[trk]           = '0;
+    trk_hold_forever[trk]     = 1'b0;
+    trk_state[trk]            = TrkIdle;
+    cycle();
+  endtask
+
+  task automatic release_ack(int entry);
+    ack_hold_forever[entry] = 1'b0;
+    ack_timer[entry]        = 0;
+  endtask
+
+  task automatic drain(bit free_lines = 1'b0);
     int start;
     bit busy;
     start = cycle_count;
     do begin
       cycle();
-      if (free_ways && $urandom_range(3) == 0) free_parked_way();
       busy = 1'b0;
       for (int index = 0; index < NUM_TRK; index++) begin
-        if (trk_state[index] == TrkWaiting || trk_state[index] == TrkInflight ||
-            trk_state[index] == TrkParked)
-          busy = 1'b1;
+        if (trk_state[index] != TrkIdle && trk_state[index] != TrkLocked) busy = 1'b1;
       end
-      if (cycle_count - start > 20 * WatchdogCycles) $fatal(1, "drain did not finish");
+      for (int slot = 0; slot < NUM_BINV; slot++) if (slots[slot].busy) busy = 1'b1;
+      if (inflight.size() > 0) busy = 1'b1;
+      if (cycle_count - start > 40 * WatchdogCycles) $fatal(1, "drain did not finish");
     end while (busy);
     repeat (8) cycle();
   endtask
 
   // ==========================================================================
-  // Backdoor
+  // Fault injection through the backdoor
   // ==========================================================================
-
-  task automatic read_row(int set, output dir_row_t row);
-    logic [ROW_W-1:0] bits;
-    u_dut.u_ram.backdoor_read(set_idx_t'(set), bits);
-    row = dir_row_t'(bits);
-  endtask
-
-  task automatic write_row(int set, dir_row_t row);
-    u_dut.u_ram.backdoor_write(set_idx_t'(set), ROW_W'(row));
-  endtask
 
   // Flip bits of one entry, or write a spare format with good check bits
   task automatic inject(int set, int way, int kind);
@@ -947,293 +1784,137 @@ module tb_mhn_dir;
     set_touched[set]     = 1'b1;
   endtask
 
-  // Row contents after quiescence
-  task automatic check_rows(bit touched_only);
-    dir_row_t row;
-    for (int set = 0; set < NUM_SETS; set++) begin
-      if (touched_only && !set_touched[set]) continue;
-      read_row(set, row);
-      check_count++;
-      if (row.plru != model[set].plru) begin
-        fail($sformatf("set %0d: PLRU %h, expected %h", set, row.plru, model[set].plru));
-      end
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        bit [CodedW-1:0] expected;
-        if (fault_kind[set][way] != 0) begin
-          expected = fault_raw[set][way];
-        end else begin
-          bit [ENTRY_DATA_W-1:0] data;
-          data     = model_entry_data(model[set].ways[way]);
-          expected = {model_check(data), data};
-        end
-        if (row.ways[way] !== expected) begin
-          bit       well_formed;
-          holders_t holders;
-          holders = holders_from_state({row.ways[way].entry.fmt, row.ways[way].entry.sharers},
-                                       well_formed);
-          // Pointer order is free, so compare the holders when the bits differ
-          if (fault_kind[set][way] == 0 && model[set].ways[way].valid && well_formed &&
-              row.ways[way].entry.tag == model[set].ways[way].tag &&
-              holders_equal(
-                  holders, model[set].ways[way].holders
-              ) && row.ways[way].check == model_check(
-                  row.ways[way].entry
-              )) begin
-            continue;
-          end
-          fail($sformatf(
-               "set %0d way %0d: row holds %h, expected %h", set, way, row.ways[way], expected));
-        end
+  // Deferred row checks of sets whose last write is done
+  always @(negedge clk) begin
+    if (engine_on && row_check_due.size() > 0 && row_check_due[0] <= cycle_count) begin
+      int set;
+      set = row_check_set.pop_front();
+      void'(row_check_due.pop_front());
+      if (set_inflight[set] == 0 && set_quiet_after[set] <= cycle_count) begin
+        check_row(set);
       end
     end
-  endtask
-
-  // ==========================================================================
-  // Test scripts: the directed tests queue their steps, and one executor runs
-  // them, so that each step has a single call site
-  // ==========================================================================
-
-  typedef enum int {
-    CmdNote,
-    CmdOp,
-    CmdStart,
-    CmdRelease,
-    CmdReleaseAll,
-    CmdInject,
-    CmdCheckRows,
-    CmdDrain,
-    CmdWait,
-    CmdKills,
-    CmdRetired,
-    CmdReset,
-    CmdRandom,
-    CmdStream,
-    CmdRetry
-  } command_e;
-
-  typedef struct {
-    command_e kind;
-    int       trk;
-    int       set;
-    int       tag;
-    req_op_e  opcode;
-    int       source;
-    bit       hold;
-    int       expect_result;
-    int       count;
-    string    text;
-  } command_t;
-
-  command_t script[$];
-
-  function automatic command_t command(command_e kind);
-    command_t step;
-    step.kind          = kind;
-    step.trk           = 0;
-    step.set           = 0;
-    step.tag           = 0;
-    step.opcode        = REQ_READ_SHARED;
-    step.source        = 0;
-    step.hold          = 1'b0;
-    step.expect_result = 1;
-    step.count         = 0;
-    step.text          = "";
-    return step;
-  endfunction
-
-  function automatic void add_note(string text);
-    command_t step;
-    step      = command(CmdNote);
-    step.text = text;
-    script.push_back(step);
-  endfunction
-
-  function automatic void add_lookup(command_e kind, int trk, int set, int tag, req_op_e opcode,
-                                     int source, bit hold, int expect_result);
-    command_t step;
-    step               = command(kind);
-    step.trk           = trk;
-    step.set           = set;
-    step.tag           = tag;
-    step.opcode        = opcode;
-    step.source        = source;
-    step.hold          = hold;
-    step.expect_result = expect_result;
-    script.push_back(step);
-  endfunction
-
-  // One lookup from start to response; the tracker keeps any lock if hold is set
-  function automatic void add_op(int trk, int set, int tag, req_op_e opcode, int source,
-                                 bit hold = 1'b0, int expect_result = 1);
-    add_lookup(CmdOp, trk, set, tag, opcode, source, hold, expect_result);
-  endfunction
-
-  // A lookup offered without waiting for it
-  function automatic void add_start(int trk, int set, int tag, req_op_e opcode, int source);
-    add_lookup(CmdStart, trk, set, tag, opcode, source, 1'b0, 0);
-  endfunction
-
-  function automatic void add_step(command_e kind, int trk = 0, int set = 0, int tag = 0,
-                                   int count = 0);
-    command_t step;
-    step       = command(kind);
-    step.trk   = trk;
-    step.set   = set;
-    step.tag   = tag;
-    step.count = count;
-    script.push_back(step);
-  endfunction
-
-  function automatic void add_inject(int set, int way, int kind);
-    add_step(CmdInject, way, set, kind);
-  endfunction
-
-  task automatic run_script();
-    while (script.size() > 0) begin
-      command_t step;
-      step = script.pop_front();
-      case (step.kind)
-        CmdNote: $display("%s", step.text);
-        CmdOp: begin
-          run_op(step.trk, make_line(step.set, step.tag), step.opcode, step.source, step.hold,
-                 step.expect_result);
-        end
-        CmdStart:
-        start_job(step.trk, make_line(step.set, step.tag), step.opcode, step.source, 1'b0);
-        CmdRelease: release_lock(step.trk);
-        CmdReleaseAll: release_all();
-        CmdInject: inject(step.set, step.trk, step.tag);
-        CmdCheckRows: check_rows(1'b1);
-        CmdDrain: drain();
-        CmdWait: repeat (step.count) cycle();
-        CmdKills: kill_percent = step.count;
-        CmdReset: reset_and_scrub(step.count, step.tag != 0);
-        CmdRandom: test_random(step.count, step.tag != 0);
-        CmdStream: test_stream();
-        CmdRetry: await_retry(step.trk, step.count);
-        CmdRetired: begin
-          if (retired_set.size() != step.count) begin
-            fail($sformatf("%0d retired ways, expected %0d", retired_set.size(), step.count));
-          end
-        end
-        default: fail("unknown script step");
-      endcase
-    end
-  endtask
+  end
 
   // ==========================================================================
   // Directed tests
   // ==========================================================================
 
+  task automatic op(int trk, int set, int tag, req_op_e opcode, int source, bit hold = 1'b0,
+                    int result = ResDone);
+    run_op(trk, make_line(set, tag), opcode, source, hold, result);
+  endtask
+
+  task automatic start(int trk, int set, int tag, req_op_e opcode, int source);
+    start_job(trk, make_line(set, tag), opcode, source, 1'b0);
+  endtask
+
+  function automatic void expect_event(string name);
+    check_count++;
+    if (event_total(name) == 0) fail($sformatf("the test never reached %s", name));
+  endfunction
+
+  // Valid victim line of a set, or a zero line when there is none
+  function automatic bit victim_line(int set, output line_t line, output int entry);
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if (victim.entries[index].vstate == VicValid &&
+          int'(line_set(victim.entries[index].line)) == set &&
+          !line_busy(victim.entries[index].line)) begin
+        line  = victim.entries[index].line;
+        entry = index;
+        return 1'b1;
+      end
+    end
+    line  = '0;
+    entry = -1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit entry_locked(int entry);
+    for (int index = 0; index < NUM_LOCK; index++) begin
+      if (lock_drive[index].loc.valid && lock_drive[index].loc.in_vic &&
+          int'(lock_drive[index].loc.index) == entry) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int only_core(holders_t holders);
+    for (int core = 0; core < 64; core++) if (holders.cores[core]) return core;
+    return -1;
+  endfunction
+
+  function automatic int free_entries();
+    int count;
+    count = 0;
+    for (int entry = 0; entry < NUM_VIC; entry++) count += int'(victim.entries[entry].vstate == VicFree);
+    return count;
+  endfunction
+
+  task automatic set_enable(bit value);
+    @(negedge clk);
+    csr_dir_victim_enable = value;
+    cycle();
+  endtask
+
+  // Fills the ways of a set and then the victim directory with lines of it
+  task automatic fill(int trk, int set, int first_tag, int lines);
+    for (int index = 0; index < lines; index++) begin
+      op(trk, set, first_tag + index, REQ_READ_SHARED, index % 64);
+    end
+  endtask
+
   task automatic test_flows();
     int set;
     set = 5;
-    add_note("flows: one set through the flow table");
-    add_op(0, set, 100, REQ_READ_SHARED, 3);
-    add_op(0, set, 100, REQ_READ_SHARED, 9);
-    add_op(0, set, 100, REQ_READ_SHARED, 12);
-    add_op(0, set, 100, REQ_READ_SHARED, 12);
-    add_op(0, set, 100, REQ_READ_SHARED, 40);
-    add_op(0, set, 100, REQ_READ_SHARED, 41);
-    add_op(0, set, 100, REQ_EVICT, 40);
-    add_op(0, set, 100, REQ_READ_UNIQUE, 5);
-    add_op(0, set, 100, REQ_READ_SHARED, 5);
-    add_op(0, set, 100, REQ_CLEAN_UNIQUE, 6);
-    add_op(0, set, 100, REQ_EVICT, 7);
-    add_op(0, set, 100, REQ_WRITE_BACK_FULL, 6);
-    add_op(0, set, 101, REQ_READ_ONCE, 64);
-    add_op(0, set, 101, REQ_MAKE_UNIQUE, 20);
-    add_op(0, set, 101, REQ_READ_ONCE, 65);
-    add_op(0, set, 101, REQ_WRITE_UNIQUE_PTL, 66);
-    add_op(0, set, 102, REQ_READ_SHARED, 30);
-    add_op(0, set, 102, REQ_READ_SHARED, 31);
-    add_op(0, set, 102, REQ_EVICT, 30);
-    add_op(0, set, 102, REQ_EVICT, 31);
-    add_op(0, set, 103, REQ_READ_SHARED, 1);
-    add_op(0, set, 103, REQ_ATOMIC_SWAP, 67);
-    add_op(0, set, 104, REQ_WRITE_UNIQUE_FULL, 68);
-    add_op(0, set, 104, REQ_EVICT, 2);
-    add_op(0, set, 104, REQ_READ_UNIQUE, 2);
-    add_op(0, set, 104, REQ_ATOMIC_LOAD, 69);
-    add_op(0, set, 105, REQ_READ_SHARED, 8);
-    add_op(0, set, 105, REQ_READ_SHARED, 9);
-    add_op(0, set, 105, REQ_READ_SHARED, 10);
-    add_op(0, set, 105, REQ_WRITE_BACK_FULL, 9);
-    add_op(0, set, 105, REQ_READ_SHARED, 44);
-    add_op(0, set, 105, REQ_ATOMIC_COMPARE, 70);
-    add_op(0, set, 105, REQ_ATOMIC_STORE, 71);
-  endtask
-
-  // A full set parks a miss that needs a way, with or without locks, and
-  // the retry completes once a lookup leaves one of its lines invalid
-  task automatic test_fill_and_park();
-    int set;
-    set = 9;
-    add_note("park: fill a set under locks");
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      add_op(way, set, 200 + way, REQ_READ_SHARED, way, 1'b1);
-    end
-    add_op(NUM_WAYS, set, 300, REQ_READ_UNIQUE, 50, 1'b0, 2);
-    add_op(NUM_WAYS + 1, set, 301, REQ_EVICT, 50);
-    add_op(NUM_WAYS + 1, set, 302, REQ_READ_ONCE, 66);
-
-    // Invalidate the line of a locked way. The directory does not check for
-    // this, and it leaves an invalid way that is still locked.
-    add_note("park: an invalid way under lock is not free");
-    add_op(NUM_WAYS + 1, set, 205, REQ_ATOMIC_SWAP, 67);
-    add_step(CmdRetry, NUM_WAYS, .count(2));
-    add_step(CmdRelease, 5);
-    add_step(CmdWait, .count(3));
-    add_step(CmdRetry, NUM_WAYS, .count(1));
-
-    add_note("park: full set without locks");
-    add_step(CmdReleaseAll);
-    add_step(CmdWait, .count(3));
-    add_op(NUM_WAYS + 2, set, 303, REQ_READ_SHARED, 51, 1'b0, 2);
-    add_step(CmdRetry, NUM_WAYS + 2, .count(2));
-
-    add_note("park: last holder evicts, the retry allocates");
-    add_op(NUM_WAYS + 1, set, 206, REQ_EVICT, 6);
-    add_step(CmdRetry, NUM_WAYS + 2, .count(1));
-
-    add_note("park: a remaining sharer keeps the set full");
-    add_op(NUM_WAYS + 3, set, 304, REQ_READ_SHARED, 52, 1'b0, 2);
-    add_op(NUM_WAYS + 1, set, 210, REQ_READ_SHARED, 40);
-    add_op(NUM_WAYS + 1, set, 210, REQ_EVICT, 10);
-    add_step(CmdRetry, NUM_WAYS + 3, .count(2));
-    add_op(NUM_WAYS + 1, set, 210, REQ_WRITE_BACK_FULL, 40);
-    add_step(CmdRetry, NUM_WAYS + 3, .count(1));
-
-    add_note("park: a non-caching request frees a way");
-    add_op(NUM_WAYS + 4, set, 305, REQ_READ_SHARED, 53, 1'b1, 2);
-    add_op(NUM_WAYS + 1, set, 212, REQ_ATOMIC_STORE, 68);
-    add_step(CmdRetry, NUM_WAYS + 4, .count(1));
-    add_step(CmdReleaseAll);
-    add_step(CmdDrain);
-    add_step(CmdCheckRows);
+    $display("flows: one set through the flow table");
+    op(0, set, 100, REQ_READ_SHARED, 3);
+    op(0, set, 100, REQ_READ_SHARED, 9);
+    op(0, set, 100, REQ_READ_SHARED, 12);
+    op(0, set, 100, REQ_READ_SHARED, 12);
+    op(0, set, 100, REQ_READ_SHARED, 40);
+    op(0, set, 100, REQ_READ_SHARED, 41);
+    op(0, set, 100, REQ_EVICT, 40);
+    op(0, set, 100, REQ_READ_UNIQUE, 5);
+    op(0, set, 100, REQ_READ_SHARED, 5);
+    op(0, set, 100, REQ_CLEAN_UNIQUE, 6);
+    op(0, set, 100, REQ_EVICT, 7);
+    op(0, set, 100, REQ_WRITE_BACK_FULL, 6);
+    op(0, set, 101, REQ_READ_ONCE, 64);
+    op(0, set, 101, REQ_MAKE_UNIQUE, 20);
+    op(0, set, 101, REQ_READ_ONCE, 65);
+    op(0, set, 101, REQ_WRITE_UNIQUE_PTL, 66);
+    op(0, set, 102, REQ_READ_SHARED, 30);
+    op(0, set, 102, REQ_READ_SHARED, 31);
+    op(0, set, 102, REQ_EVICT, 30);
+    op(0, set, 102, REQ_EVICT, 31);
+    op(0, set, 103, REQ_READ_SHARED, 1);
+    op(0, set, 103, REQ_ATOMIC_SWAP, 67);
+    op(0, set, 104, REQ_WRITE_UNIQUE_FULL, 68);
+    op(0, set, 104, REQ_EVICT, 2);
+    op(0, set, 104, REQ_READ_UNIQUE, 2);
+    op(0, set, 104, REQ_ATOMIC_LOAD, 69);
+    op(0, set, 105, REQ_READ_SHARED, 8);
+    op(0, set, 105, REQ_READ_SHARED, 9);
+    op(0, set, 105, REQ_READ_SHARED, 10);
+    op(0, set, 105, REQ_WRITE_BACK_FULL, 9);
+    op(0, set, 105, REQ_READ_SHARED, 44);
+    op(0, set, 105, REQ_ATOMIC_COMPARE, 70);
+    op(0, set, 105, REQ_ATOMIC_STORE, 71);
   endtask
 
   // Requests offered in consecutive cycles
   task automatic test_back_to_back();
-    add_note("back to back: same set, other sets and kills");
-    for (int index = 0; index < 8; index++) begin
-      add_start(index, 17, 400 + index, REQ_READ_SHARED, index);
-    end
-    add_step(CmdDrain);
-    for (int index = 0; index < 8; index++) begin
-      add_start(index, 20 + index, 400, REQ_READ_UNIQUE, 10 + index);
-    end
-    add_step(CmdDrain);
-    for (int index = 0; index < 8; index++) begin
-      add_start(index, 17 + (index % 2), 400 + index, REQ_EVICT, index);
-    end
-    add_step(CmdDrain);
-    add_step(CmdKills, .count(50));
-    for (int index = 0; index < 12; index++) begin
-      add_start(index, 30 + (index % 3), 500 + index, REQ_READ_SHARED, index);
-    end
-    add_step(CmdDrain);
-    add_step(CmdKills, .count(0));
+    $display("back to back: same set, other sets and kills");
+    for (int index = 0; index < 8; index++) start(index, 17, 400 + index, REQ_READ_SHARED, index);
+    drain();
+    for (int index = 0; index < 8; index++) start(index, 20 + index, 400, REQ_READ_UNIQUE, 10 + index);
+    drain();
+    for (int index = 0; index < 8; index++) start(index, 17 + (index % 2), 400 + index, REQ_EVICT, index);
+    drain();
+    kill_percent = 50;
+    for (int index = 0; index < 12; index++) start(index, 30 + (index % 3), 500 + index, REQ_READ_SHARED, index);
+    drain();
+    kill_percent = 0;
   endtask
 
   // Lookups to distinct sets offered every cycle
@@ -1246,22 +1927,287 @@ module tb_mhn_dir;
     accepted_count = 0;
     lock_hold_max = 0;
     for (int index = 0; index < count; index++) begin
-      int trk;
-      trk = index % NUM_TRK;
       if (index == NUM_TRK) begin
         drain();
         first_accept_cycle = -1;
         accepted_count = 0;
       end
-      start_job(trk, make_line(64 + index, 600), REQ_READ_SHARED, index % 64, 1'b0);
+      start_job(index % NUM_TRK, make_line(64 + index, 600), REQ_READ_SHARED, index % 64, 1'b0);
     end
     drain();
     rate = real'(accepted_count) / real'(last_accept_cycle - first_accept_cycle + 1);
     $display("stream: %0d lookups accepted in %0d cycles, %0.3f a cycle", accepted_count,
              last_accept_cycle - first_accept_cycle + 1, rate);
-    if (accepted_count != NUM_TRK || rate < 0.49)
+    if (accepted_count != NUM_TRK || rate < 0.49) begin
       fail("lookups of distinct sets were not accepted every other cycle");
+    end
     lock_hold_max = 40;
+  endtask
+
+  // Replacement, demotion, promotion, update in place, freeing and refill
+  task automatic test_replace();
+    int       set;
+    int       entry;
+    int       way;
+    int       core;
+    line_t    line;
+    line_t    held;
+    bit       found;
+    set = 7;
+    $display("replace: demotion, promotion and refill in set %0d", set);
+    fill(0, set, 100, NUM_WAYS);
+    op(0, set, 116, REQ_READ_SHARED, 16);
+    expect_event("demote");
+    found = victim_line(set, line, entry);
+    if (!found) fail("no demoted line");
+    run_op(1, line, REQ_READ_SHARED, 20, 1'b0, ResDone);
+    expect_event("promote_swap");
+
+    $display("replace: the last holder evicts a line, a victim entry refills its way");
+    for (int index = 0; index < NUM_WAYS; index++) begin
+      if (model[set].ways[index].holders.fmt == FMT_EX) begin
+        way = index;
+        break;
+      end
+    end
+    core = only_core(model[set].ways[way].holders);
+    run_op(2, {model[set].ways[way].tag, set_idx_t'(set)}, REQ_EVICT, core, 1'b0, ResDone);
+    expect_event("refill");
+
+    $display("replace: every way locked, misses and hits stay in the victim directory");
+    for (int index = 0; index < NUM_WAYS; index++) begin
+      run_op(10 + index, {model[set].ways[index].tag, set_idx_t'(set)}, REQ_READ_SHARED, 30,
+             1'b1, ResDone);
+    end
+    op(30, set, 130, REQ_READ_UNIQUE, 31, 1'b1);
+    expect_result(30, ResDone, 1);
+    held = make_line(set, 130);
+    op(31, set, 131, REQ_READ_SHARED, 32);
+    expect_result(31, ResDone, 1);
+    op(31, set, 131, REQ_READ_SHARED, 33);
+    expect_result(31, ResDone, 1);
+    expect_event("victim_insert");
+    expect_event("victim_update");
+
+    $display("replace: an I/O write frees a victim entry");
+    run_op(31, make_line(set, 131), REQ_WRITE_UNIQUE_FULL, 65, 1'b0, ResDone);
+    expect_event("victim_free");
+
+    $display("replace: a free way is not refilled from a locked entry, then takes a promotion");
+    release_lock(10);
+    repeat (3) cycle();
+    run_op(10, {model[set].ways[0].tag, set_idx_t'(set)}, REQ_WRITE_UNIQUE_FULL, 64, 1'b0,
+           ResDone);
+    release_lock(30);
+    repeat (3) cycle();
+    run_op(30, held, REQ_READ_SHARED, 34, 1'b0, ResDone);
+    expect_event("promote_free");
+    release_all();
+    drain();
+
+    $display("replace: a promotion into a set whose PLRU way is locked");
+    set = 8;
+    fill(0, set, 200, NUM_WAYS + 2);
+    // Lock one way, then touch every other way so that the PLRU points at it
+    run_op(1, {model[set].ways[3].tag, set_idx_t'(set)}, REQ_READ_SHARED, 40, 1'b1, ResDone);
+    hand_to_ack(1, 0);
+    for (int index = 0; index < NUM_WAYS; index++) begin
+      if (index != 3) run_op(2, {model[set].ways[index].tag, set_idx_t'(set)}, REQ_READ_SHARED, 41,
+                             1'b0, ResDone);
+    end
+    found = victim_line(set, line, entry);
+    if (!found) fail("no demoted line");
+    run_op(3, line, REQ_READ_SHARED, 42, 1'b0, ResDone);
+    expect_event("plru_turned");
+    if (trk_last_index[3] == 3) fail("the promotion took the locked way");
+    release_all();
+    drain();
+    check_rows(1'b1);
+  endtask
+
+  // Back-invalidation of victim entries, slots, owners and waits
+  task automatic test_binv();
+    int    set;
+    int    owners [$];
+    line_t line;
+    int    slot;
+    set = 11;
+    $display("binv: fill set %0d and all %0d victim entries", set, NUM_VIC);
+    fill(0, set, 1000, NUM_WAYS + NUM_VIC);
+    if (free_entries() != 0) fail("the victim directory is not full");
+    hold_clears = 1'b1;
+
+    op(1, set, 2000, REQ_READ_SHARED, 1, 1'b0, ResParkOwner);
+    expect_event("binv_victim");
+    if (trk_last_slot[1] != 0) fail("the first back-invalidation did not take slot 0");
+    line = slots[0].line;
+    run_op(2, line, REQ_READ_SHARED, 2, 1'b0, ResWait);
+    expect_event("wait_draining");
+
+    $display("binv: every slot busy, then a miss parks without a slot");
+    for (int index = 1; index < NUM_BINV; index++) begin
+      op(2 + index, set, 2000 + index, REQ_READ_UNIQUE, index, 1'b0, ResParkOwner);
+    end
+    op(20, set, 2100, REQ_READ_SHARED, 9, 1'b0, ResPark);
+    expect_event("park_no_slot");
+
+    $display("binv: slot 3 finishes, its owner replays into the kept entry");
+    slots[3].clear_hold = 1'b0;
+    await_answer(5, ResDone);
+    expect_event("cleared_victim");
+    if (trk_last_in_vic[5]) fail("owner 5 did not demote into the kept entry");
+    await_answer(20, ResParkOwner);
+    if (trk_last_slot[20] != 3) fail("the woken miss did not take slot 3");
+
+    $display("binv: the waiting lookup replays after slot 0");
+    slots[0].clear_hold = 1'b0;
+    await_answer(2, ResNone);
+    release_all();
+    drain();
+    check_rows(1'b1);
+  endtask
+
+  // Locks on ways and victim entries, and entries matched in flight
+  task automatic test_locks();
+    int    first_set;
+    int    second_set;
+    int    spare;
+    int    entry;
+    line_t line;
+    first_set  = 21;
+    second_set = 22;
+    spare      = 23;
+    $display("locks: two demotions back to back into the last free entry");
+    fill(0, first_set, 3000, NUM_WAYS);
+    fill(0, second_set, 3100, NUM_WAYS);
+    fill(0, spare, 3200, NUM_WAYS + NUM_VIC - 1);
+    if (free_entries() != 1) fail("not exactly one free victim entry");
+    hold_clears = 1'b1;
+    start(1, first_set, 3050, REQ_READ_SHARED, 1);
+    start(2, second_set, 3150, REQ_READ_SHARED, 2);
+    wait_tracker(1);
+    wait_tracker(2);
+    expect_result(1, ResDone);
+    expect_result(2, ResParkOwner);
+    if (free_entries() != 0) fail("the last free entry was not taken");
+
+    $display("locks: a victim hit in flight keeps its entry from the back-invalidation");
+    begin
+      bit [63:0] candidates;
+      candidates = '0;
+      for (int index = 0; index < NUM_VIC; index++) begin
+        candidates[index] = (victim.entries[index].vstate == VicValid) && !entry_locked(index);
+      end
+      entry = tree_walk(victim.plru, NUM_VIC, candidates);
+    end
+    line = victim.entries[entry].line;
+    start(3, first_set, 3051, REQ_READ_SHARED, 3);
+    cycle();
+    start_job(4, line, REQ_READ_SHARED, 4, 1'b0);
+    wait_tracker(3);
+    wait_tracker(4);
+    expect_result(3, ResParkOwner);
+    expect_event("inflight_match");
+    if (slots[trk_last_slot[3]].index == entry) fail("the back-invalidation took an entry matched in flight");
+    release_all();
+    drain();
+    check_rows(1'b1);
+  endtask
+
+  // Victim directory disabled: in-place back-invalidation, pins and clears
+  task automatic test_disabled();
+    int    set;
+    int    way;
+    int    entry;
+    line_t line;
+    set = 31;
+    $display("disabled: lines in the victim directory before the enable drops");
+    fill(0, set, 4000, NUM_WAYS + 4);
+    set_enable(1'b0);
+    hold_clears = 1'b1;
+
+    $display("disabled: a miss back-invalidates a way in place");
+    op(1, set, 4100, REQ_READ_SHARED, 1, 1'b0, ResParkOwner);
+    expect_event("binv_in_place");
+    way  = slots[0].index;
+    line = slots[0].line;
+    run_op(2, line, REQ_READ_SHARED, 2, 1'b0, ResWait);
+    expect_event("wait_pinned");
+    op(3, set, 4101, REQ_READ_SHARED, 3, 1'b0, ResParkOwner);
+    if (slots[1].index == way) fail("a pinned way was chosen again");
+
+    $display("disabled: a victim hit with no free way back-invalidates the swap way");
+    if (!victim_line(set, line, entry)) fail("no victim line");
+    run_op(4, line, REQ_READ_SHARED, 4, 1'b0, ResParkOwner);
+    expect_event("promote_blocked");
+
+    $display("disabled: the clears free the ways for their owners");
+    release_all();
+    await_answer(1, ResDone);
+    if (trk_last_in_vic[1] || trk_last_index[1] != way) fail("owner 1 did not get its way");
+    drain();
+    expect_event("cleared_way");
+
+    $display("disabled: existing entries leave by refill and invalidation");
+    if (victim_line(set, line, entry)) run_op(5, line, REQ_WRITE_UNIQUE_FULL, 64, 1'b0, ResDone);
+    for (int index = 0; index < NUM_WAYS; index++) begin
+      if (model[set].ways[index].holders.fmt == FMT_EX) begin
+        run_op(6, {model[set].ways[index].tag, set_idx_t'(set)}, REQ_EVICT,
+               only_core(model[set].ways[index].holders), 1'b0, ResDone);
+        break;
+      end
+    end
+    drain();
+
+    $display("disabled: the enable returns while in-place back-invalidations run");
+    hold_clears = 1'b1;
+    fill(0, set + 1, 4200, NUM_WAYS);
+    op(7, set + 1, 4300, REQ_READ_SHARED, 7, 1'b0, ResParkOwner);
+    set_enable(1'b1);
+    op(8, set + 1, 4301, REQ_READ_SHARED, 8, 1'b0, ResDone);
+    release_all();
+    drain();
+    check_rows(1'b1);
+  endtask
+
+  // Layout build only: 8 entries drain in every slot and CompAck entries lock
+  // the other 8, so a miss that needs an entry parks with no back-invalidation
+  task automatic test_full_pnr();
+    int set_a;
+    int set_b;
+    set_a = 40;
+    set_b = 41;
+    if (NUM_VIC != 16 || NUM_BINV != 8 || NUM_ACK < 8) begin
+      $fatal(1, "full: needs the layout build");
+    end
+    $display("full: retire half of set %0d and lock the rest", set_a);
+    for (int way = NUM_WAYS / 2; way < NUM_WAYS; way++) inject(set_a, way, FaultDouble);
+    op(0, set_a, 300, REQ_READ_SHARED, 0, 1'b1);
+    for (int index = 1; index < NUM_WAYS / 2; index++) op(index, set_a, 300 + index, REQ_READ_SHARED, index, 1'b1);
+    if (retired_set.size() != NUM_RETIRE) fail("ways were not retired");
+
+    $display("full: eight lines go straight into entries and hand their locks over");
+    for (int index = 0; index < 8; index++) begin
+      op(8 + index, set_a, 310 + index, REQ_READ_SHARED, 8 + index, 1'b1);
+      expect_result(8 + index, ResDone, 1);
+      hand_to_ack(8 + index, index);
+    end
+
+    $display("full: the other eight entries take lines of set %0d", set_b);
+    fill(8, set_b, 400, NUM_WAYS + 8);
+    if (free_entries() != 0) fail("the victim directory is not full");
+    hold_clears = 1'b1;
+    for (int index = 0; index < 8; index++) op(8 + index, set_b, 430 + index, REQ_READ_SHARED, 20 + index, 1'b0, ResParkOwner);
+
+    $display("full: every entry draining or locked, a miss parks without a slot");
+    release_lock(0);
+    repeat (4) cycle();
+    op(0, set_a, 320, REQ_READ_SHARED, 40, 1'b0, ResPark);
+    expect_event("park_no_entry");
+    release_all();
+    for (int index = 0; index < 8; index++) release_ack(index);
+    drain();
+    check_rows(1'b1);
   endtask
 
   // ==========================================================================
@@ -1270,192 +2216,200 @@ module tb_mhn_dir;
 
   task automatic test_ecc();
     int set;
-    add_note("ecc: corrected and uncorrectable entries");
+    $display("ecc: corrected and uncorrectable entries");
 
     // Correctable: the line still hits and the row is written back clean
     set = 40;
-    add_op(0, set, 700, REQ_READ_SHARED, 3);
-    add_op(0, set, 701, REQ_READ_SHARED, 4);
-    add_inject(set, 0, FaultSingle);
-    add_inject(set, 1, FaultSingle);
-    add_inject(set, 7, FaultSingle);
-    add_op(0, set, 700, REQ_READ_SHARED, 5);
-    add_op(0, set, 701, REQ_READ_SHARED, 6);
-    add_step(CmdDrain);
-    add_step(CmdCheckRows);
+    op(0, set, 700, REQ_READ_SHARED, 3);
+    op(0, set, 701, REQ_READ_SHARED, 4);
+    inject(set, 0, FaultSingle);
+    inject(set, 1, FaultSingle);
+    inject(set, 7, FaultSingle);
+    op(0, set, 700, REQ_READ_SHARED, 5);
+    op(0, set, 701, REQ_READ_SHARED, 6);
+    drain();
+    check_rows(1'b1);
 
     // Uncorrectable: the line is lost, reported and its way retired
     set = 41;
-    add_op(0, set, 710, REQ_READ_SHARED, 3);
-    add_op(0, set, 711, REQ_READ_SHARED, 4);
-    add_op(0, set, 712, REQ_READ_SHARED, 5);
-    add_inject(set, 1, FaultDouble);
-    add_op(0, set, 711, REQ_READ_SHARED, 6);
-    add_op(0, set, 713, REQ_READ_SHARED, 7);
-    add_op(0, set, 714, REQ_READ_SHARED, 7);
-    add_step(CmdDrain);
-    add_step(CmdCheckRows);
+    op(0, set, 710, REQ_READ_SHARED, 3);
+    op(0, set, 711, REQ_READ_SHARED, 4);
+    op(0, set, 712, REQ_READ_SHARED, 5);
+    inject(set, 1, FaultDouble);
+    op(0, set, 711, REQ_READ_SHARED, 6);
+    op(0, set, 713, REQ_READ_SHARED, 7);
+    op(0, set, 714, REQ_READ_SHARED, 7);
+    drain();
+    check_rows(1'b1);
 
     // Bad ways are retired before the next lookup of the set is read
     set = 46;
-    for (int way = 0; way < 6; way++) add_op(0, set, 740 + way, REQ_READ_SHARED, way);
-    add_inject(set, 1, FaultDouble);
-    add_inject(set, 2, FaultDouble);
-    add_inject(set, 3, FaultReserved);
-    add_start(0, set, 750, REQ_READ_SHARED, 1);
-    add_start(1, set, 751, REQ_READ_SHARED, 1);
-    add_start(2, set, 752, REQ_READ_SHARED, 1);
-    add_step(CmdDrain);
-    add_step(CmdCheckRows);
+    for (int way = 0; way < 6; way++) op(0, set, 740 + way, REQ_READ_SHARED, way);
+    inject(set, 1, FaultDouble);
+    inject(set, 2, FaultDouble);
+    inject(set, 3, FaultReserved);
+    start(0, set, 750, REQ_READ_SHARED, 1);
+    start(1, set, 751, REQ_READ_SHARED, 1);
+    start(2, set, 752, REQ_READ_SHARED, 1);
+    drain();
+    check_rows(1'b1);
 
     // Spare format and several bad entries in one row
     set = 42;
-    for (int way = 0; way < 6; way++) add_op(0, set, 720 + way, REQ_READ_UNIQUE, way);
-    add_inject(set, 2, FaultReserved);
-    add_inject(set, 3, FaultDouble);
-    add_inject(set, 5, FaultDouble);
-    add_inject(set, 9, FaultDouble);
-    add_inject(set, 4, FaultSingle);
-    add_op(0, set, 724, REQ_READ_SHARED, 9);
-    add_step(CmdDrain);
-    add_step(CmdCheckRows);
+    for (int way = 0; way < 6; way++) op(0, set, 720 + way, REQ_READ_UNIQUE, way);
+    inject(set, 2, FaultReserved);
+    inject(set, 3, FaultDouble);
+    inject(set, 5, FaultDouble);
+    inject(set, 9, FaultDouble);
+    inject(set, 4, FaultSingle);
+    op(0, set, 724, REQ_READ_SHARED, 9);
+    drain();
+    check_rows(1'b1);
 
     // Two bad rows read back to back, so both reports are queued
-    add_inject(43, 0, FaultDouble);
-    add_inject(43, 1, FaultDouble);
-    add_inject(43, 2, FaultDouble);
-    add_inject(44, 3, FaultDouble);
-    add_inject(44, 6, FaultSingle);
-    add_start(0, 43, 730, REQ_READ_SHARED, 1);
-    add_start(1, 44, 730, REQ_READ_SHARED, 1);
-    add_step(CmdDrain);
-    add_step(CmdCheckRows);
+    inject(43, 0, FaultDouble);
+    inject(43, 1, FaultDouble);
+    inject(43, 2, FaultDouble);
+    inject(44, 3, FaultDouble);
+    inject(44, 6, FaultSingle);
+    start(0, 43, 730, REQ_READ_SHARED, 1);
+    start(1, 44, 730, REQ_READ_SHARED, 1);
+    drain();
+    check_rows(1'b1);
 
     // Three rows with many bad entries offered together
     for (int index = 0; index < 3; index++) begin
-      for (int way = 0; way < NUM_WAYS; way += 2) add_inject(60 + index, way, FaultDouble);
-      add_start(index, 60 + index, 760, REQ_READ_SHARED, 1);
+      for (int way = 0; way < NUM_WAYS; way += 2) inject(60 + index, way, FaultDouble);
+      start(index, 60 + index, 760, REQ_READ_SHARED, 1);
     end
-    add_step(CmdDrain);
-    add_step(CmdCheckRows);
+    drain();
+    check_rows(1'b1);
 
-    // A parked miss on a corrected row still writes the row
+    // A corrected row under full locks: the miss goes to a victim entry and
+    // the corrected row is still written
     set = 45;
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      add_op(way, set, 800 + way, REQ_READ_SHARED, way, 1'b1);
-    end
-    add_inject(set, 3, FaultSingle);
-    add_op(NUM_WAYS, set, 900, REQ_READ_SHARED, 60, 1'b0, 2);
-    add_step(CmdWait, .count(4));
-    add_step(CmdCheckRows);
-    add_inject(set, 12, FaultDouble);
-    add_op(NUM_WAYS, set, 900, REQ_READ_SHARED, 60, 1'b0, 2);
-    add_step(CmdReleaseAll);
-    add_step(CmdDrain);
-    add_step(CmdCheckRows);
+    for (int way = 0; way < NUM_WAYS; way++) op(way, set, 800 + way, REQ_READ_SHARED, way, 1'b1);
+    inject(set, 3, FaultSingle);
+    op(NUM_WAYS, set, 900, REQ_READ_SHARED, 60);
+    expect_result(NUM_WAYS, ResDone, 1);
+    repeat (4) cycle();
+    check_rows(1'b1);
+    inject(set, 12, FaultDouble);
+    op(NUM_WAYS, set, 900, REQ_READ_SHARED, 61);
+    release_all();
+    drain();
+    check_rows(1'b1);
 
     // Past eight retired ways the table is full and ways stay in service
     for (int index = 0; index < 6; index++) begin
-      add_inject(50 + index, index, FaultDouble);
-      add_op(0, 50 + index, 950, REQ_READ_SHARED, 1);
+      inject(50 + index, index, FaultDouble);
+      op(0, 50 + index, 950, REQ_READ_SHARED, 1);
     end
-    for (int index = 0; index < 4; index++) begin
-      add_op(0, 50 + index, 951, REQ_READ_SHARED, 2);
+    for (int index = 0; index < 4; index++) op(0, 50 + index, 951, REQ_READ_SHARED, 2);
+    drain();
+    check_rows(1'b1);
+    check_count++;
+    if (retired_set.size() != NUM_RETIRE) begin
+      fail($sformatf("%0d retired ways, expected %0d", retired_set.size(), NUM_RETIRE));
     end
-    add_step(CmdDrain);
-    add_step(CmdCheckRows);
-    add_step(CmdRetired, .count(NUM_RETIRE));
   endtask
 
   // ==========================================================================
   // Random traffic
   // ==========================================================================
 
-  task automatic test_random(int operations, bit finish = 1'b1);
-    int set_pool[6];
-    int hot_set;
+  // Addresses aim at a few hot sets with more lines than the ways and a share
+  // of the victim entries, so that demotion, promotion, refill and
+  // back-invalidation happen all the time
+  task automatic test_random(int operations, int hot_sets, bit toggle, bit finish);
+    int set_pool[4];
+    int tags_per_set;
     int issued;
-    int start;
-    $display("random: %0d lookups", operations);
-    for (int index = 0; index < 6; index++) set_pool[index] = (100 + 37 * index) % NUM_SETS;
-    hot_set = set_pool[0];
-    issued = 0;
-    kill_percent = 5;
-    lock_hold_max = 300;
-    start = cycle_count;
+    int next_toggle;
+    $display("random: %0d lookups over %0d hot sets%s", operations, hot_sets,
+             toggle ? ", victim enable toggled" : "");
+    for (int index = 0; index < 4; index++) set_pool[index] = (100 + 37 * index) % NUM_SETS;
+    tags_per_set  = NUM_WAYS + NUM_VIC / hot_sets + 8;
+    issued        = 0;
+    kill_percent  = 5;
+    lock_hold_max = 200;
+    ack_percent   = 40;
+    ack_hold_max  = 60;
+    clear_delay_min = 4;
+    clear_delay_max = 80;
+    next_toggle   = cycle_count + 500 + $urandom_range(1500);
     while (issued < operations) begin
       int trk;
       cycle();
+
+      if (toggle && cycle_count >= next_toggle) begin
+        @(negedge clk);
+        csr_dir_victim_enable = !csr_dir_victim_enable;
+        toggle_count++;
+        next_toggle = cycle_count + 300 + $urandom_range(2000);
+        continue;
+      end
+
       // Occasional faults in quiet sets
-      if ($urandom_range(199) == 0) begin
+      if ($urandom_range(399) == 0) begin
         int set;
-        set = set_pool[$urandom_range(5)];
+        set = set_pool[$urandom_range(hot_sets - 1)];
         if (set_quiet(set)) inject(set, $urandom_range(NUM_WAYS - 1), 1 + $urandom_range(2));
       end
-      // One tracker is kept back to free a way for the parked ones
+
       if ($urandom_range(99) < 60) begin
+        int      set;
+        int      tag;
+        int      pick;
+        req_op_e opcode;
+        int      source;
+        line_t   line;
         trk = (idle_count() > 1) ? free_tracker() : -1;
-        if (trk < 0 || $urandom_range(99) < 10) begin
-          free_parked_way();
-        end else begin
-          int      set;
-          int      tag;
-          int      pick;
-          req_op_e opcode;
-          int      source;
-          line_t   line;
-          pick = $urandom_range(9);
-          if (pick < 5) set = hot_set;
-          else if (pick < 9) set = set_pool[$urandom_range(5)];
-          else set = $urandom_range(NUM_SETS - 1);
-          tag  = 1000 + $urandom_range((set == hot_set) ? 39 : 23);
-          line = make_line(set, tag);
-          if (!line_busy(line)) begin
-            pick   = $urandom_range(99);
-            source = $urandom_range(63);
-            if (pick < 30) opcode = REQ_READ_SHARED;
-            else if (pick < 42) opcode = REQ_READ_UNIQUE;
-            else if (pick < 48) opcode = REQ_CLEAN_UNIQUE;
-            else if (pick < 53) opcode = REQ_MAKE_UNIQUE;
-            else if (pick < 63) opcode = REQ_EVICT;
-            else if (pick < 75) opcode = REQ_WRITE_BACK_FULL;
-            else begin
-              source = 64 + $urandom_range(7);
-              case ($urandom_range(
-                  6
-              ))
-                0: opcode = REQ_READ_ONCE;
-                1: opcode = REQ_READ_ONCE;
-                2: opcode = REQ_WRITE_UNIQUE_FULL;
-                3: opcode = REQ_WRITE_UNIQUE_PTL;
-                4: opcode = REQ_ATOMIC_LOAD;
-                5: opcode = REQ_ATOMIC_SWAP;
-                default: opcode = REQ_ATOMIC_STORE;
-              endcase
-            end
-            // Most evictions come from a holder of a line in the set
-            if ((opcode == REQ_EVICT || opcode == REQ_WRITE_BACK_FULL) && $urandom_range(
-                    3
-                ) != 0) begin
-              line_t known_line;
-              int    holder;
-              holder = known_holder(set, known_line);
-              if (holder >= 0) begin
-                line   = known_line;
-                source = holder;
-              end
-            end
-            start_job(trk, line, opcode, source, 1'b0);
-            issued++;
+        if (trk < 0) continue;
+        pick = $urandom_range(19);
+        if (pick < 19) set = set_pool[$urandom_range(hot_sets - 1)];
+        else set = $urandom_range(NUM_SETS - 1);
+        tag  = 1000 + $urandom_range(tags_per_set - 1);
+        line = make_line(set, tag);
+        if (line_busy(line)) continue;
+        pick   = $urandom_range(99);
+        source = $urandom_range(63);
+        if (pick < 30) opcode = REQ_READ_SHARED;
+        else if (pick < 42) opcode = REQ_READ_UNIQUE;
+        else if (pick < 46) opcode = REQ_CLEAN_UNIQUE;
+        else if (pick < 50) opcode = REQ_MAKE_UNIQUE;
+        else if (pick < 62) opcode = REQ_EVICT;
+        else if (pick < 76) opcode = REQ_WRITE_BACK_FULL;
+        else begin
+          source = 64 + $urandom_range(7);
+          case ($urandom_range(6))
+            0, 1: opcode = REQ_READ_ONCE;
+            2: opcode = REQ_WRITE_UNIQUE_FULL;
+            3: opcode = REQ_WRITE_UNIQUE_PTL;
+            4: opcode = REQ_ATOMIC_LOAD;
+            5: opcode = REQ_ATOMIC_SWAP;
+            default: opcode = REQ_ATOMIC_STORE;
+          endcase
+        end
+        // Most evictions come from a holder of a line of the set
+        if ((opcode == REQ_EVICT || opcode == REQ_WRITE_BACK_FULL) && $urandom_range(3) != 0) begin
+          line_t known;
+          int    holder;
+          holder = known_holder(set, known);
+          if (holder >= 0) begin
+            line   = known;
+            source = holder;
           end
         end
+        start_job(trk, line, opcode, source, 1'b0);
+        issued++;
       end
     end
     if (!finish) return;
     kill_percent = 0;
-    drain(1'b1);
+    drain();
     release_all();
-    drain(1'b1);
+    drain();
     check_rows(1'b1);
   endtask
 
@@ -1465,16 +2419,27 @@ module tb_mhn_dir;
 
   task automatic reset_state();
     kill_percent       = 0;
-    lock_hold_max      = 40;
+    lock_hold_max      = 0;
+    ack_percent        = 0;
+    ack_hold_max       = 0;
+    clear_delay_min    = 4;
+    clear_delay_max    = 20;
+    hold_clears        = 1'b0;
     present_pointer    = 0;
     presented_trk      = -1;
+    presented_slot     = -1;
     first_accept_cycle = -1;
     kill_next          = 1'b0;
     accepted_now       = 1'b0;
+    wake_count         = 0;
     retired_set.delete();
     retired_way.delete();
     expect_ecc_set.delete();
     expect_ecc_way.delete();
+    inflight.delete();
+    claims.delete();
+    row_check_set.delete();
+    row_check_due.delete();
     for (int set = 0; set < NUM_SETS; set++) begin
       model[set].plru      = '0;
       set_inflight[set]    = 0;
@@ -1487,15 +2452,33 @@ module tb_mhn_dir;
         fault_kind[set][way]         = 0;
       end
     end
+    victim.plru = '0;
+    for (int entry = 0; entry < NUM_VIC; entry++) begin
+      victim.entries[entry].vstate  = VicFree;
+      victim.entries[entry].line    = '0;
+      victim.entries[entry].holders = holders_none();
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      slots[slot]         = '{default: 0};
+      binv_dir_busy[slot] = 1'b0;
+      binv_dir_pin[slot]  = '0;
+    end
     for (int index = 0; index < NUM_TRK; index++) begin
       trk_state[index]        = TrkIdle;
-      trk_lock_valid[index]   = 1'b0;
-      trk_lock_set[index]     = 0;
-      trk_lock_way[index]     = 0;
       trk_hold_forever[index] = 1'b0;
       trk_timer[index]        = 0;
       trk_responses[index]    = 0;
-      trk_dir_lock[index]     = '0;
+      trk_replay[index]       = 1'b0;
+      trk_last_result[index]  = ResNone;
+      trk_no_kill[index]      = 1'b0;
+    end
+    for (int index = 0; index < NUM_LOCK; index++) begin
+      lock_drive[index]   = '0;
+      trk_dir_lock[index] = '0;
+    end
+    for (int index = 0; index < NUM_ACK; index++) begin
+      ack_hold_forever[index] = 1'b0;
+      ack_timer[index]        = 0;
     end
   endtask
 
@@ -1520,7 +2503,9 @@ module tb_mhn_dir;
     while (!dir_csr_scrub_done) begin
       @(posedge clk);
       if (dir_trk_req_ready) fail("ready before the scrub finished");
-      if (dir_trk_rsp_valid || dir_csr_ecc_valid) fail("output valid during the scrub");
+      if (dir_trk_rsp_valid || dir_csr_ecc_valid || dir_binv_start_valid) begin
+        fail("output valid during the scrub");
+      end
       scrub_cycles++;
       if (scrub_cycles > 2 * NUM_SETS) $fatal(1, "scrub did not finish");
       @(negedge clk);
@@ -1540,60 +2525,61 @@ module tb_mhn_dir;
   initial begin
     string test_name;
     int    operations;
+    int    hot_sets;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
     if (!$value$plusargs("operations=%d", operations)) operations = 3000;
+    if (!$value$plusargs("hot_sets=%d", hot_sets)) hot_sets = 1 + $urandom_range(3);
 
-    rst_n = 1'b0;
-    trk_dir_req_valid = 1'b0;
-    trk_dir_req = '0;
-    trk_dir_kill = 1'b0;
+    rst_n                 = 1'b0;
+    trk_dir_req_valid     = 1'b0;
+    trk_dir_req           = '0;
+    trk_dir_kill          = 1'b0;
+    csr_dir_victim_enable = 1'b1;
     build_code();
-    engine_on = 1'b0;
-    error_count = 0;
-    check_count = 0;
-    cycle_count = 0;
+    engine_on     = 1'b0;
+    error_count   = 0;
+    check_count   = 0;
+    cycle_count   = 0;
     last_progress = 0;
-    add_step(CmdReset, .count(3));
+    toggle_count  = 0;
+    reset_and_scrub(3, 1'b0);
 
     case (test_name)
       "directed": begin
         test_flows();
-        test_fill_and_park();
         test_back_to_back();
-        add_step(CmdStream);
-        add_step(CmdReleaseAll);
-        add_step(CmdDrain);
-        add_step(CmdCheckRows);
+        test_stream();
       end
-      "ecc": begin
-        test_ecc();
-        add_step(CmdReleaseAll);
-        add_step(CmdDrain);
-        add_step(CmdCheckRows);
-      end
-      "random": begin
-        add_step(CmdRandom, .count(operations), .tag(1));
-      end
+      "ecc": test_ecc();
+      "random": test_random(operations, hot_sets, 1'b0, 1'b1);
       "reset": begin
-        add_step(CmdRandom, .count(operations / 4), .tag(0));
-        add_note("reset: in the middle of traffic");
-        add_step(CmdReset, .count(2), .tag(1));
+        test_random(operations / 4, hot_sets, 1'b1, 1'b0);
+        $display("reset: in the middle of traffic");
+        reset_and_scrub(2, 1'b1);
         test_flows();
-        add_step(CmdRandom, .count(operations / 2), .tag(1));
+        test_random(operations / 2, hot_sets, 1'b1, 1'b1);
       end
+      "vic_replace": test_replace();
+      "vic_binv": test_binv();
+      "vic_locks": test_locks();
+      "vic_disabled": test_disabled();
+      "vic_full": test_full_pnr();
+      "vic_random": test_random(operations, hot_sets, 1'b1, 1'b1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
-    run_script();
+    release_all();
+    drain();
+    check_rows(1'b1);
 
     repeat (4) cycle();
-    if (expect_ecc_set.size() != 0)
+    if (expect_ecc_set.size() != 0) begin
       fail($sformatf("%0d reports never came", expect_ecc_set.size()));
+    end
 
-    $display(
-        "checks %0d, responses %0d, hits %0d, parks %0d, frees %0d, second passes %0d, kills %0d, reports %0d",
-        check_count, response_count, hit_count, park_count, free_count, slow_count, kill_count,
-        ecc_count);
+    $display("checks %0d, responses %0d, kills %0d, reports %0d, enable toggles %0d", check_count,
+             response_count, kill_count, ecc_count, toggle_count);
+    foreach (events[name]) $display("  %s %0d", name, events[name]);
     if (error_count == 0 && check_count > 0) begin
       $display("TEST PASSED");
     end else begin
