@@ -91,10 +91,12 @@ module mhn_dir_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dir_trk_rsp_valid |-> ((dir_trk_rsp.result == DIR_RES_CLEARED) == (op_d3.op == DIR_OP_CLEAR)));
 
+  // A victim hit parks only when its promotion needs a way back-invalidated
   a_park_is_miss :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_PARK) |->
-      !dir_trk_rsp.hit && !dir_trk_rsp.loc.valid && (dir_trk_rsp.flow.next.fmt != FMT_INV));
+      (!dir_trk_rsp.hit || dir_trk_rsp.vic_hit) && !dir_trk_rsp.loc.valid &&
+      (dir_trk_rsp.flow.next.fmt != FMT_INV));
 
   a_wait_is_hit :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)

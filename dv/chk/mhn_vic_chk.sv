@@ -8,7 +8,7 @@ module mhn_vic_chk
 (
     input logic                        clk,
     input logic                        rst_n,
-    input vic_entry_t                  entry_q         [ NUM_VIC],
+    input vic_entry_t                  entry_q       [ NUM_VIC],
     input vic_commit_t                 commit,
     input logic                        valid_d1,
     input dir_stage_op_t               op_d1,
@@ -19,11 +19,10 @@ module mhn_vic_chk
     input logic          [NUM_VIC-1:0] hit_entries_d2,
     input logic                        advance_d2,
     input vic_match_t                  vic_match_d3,
-    input logic                        binv_conflict_d3,
-    input trk_lock_t                   trk_dir_lock    [NUM_LOCK],
+    input trk_lock_t                   trk_dir_lock  [NUM_LOCK],
     input logic                        claim_valid_q,
     input vic_idx_t                    claim_index_q,
-    input binv_pin_t                   binv_dir_pin    [NUM_BINV],
+    input binv_pin_t                   binv_dir_pin  [NUM_BINV],
     input logic                        victim_enable
 );
 
@@ -198,8 +197,6 @@ module mhn_vic_chk
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) swaps);
   c_drain :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) drains);
-  c_drain_spare :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) drains && binv_conflict_d3);
   c_clear_entry :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) frees && (op_d3.op == DIR_OP_CLEAR));
   c_refill :
@@ -212,23 +209,22 @@ module mhn_vic_chk
 endmodule
 
 bind mhn_dir mhn_vic_chk u_mhn_vic_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .entry_q         (u_vic.entry_q),
-    .commit          (vic_commit),
-    .valid_d1        (valid_d1),
-    .op_d1           (op_d1),
-    .valid_d3        (valid_d3),
-    .op_d3           (op_d3),
-    .row_write_d3    (row_write_d3),
-    .new_row_d3      (new_row_d3),
-    .hit_entries_d2  (u_vic.hit_entries),
-    .advance_d2      (advance_d2),
-    .vic_match_d3    (vic_match_d3),
-    .binv_conflict_d3(u_vic.conflict),
-    .trk_dir_lock    (trk_dir_lock),
-    .claim_valid_q   (claim_valid_q),
-    .claim_index_q   (claim_index_q),
-    .binv_dir_pin    (binv_dir_pin),
-    .victim_enable   (victim_enable_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .entry_q       (u_vic.entry_q),
+    .commit        (vic_commit),
+    .valid_d1      (valid_d1),
+    .op_d1         (op_d1),
+    .valid_d3      (valid_d3),
+    .op_d3         (op_d3),
+    .row_write_d3  (row_write_d3),
+    .new_row_d3    (new_row_d3),
+    .hit_entries_d2(u_vic.hit_entries),
+    .advance_d2    (advance_d2),
+    .vic_match_d3  (vic_match_d3),
+    .trk_dir_lock  (trk_dir_lock),
+    .claim_valid_q (claim_valid_q),
+    .claim_index_q (claim_index_q),
+    .binv_dir_pin  (binv_dir_pin),
+    .victim_enable (victim_enable_q)
 );

@@ -97,8 +97,6 @@ module mhn_dir
   logic                           vic_hit_d2;
   state_t                         vic_state_d2;
   vic_match_t                     vic_match_d3;
-  logic                           binv_valid_d3;
-  vic_idx_t                       binv_index_d3;
   vic_entry_t                     binv_entry_d3;
   vic_entry_t                     refill_entry_d3;
   vic_commit_t                    vic_commit_d3;
@@ -134,6 +132,7 @@ module mhn_dir
   logic                           report_busy;
   logic                           advance_d2;
   logic                           retry_d2;
+  logic                           hold_d2;
   set_idx_t                       request_set;
 
   // ==========================================================================
@@ -328,16 +327,19 @@ module mhn_dir
   // D2: checks, match and way choice
   // ==========================================================================
 
-  // A row with any check failure is corrected in place and looked at again
+  // A row with any check failure is corrected in place and looked at again.
+  // The lookup behind a corrected row reaches D2 in that row's D3 cycle, and
+  // its victim choices would miss that commit, so it stays one more cycle.
+  assign hold_d2    = valid_d2 && !corrected_d2 && valid_d3;
   assign retry_d2   = valid_d2 && error_found_d2;
-  assign advance_d2 = valid_d2 && !error_found_d2;
+  assign advance_d2 = valid_d2 && !error_found_d2 && !hold_d2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_d2     <= 1'b0;
       corrected_d2 <= 1'b0;
     end else begin
-      valid_d2     <= valid_d1 || retry_d2;
+      valid_d2     <= valid_d1 || (valid_d2 && !advance_d2);
       corrected_d2 <= retry_d2;
     end
   end
@@ -376,6 +378,8 @@ module mhn_dir
   mhn_vic u_vic (
       .clk              (clk),
       .rst_n            (rst_n),
+      .behind_valid_d0  (valid_d0 && !trk_dir_kill),
+      .line_d0          (op_d0.line),
       .valid_d1         (valid_d1),
       .line_d1          (op_d1.line),
       .valid_d2         (valid_d2),
@@ -387,8 +391,6 @@ module mhn_dir
       .hit_d2           (vic_hit_d2),
       .hit_state_d2     (vic_state_d2),
       .match_d3         (vic_match_d3),
-      .binv_valid_d3    (binv_valid_d3),
-      .binv_index_d3    (binv_index_d3),
       .binv_entry_d3    (binv_entry_d3),
       .refill_entry_d3  (refill_entry_d3),
       .commit           (vic_commit)
@@ -474,8 +476,6 @@ module mhn_dir
       .corrected       (corrected_d3),
       .victim_enable   (victim_enable_q),
       .binv_busy       (binv_busy_d3),
-      .binv_entry_valid(binv_valid_d3),
-      .binv_index      (binv_index_d3),
       .binv_entry      (binv_entry_d3),
       .refill_entry    (refill_entry_d3),
       .rsp             (rsp_d3),

@@ -53,9 +53,6 @@ package mhn_dir_pkg;
     vic_idx_t  refill_index;
     logic      target_valid;
     vic_idx_t  target_index;
-    logic      low_valid;
-    vic_idx_t  low_index;
-    vic_idx_t  high_index;
   } vic_match_t;
 
   // Victim entry change decided in D3. A commit that keeps the line of the

@@ -13,8 +13,6 @@ module mhn_dir_update
     input logic                         corrected,
     input logic                         victim_enable,
     input logic          [NUM_BINV-1:0] binv_busy,
-    input logic                         binv_entry_valid,
-    input vic_idx_t                     binv_index,
     input vic_entry_t                   binv_entry,
     input vic_entry_t                   refill_entry,
 
@@ -82,6 +80,7 @@ module mhn_dir_update
   logic miss;
   logic promote_free;
   logic promote_swap;
+  logic promote_blocked;
   logic entry_update;
   logic entry_drop;
   logic fill_free;
@@ -111,12 +110,15 @@ module mhn_dir_update
   assign entry_hit = lookup && !match.hit && vic.hit;
   assign miss = lookup && !match.hit && !vic.hit;
 
-  // Victim hit: promotion, update in place or drop. A swap inserts the
-  // demoted way, so it is left out while the victim directory is disabled.
+  // Victim hit: promotion, update in place or drop. A swap would move the
+  // PLRU way into the victim directory, so while it is disabled that way is
+  // back-invalidated in place instead and the lookup parks.
   assign promote_free = entry_hit && new_valid && match.free_valid;
   assign promote_swap = entry_hit && new_valid && !match.free_valid && match.evict_valid &&
       victim_enable;
-  assign entry_update = entry_hit && new_valid && !promote_free && !promote_swap;
+  assign promote_blocked = entry_hit && new_valid && !match.free_valid && match.evict_valid &&
+      !victim_enable;
+  assign entry_update = entry_hit && new_valid && !match.free_valid && !match.evict_valid;
   assign entry_drop = entry_hit && !new_valid;
 
   // Miss that allocates
@@ -128,10 +130,10 @@ module mhn_dir_update
   assign demote_now = demote && entry_open;
   assign straight_now = straight && entry_open;
 
-  assign start_in_place = demote && !victim_enable && slot_free;
-  assign start_entry = need_entry && victim_enable && !vic.free_valid && binv_entry_valid &&
+  assign start_in_place = (demote || promote_blocked) && !victim_enable && slot_free;
+  assign start_entry = need_entry && victim_enable && !vic.free_valid && vic.target_valid &&
       slot_free;
-  assign park = need_entry && !demote_now && !straight_now;
+  assign park = (need_entry && !demote_now && !straight_now) || promote_blocked;
 
   // A way left free takes a victim entry of the set, unless it is kept for a
   // parked tracker
@@ -143,6 +145,7 @@ module mhn_dir_update
   // ==========================================================================
 
   logic               way_write;
+  logic               way_touch;
   logic   [WAY_W-1:0] way_index;
   entry_t             way_entry;
   entry_t             evicted_entry;
@@ -179,6 +182,9 @@ module mhn_dir_update
     end
   end
 
+  // Only a way left holding a line is touched
+  assign way_touch = way_write && (refill || (!clear_way && !(way_hit && !new_valid)));
+
   logic [PLRU_W-1:0] plru_next;
   logic              unused_victim_valid;
   logic [ WAY_W-1:0] unused_victim_way;
@@ -190,7 +196,7 @@ module mhn_dir_update
       .eligible    ('1),
       .victim_valid(unused_victim_valid),
       .victim_way  (unused_victim_way),
-      .touch_enable(way_write),
+      .touch_enable(way_touch),
       .touch_way   (way_index),
       .plru_next   (plru_next)
   );
@@ -253,7 +259,7 @@ module mhn_dir_update
       vic_commit.entry = new_vic_entry;
       vic_commit.touch = 1'b1;
     end else if (start_entry) begin
-      vic_commit.index        = binv_index;
+      vic_commit.index        = vic.target_index;
       vic_commit.entry        = binv_entry;
       vic_commit.entry.vstate = VIC_DRAINING;
       vic_commit.keep_line    = 1'b1;
@@ -282,7 +288,7 @@ module mhn_dir_update
       binv_start.state      = {evicted_entry.fmt, evicted_entry.sharers};
     end else begin
       binv_start.loc.in_vic = 1'b1;
-      binv_start.loc.index  = $bits(binv_start.loc.index)'(binv_index);
+      binv_start.loc.index  = $bits(binv_start.loc.index)'(vic.target_index);
       binv_start.line       = binv_entry.line;
       binv_start.state      = {binv_entry.fmt, binv_entry.sharers};
     end
@@ -337,13 +343,11 @@ module mhn_dir_update
   // Counters
   // ==========================================================================
 
-  assign count_vic_hit    = entry_hit;
+  assign count_vic_hit    = entry_hit && !promote_blocked;
   assign count_binv_ovf   = start_entry;
   assign count_binv_other = start_in_place;
 
-  // The target choice is settled in the victim directory
-  logic unused_choice;
-  assign unused_choice = ^{vic.target_valid, vic.target_index, vic.low_valid, vic.low_index,
-                           vic.high_index, refill_entry.vstate};
+  logic unused_vstate;
+  assign unused_vstate = ^{binv_entry.vstate, refill_entry.vstate};
 
 endmodule

@@ -9,7 +9,9 @@ module mhn_vic
     input logic clk,
     input logic rst_n,
 
-    // D1 compare
+    // Line of the operation behind, in D0, and the D1 compare
+    input logic  behind_valid_d0,
+    input line_t line_d0,
     input logic  valid_d1,
     input line_t line_d1,
 
@@ -25,8 +27,6 @@ module mhn_vic
 
     // D3 choices and entry reads
     output vic_match_t match_d3,
-    output logic       binv_valid_d3,
-    output vic_idx_t   binv_index_d3,
     output vic_entry_t binv_entry_d3,
     output vic_entry_t refill_entry_d3,
 
@@ -161,17 +161,6 @@ module mhn_vic
     return index;
   endfunction
 
-  function automatic vic_idx_t highest_entry(logic [NUM_VIC-1:0] entries);
-    vic_idx_t index;
-    index = '0;
-    for (int scan = 0; scan < NUM_VIC; scan++) begin
-      if (entries[scan]) begin
-        index = VIC_W'(scan);
-      end
-    end
-    return index;
-  endfunction
-
   logic     [NUM_VIC-1:0] open_entries;
   logic     [NUM_VIC-1:0] refill_entries;
   logic     [NUM_VIC-1:0] eligible_entries;
@@ -184,8 +173,17 @@ module mhn_vic
     ) == set_d2);
   end
 
+  // The operation behind, now in D0, will be in D1 when this one decides,
+  // so an entry that holds its line counts as locked for the target
+  logic [NUM_VIC-1:0] behind_entries;
+
+  for (genvar index = 0; index < NUM_VIC; index++) begin : gen_behind
+    assign behind_entries[index] = behind_valid_d0 && !free_entries[index] &&
+        (entry_q[index].line == line_d0);
+  end
+
   assign open_entries     = free_entries & ~locked_entries_d2;
-  assign eligible_entries = valid_entries & ~locked_entries_d2;
+  assign eligible_entries = valid_entries & ~locked_entries_d2 & ~behind_entries;
 
   mhn_plru_tree #(
       .N(NUM_VIC)
@@ -211,37 +209,14 @@ module mhn_vic
       match_d3.refill_index <= lowest_entry(refill_entries);
       match_d3.target_valid <= target_valid;
       match_d3.target_index <= target_index;
-      match_d3.low_valid    <= |eligible_entries;
-      match_d3.low_index    <= lowest_entry(eligible_entries);
-      match_d3.high_index   <= highest_entry(eligible_entries);
     end
   end
 
   // ==========================================================================
-  // D3: target against the operation in D1
+  // D3 entry reads
   // ==========================================================================
 
-  // The operation in D1 has just matched its line. If that is the PLRU
-  // target, the lowest eligible entry is taken instead, or the highest when
-  // the lowest is the target. Lines are unique, so the other one is free of
-  // the match.
-  logic       conflict;
-  vic_idx_t   spare_index;
-  logic       spare_valid;
-  vic_entry_t target_entry;
-  vic_entry_t spare_entry;
-
-  // Both candidates are read at once, to keep the compare ahead of one mux
-  assign spare_index = (match_d3.low_index != match_d3.target_index) ? match_d3.low_index :
-      match_d3.high_index;
-  assign spare_valid = match_d3.low_valid && (spare_index != match_d3.target_index);
-  assign target_entry = entry_q[match_d3.target_index];
-  assign spare_entry = entry_q[spare_index];
-  assign conflict = valid_d1 && (target_entry.line == line_d1);
-
-  assign binv_valid_d3 = match_d3.target_valid && (!conflict || spare_valid);
-  assign binv_index_d3 = conflict ? spare_index : match_d3.target_index;
-  assign binv_entry_d3 = conflict ? spare_entry : target_entry;
+  assign binv_entry_d3   = entry_q[match_d3.target_index];
   assign refill_entry_d3 = entry_q[match_d3.refill_index];
 
 endmodule
