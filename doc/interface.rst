@@ -1255,9 +1255,9 @@ In the layout configuration the same construction covers 50 data bits, with p(49
 The PLRU of a set is a tree over its 16 ways in heap order. Bit 0 is the root, and node k has the
 children 2k+1 (lower half of its ways) and 2k+2 (upper half). A node bit of 1 points the victim walk
 at the upper half. The walk starts at the root and follows the node bits, but turns to the other
-child when the one pointed at has no eligible way below it. Every operation that writes a way of
-the set touches that way, which sets every node on the way's path to point away from it. A write
-that leaves the way INV touches it as well.
+child when the one pointed at has no eligible way below it. Every operation that leaves a line in a
+way of the set touches that way, which sets every node on the way's path to point away from it. A
+write that leaves a way INV does not touch it.
 
 A way is eligible for replacement when it is neither locked, retired nor pinned. A way is locked
 while a tracker or CompAck entry that has made its update holds its line there, or while the way is
@@ -1278,7 +1278,9 @@ Line in a valid victim entry, a free way        The entry moves to the lowest fr
 Line in a valid victim entry, no free way, an   The entry moves to the PLRU eligible way, whose
 eligible way, VIC_EN 1                          entry moves into the promoted entry's victim slot
                                                 in the same row write (swap).
-Line in a valid victim entry, otherwise         The victim entry is updated in place.
+Line in a valid victim entry, no free way, an   The PLRU eligible way is back-invalidated in place
+eligible way, VIC_EN 0                          (CNT_BINV_OTHER), and the request waits.
+Line in a valid victim entry, no eligible way   The victim entry is updated in place.
 Miss, a free way                                The lowest free way.
 Miss, no free way, an eligible way, VIC_EN 1,   The entry of the PLRU eligible way moves to the
 a free victim entry                             lowest free victim entry (demotion), and the new
@@ -1298,11 +1300,11 @@ and not locked, the lowest-numbered such entry moves into that way in the same r
 A way that a completed back-invalidation leaves INV for a waiting request is not refilled.
 
 The victim entry chosen for back-invalidation is the one picked by the victim walk of the 63-bit
-victim PLRU over the valid entries that are not locked. When the request that follows two cycles
-behind in the directory pipeline is for the line of that entry, the lowest-numbered such entry is
-taken instead, or the highest-numbered when the lowest is the PLRU entry itself. The chosen entry
-becomes draining. Every operation that writes a valid line into a victim entry touches that entry
-in the victim PLRU. A back-invalidation takes the lowest-numbered idle slot.
+victim PLRU over the valid entries that are not locked. An entry that holds the line of another
+directory operation, accepted at least two cycles before the decision and not yet answered or
+cancelled, counts as locked for this walk. The chosen entry becomes draining. Every operation that writes a
+valid line into a victim entry touches that entry in the victim PLRU. A back-invalidation takes
+the lowest-numbered idle slot.
 
 A back-invalidation started for a request keeps the location that it frees (the victim entry, or
 the way in place) for that request, which then repeats its lookup. A request that waits without a

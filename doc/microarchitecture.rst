@@ -106,17 +106,20 @@ D1    The line is compared with every entry that is not free, and the match is r
       set, except the operation's own tracker.
 D2    An entry that the commit of the previous cycle wrote with another line is dropped from the
       match, and the state of the matched entry is read again. The lowest free unlocked entry,
-      the lowest valid unlocked entry of the set (refill), and the PLRU, lowest and highest valid
-      unlocked entries (back-invalidation target and its spares) are chosen and registered.
-D3    The target is compared with the line of the operation then in D1, and a spare is taken on
-      a match. The decision writes at most one entry and touches the victim PLRU, at the end of
-      the cycle.
+      the lowest valid unlocked entry of the set (refill) and the PLRU valid unlocked entry
+      (back-invalidation target) are chosen and registered. The target walk also leaves out the
+      entry that holds the line of the operation then in D0, which will be in D1 at the decision.
+D3    The decision writes at most one entry and touches the victim PLRU, at the end of the cycle.
 ===== ============================================================================================
 
 A DONE or CLEARED response that places its location in a victim entry shows in ``trk_dir_lock``
 one cycle later, so ``mhn_dir`` keeps it in a claim register for that cycle and adds it to the entry
 locks of the operation in D2. On a second D2 pass (corrected row) the match and entry locks of the
 first pass are kept, with the dropped entry and the claim included.
+
+A corrected row spends its extra cycle in D3 while the next lookup, accepted two cycles after it,
+is in D2. That lookup stays in D2 one more cycle, so that its choices see the commit of the
+corrected row, and its ``dir_trk_rsp`` comes in t+5 instead of t+4.
 
 ``mhn_binv`` is inside ``mhn_trk``. The nets between it and the directory are listed below.
 
