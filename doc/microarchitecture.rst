@@ -95,6 +95,32 @@ locks are not yet visible in ``trk_dir_lock``.
 ``vic_entry_t`` (``u_dir.u_vic.entry_q`` in ``mhn_top``), which the testbench reads by hierarchical
 name. Every change to it is decided in D3 and takes effect at the end of that cycle.
 
+The work of the victim directory is spread over the pipeline as below. Operations are at least two
+cycles apart, so the operation in D1 meets the D3 commit of the one before it, and no other.
+
+===== ============================================================================================
+Stage Work
+===== ============================================================================================
+D1    The line is compared with every entry that is not free, and the match is registered. Entry
+      locks are built from every element of ``trk_dir_lock`` with ``in_vic`` set, whatever its
+      set, except the operation's own tracker.
+D2    An entry that the commit of the previous cycle wrote with another line is dropped from the
+      match, and the state of the matched entry is read again. The lowest free unlocked entry,
+      the lowest valid unlocked entry of the set (refill) and the PLRU valid unlocked entry
+      (back-invalidation target) are chosen and registered. The target walk also leaves out the
+      entry that holds the line of the operation then in D0, which will be in D1 at the decision.
+D3    The decision writes at most one entry and touches the victim PLRU, at the end of the cycle.
+===== ============================================================================================
+
+A DONE or CLEARED response that places its location in a victim entry shows in ``trk_dir_lock``
+one cycle later, so ``mhn_dir`` keeps it in a claim register for that cycle and adds it to the entry
+locks of the operation in D2. On a second D2 pass (corrected row) the match and entry locks of the
+first pass are kept, with the dropped entry and the claim included.
+
+A corrected row spends its extra cycle in D3 while the next lookup, accepted two cycles after it,
+is in D2. That lookup stays in D2 one more cycle, so that its choices see the commit of the
+corrected row, and its ``dir_trk_rsp`` comes in t+5 instead of t+4.
+
 ``mhn_binv`` is inside ``mhn_trk``. The nets between it and the directory are listed below.
 
 ======================== ========= ===============================================================
