@@ -1,5 +1,5 @@
 // ============================================================================
-// mhn_haz.sv : Same-line chains of the trackers
+// mhn_haz.sv : Same-line chains of trackers and binv slots
 // ============================================================================
 
 module mhn_haz
@@ -14,43 +14,77 @@ module mhn_haz
     input  line_t    trk_haz_arrive_line,
     output logic     haz_trk_chained,
 
+    // Back-invalidation start in D3 and its CLEARED response
+    input logic      binv_haz_start_valid,
+    input binv_idx_t binv_haz_start_slot,
+    input line_t     binv_haz_start_line,
+    input logic      binv_haz_clear_valid,
+    input binv_idx_t binv_haz_clear_slot,
+
     // Completion and wake-up
     input  logic [NUM_TRK-1:0] trk_haz_release,
     output logic [NUM_TRK-1:0] haz_trk_woken,
 
-    // Line of every tracker
-    output line_t haz_trk_line[NUM_TRK]
+    // Line of every tracker and slot
+    output line_t haz_trk_line [ NUM_TRK],
+    output line_t haz_binv_line[NUM_BINV]
 );
 
   // ==========================================================================
   // Entries
   // ==========================================================================
 
-  logic     [NUM_TRK-1:0] entry_valid;
-  logic     [NUM_TRK-1:0] entry_tail;
-  trk_idx_t               entry_next  [NUM_TRK];
-  line_t                  entry_line  [NUM_TRK];
-  logic     [NUM_TRK-1:0] tail_match;
+  logic     [ NUM_TRK-1:0] entry_valid;
+  logic     [ NUM_TRK-1:0] entry_tail;
+  trk_idx_t                entry_next       [ NUM_TRK];
+  line_t                   entry_line       [ NUM_TRK];
+  logic     [ NUM_TRK-1:0] tail_match;
 
-  assign haz_trk_line = entry_line;
+  logic     [NUM_BINV-1:0] slot_valid;
+  logic     [NUM_BINV-1:0] slot_tail;
+  trk_idx_t                slot_next        [NUM_BINV];
+  line_t                   slot_line        [NUM_BINV];
+  logic     [NUM_BINV-1:0] slot_clear;
+  logic     [NUM_BINV-1:0] slot_match;
+  logic                    start_match;
+  logic                    trk_chain_found;
+  logic                    slot_chain_found;
+
+  assign haz_trk_line  = entry_line;
+  assign haz_binv_line = slot_line;
+
+  always_comb begin
+    slot_clear = '0;
+    slot_clear[binv_haz_clear_slot] = binv_haz_clear_valid;
+  end
 
   // ==========================================================================
   // Line search
   // ==========================================================================
 
-  // Only tails are compared, so at most one entry matches. A tail that
-  // completes in this cycle is left out: the arrival then finds no chain and
-  // becomes head, instead of waiting behind a tracker that is leaving.
-  // Back-invalidation pins, when added, are searched beside this vector, and
-  // a tracker tail match takes precedence over a pin of the same line.
+  // Only tails are compared, so at most one tracker entry matches. A tail
+  // that completes in this cycle is left out: the arrival then finds no
+  // chain and becomes head, instead of waiting behind an entry that leaves.
   always_comb begin
     for (int entry = 0; entry < NUM_TRK; entry++) begin
       tail_match[entry] = entry_valid[entry] && entry_tail[entry] && !trk_haz_release[entry] &&
           (entry_line[entry] == trk_haz_arrive_line);
     end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      slot_match[slot] = slot_valid[slot] && slot_tail[slot] && !slot_clear[slot] &&
+          (slot_line[slot] == trk_haz_arrive_line);
+    end
   end
 
-  assign haz_trk_chained = trk_haz_arrive_valid && (|tail_match);
+  // A slot started in this cycle counts as already held, so the arrival does
+  // not look up a line that D3 has just marked draining
+  assign start_match = binv_haz_start_valid && (binv_haz_start_line == trk_haz_arrive_line);
+
+  // A line that a tracker holds keeps its own order, and a slot of the same
+  // line gets no successors
+  assign trk_chain_found = |tail_match;
+  assign slot_chain_found = !trk_chain_found && ((|slot_match) || start_match);
+  assign haz_trk_chained = trk_haz_arrive_valid && (trk_chain_found || slot_chain_found);
 
   // ==========================================================================
   // Successor wake-up
@@ -63,10 +97,15 @@ module mhn_haz
         haz_trk_woken[entry_next[entry]] = 1'b1;
       end
     end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (slot_clear[slot] && slot_valid[slot] && !slot_tail[slot]) begin
+        haz_trk_woken[slot_next[slot]] = 1'b1;
+      end
+    end
   end
 
   // ==========================================================================
-  // Entry update
+  // Tracker entries
   // ==========================================================================
 
   for (genvar entry = 0; entry < NUM_TRK; entry++) begin : gen_entry
@@ -98,6 +137,44 @@ module mhn_haz
     always_ff @(posedge clk) begin
       if (arrive_here) begin
         entry_line[entry] <= trk_haz_arrive_line;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slot entries
+  // ==========================================================================
+
+  for (genvar slot = 0; slot < NUM_BINV; slot++) begin : gen_slot
+    logic start_here;
+    logic append_here;
+
+    assign start_here = binv_haz_start_valid && (binv_haz_start_slot == binv_idx_t'(slot));
+    assign append_here = trk_haz_arrive_valid && slot_chain_found &&
+        (slot_match[slot] || (start_here && start_match));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_valid[slot] <= 1'b0;
+        slot_tail[slot]  <= 1'b0;
+        slot_next[slot]  <= '0;
+      end else begin
+        if (start_here) begin
+          slot_valid[slot] <= 1'b1;
+          slot_tail[slot]  <= 1'b1;
+        end else if (slot_clear[slot]) begin
+          slot_valid[slot] <= 1'b0;
+        end
+        if (append_here) begin
+          slot_tail[slot] <= 1'b0;
+          slot_next[slot] <= trk_haz_arrive_trk;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (start_here) begin
+        slot_line[slot] <= binv_haz_start_line;
       end
     end
   end
