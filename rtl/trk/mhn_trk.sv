@@ -43,7 +43,13 @@ module mhn_trk
     // Hit or miss matters only to the directory
     input  dir_trk_rsp_t dir_trk_rsp,
     // verilator lint_on UNUSEDSIGNAL
-    output trk_lock_t    trk_dir_lock     [NUM_TRK],
+    output trk_lock_t    trk_dir_lock     [NUM_LOCK],
+
+    // Back-invalidation
+    input  logic                           dir_binv_start_valid,
+    input  dir_binv_start_t                dir_binv_start,
+    output logic            [NUM_BINV-1:0] binv_dir_busy,
+    output binv_pin_t                      binv_dir_pin        [NUM_BINV],
 
     // Snoop engine
     output logic                        trk_snp_job_valid,
@@ -58,7 +64,7 @@ module mhn_trk
 
     // Data buffer
     output logic                         trk_dat_alloc_valid,
-    output trk_idx_t                     trk_dat_alloc_trk,
+    output agent_t                       trk_dat_alloc_agent,
     input  logic                         dat_trk_alloc_ready,
     input  logic          [DATBUF_W-1:0] dat_trk_alloc_line,
     output logic                         trk_dat_send_valid,
@@ -114,7 +120,7 @@ module mhn_trk
   // Tracker state and requests
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker
-  trk_phase_e                entry_phase           [NUM_TRK];
+  trk_phase_e                entry_phase           [ NUM_TRK];
   // verilator lint_on UNUSEDSIGNAL
   logic       [ NUM_TRK-1:0] entry_idle;
   logic       [ NUM_TRK-1:0] entry_release;
@@ -122,40 +128,46 @@ module mhn_trk
   logic       [ NUM_TRK-1:0] entry_lookup_prio;
   logic       [ NUM_TRK-1:0] entry_lookup_replay;
   logic       [ NUM_TRK-1:0] entry_expects_ack;
+  logic       [ NUM_TRK-1:0] entry_lock_dropped;
   logic       [ NUM_TRK-1:0] entry_buf_want;
   logic       [ NUM_TRK-1:0] entry_ar_want;
   logic       [ NUM_TRK-1:0] entry_aw_want;
   logic       [ NUM_TRK-1:0] entry_send_want;
   logic       [ NUM_TRK-1:0] entry_free_want;
   logic       [ NUM_TRK-1:0] entry_rsp_want;
-  rsp_op_e                   entry_rsp_opcode      [NUM_TRK];
-  resp_err_e                 entry_rsp_err         [NUM_TRK];
-  rsp_flit_t                 entry_rsp_flit        [NUM_TRK];
+  rsp_op_e                   entry_rsp_opcode      [ NUM_TRK];
+  resp_err_e                 entry_rsp_err         [ NUM_TRK];
+  rsp_flit_t                 entry_rsp_flit        [ NUM_TRK];
 
   // Tracker fields
-  req_op_e                   entry_opcode          [NUM_TRK];
-  node_id_t                  entry_src_id          [NUM_TRK];
-  txn_id_t                   entry_txn_id          [NUM_TRK];
-  cstate_e                   entry_grant           [NUM_TRK];
-  resp_err_e                 entry_data_err        [NUM_TRK];
+  req_op_e                   entry_opcode          [ NUM_TRK];
+  node_id_t                  entry_src_id          [ NUM_TRK];
+  txn_id_t                   entry_txn_id          [ NUM_TRK];
+  cstate_e                   entry_grant           [ NUM_TRK];
+  resp_err_e                 entry_data_err        [ NUM_TRK];
   logic       [ NUM_TRK-1:0] entry_buf_held;
-  logic       [DATBUF_W-1:0] entry_buf_line        [NUM_TRK];
+  logic       [DATBUF_W-1:0] entry_buf_line        [ NUM_TRK];
   logic       [ NUM_TRK-1:0] entry_owner_data;
   logic       [ NUM_TRK-1:0] entry_to_buffer;
   logic       [ NUM_TRK-1:0] entry_want_bresp;
-  loc_t                      entry_loc             [NUM_TRK];
+  loc_t                      entry_loc             [ NUM_TRK];
 
   // Hazard chains
   logic                      haz_trk_chained;
   logic       [ NUM_TRK-1:0] haz_trk_woken;
-  line_t                     haz_trk_line          [NUM_TRK];
+  line_t                     haz_trk_line          [ NUM_TRK];
+  line_t                     haz_binv_line         [NUM_BINV];
 
   // Shared events
   logic                      alloc_lookup_accepted;
-  logic       [ NUM_TRK-1:0] park_wake;
-  logic                      way_freed;
-  logic                      way_freed_q;
-  set_idx_t                  freed_set_q;
+  logic                      dir_cleared;
+  logic                      ack_lock_dropped;
+  logic                      wake_now;
+  logic                      wake_q;
+  logic                      wake_recent;
+  logic       [NUM_BINV-1:0] cleared_now;
+  logic       [NUM_BINV-1:0] cleared_q;
+  logic       [NUM_BINV-1:0] cleared_recent;
   trk_flow_t                 dir_flow;
   logic                      dir_done;
   logic                      dir_has_snoop;
@@ -173,41 +185,73 @@ module mhn_trk
       .trk_haz_arrive_trk  (req_trk_alloc.trk),
       .trk_haz_arrive_line (req_trk_alloc.line),
       .haz_trk_chained     (haz_trk_chained),
+      .binv_haz_start_valid(dir_binv_start_valid),
+      .binv_haz_start_slot (dir_binv_start.slot),
+      .binv_haz_start_line (dir_binv_start.line),
+      .binv_haz_clear_valid(dir_cleared),
+      .binv_haz_clear_slot (dir_trk_rsp.slot),
       .trk_haz_release     (entry_release),
       .haz_trk_woken       (haz_trk_woken),
-      .haz_trk_line        (haz_trk_line)
+      .haz_trk_line        (haz_trk_line),
+      .haz_binv_line       (haz_binv_line)
   );
 
-  // Parked trackers wait for a way of their set to become free, which only an
-  // update that leaves its line INV does. Operations on one set are ordered in
-  // the directory pipeline, so such an update always answers after a park that
-  // it could have helped, and the park sees the wake.
-  assign way_freed = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE) &&
-      dir_trk_rsp.hit && !dir_trk_rsp.loc.valid;
+  // ==========================================================================
+  // Wake events of parked and waiting trackers
+  // ==========================================================================
 
+  localparam int WakeWindow = 3;
+
+  logic [WakeWindow-1:0] wake_history;
+  logic [  NUM_BINV-1:0] cleared_history[WakeWindow];
+
+  assign dir_cleared = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED);
+  assign wake_now = dir_cleared || (|entry_lock_dropped) || ack_lock_dropped;
+
+  always_comb begin
+    cleared_now = '0;
+    cleared_now[dir_trk_rsp.slot] = dir_cleared;
+  end
+
+  // D3 decides on locks that D1 read two cycles earlier, three with a
+  // corrected row, so a PARK or WAIT looks back over the registered event
+  // and the history behind it, four cycles in all
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      way_freed_q <= 1'b0;
+      wake_q       <= 1'b0;
+      cleared_q    <= '0;
+      wake_history <= '0;
+      for (int age = 0; age < WakeWindow; age++) begin
+        cleared_history[age] <= '0;
+      end
     end else begin
-      way_freed_q <= way_freed;
+      wake_q             <= wake_now;
+      cleared_q          <= cleared_now;
+      wake_history       <= {wake_history[WakeWindow-2:0], wake_q};
+      cleared_history[0] <= cleared_q;
+      for (int age = 1; age < WakeWindow; age++) begin
+        cleared_history[age] <= cleared_history[age-1];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (way_freed) begin
-      freed_set_q <= line_set(haz_trk_line[dir_trk_rsp.trk]);
+  always_comb begin
+    wake_recent    = |wake_history;
+    cleared_recent = '0;
+    for (int age = 0; age < WakeWindow; age++) begin
+      cleared_recent = cleared_recent | cleared_history[age];
     end
-  end
-
-  for (genvar index = 0; index < NUM_TRK; index++) begin : gen_wake
-    assign park_wake[index] = way_freed_q && (line_set(haz_trk_line[index]) == freed_set_q);
   end
 
   // ==========================================================================
   // Directory lookups
   // ==========================================================================
 
-  logic [SNP_JOB_W:0] jobs_held;
+  logic         [SNP_JOB_W:0] jobs_held;
+  logic         [   BINV_W:0] binv_jobs_held;
+  logic                       binv_clear_valid;
+  trk_dir_req_t               binv_clear_req;
+  logic                       binv_clear_ready;
 
   mhn_trk_lookup u_lookup (
       .clk                  (clk),
@@ -226,40 +270,59 @@ module mhn_trk
       .entry_src_id         (entry_src_id),
       .haz_trk_line         (haz_trk_line),
       .entry_lookup_accepted(lookup_accepted),
+      .clear_valid          (binv_clear_valid),
+      .clear_req            (binv_clear_req),
+      .clear_ready          (binv_clear_ready),
       .snp_trk_free_jobs    (snp_trk_free_jobs),
       .jobs_held            (jobs_held),
+      .binv_jobs_held       (binv_jobs_held),
       .trk_dir_req_valid    (trk_dir_req_valid),
       .trk_dir_req          (trk_dir_req),
       .dir_trk_req_ready    (dir_trk_req_ready),
       .trk_dir_kill         (trk_dir_kill),
-      .dir_trk_rsp_valid    (dir_trk_rsp_valid)
+      .dir_trk_rsp_valid    (dir_trk_rsp_valid),
+      .dir_trk_rsp_result   (dir_trk_rsp.result)
   );
 
   assign dir_flow      = trk_flow_keep(dir_trk_rsp.flow);
   assign dir_done      = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE);
   assign dir_has_snoop = (dir_trk_rsp.flow.snp_tgt != TGT_NONE);
 
-  // Way locks
+  // Way locks of the trackers
   for (genvar index = 0; index < NUM_TRK; index++) begin : gen_lock
     assign trk_dir_lock[index].loc = entry_loc[index];
     assign trk_dir_lock[index].set = line_set(haz_trk_line[index]);
   end
 
   // ==========================================================================
+  // CompAck entries
+  // ==========================================================================
+
+  // No CompAck table yet: its locks stay invalid and it drops no lock
+  for (genvar index = NUM_TRK; index < NUM_LOCK; index++) begin : gen_ack_lock
+    assign trk_dir_lock[index] = '0;
+  end
+
+  assign ack_lock_dropped = 1'b0;
+
+  // ==========================================================================
   // Event decode
   // ==========================================================================
 
+  // A CLEARED response goes to a tracker only when it names an owner
   always_comb begin
-    alloc_here                      = '0;
-    dir_rsp_here                    = '0;
-    snp_done_here                   = '0;
-    dat_evt_here                    = '0;
-    bresp_here                      = '0;
-    alloc_here[req_trk_alloc.trk]   = req_trk_alloc.valid;
-    dir_rsp_here[dir_trk_rsp.trk]   = dir_trk_rsp_valid;
-    snp_done_here[snp_trk_done.trk] = snp_trk_done_valid;
-    dat_evt_here[dat_trk_evt.trk]   = dat_trk_evt_valid;
-    bresp_here[axi_trk_b.trk]       = axi_trk_b_valid;
+    alloc_here = '0;
+    dir_rsp_here = '0;
+    snp_done_here = '0;
+    dat_evt_here = '0;
+    bresp_here = '0;
+    alloc_here[req_trk_alloc.trk] = req_trk_alloc.valid;
+    dir_rsp_here[dir_trk_rsp.trk] = dir_trk_rsp_valid && (!dir_cleared || dir_trk_rsp.owner_valid);
+    snp_done_here[agent_trk(snp_trk_done.agent)] = snp_trk_done_valid &&
+        !agent_is_binv(snp_trk_done.agent);
+    dat_evt_here[agent_trk(dat_trk_evt.agent)] = dat_trk_evt_valid &&
+        !agent_is_binv(dat_trk_evt.agent);
+    bresp_here[agent_trk(axi_trk_b.agent)] = axi_trk_b_valid && !agent_is_binv(axi_trk_b.agent);
   end
 
   // ==========================================================================
@@ -277,13 +340,18 @@ module mhn_trk
         .alloc_chained        (haz_trk_chained),
         .alloc_lookup_accepted(alloc_lookup_accepted),
         .haz_woken            (haz_trk_woken[index]),
-        .park_wake            (park_wake[index]),
+        .wake_event           (wake_q),
+        .wake_recent          (wake_recent),
+        .cleared_event        (cleared_q),
+        .cleared_recent       (cleared_recent),
         .lookup_accepted      (lookup_accepted[index]),
         .dir_rsp_valid        (dir_rsp_here[index]),
         .dir_result           (dir_trk_rsp.result),
         .dir_loc              (dir_trk_rsp.loc),
         .dir_flow             (dir_flow),
         .dir_has_snoop        (dir_has_snoop),
+        .dir_binv_owner       (dir_trk_rsp.binv_owner),
+        .dir_slot             (dir_trk_rsp.slot),
         .fast_ar_accepted     (fast_ar_accepted),
         .job_at_head          (job_head_here[index]),
         .job_sent             (job_sent_here[index]),
@@ -312,6 +380,7 @@ module mhn_trk
         .lookup_prio          (entry_lookup_prio[index]),
         .lookup_replay        (entry_lookup_replay[index]),
         .expects_ack          (entry_expects_ack[index]),
+        .lock_dropped         (entry_lock_dropped[index]),
         .buf_want             (entry_buf_want[index]),
         .ar_want              (entry_ar_want[index]),
         .aw_want              (entry_aw_want[index]),
@@ -405,26 +474,104 @@ module mhn_trk
       .count     (jobs_held)
   );
 
-  // A snoop that may return data to home waits for its buffer line
+  // ==========================================================================
+  // Back-invalidation slots
+  // ==========================================================================
+
+  logic                        binv_job_valid;
+  trk_snp_job_t                binv_job;
+  logic                        binv_job_ready;
+  logic                        binv_buf_valid;
+  agent_t                      binv_buf_agent;
+  logic                        binv_buf_ready;
+  logic                        binv_free_valid;
+  logic         [DATBUF_W-1:0] binv_free_line;
+  logic                        binv_free_ready;
+  logic                        binv_aw_valid;
+  trk_axi_aw_t                 binv_aw;
+  logic                        binv_aw_ready;
+
+  mhn_binv u_binv (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dir_binv_start_valid(dir_binv_start_valid),
+      .dir_binv_start      (dir_binv_start),
+      .binv_dir_busy       (binv_dir_busy),
+      .binv_dir_pin        (binv_dir_pin),
+      .cleared_valid       (dir_cleared),
+      .cleared_slot        (dir_trk_rsp.slot),
+      .clear_valid         (binv_clear_valid),
+      .clear_req           (binv_clear_req),
+      .clear_ready         (binv_clear_ready),
+      .haz_binv_line       (haz_binv_line),
+      .job_valid           (binv_job_valid),
+      .job                 (binv_job),
+      .job_ready           (binv_job_ready),
+      .jobs_held           (binv_jobs_held),
+      .snp_done_valid      (snp_trk_done_valid && agent_is_binv(snp_trk_done.agent)),
+      .snp_done_slot       (agent_binv(snp_trk_done.agent)),
+      .buf_valid           (binv_buf_valid),
+      .buf_agent           (binv_buf_agent),
+      .buf_ready           (binv_buf_ready),
+      .buf_line            (dat_trk_alloc_line),
+      .dat_evt_valid       (dat_trk_evt_valid && agent_is_binv(dat_trk_evt.agent)),
+      .dat_evt_slot        (agent_binv(dat_trk_evt.agent)),
+      .dat_evt_kind        (dat_trk_evt.kind),
+      .dat_evt_pass_dirty  (dat_trk_evt.pass_dirty),
+      .free_valid          (binv_free_valid),
+      .free_line           (binv_free_line),
+      .free_ready          (binv_free_ready),
+      .aw_valid            (binv_aw_valid),
+      .aw                  (binv_aw),
+      .aw_ready            (binv_aw_ready)
+  );
+
+  // ==========================================================================
+  // Snoop jobs to the engine
+  // ==========================================================================
+
+  logic trk_job_valid;
+  logic binv_job_turn;
+  logic take_binv_job;
+
+  // A tracker snoop that may return data to home waits for its buffer line.
+  // Slot jobs bypass the tracker queue, so such a wait never holds them up.
   assign job_gate          = !entry_owner_data[job_head.trk] || entry_buf_held[job_head.trk];
-  assign trk_snp_job_valid = job_head_valid && job_gate;
-  assign job_pop           = snp_trk_job_ready && job_gate;
+  assign trk_job_valid     = job_head_valid && job_gate;
+  assign take_binv_job     = binv_job_valid && (!trk_job_valid || binv_job_turn);
+
+  assign trk_snp_job_valid = trk_job_valid || binv_job_valid;
+  assign job_pop           = snp_trk_job_ready && trk_job_valid && !take_binv_job;
+  assign binv_job_ready    = snp_trk_job_ready && take_binv_job;
+
+  // The two sources take turns while both wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      binv_job_turn <= 1'b0;
+    end else if (snp_trk_job_ready && trk_snp_job_valid) begin
+      binv_job_turn <= !take_binv_job;
+    end
+  end
 
   always_comb begin
-    trk_snp_job.trk     = job_head.trk;
-    trk_snp_job.snp_op  = job_head.snp_op;
-    trk_snp_job.snp_tgt = job_head.snp_tgt;
-    trk_snp_job.prior   = job_head.prior;
-    trk_snp_job.req_id  = entry_src_id[job_head.trk];
-    trk_snp_job.req_txn = entry_txn_id[job_head.trk];
-    trk_snp_job.line    = haz_trk_line[job_head.trk];
+    if (take_binv_job) begin
+      trk_snp_job = binv_job;
+    end else begin
+      trk_snp_job.agent   = agent_of_trk(job_head.trk);
+      trk_snp_job.snp_op  = job_head.snp_op;
+      trk_snp_job.snp_tgt = job_head.snp_tgt;
+      trk_snp_job.prior   = job_head.prior;
+      trk_snp_job.req_id  = entry_src_id[job_head.trk];
+      trk_snp_job.req_txn = entry_txn_id[job_head.trk];
+      trk_snp_job.line    = haz_trk_line[job_head.trk];
+    end
   end
 
   always_comb begin
     job_head_here = '0;
     job_sent_here = '0;
     job_head_here[job_head.trk] = job_head_valid;
-    job_sent_here[job_head.trk] = job_head_valid && job_pop;
+    job_sent_here[job_head.trk] = job_pop;
   end
 
   // ==========================================================================
@@ -453,10 +600,18 @@ module mhn_trk
       .grant_index(buf_grant_index)
   );
 
-  assign trk_dat_alloc_valid = buf_grant_valid;
-  assign trk_dat_alloc_trk   = buf_grant_index;
-  assign buf_fire            = buf_grant_valid && dat_trk_alloc_ready;
+  // Slots come next after the job at the queue head
+  logic head_wants_buf;
+  logic take_binv_buf;
+
+  assign head_wants_buf      = |(job_head_here & entry_buf_want);
+  assign take_binv_buf       = binv_buf_valid && !head_wants_buf;
+
+  assign trk_dat_alloc_valid = take_binv_buf || buf_grant_valid;
+  assign trk_dat_alloc_agent = take_binv_buf ? binv_buf_agent : agent_of_trk(buf_grant_index);
+  assign buf_fire            = !take_binv_buf && buf_grant_valid && dat_trk_alloc_ready;
   assign buf_granted         = buf_fire ? buf_grant : '0;
+  assign binv_buf_ready      = take_binv_buf && dat_trk_alloc_ready;
 
   // ==========================================================================
   // CompData from a buffer line
@@ -500,6 +655,7 @@ module mhn_trk
   logic                   free_grant_valid;
   logic     [NUM_TRK-1:0] free_grant;
   trk_idx_t               free_grant_index;
+  logic                   free_trk_fire;
 
   mhn_rr_arb #(
       .N(NUM_TRK)
@@ -507,15 +663,18 @@ module mhn_trk
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (entry_free_want),
-      .advance    (free_grant_valid),
+      .advance    (free_trk_fire),
       .grant_valid(free_grant_valid),
       .grant      (free_grant),
       .grant_index(free_grant_index)
   );
 
-  assign trk_dat_free_valid = free_grant_valid;
-  assign trk_dat_free_line  = entry_buf_line[free_grant_index];
-  assign free_sent          = free_grant_valid ? free_grant : '0;
+  // A slot gives its line up first, which it does once per back-invalidation
+  assign binv_free_ready    = binv_free_valid;
+  assign free_trk_fire      = free_grant_valid && !binv_free_valid;
+  assign trk_dat_free_valid = binv_free_valid || free_grant_valid;
+  assign trk_dat_free_line  = binv_free_valid ? binv_free_line : entry_buf_line[free_grant_index];
+  assign free_sent          = free_trk_fire ? free_grant : '0;
 
   // R beat headers
   always_comb begin
@@ -587,13 +746,30 @@ module mhn_trk
       .grant_index(aw_grant_index)
   );
 
-  assign trk_axi_aw_valid      = aw_grant_valid;
-  assign trk_axi_aw.trk        = aw_grant_index;
-  assign trk_axi_aw.line       = haz_trk_line[aw_grant_index];
-  assign trk_axi_aw.buf_line   = entry_buf_line[aw_grant_index];
-  assign trk_axi_aw.want_bresp = entry_want_bresp[aw_grant_index];
-  assign aw_fire               = aw_grant_valid && axi_trk_aw_ready;
+  logic        binv_aw_turn;
+  logic        take_binv_aw;
+  trk_axi_aw_t tracker_aw;
+
+  assign tracker_aw.agent      = agent_of_trk(aw_grant_index);
+  assign tracker_aw.line       = haz_trk_line[aw_grant_index];
+  assign tracker_aw.buf_line   = entry_buf_line[aw_grant_index];
+  assign tracker_aw.want_bresp = entry_want_bresp[aw_grant_index];
+
+  // Slots and trackers take turns while both wait
+  assign take_binv_aw          = binv_aw_valid && (!aw_grant_valid || binv_aw_turn);
+  assign trk_axi_aw_valid      = aw_grant_valid || binv_aw_valid;
+  assign trk_axi_aw            = take_binv_aw ? binv_aw : tracker_aw;
+  assign aw_fire               = aw_grant_valid && !take_binv_aw && axi_trk_aw_ready;
   assign aw_accepted           = aw_fire ? aw_grant : '0;
+  assign binv_aw_ready         = take_binv_aw && axi_trk_aw_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      binv_aw_turn <= 1'b0;
+    end else if (trk_axi_aw_valid && axi_trk_aw_ready) begin
+      binv_aw_turn <= !take_binv_aw;
+    end
+  end
 
   // ==========================================================================
   // RSP out

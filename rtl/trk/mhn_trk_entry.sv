@@ -17,7 +17,12 @@ module mhn_trk_entry
     input logic     alloc_chained,
     input logic     alloc_lookup_accepted,
     input logic     haz_woken,
-    input logic     park_wake,
+
+    // Wake events, registered, and those of the last cycles
+    input logic                wake_event,
+    input logic                wake_recent,
+    input logic [NUM_BINV-1:0] cleared_event,
+    input logic [NUM_BINV-1:0] cleared_recent,
 
     // Directory
     input logic      lookup_accepted,
@@ -26,6 +31,8 @@ module mhn_trk_entry
     input loc_t      dir_loc,
     input trk_flow_t dir_flow,
     input logic      dir_has_snoop,
+    input logic      dir_binv_owner,
+    input binv_idx_t dir_slot,
     input logic      fast_ar_accepted,
 
     // Snoop engine
@@ -62,6 +69,7 @@ module mhn_trk_entry
     output logic       lookup_prio,
     output logic       lookup_replay,
     output logic       expects_ack,
+    output logic       lock_dropped,
 
     // Requests
     output logic      buf_want,
@@ -99,13 +107,16 @@ module mhn_trk_entry
   trk_prog_t  prog_next;
   loc_t       loc_q;
   loc_t       loc_next;
+  binv_idx_t  wait_slot_q;
   req_op_e    opcode_q;
   node_id_t   src_id_q;
   txn_id_t    txn_id_q;
 
   logic       in_flow;
   logic       dir_done;
-  logic       dir_retry;
+  logic       dir_park;
+  logic       dir_wait;
+  logic       dir_cleared;
   logic       atomic_q;
   logic       snoop_finished;
   logic       need_send;
@@ -121,7 +132,9 @@ module mhn_trk_entry
 
   assign in_flow = (phase_q == PH_FLOW);
   assign dir_done = dir_rsp_valid && (dir_result == DIR_RES_DONE);
-  assign dir_retry = dir_rsp_valid && (dir_result != DIR_RES_DONE);
+  assign dir_park = dir_rsp_valid && (dir_result == DIR_RES_PARK);
+  assign dir_wait = dir_rsp_valid && (dir_result == DIR_RES_WAIT);
+  assign dir_cleared = dir_rsp_valid && (dir_result == DIR_RES_CLEARED);
   assign atomic_q = op_is_atomic(opcode_q);
   assign dir_to_buffer = trk_flow_to_buffer(dir_flow);
 
@@ -192,6 +205,10 @@ module mhn_trk_entry
 
   assign expects_ack = in_flow && flow_q.wait_comp_ack && !prog_q.comp_ack;
 
+  // Completion and a moved lock both free a location that a parked tracker
+  // may be waiting for
+  assign lock_dropped = loc_q.valid && (release_now || (dir_done && (dir_loc != loc_q)));
+
   // ==========================================================================
   // Phase
   // ==========================================================================
@@ -222,16 +239,33 @@ module mhn_trk_entry
           phase_next = PH_DIR;
         end
       end
-      PH_PARKED: begin
-        if (park_wake) begin
-          phase_next = PH_LOOKUP_REPLAY;
-        end
-      end
+      // An event that fell between the decision in D3 and the lock or slot
+      // state that D3 saw may have been missed, so a recent one replays at once
       PH_DIR: begin
         if (dir_done) begin
           phase_next = PH_FLOW;
-        end else if (dir_retry) begin
-          phase_next = PH_PARKED;
+        end else if (dir_park && dir_binv_owner) begin
+          phase_next = PH_PARK_OWNER;
+        end else if (dir_park) begin
+          phase_next = (wake_recent || wake_event) ? PH_LOOKUP_REPLAY : PH_PARK_RETRY;
+        end else if (dir_wait) begin
+          phase_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? PH_LOOKUP_REPLAY :
+              PH_WAIT_SLOT;
+        end
+      end
+      PH_PARK_OWNER: begin
+        if (dir_cleared) begin
+          phase_next = PH_LOOKUP_REPLAY;
+        end
+      end
+      PH_PARK_RETRY: begin
+        if (wake_event) begin
+          phase_next = PH_LOOKUP_REPLAY;
+        end
+      end
+      PH_WAIT_SLOT: begin
+        if (cleared_event[wait_slot_q]) begin
+          phase_next = PH_LOOKUP_REPLAY;
         end
       end
       PH_FLOW: begin
@@ -271,6 +305,11 @@ module mhn_trk_entry
       prog_next.rsp1_done  = (dir_flow.first_rsp == RSP1_COMP_DATA) ||
           (dir_flow.first_rsp == RSP1_FWD);
       prog_next.comp2_done = (dir_flow.first_rsp != RSP1_DBID);
+      loc_next = dir_loc;
+    end
+
+    // The location freed by a back-invalidation is kept for its owner
+    if (dir_cleared) begin
       loc_next = dir_loc;
     end
 
@@ -383,6 +422,9 @@ module mhn_trk_entry
       opcode_q <= alloc_opcode;
       src_id_q <= alloc_src_id;
       txn_id_q <= alloc_txn_id;
+    end
+    if (dir_wait) begin
+      wait_slot_q <= dir_slot;
     end
   end
 

@@ -26,16 +26,23 @@ module mhn_trk_lookup
     input  line_t                  haz_trk_line         [NUM_TRK],
     output logic     [NUM_TRK-1:0] entry_lookup_accepted,
 
+    // Clear operation of a finished back-invalidation
+    input  logic         clear_valid,
+    input  trk_dir_req_t clear_req,
+    output logic         clear_ready,
+
     // Snoop job budget
     input logic [SNP_JOB_W:0] snp_trk_free_jobs,
     input logic [SNP_JOB_W:0] jobs_held,
+    input logic [BINV_W:0] binv_jobs_held,
 
     // Directory port
     output logic         trk_dir_req_valid,
     output trk_dir_req_t trk_dir_req,
     input  logic         dir_trk_req_ready,
     output logic         trk_dir_kill,
-    input  logic         dir_trk_rsp_valid
+    input  logic         dir_trk_rsp_valid,
+    input  dir_res_e     dir_trk_rsp_result
 );
 
   localparam int CountWidth = SNP_JOB_W + 2;
@@ -47,6 +54,9 @@ module mhn_trk_lookup
   trk_idx_t                  queued_index;
   logic                      fast_valid;
   logic                      budget_ok;
+  logic                      lookup_valid;
+  logic                      lookup_accept;
+  logic                      lookup_done;
   logic                      accept;
   logic                      fast_accept;
   logic                      kill_q;
@@ -59,15 +69,16 @@ module mhn_trk_lookup
   // ==========================================================================
 
   // Lookups are counted from acceptance to response, not by stage, because a
-  // corrected row spends one more cycle in D3
-  assign budget_used    = lookups_out_q + CountWidth'(jobs_held);
+  // corrected row spends one more cycle in D3. A binv job is made in the D3
+  // of a lookup that parks, so it takes over the place of that lookup.
+  assign budget_used    = lookups_out_q + CountWidth'(jobs_held) + CountWidth'(binv_jobs_held);
   assign budget_ok      = budget_used < CountWidth'(snp_trk_free_jobs);
 
   // ==========================================================================
   // Arbitration
   // ==========================================================================
 
-  // Replays and woken successors go ahead of new lookups
+  // Clears go first, then replays and woken successors, then new lookups
   assign queued_request = (|entry_lookup_prio) ? entry_lookup_prio : entry_lookup_new;
   assign queued_any     = |queued_request;
 
@@ -77,25 +88,32 @@ module mhn_trk_lookup
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (queued_request),
-      .advance    (accept && queued_any),
+      .advance    (lookup_accept && queued_any),
       .grant_valid(queued_valid),
       .grant      (queued_grant),
       .grant_index(queued_index)
   );
 
   // The new request takes the port only when no tracker is waiting for it
-  assign fast_valid            = alloc_valid && !op_is_atomic(alloc_opcode) && !queued_any;
+  assign fast_valid = alloc_valid && !op_is_atomic(alloc_opcode) && !queued_any;
 
-  assign trk_dir_req_valid     = budget_ok && (queued_valid || fast_valid);
-  assign accept                = trk_dir_req_valid && dir_trk_req_ready;
-  assign fast_accept           = accept && !queued_any;
+  // A clear makes no snoop job, so the budget does not hold it
+  assign lookup_valid = budget_ok && (queued_valid || fast_valid);
+  assign trk_dir_req_valid = clear_valid || lookup_valid;
+  assign accept = trk_dir_req_valid && dir_trk_req_ready;
+  assign clear_ready = clear_valid && dir_trk_req_ready;
+  assign lookup_accept = accept && !clear_valid;
+  assign fast_accept = lookup_accept && !queued_any;
 
   assign alloc_lookup_accepted = fast_accept;
-  assign entry_lookup_accepted = (accept && queued_any) ? queued_grant : '0;
+  assign entry_lookup_accepted = (lookup_accept && queued_any) ? queued_grant : '0;
 
   always_comb begin
+    trk_dir_req    = '0;
     trk_dir_req.op = DIR_OP_LOOKUP;
-    if (queued_any) begin
+    if (clear_valid) begin
+      trk_dir_req = clear_req;
+    end else if (queued_any) begin
       trk_dir_req.trk    = queued_index;
       trk_dir_req.opcode = entry_opcode[queued_index];
       trk_dir_req.src_id = entry_src_id[queued_index];
@@ -114,15 +132,17 @@ module mhn_trk_lookup
   // Cancel and count
   // ==========================================================================
 
+  assign lookup_done = dir_trk_rsp_valid && (dir_trk_rsp_result != DIR_RES_CLEARED);
+
   always_comb begin
     lookups_out_next = lookups_out_q;
-    if (accept) begin
+    if (lookup_accept) begin
       lookups_out_next = lookups_out_next + 1'b1;
     end
     if (kill_q) begin
       lookups_out_next = lookups_out_next - 1'b1;
     end
-    if (dir_trk_rsp_valid) begin
+    if (lookup_done) begin
       lookups_out_next = lookups_out_next - 1'b1;
     end
   end

@@ -10,15 +10,17 @@ package mhn_trk_pkg;
   // Tracker phase
   // ==========================================================================
 
-  typedef enum logic [2:0] {
-    PH_IDLE          = 3'h0,
-    PH_CHAINED       = 3'h1,
-    PH_LOOKUP_NEW    = 3'h2,
-    PH_LOOKUP_WOKEN  = 3'h3,
-    PH_LOOKUP_REPLAY = 3'h4,
-    PH_PARKED        = 3'h5,
-    PH_DIR           = 3'h6,
-    PH_FLOW          = 3'h7
+  typedef enum logic [3:0] {
+    PH_IDLE          = 4'h0,
+    PH_CHAINED       = 4'h1,
+    PH_LOOKUP_NEW    = 4'h2,
+    PH_LOOKUP_WOKEN  = 4'h3,
+    PH_LOOKUP_REPLAY = 4'h4,
+    PH_PARK_RETRY    = 4'h5,
+    PH_DIR           = 4'h6,
+    PH_FLOW          = 4'h7,
+    PH_PARK_OWNER    = 4'h8,
+    PH_WAIT_SLOT     = 4'h9
   } trk_phase_e;
 
   // ==========================================================================
