@@ -6,48 +6,69 @@ module mhn_trk_chk
   import mhn_pkg::*;
   import mhn_trk_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input req_trk_alloc_t                 req_trk_alloc,
-    input logic           [  NUM_TRK-1:0] trk_req_free,
-    input logic                           req_trk_rsp_valid,
-    input logic                           trk_req_rsp_ready,
-    input logic                           rsp_out_valid,
-    input logic                           rsp_out_ready,
-    input rsp_flit_t                      rsp_out_flit,
-    input logic                           rsp_in_ready,
-    input logic                           trk_dir_req_valid,
-    input logic                           dir_trk_req_ready,
-    input logic                           trk_dir_kill,
-    input logic                           dir_trk_rsp_valid,
-    input dir_trk_rsp_t                   dir_trk_rsp,
-    input trk_lock_t                      trk_dir_lock       [NUM_TRK],
-    input logic                           trk_snp_job_valid,
-    input logic           [  SNP_JOB_W:0] snp_trk_free_jobs,
-    input logic                           snp_trk_done_valid,
-    input snp_trk_done_t                  snp_trk_done,
-    input logic                           trk_dat_alloc_valid,
-    input logic                           trk_dat_send_valid,
-    input logic                           trk_dat_free_valid,
-    input logic                           trk_axi_ar_valid,
-    input logic                           trk_axi_aw_valid,
-    input logic                           trk_csr_unexp_valid,
-    input logic           [      TRK_W:0] trk_csr_active,
-    input trk_phase_e                     entry_phase        [NUM_TRK],
-    input logic           [  NUM_TRK-1:0] entry_release,
-    input logic                           job_push_valid,
-    input logic                           job_push_ready,
-    input logic           [  SNP_JOB_W:0] jobs_held,
-    input logic           [SNP_JOB_W+1:0] lookups_out
+    input logic                            clk,
+    input logic                            rst_n,
+    input req_trk_alloc_t                  req_trk_alloc,
+    input logic            [  NUM_TRK-1:0] trk_req_free,
+    input logic                            req_trk_rsp_valid,
+    input logic                            trk_req_rsp_ready,
+    input logic                            rsp_out_valid,
+    input logic                            rsp_out_ready,
+    input rsp_flit_t                       rsp_out_flit,
+    input logic                            rsp_in_ready,
+    input logic                            trk_dir_req_valid,
+    input trk_dir_req_t                    trk_dir_req,
+    input logic                            dir_trk_req_ready,
+    input logic                            trk_dir_kill,
+    input logic                            dir_trk_rsp_valid,
+    input dir_trk_rsp_t                    dir_trk_rsp,
+    input trk_lock_t                       trk_dir_lock        [NUM_LOCK],
+    input logic                            dir_binv_start_valid,
+    input dir_binv_start_t                 dir_binv_start,
+    input logic            [ NUM_BINV-1:0] binv_dir_busy,
+    input trk_snp_job_t                    trk_snp_job,
+    input logic                            snp_trk_job_ready,
+    input logic                            dat_trk_evt_valid,
+    input dat_trk_evt_t                    dat_trk_evt,
+    input trk_axi_aw_t                     trk_axi_aw,
+    input logic                            axi_trk_aw_ready,
+    input line_t                           haz_trk_line        [ NUM_TRK],
+    input logic                            trk_snp_job_valid,
+    input logic            [  SNP_JOB_W:0] snp_trk_free_jobs,
+    input logic                            snp_trk_done_valid,
+    input snp_trk_done_t                   snp_trk_done,
+    input logic                            trk_dat_alloc_valid,
+    input logic                            trk_dat_send_valid,
+    input logic                            trk_dat_free_valid,
+    input logic                            trk_axi_ar_valid,
+    input logic                            trk_axi_aw_valid,
+    input logic                            trk_csr_unexp_valid,
+    input logic            [      TRK_W:0] trk_csr_active,
+    input trk_phase_e                      entry_phase         [ NUM_TRK],
+    input logic            [  NUM_TRK-1:0] entry_release,
+    input logic                            job_push_valid,
+    input logic                            job_push_ready,
+    input logic            [  SNP_JOB_W:0] jobs_held,
+    input logic            [     BINV_W:0] binv_jobs_held,
+    input logic            [SNP_JOB_W+1:0] lookups_out
 );
+
+  localparam int WaitLimit = 20000;
 
   logic [NUM_TRK-1:0] in_flow;
   logic [NUM_TRK-1:0] locked;
+  logic [NUM_TRK-1:0] may_lock;
+  logic [NUM_TRK-1:0] waiting;
+  logic [NUM_TRK-1:0] start_line_locked;
 
   always_comb begin
     for (int index = 0; index < NUM_TRK; index++) begin
       in_flow[index] = (entry_phase[index] == PH_FLOW);
-      locked[index]  = trk_dir_lock[index].loc.valid;
+      locked[index] = trk_dir_lock[index].loc.valid;
+      may_lock[index] = !(entry_phase[index] inside {PH_IDLE, PH_CHAINED, PH_LOOKUP_NEW,
+                                                     PH_LOOKUP_WOKEN});
+      waiting[index] = entry_phase[index] inside {PH_PARK_OWNER, PH_PARK_RETRY, PH_WAIT_SLOT};
+      start_line_locked[index] = locked[index] && (haz_trk_line[index] == dir_binv_start.line);
     end
   end
 
@@ -87,14 +108,138 @@ module mhn_trk_chk
       req_trk_alloc.valid |-> trk_req_free[req_trk_alloc.trk]);
   a_dir_rsp_in_dir :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      dir_trk_rsp_valid |-> entry_phase[dir_trk_rsp.trk] == PH_DIR);
-  a_snp_done_in_flow :
+      dir_trk_rsp_valid && (dir_trk_rsp.result != DIR_RES_CLEARED) |->
+      entry_phase[dir_trk_rsp.trk] == PH_DIR);
+  a_cleared_to_owner :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      snp_trk_done_valid |-> in_flow[snp_trk_done.trk]);
+      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED) && dir_trk_rsp.owner_valid |->
+      entry_phase[dir_trk_rsp.trk] == PH_PARK_OWNER);
+  a_snp_done_in_flow :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) snp_trk_done_valid && !agent_is_binv(
+      snp_trk_done.agent
+  ) |-> in_flow[agent_trk(
+      snp_trk_done.agent
+  )]);
   a_release_in_flow :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (entry_release & ~in_flow) == '0);
-  a_lock_in_flow :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (locked & ~in_flow) == '0);
+  a_lock_after_lookup :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (locked & ~may_lock) == '0);
+
+  // ==========================================================================
+  // Parked and waiting trackers
+  // ==========================================================================
+
+  // A tracker that waits for a CLEARED or a wake event is never left there
+  for (genvar index = 0; index < NUM_TRK; index++) begin : gen_wait
+    int wait_cycles;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_cycles <= 0;
+      end else begin
+        wait_cycles <= waiting[index] ? wait_cycles + 1 : 0;
+      end
+    end
+
+    a_wait_bounded :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wait_cycles < WaitLimit);
+  end
+
+  // ==========================================================================
+  // Back-invalidation slots
+  // ==========================================================================
+
+  // Progress of each slot, followed from the unit's ports
+  logic      [NUM_BINV-1:0] slot_started;
+  logic      [NUM_BINV-1:0] slot_no_snoop;
+  logic      [NUM_BINV-1:0] slot_snooped;
+  logic      [NUM_BINV-1:0] slot_dirty;
+  logic      [NUM_BINV-1:0] slot_written;
+  logic      [NUM_BINV-1:0] slot_clear_sent;
+  logic                     clear_now;
+  binv_idx_t                clear_slot;
+
+  assign clear_now  = trk_dir_req_valid && (trk_dir_req.op == DIR_OP_CLEAR);
+  assign clear_slot = trk_dir_req.slot;
+
+  for (genvar slot = 0; slot < NUM_BINV; slot++) begin : gen_slot
+    logic start_here;
+
+    assign start_here = dir_binv_start_valid && (dir_binv_start.slot == binv_idx_t'(slot));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_started[slot]    <= 1'b0;
+        slot_no_snoop[slot]   <= 1'b0;
+        slot_snooped[slot]    <= 1'b0;
+        slot_dirty[slot]      <= 1'b0;
+        slot_written[slot]    <= 1'b0;
+        slot_clear_sent[slot] <= 1'b0;
+      end else if (start_here) begin
+        slot_started[slot]    <= 1'b1;
+        slot_no_snoop[slot]   <= (dir_binv_start.state.fmt == FMT_INV);
+        slot_snooped[slot]    <= 1'b0;
+        slot_dirty[slot]      <= 1'b0;
+        slot_written[slot]    <= 1'b0;
+        slot_clear_sent[slot] <= 1'b0;
+      end else begin
+        if (snp_trk_done_valid && snp_trk_done.agent == agent_of_binv(slot)) begin
+          slot_snooped[slot] <= 1'b1;
+        end
+        if (dat_trk_evt_valid && dat_trk_evt.agent == agent_of_binv(
+                slot
+            ) && dat_trk_evt.kind == DEV_SNOOP_DATA && dat_trk_evt.pass_dirty) begin
+          slot_dirty[slot] <= 1'b1;
+        end
+        if (trk_axi_aw_valid && axi_trk_aw_ready && trk_axi_aw.agent == agent_of_binv(slot)) begin
+          slot_written[slot] <= 1'b1;
+        end
+        if (clear_now && dir_trk_req_ready && clear_slot == binv_idx_t'(slot)) begin
+          slot_clear_sent[slot] <= 1'b1;
+        end
+        if (dir_trk_rsp_valid && dir_trk_rsp.result == DIR_RES_CLEARED &&
+            dir_trk_rsp.slot == binv_idx_t'(slot)) begin
+          slot_started[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_start_once :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_binv_start_valid |-> !binv_dir_busy[dir_binv_start.slot] &&
+      !slot_started[dir_binv_start.slot]);
+  a_start_unlocked_line :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_binv_start_valid |-> start_line_locked == '0);
+  a_clear_completed :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      clear_now |-> slot_started[clear_slot] && !slot_clear_sent[clear_slot] &&
+      (slot_no_snoop[clear_slot] || slot_snooped[clear_slot]) &&
+      (!slot_dirty[clear_slot] || slot_written[clear_slot]));
+  a_cleared_after_clear :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && dir_trk_rsp.result == DIR_RES_CLEARED |->
+      slot_clear_sent[dir_trk_rsp.slot]);
+  a_slot_job_once :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_snp_job_valid && snp_trk_job_ready && agent_is_binv(
+      trk_snp_job.agent
+  ) |-> slot_started[agent_binv(
+      trk_snp_job.agent
+  )] && !slot_snooped[agent_binv(
+      trk_snp_job.agent
+  )]);
+  a_slot_write_no_bresp :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_axi_aw_valid && agent_is_binv(
+      trk_axi_aw.agent
+  ) |-> !trk_axi_aw.want_bresp);
+
+  // The CompAck part of the lock array stays invalid until that table is built
+  for (genvar index = NUM_TRK; index < NUM_LOCK; index++) begin : gen_ack_lock
+    a_ack_lock_invalid :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !trk_dir_lock[index].loc.valid);
+  end
   a_free_is_idle :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_csr_active <= (TRK_W + 1)'(NUM_TRK));
 
@@ -106,7 +251,8 @@ module mhn_trk_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) job_push_valid |-> job_push_ready);
   a_lookup_budget :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      trk_dir_req_valid |-> (lookups_out + (SNP_JOB_W + 2)'(jobs_held)) <
+      trk_dir_req_valid && (trk_dir_req.op == DIR_OP_LOOKUP) |->
+      (lookups_out + (SNP_JOB_W + 2)'(jobs_held) + (SNP_JOB_W + 2)'(binv_jobs_held)) <
       (SNP_JOB_W + 2)'(snp_trk_free_jobs));
   a_lookups_bounded :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)

@@ -19,8 +19,15 @@ module tb_mhn_trk;
   localparam int Ops = 14;
   localparam node_id_t HomeId = node_id_t'(7'd97);
   localparam int DirLatency = 4;
-  localparam int FreePercent = 40;
   localparam int RetryIdleLimit = 2;
+  localparam int VictimLines = 4;
+  localparam int Never = 32'h7fff_ffff;
+
+  // Park kinds of a tracker
+  localparam int ParkNone = 0;
+  localparam int ParkOwner = 1;
+  localparam int ParkRetry = 2;
+  localparam int ParkWait = 3;
 
   // Prior state kinds of the directory entry
   localparam int PriorInv = 0;
@@ -34,109 +41,117 @@ module tb_mhn_trk;
   // DUT
   // ==========================================================================
 
-  logic                          clk;
-  logic                          rst_n;
-  req_trk_alloc_t                req_trk_alloc;
-  logic           [ NUM_TRK-1:0] trk_req_free;
-  logic                          req_trk_rsp_valid;
-  req_rsp_t                      req_trk_rsp;
-  logic                          trk_req_rsp_ready;
-  logic                          rsp_out_valid;
-  logic                          rsp_out_ready;
-  rsp_flit_t                     rsp_out_flit;
-  logic                          rsp_in_valid;
-  logic                          rsp_in_ready;
-  rsp_flit_t                     rsp_in_flit;
-  logic                          trk_dir_req_valid;
-  trk_dir_req_t                  trk_dir_req;
-  logic                          dir_trk_req_ready;
-  logic                          trk_dir_kill;
-  logic                          dir_trk_rsp_valid;
-  dir_trk_rsp_t                  dir_trk_rsp;
-  trk_lock_t                     trk_dir_lock        [NUM_TRK];
-  logic                          trk_snp_job_valid;
-  trk_snp_job_t                  trk_snp_job;
-  logic                          snp_trk_job_ready;
-  logic           [ SNP_JOB_W:0] snp_trk_free_jobs;
-  logic                          snp_trk_done_valid;
-  snp_trk_done_t                 snp_trk_done;
-  logic                          trk_dat_alloc_valid;
-  trk_idx_t                      trk_dat_alloc_trk;
-  logic                          dat_trk_alloc_ready;
-  logic           [DATBUF_W-1:0] dat_trk_alloc_line;
-  logic                          trk_dat_send_valid;
-  trk_dat_send_t                 trk_dat_send;
-  logic                          dat_trk_send_ready;
-  logic                          trk_dat_free_valid;
-  logic           [DATBUF_W-1:0] trk_dat_free_line;
-  logic                          dat_trk_evt_valid;
-  dat_trk_evt_t                  dat_trk_evt;
-  trk_idx_t                      dat_trk_rid;
-  trk_dat_rhdr_t                 trk_dat_rhdr;
-  logic                          trk_axi_ar_valid;
-  trk_axi_ar_t                   trk_axi_ar;
-  logic                          axi_trk_ar_ready;
-  logic                          trk_axi_aw_valid;
-  trk_axi_aw_t                   trk_axi_aw;
-  logic                          axi_trk_aw_ready;
-  logic                          axi_trk_b_valid;
-  axi_trk_b_t                    axi_trk_b;
-  logic                          trk_csr_unexp_valid;
-  unexp_log_t                    trk_csr_unexp;
-  logic           [     TRK_W:0] trk_csr_active;
+  logic                           clk;
+  logic                           rst_n;
+  req_trk_alloc_t                 req_trk_alloc;
+  logic            [ NUM_TRK-1:0] trk_req_free;
+  logic                           req_trk_rsp_valid;
+  req_rsp_t                       req_trk_rsp;
+  logic                           trk_req_rsp_ready;
+  logic                           rsp_out_valid;
+  logic                           rsp_out_ready;
+  rsp_flit_t                      rsp_out_flit;
+  logic                           rsp_in_valid;
+  logic                           rsp_in_ready;
+  rsp_flit_t                      rsp_in_flit;
+  logic                           trk_dir_req_valid;
+  trk_dir_req_t                   trk_dir_req;
+  logic                           dir_trk_req_ready;
+  logic                           trk_dir_kill;
+  logic                           dir_trk_rsp_valid;
+  dir_trk_rsp_t                   dir_trk_rsp;
+  trk_lock_t                      trk_dir_lock         [NUM_LOCK];
+  logic                           dir_binv_start_valid;
+  dir_binv_start_t                dir_binv_start;
+  logic            [NUM_BINV-1:0] binv_dir_busy;
+  binv_pin_t                      binv_dir_pin         [NUM_BINV];
+  logic                           trk_snp_job_valid;
+  trk_snp_job_t                   trk_snp_job;
+  logic                           snp_trk_job_ready;
+  logic            [ SNP_JOB_W:0] snp_trk_free_jobs;
+  logic                           snp_trk_done_valid;
+  snp_trk_done_t                  snp_trk_done;
+  logic                           trk_dat_alloc_valid;
+  agent_t                         trk_dat_alloc_agent;
+  logic                           dat_trk_alloc_ready;
+  logic            [DATBUF_W-1:0] dat_trk_alloc_line;
+  logic                           trk_dat_send_valid;
+  trk_dat_send_t                  trk_dat_send;
+  logic                           dat_trk_send_ready;
+  logic                           trk_dat_free_valid;
+  logic            [DATBUF_W-1:0] trk_dat_free_line;
+  logic                           dat_trk_evt_valid;
+  dat_trk_evt_t                   dat_trk_evt;
+  trk_idx_t                       dat_trk_rid;
+  trk_dat_rhdr_t                  trk_dat_rhdr;
+  logic                           trk_axi_ar_valid;
+  trk_axi_ar_t                    trk_axi_ar;
+  logic                           axi_trk_ar_ready;
+  logic                           trk_axi_aw_valid;
+  trk_axi_aw_t                    trk_axi_aw;
+  logic                           axi_trk_aw_ready;
+  logic                           axi_trk_b_valid;
+  axi_trk_b_t                     axi_trk_b;
+  logic                           trk_csr_unexp_valid;
+  unexp_log_t                     trk_csr_unexp;
+  logic            [     TRK_W:0] trk_csr_active;
 
   mhn_trk u_dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .strap_node_id      (HomeId),
-      .req_trk_alloc      (req_trk_alloc),
-      .trk_req_free       (trk_req_free),
-      .req_trk_rsp_valid  (req_trk_rsp_valid),
-      .req_trk_rsp        (req_trk_rsp),
-      .trk_req_rsp_ready  (trk_req_rsp_ready),
-      .rsp_out_valid      (rsp_out_valid),
-      .rsp_out_ready      (rsp_out_ready),
-      .rsp_out_flit       (rsp_out_flit),
-      .rsp_in_valid       (rsp_in_valid),
-      .rsp_in_ready       (rsp_in_ready),
-      .rsp_in_flit        (rsp_in_flit),
-      .trk_dir_req_valid  (trk_dir_req_valid),
-      .trk_dir_req        (trk_dir_req),
-      .dir_trk_req_ready  (dir_trk_req_ready),
-      .trk_dir_kill       (trk_dir_kill),
-      .dir_trk_rsp_valid  (dir_trk_rsp_valid),
-      .dir_trk_rsp        (dir_trk_rsp),
-      .trk_dir_lock       (trk_dir_lock),
-      .trk_snp_job_valid  (trk_snp_job_valid),
-      .trk_snp_job        (trk_snp_job),
-      .snp_trk_job_ready  (snp_trk_job_ready),
-      .snp_trk_free_jobs  (snp_trk_free_jobs),
-      .snp_trk_done_valid (snp_trk_done_valid),
-      .snp_trk_done       (snp_trk_done),
-      .trk_dat_alloc_valid(trk_dat_alloc_valid),
-      .trk_dat_alloc_trk  (trk_dat_alloc_trk),
-      .dat_trk_alloc_ready(dat_trk_alloc_ready),
-      .dat_trk_alloc_line (dat_trk_alloc_line),
-      .trk_dat_send_valid (trk_dat_send_valid),
-      .trk_dat_send       (trk_dat_send),
-      .dat_trk_send_ready (dat_trk_send_ready),
-      .trk_dat_free_valid (trk_dat_free_valid),
-      .trk_dat_free_line  (trk_dat_free_line),
-      .dat_trk_evt_valid  (dat_trk_evt_valid),
-      .dat_trk_evt        (dat_trk_evt),
-      .dat_trk_rid        (dat_trk_rid),
-      .trk_dat_rhdr       (trk_dat_rhdr),
-      .trk_axi_ar_valid   (trk_axi_ar_valid),
-      .trk_axi_ar         (trk_axi_ar),
-      .axi_trk_ar_ready   (axi_trk_ar_ready),
-      .trk_axi_aw_valid   (trk_axi_aw_valid),
-      .trk_axi_aw         (trk_axi_aw),
-      .axi_trk_aw_ready   (axi_trk_aw_ready),
-      .axi_trk_b_valid    (axi_trk_b_valid),
-      .axi_trk_b          (axi_trk_b),
-      .trk_csr_unexp_valid(trk_csr_unexp_valid),
-      .trk_csr_unexp      (trk_csr_unexp),
-      .trk_csr_active     (trk_csr_active)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .strap_node_id       (HomeId),
+      .req_trk_alloc       (req_trk_alloc),
+      .trk_req_free        (trk_req_free),
+      .req_trk_rsp_valid   (req_trk_rsp_valid),
+      .req_trk_rsp         (req_trk_rsp),
+      .trk_req_rsp_ready   (trk_req_rsp_ready),
+      .rsp_out_valid       (rsp_out_valid),
+      .rsp_out_ready       (rsp_out_ready),
+      .rsp_out_flit        (rsp_out_flit),
+      .rsp_in_valid        (rsp_in_valid),
+      .rsp_in_ready        (rsp_in_ready),
+      .rsp_in_flit         (rsp_in_flit),
+      .trk_dir_req_valid   (trk_dir_req_valid),
+      .trk_dir_req         (trk_dir_req),
+      .dir_trk_req_ready   (dir_trk_req_ready),
+      .trk_dir_kill        (trk_dir_kill),
+      .dir_trk_rsp_valid   (dir_trk_rsp_valid),
+      .dir_trk_rsp         (dir_trk_rsp),
+      .trk_dir_lock        (trk_dir_lock),
+      .dir_binv_start_valid(dir_binv_start_valid),
+      .dir_binv_start      (dir_binv_start),
+      .binv_dir_busy       (binv_dir_busy),
+      .binv_dir_pin        (binv_dir_pin),
+      .trk_snp_job_valid   (trk_snp_job_valid),
+      .trk_snp_job         (trk_snp_job),
+      .snp_trk_job_ready   (snp_trk_job_ready),
+      .snp_trk_free_jobs   (snp_trk_free_jobs),
+      .snp_trk_done_valid  (snp_trk_done_valid),
+      .snp_trk_done        (snp_trk_done),
+      .trk_dat_alloc_valid (trk_dat_alloc_valid),
+      .trk_dat_alloc_agent (trk_dat_alloc_agent),
+      .dat_trk_alloc_ready (dat_trk_alloc_ready),
+      .dat_trk_alloc_line  (dat_trk_alloc_line),
+      .trk_dat_send_valid  (trk_dat_send_valid),
+      .trk_dat_send        (trk_dat_send),
+      .dat_trk_send_ready  (dat_trk_send_ready),
+      .trk_dat_free_valid  (trk_dat_free_valid),
+      .trk_dat_free_line   (trk_dat_free_line),
+      .dat_trk_evt_valid   (dat_trk_evt_valid),
+      .dat_trk_evt         (dat_trk_evt),
+      .dat_trk_rid         (dat_trk_rid),
+      .trk_dat_rhdr        (trk_dat_rhdr),
+      .trk_axi_ar_valid    (trk_axi_ar_valid),
+      .trk_axi_ar          (trk_axi_ar),
+      .axi_trk_ar_ready    (axi_trk_ar_ready),
+      .trk_axi_aw_valid    (trk_axi_aw_valid),
+      .trk_axi_aw          (trk_axi_aw),
+      .axi_trk_aw_ready    (axi_trk_aw_ready),
+      .axi_trk_b_valid     (axi_trk_b_valid),
+      .axi_trk_b           (axi_trk_b),
+      .trk_csr_unexp_valid (trk_csr_unexp_valid),
+      .trk_csr_unexp       (trk_csr_unexp),
+      .trk_csr_active      (trk_csr_active)
   );
 
   initial clk = 1'b0;
@@ -159,8 +174,17 @@ module tb_mhn_trk;
     int          done_cycle;
     bit          parked;
     int          park_cycle;
+    int          park_kind;
+    int          wait_slot;
+    int          accept_cycle;
+    bit          wake_allowed;
     bit          woken;
     int          wake_cycle;
+    int          behind_slot;
+    bit          reserved;
+    int          lock_from;
+    loc_t        lock_loc;
+    loc_t        lock_prev;
     int          idle_ports;
     int          lost_ports;
     state_t      prior;
@@ -199,6 +223,38 @@ module tb_mhn_trk;
   line_t slot_line[  Slots];
   int    chain    [  Slots] [$];
 
+  // Model of each back-invalidation slot. A slot on a line of the tracker
+  // pool records when it held that line, for the order of arrivals.
+  typedef struct {
+    bit     busy;
+    bit     owner_valid;
+    int     owner;
+    line_t  line;
+    int     pool;
+    state_t state;
+    loc_t   loc;
+    int     start_cycle;
+    int     cleared_cycle;
+    bit     buf_held;
+    bit     buf_used;
+    int     buf_line;
+    bit     job_sent;
+    bit     snp_done;
+    bit     data_in;
+    bit     dirty;
+    bit     aw_done;
+    bit     clear_sent;
+    int     ready_cycle;
+  } slot_rec_t;
+
+  slot_rec_t binv            [   NUM_BINV];
+  line_t     victim_line     [VictimLines];
+  int        hold_start      [      Slots] [$];
+  int        hold_end        [      Slots] [$];
+  int        hold_slot       [      Slots] [$];
+  int        last_wake_cycle;
+  loc_t      lock_seen       [    NUM_TRK];
+
   // Delayed stimulus
   typedef struct {
     int       due;
@@ -206,6 +262,8 @@ module tb_mhn_trk;
     req_op_e  opcode;
     node_id_t src_id;
     line_t    line;
+    bit       clear;
+    int       slot;
   } dir_op_t;
 
   typedef struct {
@@ -214,11 +272,11 @@ module tb_mhn_trk;
   } evt_item_t;
 
   typedef struct {
-    int       due;
-    trk_idx_t trk;
-    bit       fwded;
-    bit       data;
-    bit       dirty;
+    int     due;
+    agent_t agent;
+    bit     fwded;
+    bit     data;
+    bit     dirty;
   } done_item_t;
 
   typedef struct {
@@ -229,7 +287,7 @@ module tb_mhn_trk;
 
   typedef struct {
     int        due;
-    trk_idx_t  trk;
+    agent_t    agent;
     resp_err_e err;
   } b_item_t;
 
@@ -253,7 +311,8 @@ module tb_mhn_trk;
   drain_item_t  drain_queue          [         $];
   req_rsp_t     intake_queue         [         $];
 
-  // Buffer lines: -1 free, -2 draining, else the owning tracker
+  // Buffer lines: -1 free, -2 draining, else the owning tracker, or
+  // NUM_TRK plus the owning slot
   int           line_owner           [NUM_DATBUF];
   int           line_pending         [NUM_DATBUF];
 
@@ -285,6 +344,7 @@ module tb_mhn_trk;
   int           alloc_percent;
   int           ready_percent;
   int           park_percent;
+  int           forced_victim;
   int           max_delay;
 
   // Coverage of the flow table and of the races
@@ -297,6 +357,14 @@ module tb_mhn_trk;
   int           cov_ack_before_snoop;
   int           cov_park;
   int           cov_wake;
+  int           cov_park_owner;
+  int           cov_park_retry;
+  int           cov_wait;
+  int           cov_binv_done;
+  int           cov_binv_dirty;
+  int           cov_behind_slot;
+  int           cov_side_slot;
+  int           cov_early_wake;
   int           cov_kill;
   int           cov_unexp;
   int           cov_buffer_full;
@@ -501,7 +569,9 @@ module tb_mhn_trk;
   // ==========================================================================
 
   function automatic rec_t empty_rec();
-    return '{default: 0, op: REQ_READ_SHARED, bresp_err: ERR_OK, data_err: ERR_OK};
+    return
+    '{default: 0, op: REQ_READ_SHARED, bresp_err: ERR_OK, data_err: ERR_OK, behind_slot: -1}
+    ;
   endfunction
 
   function automatic void fail(string text);
@@ -517,49 +587,107 @@ module tb_mhn_trk;
     return line_set(slot_line[rec[index].slot]);
   endfunction
 
-  // A tracker of the set that still looks up, held back by no park. A
-  // tracker not yet in its chain does not count, because it may join behind
-  // the parked one.
-  function automatic bit can_wake(int index, set_idx_t set, int parking);
-    int slot;
-    if (index == parking || !rec[index].busy || rec[index].atomic) return 1'b0;
-    if (rec[index].looked_up || rec[index].parked || set_of(index) != set) return 1'b0;
-    slot = rec[index].slot;
-    foreach (chain[slot][position]) begin
-      if (chain[slot][position] == index) return 1'b1;
-      if (chain[slot][position] == parking || rec[chain[slot][position]].parked) return 1'b0;
+  // ==========================================================================
+  // Back-invalidation model
+  // ==========================================================================
+
+  function automatic int busy_slot_of(line_t line);
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (binv[slot].busy && binv[slot].line == line) return slot;
     end
-    return 1'b0;
+    return -1;
   endfunction
 
-  function automatic bit has_waker(set_idx_t set, int parking);
-    for (int index = 0; index < NUM_TRK; index++) begin
-      if (can_wake(index, set, parking)) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic bit set_waits(set_idx_t set);
-    for (int index = 0; index < NUM_TRK; index++) begin
-      if (rec[index].busy && rec[index].parked && !rec[index].woken && set_of(index) == set) begin
-        return 1'b1;
+  // Slot that held pool line pool in cycle when, which takes arrivals that
+  // find no tracker of the line
+  function automatic int slot_held(int pool, int when);
+    for (int position = 0; position < hold_start[pool].size(); position++) begin
+      if (hold_start[pool][position] <= when && when < hold_end[pool][position]) begin
+        return hold_slot[pool][position];
       end
     end
+    return -1;
+  endfunction
+
+  // A tracker that has looked up, or whose lookup is in flight, holds its
+  // line against a back-invalidation
+  function automatic bit line_locked(line_t line);
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (!rec[index].busy || rec[index].atomic) continue;
+      if (slot_line[rec[index].slot] != line) continue;
+      if (rec[index].looked_up || rec[index].in_dir || rec[index].reserved) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
-  // A response that leaves a hit line without a way wakes the set in the next cycle
-  function automatic void wake_set(set_idx_t set, int response_cycle);
+  function automatic int pick_free_slot();
+    int choice[$];
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (!binv[slot].busy && binv[slot].cleared_cycle < cycle) choice.push_back(slot);
+    end
+    if (choice.size() == 0) return -1;
+    return choice[$urandom_range(choice.size()-1)];
+  endfunction
+
+  // A line of the victim pool, or now and then a pool line that no tracker holds
+  function automatic int pick_victim(output line_t line);
+    int pool;
+    if (forced_victim >= 0) begin
+      line = slot_line[forced_victim];
+      return (busy_slot_of(line) < 0 && !line_locked(line)) ? forced_victim : -2;
+    end
+    if ($urandom_range(1) == 0) begin
+      int first;
+      first = $urandom_range(Slots - 1);
+      for (int offset = 0; offset < Slots; offset++) begin
+        pool = (first + offset) % Slots;
+        line = slot_line[pool];
+        if (busy_slot_of(line) < 0 && !line_locked(line)) return pool;
+      end
+    end
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      line = victim_line[$urandom_range(VictimLines-1)];
+      if (busy_slot_of(line) < 0) return -1;
+    end
+    return -2;
+  endfunction
+
+  // A parked tracker without a slot needs a wake event still to come
+  function automatic bit wake_coming(int parking);
+    for (int slot = 0; slot < NUM_BINV; slot++) if (binv[slot].busy) return 1'b1;
     for (int index = 0; index < NUM_TRK; index++) begin
-      if (rec[index].busy && rec[index].parked && !rec[index].woken && set_of(index) == set) begin
+      if (index != parking && rec[index].busy && rec[index].lock_loc.valid) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A lock drop or a CLEARED response in cycle when. Trackers whose lookup
+  // was accepted before it may retry, and those whose lookup read the locks
+  // before it must.
+  function automatic void note_wake(int when);
+    last_wake_cycle = when;
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (!rec[index].busy) continue;
+      if (!(rec[index].in_dir || rec[index].park_kind == ParkRetry)) continue;
+      if (when >= rec[index].accept_cycle) rec[index].wake_allowed = 1'b1;
+      if (when >= rec[index].accept_cycle + 2 && !rec[index].woken) begin
         rec[index].woken      = 1'b1;
-        rec[index].wake_cycle = response_cycle;
+        rec[index].wake_cycle = when;
         rec[index].idle_ports = 0;
         rec[index].lost_ports = 0;
-        cov_wake++;
+        if (rec[index].park_kind == ParkRetry) cov_wake++;
       end
     end
   endfunction
+
+  task automatic observe_wakes();
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (lock_seen[index].valid && trk_dir_lock[index].loc != lock_seen[index]) begin
+        note_wake(cycle - 1);
+      end
+      lock_seen[index] = trk_dir_lock[index].loc;
+    end
+  endtask
 
   function automatic void queue_ack(int index);
     rsp_item_t item;
@@ -579,13 +707,14 @@ module tb_mhn_trk;
   function automatic void queue_event(int index, dat_evt_e kind, cstate_e resp, bit pass_dirty,
                                       bit fwded, resp_err_e err, int due);
     evt_item_t item;
-    item.due            = due;
-    item.evt.trk        = trk_idx_t'(index);
-    item.evt.kind       = kind;
-    item.evt.resp       = resp;
+    item.due = due;
+    item.evt.agent = (index >= NUM_TRK) ? agent_of_binv(binv_idx_t'(index - NUM_TRK)) :
+        agent_of_trk(trk_idx_t'(index));
+    item.evt.kind = kind;
+    item.evt.resp = resp;
     item.evt.pass_dirty = pass_dirty;
-    item.evt.fwded      = fwded;
-    item.evt.err        = err;
+    item.evt.fwded = fwded;
+    item.evt.err = err;
     evt_queue.push_back(item);
   endfunction
 
@@ -598,8 +727,28 @@ module tb_mhn_trk;
   endfunction
 
   function automatic void clear_models();
-    for (int index = 0; index < NUM_TRK; index++) rec[index] = empty_rec();
-    for (int slot = 0; slot < Slots; slot++) chain[slot].delete();
+    for (int index = 0; index < NUM_TRK; index++) begin
+      rec[index]       = empty_rec();
+      lock_seen[index] = '0;
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      chain[slot].delete();
+      hold_start[slot].delete();
+      hold_end[slot].delete();
+      hold_slot[slot].delete();
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      binv[slot] = '{
+          default: 0,
+          cleared_cycle: -1,
+          ready_cycle: -1,
+          pool: -1,
+          state: '0,
+          loc: '0,
+          line: '0
+      };
+    end
+    last_wake_cycle = -1;
     for (int line = 0; line < NUM_DATBUF; line++) begin
       line_owner[line]   = -1;
       line_pending[line] = 0;
@@ -658,12 +807,14 @@ module tb_mhn_trk;
     end
   endtask
 
+  // A lock moves at each DONE response and is taken at the CLEARED response
+  // that names the tracker as owner, both from the next cycle
   task automatic check_locks();
     loc_t expected;
     for (int index = 0; index < NUM_TRK; index++) begin
       expected = '0;
-      if (rec[index].busy && rec[index].looked_up && cycle > rec[index].done_cycle) begin
-        expected = rec[index].loc;
+      if (rec[index].busy) begin
+        expected = (cycle >= rec[index].lock_from) ? rec[index].lock_loc : rec[index].lock_prev;
       end
       if (trk_dir_lock[index].loc !== expected) begin
         fail($sformatf(
@@ -672,6 +823,29 @@ module tb_mhn_trk;
               slot_line[rec[index].slot]
           )) begin
         fail($sformatf("lock set of tracker %0d is wrong", index));
+      end
+    end
+    for (int index = NUM_TRK; index < NUM_LOCK; index++) begin
+      if (trk_dir_lock[index] !== '0) fail($sformatf("CompAck lock %0d is driven", index));
+    end
+  endtask
+
+  // Busy bits and pins of the slots, from the cycle after the start to the
+  // CLEARED response
+  task automatic check_slots();
+    bit expected;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      expected = binv[slot].busy && cycle > binv[slot].start_cycle;
+      if (binv_dir_busy[slot] !== expected) begin
+        fail($sformatf("busy bit of slot %0d is %b", slot, binv_dir_busy[slot]));
+      end
+      if (binv_dir_pin[slot].valid !== expected) begin
+        fail($sformatf("pin of slot %0d valid %b", slot, binv_dir_pin[slot].valid));
+      end else if (expected && (binv_dir_pin[slot].loc !== binv[slot].loc ||
+                                binv_dir_pin[slot].set !== line_set(
+              binv[slot].line
+          ))) begin
+        fail($sformatf("pin of slot %0d is %p", slot, binv_dir_pin[slot]));
       end
     end
   endtask
@@ -689,6 +863,11 @@ module tb_mhn_trk;
     pending_alloc = 1'b0;
     slot    = rec[pending_alloc_trk].slot;
     chained = (chain[slot].size() != 0);
+    if (!chained && slot_held(slot, cycle - 1) >= 0) begin
+      chained = 1'b1;
+      rec[pending_alloc_trk].behind_slot = slot_held(slot, cycle - 1);
+      cov_behind_slot++;
+    end
     chain[slot].push_back(pending_alloc_trk);
     if (last_accept && last_accept_fast && last_accept_req.trk == pending_alloc_trk) begin
       if (chained != trk_dir_kill) begin
@@ -709,7 +888,7 @@ module tb_mhn_trk;
     index = last_accept_req.trk;
     if (trk_dir_kill) begin
       for (int position = 0; position < dir_pipe.size(); position++) begin
-        if (dir_pipe[position].trk == last_accept_req.trk) begin
+        if (!dir_pipe[position].clear && dir_pipe[position].trk == last_accept_req.trk) begin
           dir_pipe.delete(position);
           break;
         end
@@ -720,38 +899,95 @@ module tb_mhn_trk;
     if (chain[rec[index].slot].size() == 0 || chain[rec[index].slot][0] != index) begin
       fail($sformatf("lookup of tracker %0d while it is not head of its line", index));
     end
+    if (rec[index].behind_slot >= 0) begin
+      fail($sformatf(
+           "lookup of tracker %0d before the CLEARED of slot %0d", index, rec[index].behind_slot));
+    end
   endtask
 
   task automatic check_dir_request();
     dir_op_t op;
     int      index;
+    int      slot;
     if (!(trk_dir_req_valid && dir_trk_req_ready)) return;
+    if (trk_dir_req.op == DIR_OP_CLEAR) begin
+      check_clear_request();
+      return;
+    end
     index = trk_dir_req.trk;
-    if (trk_dir_req.op != DIR_OP_LOOKUP) fail("directory operation other than a lookup");
+    if (trk_dir_req.op != DIR_OP_LOOKUP) fail("directory operation other than a lookup or clear");
     if (rec[index].atomic) fail($sformatf("lookup of atomic tracker %0d", index));
     if (rec[index].in_dir) fail($sformatf("second lookup of tracker %0d in flight", index));
     if (rec[index].looked_up) fail($sformatf("lookup of tracker %0d after its flow began", index));
     if (trk_dir_req.replay != rec[index].parked) begin
       fail($sformatf("replay flag %b of tracker %0d", trk_dir_req.replay, index));
     end
-    if (rec[index].parked && !rec[index].woken) begin
-      fail($sformatf("parked tracker %0d retried with no freed way in its set", index));
-    end else if (rec[index].parked && cycle < rec[index].wake_cycle + 2) begin
-      fail($sformatf("parked tracker %0d retried before its wake", index));
+    if (rec[index].parked && !rec[index].wake_allowed) begin
+      fail($sformatf(
+           "tracker %0d (park kind %0d) retried before its wake event", index, rec[index].park_kind
+           ));
     end
-    last_accept       = 1'b1;
-    last_accept_req   = trk_dir_req;
-    last_accept_fast  = (rec[index].alloc_cycle == cycle);
-    rec[index].in_dir = 1'b1;
-    rec[index].parked = 1'b0;
-    rec[index].woken  = 1'b0;
-    op.due            = cycle + DirLatency;
-    op.trk            = trk_dir_req.trk;
-    op.opcode         = trk_dir_req.opcode;
-    op.src_id         = trk_dir_req.src_id;
-    op.line           = trk_dir_req.line;
+
+    // Clears go first, once a finished slot has had time to ask
+    for (slot = 0; slot < NUM_BINV; slot++) begin
+      if (binv[slot].busy && !binv[slot].clear_sent && binv[slot].ready_cycle >= 0 &&
+          cycle > binv[slot].ready_cycle + 2) begin
+        fail($sformatf("lookup of tracker %0d went ahead of the clear of slot %0d", index, slot));
+      end
+    end
+    last_accept             = 1'b1;
+    last_accept_req         = trk_dir_req;
+    last_accept_fast        = (rec[index].alloc_cycle == cycle);
+    rec[index].in_dir       = 1'b1;
+    rec[index].parked       = 1'b0;
+    rec[index].park_kind    = ParkNone;
+    rec[index].woken        = 1'b0;
+    rec[index].wake_allowed = (last_wake_cycle >= cycle);
+    rec[index].accept_cycle = cycle;
+    op.due                  = cycle + DirLatency;
+    op.trk                  = trk_dir_req.trk;
+    op.opcode               = trk_dir_req.opcode;
+    op.src_id               = trk_dir_req.src_id;
+    op.line                 = trk_dir_req.line;
+    op.clear                = 1'b0;
+    op.slot                 = 0;
     dir_pipe.push_back(op);
   endtask
+
+  // A clear follows every snoop response and the entry of any write, and
+  // names the slot's location, line and owner
+  task automatic check_clear_request();
+    dir_op_t op;
+    int      slot;
+    slot = trk_dir_req.slot;
+    if (!binv[slot].busy || binv[slot].clear_sent) begin
+      fail($sformatf("clear of slot %0d, which has nothing to clear", slot));
+      return;
+    end
+    if ((binv[slot].state.fmt != FMT_INV && !binv[slot].snp_done) || binv[slot].buf_held ||
+        (binv[slot].dirty && !binv[slot].aw_done)) begin
+      fail($sformatf("clear of slot %0d before it completed", slot));
+    end
+    if (trk_dir_req.line != binv[slot].line || trk_dir_req.loc != binv[slot].loc ||
+        trk_dir_req.owner_valid != binv[slot].owner_valid ||
+        (binv[slot].owner_valid && trk_dir_req.trk != trk_idx_t'(binv[slot].owner))) begin
+      fail($sformatf("clear fields of slot %0d are wrong", slot));
+    end
+    binv[slot].clear_sent = 1'b1;
+    op.due                = cycle + DirLatency;
+    op.trk                = trk_dir_req.trk;
+    op.opcode             = trk_dir_req.opcode;
+    op.src_id             = trk_dir_req.src_id;
+    op.line               = trk_dir_req.line;
+    op.clear              = 1'b1;
+    op.slot               = slot;
+    dir_pipe.push_back(op);
+  endtask
+
+  // A slot has finished once its snoop is over and its line is given up
+  function automatic void mark_slot_ready(int slot);
+    if (binv[slot].ready_cycle < 0) binv[slot].ready_cycle = cycle;
+  endfunction
 
   // The wake is registered, so a woken tracker asks for the port two cycles
   // after the freeing response. It must then take a free port, and it can lose
@@ -763,15 +999,16 @@ module tb_mhn_trk;
     port_taken = dir_trk_req_ready && trk_dir_req_valid;
     for (int index = 0; index < NUM_TRK; index++) begin
       if (!rec[index].busy || !rec[index].parked || !rec[index].woken ||
-          cycle < rec[index].wake_cycle + 2) begin
+          rec[index].in_dir || cycle < rec[index].wake_cycle + 2) begin
         continue;
       end
       if (port_idle) rec[index].idle_ports++;
       if (port_taken) rec[index].lost_ports++;
       if (rec[index].idle_ports > RetryIdleLimit || rec[index].lost_ports > NUM_TRK) begin
         fail($sformatf(
-             "parked tracker %0d not retried after the freed way of cycle %0d",
+             "tracker %0d (park kind %0d) not retried after its wake event of cycle %0d",
              index,
+             rec[index].park_kind,
              rec[index].wake_cycle
              ));
         rec[index].idle_ports = 0;
@@ -781,54 +1018,117 @@ module tb_mhn_trk;
   endtask
 
   // Request fields are checked when the response is made, because an
-  // allocation of this cycle is recorded after the port
+  // allocation of this cycle is recorded after the port. The stand-in
+  // directory answers WAIT while a slot holds the line, lets a tracker use
+  // the location kept for it, and otherwise parks now and then: with a new
+  // slot, or without one when a wake event is still to come.
   task automatic drive_dir_response();
-    dir_op_t      op;
-    dir_trk_rsp_t response;
-    int           index;
-    bit           park;
-    bit           free_way;
-    int           roll;
-    set_idx_t     set;
-    dir_trk_rsp_valid <= 1'b0;
-    dir_trk_rsp       <= '0;
+    dir_op_t         op;
+    dir_trk_rsp_t    response;
+    dir_binv_start_t start;
+    int              index;
+    int              slot;
+    int              pool;
+    line_t           line;
+    dir_trk_rsp_valid    <= 1'b0;
+    dir_trk_rsp          <= '0;
+    dir_binv_start_valid <= 1'b0;
+    dir_binv_start       <= '0;
     if (dir_pipe.size() == 0 || dir_pipe[0].due != cycle + 1) return;
     op = dir_pipe.pop_front();
+    if (op.clear) begin
+      drive_cleared(op);
+      return;
+    end
     index = op.trk;
     if (op.opcode != rec[index].op || op.src_id != rec[index].src ||
         op.line != slot_line[rec[index].slot]) begin
       fail($sformatf("lookup fields of tracker %0d are wrong", index));
     end
     rec[index].in_dir = 1'b0;
-    set               = set_of(index);
-    park              = ($urandom_range(99) < park_percent) && has_waker(set, index);
     response          = '0;
     response.trk      = op.trk;
-    if (park) begin
-      response.result       = ($urandom_range(3) == 0) ? DIR_RES_WAIT : DIR_RES_PARK;
-      rec[index].parked     = 1'b1;
-      rec[index].park_cycle = cycle + 1;
-      cov_park++;
-    end else begin
-      // A parked tracker of the set needs a freed way, always from its last waker
+    slot              = busy_slot_of(op.line);
+
+    if (slot >= 0) begin
+      response.result         = DIR_RES_WAIT;
+      response.slot           = binv_idx_t'(slot);
+      rec[index].parked       = 1'b1;
+      rec[index].park_kind    = ParkWait;
+      rec[index].wait_slot    = slot;
+      rec[index].wake_allowed = (binv[slot].cleared_cycle >= rec[index].accept_cycle);
+      rec[index].woken        = 1'b0;
+      cov_wait++;
+    end else if (!rec[index].reserved && ($urandom_range(99) < park_percent)) begin
+      slot = pick_free_slot();
+      pool = pick_victim(line);
+      if (slot >= 0 && pool != -2 && ($urandom_range(2) != 0 || forced_victim >= 0)) begin
+        // A back-invalidation for this tracker, started in the same cycle
+        start.slot        = binv_idx_t'(slot);
+        start.in_place    = $urandom_range(1);
+        start.loc.valid   = 1'b1;
+        start.loc.in_vic  = !start.in_place;
+        start.loc.index   = $urandom_range(start.in_place ? NUM_WAYS - 1 : NUM_VIC - 1);
+        start.line        = line;
+        start.state       = make_prior($urandom_range(1, PriorKinds - 1), node_id_t'(NUM_CORES));
+        start.owner_valid = 1'b1;
+        start.owner       = trk_idx_t'(index);
+        dir_binv_start_valid <= 1'b1;
+        dir_binv_start       <= start;
+        binv[slot] = '{
+            default: 0,
+            cleared_cycle: binv[slot].cleared_cycle,
+            ready_cycle: -1,
+            pool: pool,
+            state: start.state,
+            loc: start.loc,
+            line: line
+        };
+        binv[slot].busy = 1'b1;
+        binv[slot].owner_valid = 1'b1;
+        binv[slot].owner = index;
+        binv[slot].start_cycle = cycle + 1;
+        if (pool >= 0) begin
+          hold_start[pool].push_back(cycle + 1);
+          hold_end[pool].push_back(Never);
+          hold_slot[pool].push_back(slot);
+          if (chain[pool].size() != 0) cov_side_slot++;
+        end
+        response.result      = DIR_RES_PARK;
+        response.slot        = binv_idx_t'(slot);
+        response.binv_owner  = 1'b1;
+        rec[index].parked    = 1'b1;
+        rec[index].park_kind = ParkOwner;
+        rec[index].woken     = 1'b0;
+        cov_park_owner++;
+      end else if (wake_coming(index)) begin
+        response.result      = DIR_RES_PARK;
+        rec[index].parked    = 1'b1;
+        rec[index].park_kind = ParkRetry;
+        if (rec[index].wake_allowed) cov_early_wake++;
+        if (rec[index].woken) rec[index].wake_cycle = cycle + 1;
+        cov_park_retry++;
+      end
+      if (response.result == DIR_RES_PARK) cov_park++;
+    end
+
+    if (!rec[index].parked) begin
       rec[index].looked_up = 1'b1;
-      free_way = 1'b0;
-      if (set_waits(set)) begin
-        free_way = !has_waker(set, -1) || ($urandom_range(99) < FreePercent);
-      end
-      if (free_way && rec[index].prior_kind == PriorInv) begin
-        roll = $urandom_range(2);
-        if (roll == 0) rec[index].prior_kind = PriorShOther;
-        else if (roll == 1) rec[index].prior_kind = PriorExOther;
-        else rec[index].prior_kind = PriorCoarse;
-      end
       rec[index].prior = make_prior(rec[index].prior_kind, rec[index].src);
       rec[index].flow = expected_flow(rec[index].op, rec[index].prior, rec[index].src);
-      rec[index].loc.valid = ($urandom_range(7) != 0);
-      rec[index].loc.in_vic = $urandom_range(1);
-      rec[index].loc.index = $urandom_range(NUM_WAYS - 1);
-      if (!rec[index].loc.valid || free_way) rec[index].loc = '0;
+      if (rec[index].reserved) begin
+        rec[index].loc = rec[index].lock_loc;
+      end else begin
+        rec[index].loc.valid  = ($urandom_range(7) != 0);
+        rec[index].loc.in_vic = $urandom_range(1);
+        rec[index].loc.index  = $urandom_range(NUM_WAYS - 1);
+      end
+      if (!rec[index].loc.valid || rec[index].flow.next.fmt == FMT_INV) rec[index].loc = '0;
       rec[index].done_cycle = cycle + 1;
+      rec[index].lock_prev = rec[index].lock_loc;
+      rec[index].lock_loc = rec[index].loc;
+      rec[index].lock_from = cycle + 2;
+      rec[index].reserved = 1'b0;
       rec[index].has_snoop = (rec[index].flow.snp_tgt != TGT_NONE);
       rec[index].to_buffer = read_to_buffer(rec[index].flow);
       rec[index].needs_buf  = rec[index].flow.snp_owner_data || rec[index].flow.data_from_req ||
@@ -839,10 +1139,73 @@ module tb_mhn_trk;
       response.prior = rec[index].prior;
       response.flow = rec[index].flow;
       cov_flow[rec[index].op][rec[index].prior_kind]++;
-      if (response.hit && !response.loc.valid) wake_set(set, cycle + 1);
     end
     dir_trk_rsp_valid <= 1'b1;
     dir_trk_rsp       <= response;
+  endtask
+
+  // CLEARED: the slot frees, the owner holds the location and replays, and
+  // the first request waiting behind the slot is woken
+  task automatic drive_cleared(dir_op_t op);
+    dir_trk_rsp_t response;
+    int           slot;
+    int           owner;
+    slot                 = op.slot;
+    response             = '0;
+    response.trk         = op.trk;
+    response.result      = DIR_RES_CLEARED;
+    response.slot        = binv_idx_t'(slot);
+    response.loc         = binv[slot].loc;
+    response.owner_valid = binv[slot].owner_valid;
+    dir_trk_rsp_valid <= 1'b1;
+    dir_trk_rsp       <= response;
+    owner = binv[slot].owner;
+    if (binv[slot].owner_valid) begin
+      if (!rec[owner].busy || rec[owner].park_kind != ParkOwner) begin
+        fail($sformatf("owner %0d of slot %0d is not waiting for it", owner, slot));
+      end
+      rec[owner].reserved     = 1'b1;
+      rec[owner].lock_prev    = rec[owner].lock_loc;
+      rec[owner].lock_loc     = binv[slot].loc;
+      rec[owner].lock_from    = cycle + 2;
+      rec[owner].wake_allowed = 1'b1;
+      rec[owner].woken        = 1'b1;
+      rec[owner].wake_cycle   = cycle + 1;
+      rec[owner].idle_ports   = 0;
+      rec[owner].lost_ports   = 0;
+    end
+  endtask
+
+  // Effects of a CLEARED response seen in the cycle that ends here
+  task automatic observe_cleared();
+    int slot;
+    int pool;
+    if (!(dir_trk_rsp_valid && dir_trk_rsp.result == DIR_RES_CLEARED)) return;
+    slot                     = dir_trk_rsp.slot;
+    pool                     = binv[slot].pool;
+    binv[slot].busy          = 1'b0;
+    binv[slot].cleared_cycle = cycle;
+    cov_binv_done++;
+    if (pool >= 0) begin
+      for (int position = 0; position < hold_slot[pool].size(); position++) begin
+        if (hold_slot[pool][position] == slot && hold_end[pool][position] == Never) begin
+          hold_end[pool][position] = cycle;
+        end
+      end
+    end
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (!rec[index].busy) continue;
+      if (rec[index].behind_slot == slot) rec[index].behind_slot = -1;
+      if (rec[index].park_kind == ParkWait && rec[index].wait_slot == slot &&
+          !rec[index].woken) begin
+        rec[index].wake_allowed = 1'b1;
+        rec[index].woken        = 1'b1;
+        rec[index].wake_cycle   = cycle;
+        rec[index].idle_ports   = 0;
+        rec[index].lost_ports   = 0;
+      end
+    end
+    note_wake(cycle);
   endtask
 
   // A direct read leaves in the D3 cycle
@@ -866,7 +1229,11 @@ module tb_mhn_trk;
     done_item_t item;
     int         roll;
     if (!(trk_snp_job_valid && snp_trk_job_ready)) return;
-    index = trk_snp_job.trk;
+    if (agent_is_binv(trk_snp_job.agent)) begin
+      check_slot_job();
+      return;
+    end
+    index = agent_trk(trk_snp_job.agent);
     if (!rec[index].busy || !rec[index].looked_up || !rec[index].has_snoop) begin
       fail($sformatf("snoop job of tracker %0d that needs none", index));
       return;
@@ -886,7 +1253,7 @@ module tb_mhn_trk;
     jobs_active++;
 
     // Outcome of the snoop
-    item.trk   = trk_idx_t'(index);
+    item.agent = trk_snp_job.agent;
     item.fwded = 1'b0;
     item.data  = 1'b0;
     item.dirty = 1'b0;
@@ -926,6 +1293,42 @@ module tb_mhn_trk;
     done_queue.push_back(item);
   endtask
 
+  // SnpUnique to an EX owner after its line is reserved, SnpInvalidate to
+  // every holder otherwise
+  task automatic check_slot_job();
+    int         slot;
+    done_item_t item;
+    slot = agent_binv(trk_snp_job.agent);
+    if (!binv[slot].busy || binv[slot].job_sent || binv[slot].state.fmt == FMT_INV) begin
+      fail($sformatf("snoop job of slot %0d that needs none", slot));
+      return;
+    end
+    if (jobs_active >= NUM_SNP_JOBS) fail("snoop job sent with no free job slot");
+    if (binv[slot].state.fmt == FMT_EX) begin
+      if (!binv[slot].buf_held) fail($sformatf("slot %0d snoops an owner with no line", slot));
+      if (trk_snp_job.snp_op != SNP_UNIQUE || trk_snp_job.snp_tgt != TGT_OWNER) begin
+        fail($sformatf("slot %0d snoop of an owner is wrong", slot));
+      end
+    end else if (trk_snp_job.snp_op != SNP_INVALIDATE || trk_snp_job.snp_tgt != TGT_ALL) begin
+      fail($sformatf("slot %0d snoop of sharers is wrong", slot));
+    end
+    if (trk_snp_job.prior != binv[slot].state || trk_snp_job.line != binv[slot].line) begin
+      fail($sformatf("snoop job fields of slot %0d are wrong", slot));
+    end
+    binv[slot].job_sent = 1'b1;
+    jobs_active++;
+    item.agent = trk_snp_job.agent;
+    item.fwded = 1'b0;
+    item.data  = (binv[slot].state.fmt == FMT_EX) && ($urandom_range(99) < 60);
+    item.dirty = item.data && ($urandom_range(1) == 1);
+    item.due   = delay() + 2;
+    if (item.data) begin
+      queue_event(NUM_TRK + slot, DEV_SNOOP_DATA, item.dirty ? ST_UD : ST_UC, item.dirty, 1'b0,
+                  ERR_OK, delay());
+    end
+    done_queue.push_back(item);
+  endtask
+
   // ==========================================================================
   // Data buffer
   // ==========================================================================
@@ -933,9 +1336,24 @@ module tb_mhn_trk;
   task automatic check_buffer_alloc();
     int index;
     int line;
+    int slot;
     if (!(trk_dat_alloc_valid && dat_trk_alloc_ready)) return;
-    index = trk_dat_alloc_trk;
-    line  = dat_trk_alloc_line;
+    line = dat_trk_alloc_line;
+    if (agent_is_binv(trk_dat_alloc_agent)) begin
+      slot = agent_binv(trk_dat_alloc_agent);
+      if (!binv[slot].busy || binv[slot].state.fmt != FMT_EX || binv[slot].buf_used ||
+          binv[slot].job_sent) begin
+        fail($sformatf("buffer line for slot %0d that needs none", slot));
+        return;
+      end
+      if (line_owner[line] != -1) fail($sformatf("line %0d given while not free", line));
+      line_owner[line]    = NUM_TRK + slot;
+      binv[slot].buf_held = 1'b1;
+      binv[slot].buf_used = 1'b1;
+      binv[slot].buf_line = line;
+      return;
+    end
+    index = agent_trk(trk_dat_alloc_agent);
     if (!rec[index].busy || !rec[index].looked_up || !rec[index].needs_buf ||
         rec[index].buf_used) begin
       fail($sformatf("buffer line for tracker %0d that needs none", index));
@@ -993,6 +1411,10 @@ module tb_mhn_trk;
       fail($sformatf("line %0d given up while not reserved", line));
       return;
     end
+    if (index >= NUM_TRK) begin
+      check_slot_free(index - NUM_TRK, line);
+      return;
+    end
     if (needs_send(index) && (rec[index].data_in || rec[index].to_buffer)) begin
       fail($sformatf("tracker %0d gave up a line that it must send", index));
     end
@@ -1007,6 +1429,16 @@ module tb_mhn_trk;
     end
     rec[index].buf_held = 1'b0;
     give_up_line(line);
+  endtask
+
+  task automatic check_slot_free(int slot, int line);
+    if (!binv[slot].snp_done) fail($sformatf("slot %0d gave up its line before its snoop", slot));
+    if (binv[slot].dirty && !binv[slot].aw_done) begin
+      fail($sformatf("slot %0d gave up dirty data unwritten", slot));
+    end
+    binv[slot].buf_held = 1'b0;
+    give_up_line(line);
+    mark_slot_ready(slot);
   endtask
 
   // ==========================================================================
@@ -1044,7 +1476,11 @@ module tb_mhn_trk;
     int      index;
     b_item_t item;
     if (!(trk_axi_aw_valid && axi_trk_aw_ready)) return;
-    index = trk_axi_aw.trk;
+    if (agent_is_binv(trk_axi_aw.agent)) begin
+      check_slot_write();
+      return;
+    end
+    index = agent_trk(trk_axi_aw.agent);
     if (!rec[index].busy || !rec[index].buf_held || !rec[index].data_in || !rec[index].dirty ||
         rec[index].aw_done || !snoop_over(
             index
@@ -1060,11 +1496,29 @@ module tb_mhn_trk;
     rec[index].aw_done = 1'b1;
     line_pending[rec[index].buf_line]++;
     if (trk_axi_aw.want_bresp) begin
-      item.trk = trk_axi_aw.trk;
-      item.err = ($urandom_range(9) == 0) ? ERR_DERR : ERR_OK;
-      item.due = delay() + 4;
+      item.agent = trk_axi_aw.agent;
+      item.err   = ($urandom_range(9) == 0) ? ERR_DERR : ERR_OK;
+      item.due   = delay() + 4;
       b_queue.push_back(item);
     end
+  endtask
+
+  // Dirty snoop data of a slot goes to memory with no BRESP wanted
+  task automatic check_slot_write();
+    int slot;
+    slot = agent_binv(trk_axi_aw.agent);
+    if (!binv[slot].busy || !binv[slot].buf_held || !binv[slot].data_in || !binv[slot].dirty ||
+        binv[slot].aw_done || !binv[slot].snp_done) begin
+      fail($sformatf("memory write of slot %0d not expected", slot));
+      return;
+    end
+    if (trk_axi_aw.line != binv[slot].line || trk_axi_aw.buf_line != binv[slot].buf_line ||
+        trk_axi_aw.want_bresp) begin
+      fail($sformatf("memory write fields of slot %0d are wrong", slot));
+    end
+    binv[slot].aw_done = 1'b1;
+    line_pending[binv[slot].buf_line]++;
+    cov_binv_dirty++;
   endtask
 
   // R beats: a streamed beat carries the CompData header, a buffered beat
@@ -1223,8 +1677,9 @@ module tb_mhn_trk;
     snp_trk_done_valid <= 1'b0;
     chosen = -1;
     for (int position = 0; position < done_queue.size(); position++) begin
-      if (done_queue[position].due <= cycle &&
-          (!done_queue[position].data || rec[done_queue[position].trk].snp_data_sent)) begin
+      if (done_queue[position].due <= cycle && (!done_queue[position].data || data_sent(
+              done_queue[position].agent
+          ))) begin
         chosen = position;
         break;
       end
@@ -1232,22 +1687,36 @@ module tb_mhn_trk;
     if (chosen >= 0) begin
       done_item_t item;
       int         index;
-      item  = done_queue[chosen];
-      index = item.trk;
+      item = done_queue[chosen];
       done_queue.delete(chosen);
       snp_trk_done_valid       <= 1'b1;
-      snp_trk_done.trk         <= item.trk;
+      snp_trk_done.agent       <= item.agent;
       snp_trk_done.any_fwded   <= item.fwded;
       snp_trk_done.any_data    <= item.data;
       snp_trk_done.any_dirty   <= item.dirty;
       snp_trk_done.owner_final <= ST_I;
+      jobs_active--;
+      if (agent_is_binv(item.agent)) begin
+        finish_slot_snoop(agent_binv(item.agent));
+        return;
+      end
+      index = agent_trk(item.agent);
       if (rec[index].ack_sent) cov_ack_before_snoop++;
       rec[index].snp_done = 1'b1;
       rec[index].fwded    = item.fwded;
       rec[index].snp_data = item.data;
-      jobs_active--;
     end
   endtask
+
+  function automatic bit data_sent(agent_t agent);
+    if (agent_is_binv(agent)) return binv[agent_binv(agent)].data_in;
+    return rec[agent_trk(agent)].snp_data_sent;
+  endfunction
+
+  function automatic void finish_slot_snoop(int slot);
+    binv[slot].snp_done = 1'b1;
+    if (!binv[slot].buf_held) mark_slot_ready(slot);
+  endfunction
 
   task automatic drive_event();
     int chosen;
@@ -1262,12 +1731,17 @@ module tb_mhn_trk;
     if (chosen >= 0) begin
       dat_trk_evt_t evt;
       int           index;
-      evt   = evt_queue[chosen].evt;
-      index = evt.trk;
+      evt = evt_queue[chosen].evt;
       evt_queue.delete(chosen);
-      if (!rec[index].buf_held) fail($sformatf("data for tracker %0d with no line", index));
       dat_trk_evt_valid <= 1'b1;
       dat_trk_evt       <= evt;
+      if (agent_is_binv(evt.agent)) begin
+        binv[agent_binv(evt.agent)].data_in = 1'b1;
+        binv[agent_binv(evt.agent)].dirty   = evt.pass_dirty;
+        return;
+      end
+      index = agent_trk(evt.agent);
+      if (!rec[index].buf_held) fail($sformatf("data for tracker %0d with no line", index));
       case (evt.kind)
         DEV_SNOOP_DATA: begin
           rec[index].snp_data_sent = 1'b1;
@@ -1317,10 +1791,10 @@ module tb_mhn_trk;
     for (int position = 0; position < b_queue.size(); position++) begin
       if (b_queue[position].due <= cycle) begin
         axi_trk_b_valid <= 1'b1;
-        axi_trk_b.trk   <= b_queue[position].trk;
+        axi_trk_b.agent <= b_queue[position].agent;
         axi_trk_b.err   <= b_queue[position].err;
-        rec[b_queue[position].trk].bresp_done = 1'b1;
-        rec[b_queue[position].trk].bresp_err  = b_queue[position].err;
+        rec[agent_trk(b_queue[position].agent)].bresp_done = 1'b1;
+        rec[agent_trk(b_queue[position].agent)].bresp_err  = b_queue[position].err;
         b_queue.delete(position);
         break;
       end
@@ -1542,6 +2016,9 @@ module tb_mhn_trk;
       alloc_now_trk = req_trk_alloc.trk;
 
       // Observe the cycle that ends here
+      observe_wakes();
+      check_slots();
+      observe_cleared();
       check_releases();
       settle_alloc();
       settle_lookup();
@@ -1627,6 +2104,7 @@ module tb_mhn_trk;
       bit busy;
       busy = 1'b0;
       for (int index = 0; index < NUM_TRK; index++) busy |= rec[index].busy;
+      for (int slot = 0; slot < NUM_BINV; slot++) busy |= binv[slot].busy;
       if (!busy && dir_pipe.size() == 0) break;
       @(posedge clk);
       waited++;
@@ -1664,8 +2142,45 @@ module tb_mhn_trk;
     wait_idle(500);
   endtask
 
+  // A slot on a line that no tracker holds takes the arrivals of that line,
+  // which look up only after its CLEARED response
+  task automatic directed_behind_slot();
+    int waited;
+    traffic_on    = 1'b0;
+    ready_percent = 100;
+    wait_idle(20000);
+    alloc_percent = 0;
+    traffic_on    = 1'b1;
+    park_percent  = 100;
+    forced_victim = 4;
+    max_delay     = 30;
+    @(posedge clk);
+    #1;
+    issue_alloc(10, REQ_READ_SHARED, 0, PriorInv);
+    waited = 0;
+    while (busy_slot_of(
+        slot_line[4]
+    ) < 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    park_percent  = 0;
+    forced_victim = -1;
+    if (waited >= 100) fail("directed: no slot started on the chosen line");
+    #1;
+    issue_alloc(11, REQ_READ_UNIQUE, 4, PriorShOther);
+    @(posedge clk);
+    #1;
+    issue_alloc(12, REQ_WRITE_BACK_FULL, 4, PriorExOwn);
+    @(posedge clk);
+    #1;
+    issue_alloc(13, REQ_READ_SHARED, 4, PriorInv);
+    wait_idle(20000);
+  endtask
+
   initial begin
     error_count   = 0;
+    forced_victim = -1;
     cycle         = 0;
     idle_cycles   = 0;
     txn_counter   = 0;
@@ -1680,6 +2195,9 @@ module tb_mhn_trk;
     end
     // Two slots share a set, so their locks differ only by tag
     slot_line[1][SET_W-1:0] = slot_line[0][SET_W-1:0];
+    for (int line = 0; line < VictimLines; line++) begin
+      victim_line[line] = line_t'({$urandom, $urandom});
+    end
     clear_models();
     rst_n = 1'b0;
     quiet_inputs();
@@ -1703,6 +2221,8 @@ module tb_mhn_trk;
       repeat (1000) @(posedge clk);
     end
 
+    directed_behind_slot();
+
     // Drain
     traffic_on    = 1'b0;
     ready_percent = 100;
@@ -1715,6 +2235,10 @@ module tb_mhn_trk;
       if (!trk_req_free[index]) fail($sformatf("tracker %0d not free at the end", index));
     end
     if (trk_csr_active != 0) fail("active count is not zero at the end");
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (binv[slot].busy) fail($sformatf("slot %0d never cleared", slot));
+      if (binv_dir_busy[slot]) fail($sformatf("slot %0d still busy at the end", slot));
+    end
     for (int line = 0; line < NUM_DATBUF; line++) begin
       if (line_owner[line] >= 0) fail($sformatf("buffer line %0d still reserved", line));
     end
@@ -1736,6 +2260,10 @@ module tb_mhn_trk;
              cov_ack_before_snoop, cov_park, cov_wake, cov_kill, cov_unexp);
     $display("buffer full cycles %0d, arrival at a leaving head %0d", cov_buffer_full,
              cov_same_cycle);
+    $display("PARK with a slot %0d, PARK without %0d, WAIT %0d, early wake %0d", cov_park_owner,
+             cov_park_retry, cov_wait, cov_early_wake);
+    $display("back-invalidations %0d, dirty writes %0d, behind a slot %0d, beside a chain %0d",
+             cov_binv_done, cov_binv_dirty, cov_behind_slot, cov_side_slot);
     for (int op = 1; op <= 9; op++) begin
       for (int kind = 0; kind < PriorKinds; kind++) begin
         if (op >= 7 && (kind == PriorShListed || kind == PriorExOwn)) continue;
@@ -1745,7 +2273,9 @@ module tb_mhn_trk;
     end
     if (cov_fwd_dirty == 0 || cov_fwd_owner_gone == 0 || cov_data_to_home == 0 ||
         cov_wb_clean == 0 || cov_wb_dirty == 0 || cov_ack_before_snoop == 0 || cov_park == 0 ||
-        cov_kill == 0 || cov_unexp == 0 || cov_buffer_full == 0) begin
+        cov_kill == 0 || cov_unexp == 0 || cov_buffer_full == 0 || cov_park_owner == 0 ||
+        cov_park_retry == 0 || cov_wait == 0 || cov_binv_done == 0 || cov_binv_dirty == 0 ||
+        cov_behind_slot == 0 || cov_side_slot == 0 || cov_wake == 0) begin
       fail("a race or corner case was not reached");
     end
     if (error_count == 0) $display("TEST PASSED");
