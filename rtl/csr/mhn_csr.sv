@@ -42,6 +42,9 @@ module mhn_csr
     input  logic                            dir_csr_scrub_done,
     input  logic                            dir_csr_ecc_valid,
     input  dir_ecc_log_t                    dir_csr_ecc,
+    input  logic                            dir_csr_vic_hit,
+    input  logic                            dir_csr_binv_ovf,
+    input  logic                            dir_csr_binv_other,
     input  logic         [         TRK_W:0] trk_csr_active
 );
 
@@ -342,10 +345,9 @@ module mhn_csr
     counter_event               = '0;
     counter_event[CntReq]       = req_csr_accept;
     counter_event[CntRetry]     = req_csr_retry;
-    // No back-invalidation or victim-hit event reaches the registers yet
-    counter_event[CntBinvOvf]   = 1'b0;
-    counter_event[CntBinvOther] = 1'b0;
-    counter_event[CntVicHit]    = 1'b0;
+    counter_event[CntBinvOvf]   = dir_csr_binv_ovf;
+    counter_event[CntBinvOther] = dir_csr_binv_other;
+    counter_event[CntVicHit]    = dir_csr_vic_hit;
   end
 
   for (genvar slot = 0; slot < NumCounters; slot++) begin : gen_counter

@@ -122,79 +122,88 @@ module mhn_top
   // ==========================================================================
 
   // Intake
-  logic           [  NUM_TRK-1:0] trk_req_free;
-  req_trk_alloc_t                 req_trk_alloc;
-  logic                           req_trk_rsp_valid;
-  req_rsp_t                       req_trk_rsp;
-  logic                           trk_req_rsp_ready;
+  logic            [  NUM_TRK-1:0] trk_req_free;
+  req_trk_alloc_t                  req_trk_alloc;
+  logic                            req_trk_rsp_valid;
+  req_rsp_t                        req_trk_rsp;
+  logic                            trk_req_rsp_ready;
 
   // Directory port
-  logic                           trk_dir_req_valid;
-  trk_dir_req_t                   trk_dir_req;
-  logic                           dir_trk_req_ready;
-  logic                           trk_dir_kill;
-  logic                           dir_trk_rsp_valid;
-  dir_trk_rsp_t                   dir_trk_rsp;
-  trk_lock_t                      trk_dir_lock          [NUM_TRK];
+  logic                            trk_dir_req_valid;
+  trk_dir_req_t                    trk_dir_req;
+  logic                            dir_trk_req_ready;
+  logic                            trk_dir_kill;
+  logic                            dir_trk_rsp_valid;
+  dir_trk_rsp_t                    dir_trk_rsp;
+  trk_lock_t                       trk_dir_lock          [NUM_LOCK];
+
+  // Back-invalidation
+  logic                            dir_binv_start_valid;
+  dir_binv_start_t                 dir_binv_start;
+  logic            [ NUM_BINV-1:0] binv_dir_busy;
+  binv_pin_t                       binv_dir_pin          [NUM_BINV];
 
   // Snoop engine
-  logic                           trk_snp_job_valid;
-  trk_snp_job_t                   trk_snp_job;
-  logic                           snp_trk_job_ready;
-  logic           [  SNP_JOB_W:0] snp_trk_free_jobs;
-  logic                           snp_trk_done_valid;
-  snp_trk_done_t                  snp_trk_done;
+  logic                            trk_snp_job_valid;
+  trk_snp_job_t                    trk_snp_job;
+  logic                            snp_trk_job_ready;
+  logic            [  SNP_JOB_W:0] snp_trk_free_jobs;
+  logic                            snp_trk_done_valid;
+  snp_trk_done_t                   snp_trk_done;
 
   // Data buffer
-  logic                           trk_dat_alloc_valid;
-  trk_idx_t                       trk_dat_alloc_trk;
-  logic                           dat_trk_alloc_ready;
-  logic           [ DATBUF_W-1:0] dat_trk_alloc_line;
-  logic                           trk_dat_send_valid;
-  trk_dat_send_t                  trk_dat_send;
-  logic                           dat_trk_send_ready;
-  logic                           trk_dat_free_valid;
-  logic           [ DATBUF_W-1:0] trk_dat_free_line;
-  logic                           dat_trk_evt_valid;
-  dat_trk_evt_t                   dat_trk_evt;
-  trk_idx_t                       dat_trk_rid;
-  trk_dat_rhdr_t                  trk_dat_rhdr;
+  logic                            trk_dat_alloc_valid;
+  agent_t                          trk_dat_alloc_agent;
+  logic                            dat_trk_alloc_ready;
+  logic            [ DATBUF_W-1:0] dat_trk_alloc_line;
+  logic                            trk_dat_send_valid;
+  trk_dat_send_t                   trk_dat_send;
+  logic                            dat_trk_send_ready;
+  logic                            trk_dat_free_valid;
+  logic            [ DATBUF_W-1:0] trk_dat_free_line;
+  logic                            dat_trk_evt_valid;
+  dat_trk_evt_t                    dat_trk_evt;
+  trk_idx_t                        dat_trk_rid;
+  trk_dat_rhdr_t                   trk_dat_rhdr;
 
   // Memory
-  logic                           trk_axi_ar_valid;
-  trk_axi_ar_t                    trk_axi_ar;
-  logic                           axi_trk_ar_ready;
-  logic                           trk_axi_aw_valid;
-  trk_axi_aw_t                    trk_axi_aw;
-  logic                           axi_trk_aw_ready;
-  logic                           axi_trk_b_valid;
-  axi_trk_b_t                     axi_trk_b;
-  logic                           axi_dat_wq_valid;
-  logic           [ DATBUF_W-1:0] axi_dat_wq_line;
+  logic                            trk_axi_ar_valid;
+  trk_axi_ar_t                     trk_axi_ar;
+  logic                            axi_trk_ar_ready;
+  logic                            trk_axi_aw_valid;
+  trk_axi_aw_t                     trk_axi_aw;
+  logic                            axi_trk_aw_ready;
+  logic                            axi_trk_b_valid;
+  axi_trk_b_t                      axi_trk_b;
+  logic                            axi_dat_wq_valid;
+  logic            [ DATBUF_W-1:0] axi_dat_wq_line;
 
   // Registers and events
-  logic                           csr_req_open;
-  logic           [NUM_CORES-1:0] csr_offline_mask;
-  logic                           csr_dir_victim_enable;
-  logic                           req_csr_accept;
-  logic                           req_csr_retry;
-  logic                           req_csr_err_valid;
-  req_err_log_t                   req_csr_err;
-  logic                           trk_csr_unexp_valid;
-  unexp_log_t                     trk_csr_unexp;
-  logic                           snp_csr_unexp_valid;
-  unexp_log_t                     snp_csr_unexp;
-  logic                           dat_csr_unexp_valid;
-  unexp_log_t                     dat_csr_unexp;
-  logic                           axi_csr_werr_valid;
-  pa_t                            axi_csr_werr_addr;
-  logic           [          1:0] axi_csr_werr_resp;
-  logic                           dir_csr_scrub_done;
-  logic                           dir_csr_ecc_valid;
-  dir_ecc_log_t                   dir_csr_ecc;
-  logic           [      TRK_W:0] trk_csr_active;
+  logic                            csr_req_open;
+  logic            [NUM_CORES-1:0] csr_offline_mask;
+  logic                            csr_dir_victim_enable;
+  logic                            req_csr_accept;
+  logic                            req_csr_retry;
+  logic                            req_csr_err_valid;
+  req_err_log_t                    req_csr_err;
+  logic                            trk_csr_unexp_valid;
+  unexp_log_t                      trk_csr_unexp;
+  logic                            snp_csr_unexp_valid;
+  unexp_log_t                      snp_csr_unexp;
+  logic                            dat_csr_unexp_valid;
+  unexp_log_t                      dat_csr_unexp;
+  logic                            axi_csr_werr_valid;
+  pa_t                             axi_csr_werr_addr;
+  logic            [          1:0] axi_csr_werr_resp;
+  logic                            dir_csr_scrub_done;
+  logic                            dir_csr_ecc_valid;
+  dir_ecc_log_t                    dir_csr_ecc;
+  logic                            dir_csr_vic_hit;
+  logic                            dir_csr_binv_ovf;
+  logic                            dir_csr_binv_other;
+  logic            [      TRK_W:0] trk_csr_active;
 
-  logic                           rsp_in_fire;
+  logic                            rsp_in_fire;
 
   assign rsp_in_fire = rsp_in_valid & rsp_in_ready;
 
@@ -228,57 +237,61 @@ module mhn_top
   // ==========================================================================
 
   mhn_trk u_trk (
-      .clk                (clk),
-      .rst_n              (rst_n_sync),
-      .strap_node_id      (strap_node_id),
-      .req_trk_alloc      (req_trk_alloc),
-      .trk_req_free       (trk_req_free),
-      .req_trk_rsp_valid  (req_trk_rsp_valid),
-      .req_trk_rsp        (req_trk_rsp),
-      .trk_req_rsp_ready  (trk_req_rsp_ready),
-      .rsp_out_valid      (rsp_out_valid),
-      .rsp_out_ready      (rsp_out_ready),
-      .rsp_out_flit       (rsp_out_flit),
-      .rsp_in_valid       (rsp_in_valid),
-      .rsp_in_ready       (rsp_in_ready),
-      .rsp_in_flit        (rsp_in_flit),
-      .trk_dir_req_valid  (trk_dir_req_valid),
-      .trk_dir_req        (trk_dir_req),
-      .dir_trk_req_ready  (dir_trk_req_ready),
-      .trk_dir_kill       (trk_dir_kill),
-      .dir_trk_rsp_valid  (dir_trk_rsp_valid),
-      .dir_trk_rsp        (dir_trk_rsp),
-      .trk_dir_lock       (trk_dir_lock),
-      .trk_snp_job_valid  (trk_snp_job_valid),
-      .trk_snp_job        (trk_snp_job),
-      .snp_trk_job_ready  (snp_trk_job_ready),
-      .snp_trk_free_jobs  (snp_trk_free_jobs),
-      .snp_trk_done_valid (snp_trk_done_valid),
-      .snp_trk_done       (snp_trk_done),
-      .trk_dat_alloc_valid(trk_dat_alloc_valid),
-      .trk_dat_alloc_trk  (trk_dat_alloc_trk),
-      .dat_trk_alloc_ready(dat_trk_alloc_ready),
-      .dat_trk_alloc_line (dat_trk_alloc_line),
-      .trk_dat_send_valid (trk_dat_send_valid),
-      .trk_dat_send       (trk_dat_send),
-      .dat_trk_send_ready (dat_trk_send_ready),
-      .trk_dat_free_valid (trk_dat_free_valid),
-      .trk_dat_free_line  (trk_dat_free_line),
-      .dat_trk_evt_valid  (dat_trk_evt_valid),
-      .dat_trk_evt        (dat_trk_evt),
-      .dat_trk_rid        (dat_trk_rid),
-      .trk_dat_rhdr       (trk_dat_rhdr),
-      .trk_axi_ar_valid   (trk_axi_ar_valid),
-      .trk_axi_ar         (trk_axi_ar),
-      .axi_trk_ar_ready   (axi_trk_ar_ready),
-      .trk_axi_aw_valid   (trk_axi_aw_valid),
-      .trk_axi_aw         (trk_axi_aw),
-      .axi_trk_aw_ready   (axi_trk_aw_ready),
-      .axi_trk_b_valid    (axi_trk_b_valid),
-      .axi_trk_b          (axi_trk_b),
-      .trk_csr_unexp_valid(trk_csr_unexp_valid),
-      .trk_csr_unexp      (trk_csr_unexp),
-      .trk_csr_active     (trk_csr_active)
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .strap_node_id       (strap_node_id),
+      .req_trk_alloc       (req_trk_alloc),
+      .trk_req_free        (trk_req_free),
+      .req_trk_rsp_valid   (req_trk_rsp_valid),
+      .req_trk_rsp         (req_trk_rsp),
+      .trk_req_rsp_ready   (trk_req_rsp_ready),
+      .rsp_out_valid       (rsp_out_valid),
+      .rsp_out_ready       (rsp_out_ready),
+      .rsp_out_flit        (rsp_out_flit),
+      .rsp_in_valid        (rsp_in_valid),
+      .rsp_in_ready        (rsp_in_ready),
+      .rsp_in_flit         (rsp_in_flit),
+      .trk_dir_req_valid   (trk_dir_req_valid),
+      .trk_dir_req         (trk_dir_req),
+      .dir_trk_req_ready   (dir_trk_req_ready),
+      .trk_dir_kill        (trk_dir_kill),
+      .dir_trk_rsp_valid   (dir_trk_rsp_valid),
+      .dir_trk_rsp         (dir_trk_rsp),
+      .trk_dir_lock        (trk_dir_lock),
+      .dir_binv_start_valid(dir_binv_start_valid),
+      .dir_binv_start      (dir_binv_start),
+      .binv_dir_busy       (binv_dir_busy),
+      .binv_dir_pin        (binv_dir_pin),
+      .trk_snp_job_valid   (trk_snp_job_valid),
+      .trk_snp_job         (trk_snp_job),
+      .snp_trk_job_ready   (snp_trk_job_ready),
+      .snp_trk_free_jobs   (snp_trk_free_jobs),
+      .snp_trk_done_valid  (snp_trk_done_valid),
+      .snp_trk_done        (snp_trk_done),
+      .trk_dat_alloc_valid (trk_dat_alloc_valid),
+      .trk_dat_alloc_agent (trk_dat_alloc_agent),
+      .dat_trk_alloc_ready (dat_trk_alloc_ready),
+      .dat_trk_alloc_line  (dat_trk_alloc_line),
+      .trk_dat_send_valid  (trk_dat_send_valid),
+      .trk_dat_send        (trk_dat_send),
+      .dat_trk_send_ready  (dat_trk_send_ready),
+      .trk_dat_free_valid  (trk_dat_free_valid),
+      .trk_dat_free_line   (trk_dat_free_line),
+      .dat_trk_evt_valid   (dat_trk_evt_valid),
+      .dat_trk_evt         (dat_trk_evt),
+      .dat_trk_rid         (dat_trk_rid),
+      .trk_dat_rhdr        (trk_dat_rhdr),
+      .trk_axi_ar_valid    (trk_axi_ar_valid),
+      .trk_axi_ar          (trk_axi_ar),
+      .axi_trk_ar_ready    (axi_trk_ar_ready),
+      .trk_axi_aw_valid    (trk_axi_aw_valid),
+      .trk_axi_aw          (trk_axi_aw),
+      .axi_trk_aw_ready    (axi_trk_aw_ready),
+      .axi_trk_b_valid     (axi_trk_b_valid),
+      .axi_trk_b           (axi_trk_b),
+      .trk_csr_unexp_valid (trk_csr_unexp_valid),
+      .trk_csr_unexp       (trk_csr_unexp),
+      .trk_csr_active      (trk_csr_active)
   );
 
   // ==========================================================================
@@ -295,10 +308,17 @@ module mhn_top
       .dir_trk_rsp_valid    (dir_trk_rsp_valid),
       .dir_trk_rsp          (dir_trk_rsp),
       .trk_dir_lock         (trk_dir_lock),
+      .dir_binv_start_valid (dir_binv_start_valid),
+      .dir_binv_start       (dir_binv_start),
+      .binv_dir_busy        (binv_dir_busy),
+      .binv_dir_pin         (binv_dir_pin),
       .csr_dir_victim_enable(csr_dir_victim_enable),
       .dir_csr_scrub_done   (dir_csr_scrub_done),
       .dir_csr_ecc_valid    (dir_csr_ecc_valid),
-      .dir_csr_ecc          (dir_csr_ecc)
+      .dir_csr_ecc          (dir_csr_ecc),
+      .dir_csr_vic_hit      (dir_csr_vic_hit),
+      .dir_csr_binv_ovf     (dir_csr_binv_ovf),
+      .dir_csr_binv_other   (dir_csr_binv_other)
   );
 
   // ==========================================================================
@@ -354,7 +374,7 @@ module mhn_top
       .m_axi_wstrb        (m_axi_wstrb),
       .m_axi_wlast        (m_axi_wlast),
       .trk_dat_alloc_valid(trk_dat_alloc_valid),
-      .trk_dat_alloc_trk  (trk_dat_alloc_trk),
+      .trk_dat_alloc_agent(trk_dat_alloc_agent),
       .dat_trk_alloc_ready(dat_trk_alloc_ready),
       .dat_trk_alloc_line (dat_trk_alloc_line),
       .trk_dat_send_valid (trk_dat_send_valid),
@@ -460,6 +480,9 @@ module mhn_top
       .dir_csr_scrub_done   (dir_csr_scrub_done),
       .dir_csr_ecc_valid    (dir_csr_ecc_valid),
       .dir_csr_ecc          (dir_csr_ecc),
+      .dir_csr_vic_hit      (dir_csr_vic_hit),
+      .dir_csr_binv_ovf     (dir_csr_binv_ovf),
+      .dir_csr_binv_other   (dir_csr_binv_other),
       .trk_csr_active       (trk_csr_active)
   );
 
