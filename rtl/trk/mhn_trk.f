@@ -3,5 +3,6 @@ rtl/trk/mhn_trk_pkg.sv
 rtl/binv/mhn_binv.sv
 rtl/trk/mhn_trk_entry.sv
 rtl/trk/mhn_trk_lookup.sv
+rtl/trk/mhn_trk_mem.sv
 rtl/trk/mhn_trk_rsp.sv
 rtl/trk/mhn_trk.sv

@@ -171,7 +171,6 @@ module mhn_trk
   trk_flow_t                 dir_flow;
   logic                      dir_done;
   logic                      dir_has_snoop;
-  logic                      fast_ar_valid;
   logic                      fast_ar_accepted;
 
   // ==========================================================================
@@ -575,201 +574,61 @@ module mhn_trk
   end
 
   // ==========================================================================
-  // Buffer lines
+  // Buffer lines and memory
   // ==========================================================================
 
-  logic     [NUM_TRK-1:0] buf_request;
-  logic                   buf_grant_valid;
-  logic     [NUM_TRK-1:0] buf_grant;
-  trk_idx_t               buf_grant_index;
-  logic                   buf_fire;
-
-  // The job at the queue head goes first, because other snoops wait behind it
-  assign buf_request = (|(job_head_here & entry_buf_want)) ? (job_head_here & entry_buf_want) :
-      entry_buf_want;
-
-  mhn_rr_arb #(
-      .N(NUM_TRK)
-  ) u_buf_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (buf_request),
-      .advance    (buf_fire),
-      .grant_valid(buf_grant_valid),
-      .grant      (buf_grant),
-      .grant_index(buf_grant_index)
+  mhn_trk_mem u_mem (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .job_head_here      (job_head_here),
+      .entry_buf_want     (entry_buf_want),
+      .entry_send_want    (entry_send_want),
+      .entry_free_want    (entry_free_want),
+      .entry_ar_want      (entry_ar_want),
+      .entry_aw_want      (entry_aw_want),
+      .entry_buf_line     (entry_buf_line),
+      .entry_src_id       (entry_src_id),
+      .entry_txn_id       (entry_txn_id),
+      .entry_grant        (entry_grant),
+      .entry_data_err     (entry_data_err),
+      .entry_to_buffer    (entry_to_buffer),
+      .entry_want_bresp   (entry_want_bresp),
+      .haz_trk_line       (haz_trk_line),
+      .buf_granted        (buf_granted),
+      .send_accepted      (send_accepted),
+      .free_sent          (free_sent),
+      .ar_accepted        (ar_accepted),
+      .aw_accepted        (aw_accepted),
+      .fast_ar_accepted   (fast_ar_accepted),
+      .dir_done           (dir_done),
+      .dir_flow           (dir_flow),
+      .dir_trk            (dir_trk_rsp.trk),
+      .binv_buf_valid     (binv_buf_valid),
+      .binv_buf_agent     (binv_buf_agent),
+      .binv_buf_ready     (binv_buf_ready),
+      .binv_free_valid    (binv_free_valid),
+      .binv_free_line     (binv_free_line),
+      .binv_free_ready    (binv_free_ready),
+      .binv_aw_valid      (binv_aw_valid),
+      .binv_aw            (binv_aw),
+      .binv_aw_ready      (binv_aw_ready),
+      .trk_dat_alloc_valid(trk_dat_alloc_valid),
+      .trk_dat_alloc_agent(trk_dat_alloc_agent),
+      .dat_trk_alloc_ready(dat_trk_alloc_ready),
+      .trk_dat_send_valid (trk_dat_send_valid),
+      .trk_dat_send       (trk_dat_send),
+      .dat_trk_send_ready (dat_trk_send_ready),
+      .trk_dat_free_valid (trk_dat_free_valid),
+      .trk_dat_free_line  (trk_dat_free_line),
+      .dat_trk_rid        (dat_trk_rid),
+      .trk_dat_rhdr       (trk_dat_rhdr),
+      .trk_axi_ar_valid   (trk_axi_ar_valid),
+      .trk_axi_ar         (trk_axi_ar),
+      .axi_trk_ar_ready   (axi_trk_ar_ready),
+      .trk_axi_aw_valid   (trk_axi_aw_valid),
+      .trk_axi_aw         (trk_axi_aw),
+      .axi_trk_aw_ready   (axi_trk_aw_ready)
   );
-
-  // Slots come next after the job at the queue head
-  logic head_wants_buf;
-  logic take_binv_buf;
-
-  assign head_wants_buf      = |(job_head_here & entry_buf_want);
-  assign take_binv_buf       = binv_buf_valid && !head_wants_buf;
-
-  assign trk_dat_alloc_valid = take_binv_buf || buf_grant_valid;
-  assign trk_dat_alloc_agent = take_binv_buf ? binv_buf_agent : agent_of_trk(buf_grant_index);
-  assign buf_fire            = !take_binv_buf && buf_grant_valid && dat_trk_alloc_ready;
-  assign buf_granted         = buf_fire ? buf_grant : '0;
-  assign binv_buf_ready      = take_binv_buf && dat_trk_alloc_ready;
-
-  // ==========================================================================
-  // CompData from a buffer line
-  // ==========================================================================
-
-  logic                   send_grant_valid;
-  logic     [NUM_TRK-1:0] send_grant;
-  trk_idx_t               send_grant_index;
-  logic                   send_fire;
-
-  mhn_rr_arb #(
-      .N(NUM_TRK)
-  ) u_send_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (entry_send_want),
-      .advance    (send_fire),
-      .grant_valid(send_grant_valid),
-      .grant      (send_grant),
-      .grant_index(send_grant_index)
-  );
-
-  assign trk_dat_send_valid = send_grant_valid;
-  assign send_fire          = send_grant_valid && dat_trk_send_ready;
-  assign send_accepted      = send_fire ? send_grant : '0;
-
-  always_comb begin
-    trk_dat_send.line      = entry_buf_line[send_grant_index];
-    trk_dat_send.tgt_id    = entry_src_id[send_grant_index];
-    trk_dat_send.txn_id    = entry_txn_id[send_grant_index];
-    trk_dat_send.dbid      = dbid_t'(send_grant_index);
-    trk_dat_send.resp      = entry_grant[send_grant_index];
-    trk_dat_send.err       = entry_data_err[send_grant_index];
-    trk_dat_send.free_line = 1'b1;
-  end
-
-  // ==========================================================================
-  // Buffer lines given up unsent
-  // ==========================================================================
-
-  logic                   free_grant_valid;
-  logic     [NUM_TRK-1:0] free_grant;
-  trk_idx_t               free_grant_index;
-  logic                   free_trk_fire;
-
-  mhn_rr_arb #(
-      .N(NUM_TRK)
-  ) u_free_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (entry_free_want),
-      .advance    (free_trk_fire),
-      .grant_valid(free_grant_valid),
-      .grant      (free_grant),
-      .grant_index(free_grant_index)
-  );
-
-  // A slot gives its line up first, which it does once per back-invalidation
-  assign binv_free_ready    = binv_free_valid;
-  assign free_trk_fire      = free_grant_valid && !binv_free_valid;
-  assign trk_dat_free_valid = binv_free_valid || free_grant_valid;
-  assign trk_dat_free_line  = binv_free_valid ? binv_free_line : entry_buf_line[free_grant_index];
-  assign free_sent          = free_trk_fire ? free_grant : '0;
-
-  // R beat headers
-  always_comb begin
-    trk_dat_rhdr.to_buffer = entry_to_buffer[dat_trk_rid];
-    trk_dat_rhdr.line      = entry_buf_line[dat_trk_rid];
-    trk_dat_rhdr.tgt_id    = entry_src_id[dat_trk_rid];
-    trk_dat_rhdr.txn_id    = entry_txn_id[dat_trk_rid];
-    trk_dat_rhdr.resp      = entry_grant[dat_trk_rid];
-  end
-
-  // ==========================================================================
-  // Memory reads
-  // ==========================================================================
-
-  logic                   ar_grant_valid;
-  logic     [NUM_TRK-1:0] ar_grant;
-  trk_idx_t               ar_grant_index;
-  logic                   ar_queued_fire;
-  line_t                  fast_ar_line;
-  line_t                  queued_ar_line;
-
-  // A direct read leaves in D3 so that ARVALID rises in the next cycle; the
-  // trackers that wait for a read go when D3 has none
-  assign fast_ar_valid = dir_done && (dir_flow.mem_read == MRD_DIRECT) && !trk_flow_to_buffer(
-      dir_flow
-  );
-
-  mhn_rr_arb #(
-      .N(NUM_TRK)
-  ) u_ar_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (entry_ar_want),
-      .advance    (ar_queued_fire),
-      .grant_valid(ar_grant_valid),
-      .grant      (ar_grant),
-      .grant_index(ar_grant_index)
-  );
-
-  // Both lines are selected before the late flow decision picks one
-  assign fast_ar_line     = haz_trk_line[dir_trk_rsp.trk];
-  assign queued_ar_line   = haz_trk_line[ar_grant_index];
-  assign trk_axi_ar_valid = fast_ar_valid || ar_grant_valid;
-  assign trk_axi_ar.trk   = fast_ar_valid ? dir_trk_rsp.trk : ar_grant_index;
-  assign trk_axi_ar.line  = fast_ar_valid ? fast_ar_line : queued_ar_line;
-
-  assign fast_ar_accepted = fast_ar_valid && axi_trk_ar_ready;
-  assign ar_queued_fire   = !fast_ar_valid && ar_grant_valid && axi_trk_ar_ready;
-  assign ar_accepted      = ar_queued_fire ? ar_grant : '0;
-
-  // ==========================================================================
-  // Memory writes
-  // ==========================================================================
-
-  logic                   aw_grant_valid;
-  logic     [NUM_TRK-1:0] aw_grant;
-  trk_idx_t               aw_grant_index;
-  logic                   aw_fire;
-
-  mhn_rr_arb #(
-      .N(NUM_TRK)
-  ) u_aw_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (entry_aw_want),
-      .advance    (aw_fire),
-      .grant_valid(aw_grant_valid),
-      .grant      (aw_grant),
-      .grant_index(aw_grant_index)
-  );
-
-  logic        binv_aw_turn;
-  logic        take_binv_aw;
-  trk_axi_aw_t tracker_aw;
-
-  assign tracker_aw.agent      = agent_of_trk(aw_grant_index);
-  assign tracker_aw.line       = haz_trk_line[aw_grant_index];
-  assign tracker_aw.buf_line   = entry_buf_line[aw_grant_index];
-  assign tracker_aw.want_bresp = entry_want_bresp[aw_grant_index];
-
-  // Slots and trackers take turns while both wait
-  assign take_binv_aw          = binv_aw_valid && (!aw_grant_valid || binv_aw_turn);
-  assign trk_axi_aw_valid      = aw_grant_valid || binv_aw_valid;
-  assign trk_axi_aw            = take_binv_aw ? binv_aw : tracker_aw;
-  assign aw_fire               = aw_grant_valid && !take_binv_aw && axi_trk_aw_ready;
-  assign aw_accepted           = aw_fire ? aw_grant : '0;
-  assign binv_aw_ready         = take_binv_aw && axi_trk_aw_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      binv_aw_turn <= 1'b0;
-    end else if (trk_axi_aw_valid && axi_trk_aw_ready) begin
-      binv_aw_turn <= !take_binv_aw;
-    end
-  end
 
   // ==========================================================================
   // RSP out
