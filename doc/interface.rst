@@ -786,12 +786,18 @@ CompData I carrying the old value of the addressed bytes (section 3.6).
 ---------------------
 
 When a line must leave the directory to make room, because its set and the victim directory are
-full or the victim directory is disabled, the slice back-invalidates it. It sends SnpUnique to the
-owner of an EX entry, or SnpInvalidate to all cores of a shared or coarse entry, with ``txn_id`` 64
-plus the slot index (0 to 7). Dirty data from the owner (SnpRespData with ``pass_dirty`` 1) is
-written to memory. The line then has entry INV, and no requester message is sent. Up to 8
-back-invalidations run at once, and requests for the line wait until the back-invalidation has
-completed (section 8.7).
+full or the victim directory is disabled, the slice back-invalidates it. The request that needed
+the room waits, and the location that the back-invalidation frees is kept for that request. The
+slice sends SnpUnique to the owner of an EX entry, or SnpInvalidate to every core of a shared or
+coarse entry, with ``txn_id`` 64 plus the slot index (0 to 7). Dirty data from the owner
+(SnpRespData with ``pass_dirty`` 1) is written to memory, and a write error is logged as in section
+9.3. The line then has entry INV, and no requester message is sent. Up to 8 back-invalidations run
+at once.
+
+A back-invalidation completes when every snoop response is in and the memory write of any dirty
+data is entered. It does not wait for the BRESP, because a later read of the line is held until
+then (section 8.8). Requests for the line wait until the back-invalidation has completed (section
+8.7).
 
 6.9 Completion points
 ---------------------
@@ -993,11 +999,15 @@ different lines are not ordered. Atomics are refused in this release (section 6.
 8.7 Back-invalidation against a new request
 -------------------------------------------
 
-A back-invalidation is started only for a line that no tracker holds. A request to that line
-accepted while the back-invalidation runs waits for it, then makes its update and finds INV. When a
-tracker already holds a line, later requests to it wait in that tracker's order, and never behind a
-back-invalidation slot. A slot can have requests waiting behind it only when no tracker held the
-line when those requests arrived.
+A back-invalidation is started only for a line that no request holds after its directory update.
+A request to that line accepted while the back-invalidation runs waits for it, then makes its
+update and finds INV. A request accepted in the cycle in which the back-invalidation completes does
+not wait for it.
+
+When a request already holds a line, later requests to it wait in that request's order, and never
+behind the back-invalidation. A back-invalidation can have requests waiting behind it only when no
+request held the line when those requests arrived. A request that is waiting for its update when
+the back-invalidation starts makes its update after the back-invalidation has completed.
 
 A core may receive a back-invalidation snoop while one of its own requests for the line is on its
 way. It answers according to its state, and its request is served after the back-invalidation.

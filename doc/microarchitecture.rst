@@ -120,6 +120,58 @@ owner). The slot frees at the CLEARED response. Its line is held in ``mhn_haz`` 
 the CLEARED response. A request that arrives for that line while no tracker holds it is chained
 behind the slot and woken by the CLEARED response.
 
+A slot passes through the phases below. A start whose state is INV goes straight to the clear.
+
+============= =========================================================================================
+Slot phase    Leaves when
+============= =========================================================================================
+BUFFER        A buffer line is granted (EX only, before the snoop)
+JOB           The snoop job is taken by ``mhn_snp``
+SNOOP         ``snp_trk_done`` names the slot. An EX slot with dirty data goes to WRITE, any other
+              EX slot to FREE, a shared or coarse slot to CLEAR.
+WRITE         The write of the line is entered in ``mhn_axi`` (``want_bresp`` low)
+FREE          The buffer line is given up on ``trk_dat_free``
+CLEAR         The clear operation is accepted at the directory port
+CLEARING      The CLEARED response names the slot
+============= =========================================================================================
+
+Slots share the paths of the trackers. Snoop jobs of slots bypass the tracker job queue, so a
+tracker job that waits at the queue head for its buffer line holds up no slot, and the two sources
+take turns at ``trk_snp_job`` while both have a job. Buffer lines go first to the tracker whose job
+is at the queue head, then to slots, then to the other trackers. A slot gives its line up ahead of
+the trackers, and slots and trackers take turns at ``trk_axi_aw``. The lookup budget of section 4
+counts the slot jobs not yet taken by ``mhn_snp`` beside the tracker jobs. A slot starts in the D3
+cycle of the lookup that parks, so its job takes over the place that the lookup held in the budget.
+Clear operations make no snoop job and are not held by the budget.
+
+The table below lists what a tracker does after each result other than DONE.
+
+====================== ========================================================================
+Result                 Tracker
+====================== ========================================================================
+PARK with binv_owner   Waits for the CLEARED response that names it. It holds ``loc`` of that
+                       response as its lock from the next cycle and replays its lookup.
+PARK                   Waits for the next wake event, then replays. A wake event is a CLEARED
+                       response, a tracker lock that is dropped (completion with a valid
+                       location, or a DONE response that moves the lock) or a lock of the
+                       CompAck table that is dropped.
+WAIT                   Waits for the CLEARED response of slot ``slot``, then replays.
+CLEARED                Only to a tracker named as owner, as above.
+====================== ========================================================================
+
+Wake events and CLEARED slots are registered and kept for three more cycles. D3 decides on locks
+that D1 read, and a corrected row adds a D3 cycle, so an event up to four cycles before a PARK or
+WAIT response may not have been seen by the decision. Such a response sends its tracker straight
+back to the port, which can cost a replay but never loses a wake-up. Replays and woken chain
+successors are served round-robin ahead of new lookups, and a clear operation goes ahead of both.
+
+``mhn_haz`` compares an arrival with the tails of the tracker chains, the slots that have no
+successor, and the line of a start in the same cycle. A tracker tail takes the arrival before any
+slot. A slot started in the arrival cycle counts as holding its line. A tracker that completes and
+a slot whose CLEARED response comes in the arrival cycle count as gone, and the arrival becomes
+head. A line therefore never has two chain heads, where a slot counts as head only while it has a
+successor.
+
 ``dir_csr_vic_hit``, ``dir_csr_binv_ovf`` and ``dir_csr_binv_other`` are pulses in D3 for a lookup
 that hits a victim entry, a start on a victim entry, and a start in place.
 
