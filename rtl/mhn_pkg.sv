@@ -950,4 +950,15 @@ package mhn_pkg;
     logic [3:0] opcode;
   } unexp_log_t;
 
+  // ==========================================================================
+  // Atomic ALU
+  // ==========================================================================
+
+  // Operand size as log2 of bytes (REQ size field), and byte offset in a beat
+  localparam int AMO_SIZE_W = 3;
+  localparam int BEAT_OFS_W = $clog2(BE_W);
+
+  typedef logic [AMO_SIZE_W-1:0] amo_size_t;
+  typedef logic [BEAT_OFS_W-1:0] beat_ofs_t;
+
 endpackage

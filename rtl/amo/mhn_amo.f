@@ -1,0 +1,1 @@
+rtl/amo/mhn_amo.sv
