@@ -193,3 +193,96 @@ returns on ``axi_trk_b`` to the agent that entered the write. Otherwise a write 
 then. ``csr_offline_mask`` goes to intake and to the snoop engine. The event ports
 (``*_csr_unexp``, ``req_csr_err``, ``axi_csr_werr``, ``dir_csr_ecc``) are pulses that the registers
 log and turn into interrupt status bits.
+
+8 mhn_amo
+=========
+
+``mhn_amo`` is the atomic ALU. It takes one atomic operation per cycle on one 256-bit beat and
+returns the new beat and the old value two cycles later. It works on the beat of the line whose
+``data_id`` is PA[5], which holds every addressed byte (16 bytes at most, or 32 with the swap value of
+AtomicCompare). Bytes are little-endian, and the new value of each operation is the one given in the
+specification (Malkoha-HN Interface Specification, section 3.1). The unit is not yet instantiated in
+``mhn_top``.
+
+8.1 Ports
+---------
+
+The ports are listed in the table below. Types are declared in ``mhn_pkg``. The addressed bytes are
+the 2^\ ``in_size`` bytes that start at byte ``in_offset`` of the beat.
+
+=================== === ============ ===========================================================
+Port                Dir Type         Meaning
+=================== === ============ ===========================================================
+``clk``             in  logic        Clock.
+``rst_n``           in  logic        Asynchronous reset, active low. Clears the valid pipeline.
+``in_valid``        in  logic        Pulse: an operation enters in this cycle.
+``in_opcode``       in  req_op_e     REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP or
+                                     REQ_ATOMIC_COMPARE.
+``in_size``         in  amo_size_t   REQ ``size``: log2 of the operand bytes. For AtomicCompare
+                                     it is the size of the compare value and of the swap value
+                                     each.
+``in_amo_op``       in  amo_op_e     REQ ``amo_op`` of AtomicStore and AtomicLoad. Ignored for
+                                     AtomicSwap and AtomicCompare.
+``in_offset``       in  beat_ofs_t   PA[4:0], the byte offset of the addressed bytes.
+``in_old_data``     in  [255:0]      Beat PA[5] of the old line.
+``in_operand_data`` in  [255:0]      Beat PA[5] of the operand (NonCopyBackWrData) as received.
+``in_operand_be``   in  [31:0]       ``be`` of that beat. Operand bytes with ``be`` low are read
+                                     as zero.
+``out_valid``       out logic        Pulse, registered: the results of the operation that entered
+                                     two cycles earlier.
+``out_new_data``    out [255:0]      New value in the addressed bytes, ``in_old_data``
+                                     elsewhere. Equal to ``in_old_data`` when an AtomicCompare
+                                     does not match.
+``out_old_data``    out [255:0]      Old value in the addressed bytes, zero elsewhere.
+``out_old_be``      out [31:0]       High on exactly the addressed bytes (2^\ ``in_size`` bytes,
+                                     also for AtomicCompare).
+``out_match``       out logic        High when an AtomicCompare matched. Low for every other
+                                     opcode.
+=================== === ============ ===========================================================
+
+The result ports are defined in the cycle in which ``out_valid`` is high.
+
+8.2 Operation
+-------------
+
+The operation passes the two stages in the table below.
+
+======= ======= =====================================================================================
+Cycle   Stage   Work
+======= ======= =====================================================================================
+t       align   ``in_valid``. Decode and byte mask. CLR, SET, EOR, AtomicSwap and AtomicCompare are
+                done bytewise in place. The addressed value of ADD, SMAX, SMIN, UMAX and UMIN is
+                moved to byte 0 and sign- or zero-extended to 64 bits. Registered at the end of t.
+t+1     compute 64-bit add and 65-bit signed compare. The result and the old value are copied into
+                every aligned slot of the beat and kept in the addressed bytes. Registered at the
+                end of t+1.
+t+2             ``out_valid`` and the results.
+======= ======= =====================================================================================
+
+For AtomicCompare the compare value is the operand in the addressed bytes, and the swap value is the
+operand at byte offset ``in_offset`` XOR 2^\ ``in_size``. The old value is compared with the compare
+value over the addressed bytes, and only on a match is the swap value written into them.
+
+The pipeline accepts an operation in every cycle and has no stall or ready. An operation in flight
+when reset is asserted is lost.
+
+8.3 Use
+-------
+
+The user of ``mhn_amo`` must keep to the rules below.
+
+* ``in_valid`` is raised only for an atomic that passed the field checks of intake. ``in_size`` is 0
+  to 3 for AtomicStore, AtomicLoad and AtomicSwap and 1 to 4 for AtomicCompare, and ``in_offset`` is
+  a multiple of 2^\ ``in_size``.
+* Both results are taken in the cycle in which ``out_valid`` is high. ``out_new_data`` replaces beat
+  PA[5] of the line, and the other beat is written to memory unchanged. The line is written also when
+  ``out_match`` is low.
+* ``out_old_data`` and ``out_old_be`` form the CompData flit whose ``data_id`` is PA[5]. The other
+  flit carries ``be`` all zero.
+
+The bound checker ``mhn_amo_chk`` asserts the first rule, the valid pipeline (``out_valid`` equals
+``in_valid`` two cycles earlier), and these properties of each result: ``out_old_be`` covers the
+addressed bytes, ``out_old_data`` is the old beat under ``out_old_be`` and zero elsewhere,
+``out_new_data`` equals ``in_old_data`` outside ``out_old_be``, ``out_match`` is high only for
+AtomicCompare, and a compare that fails leaves the beat unchanged. It is not in the top-level checker
+list while the unit is not instantiated.
