@@ -316,6 +316,7 @@ module tb_mhn_amo;
   int        results_dropped;
   bit        last_issued;
   bit        last_out_valid;
+  bit        short_reset;
 
   // Coverage counters, each must be nonzero at the end
   int        cover_operation         [       4] [NumAmoOps] [NumSizes];
@@ -327,6 +328,7 @@ module tb_mhn_amo;
   int        cover_holes;
   int        cover_reset_full;
   int        cover_first_after_reset;
+  int        cover_short_reset;
 
   function automatic int opcode_index(req_op_e opcode);
     return int'(opcode) - int'(REQ_ATOMIC_STORE);
@@ -431,9 +433,9 @@ module tb_mhn_amo;
   endtask
 
   // Reset asserted between edges in either clock phase. Every operation in flight is lost,
-  // the one at the outputs included when reset falls in the high phase. The pulse always holds
-  // a rising edge, as a synchronized reset does, because the bound checker counts latency in
-  // sampled cycles and cannot see a pulse between two edges.
+  // the one at the outputs included when reset falls in the high phase. A pulse holds at least
+  // one rising edge unless +short_reset is given, because the latency assertion of the bound
+  // checker samples reset only at edges and fails after a pulse that no edge sees.
   task automatic pulse_reset(bit high_phase, int hold_cycles);
     if (high_phase) @(posedge clk);
     else @(negedge clk);
@@ -444,7 +446,8 @@ module tb_mhn_amo;
     in_valid = 1'b0;
     expected.delete();
     last_issued = 1'b0;
-    repeat (hold_cycles) @(posedge clk);
+    if (short_reset && high_phase && hold_cycles == 1) cover_short_reset++;
+    else repeat (hold_cycles) @(posedge clk);
     @(negedge clk);
     #2 rst_n = 1'b1;
   endtask
@@ -858,6 +861,7 @@ module tb_mhn_amo;
     if (cover_holes == 0) fail("not covered: operand be with holes");
     if (cover_reset_full == 0) fail("not covered: reset with two operations in flight");
     if (cover_first_after_reset == 0) fail("not covered: issue right after reset");
+    if (short_reset && cover_short_reset == 0) fail("not covered: reset pulse between edges");
   endfunction
 
   initial begin
@@ -876,6 +880,8 @@ module tb_mhn_amo;
     cover_holes             = 0;
     cover_reset_full        = 0;
     cover_first_after_reset = 0;
+    cover_short_reset       = 0;
+    short_reset             = $test$plusargs("short_reset");
     in_valid                = 1'b0;
     rst_n                   = 1'b0;
     load_literals();
@@ -904,6 +910,14 @@ module tb_mhn_amo;
     check_coverage();
     $display("%0d operations issued, %0d results checked, %0d dropped by reset, %0d cycles",
              issued, checked, results_dropped, cycle);
+    for (int size = 1; size <= 4; size++) begin
+      $display("compare at %0d bytes: %0d matches, %0d mismatches", 1 << size,
+               cover_compare[size][1], cover_compare[size][0]);
+    end
+    $display("back-to-back issues %0d, results %0d, issues after a gap %0d, be with holes %0d",
+             cover_back_to_back, cover_back_to_back_out, cover_gap, cover_holes);
+    $display("resets with two in flight %0d, issues at release %0d, pulses between edges %0d",
+             cover_reset_full, cover_first_after_reset, cover_short_reset);
     if (checked + results_dropped != issued) begin
       fail($sformatf("%0d issued, %0d checked and %0d dropped", issued, checked, results_dropped));
     end
