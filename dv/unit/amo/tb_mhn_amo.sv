@@ -318,7 +318,7 @@ module tb_mhn_amo;
   bit        last_out_valid;
   bit        short_reset;
 
-  // Coverage counters, each must be nonzero at the end
+  // Coverage counters, checked at the end
   int        cover_operation         [       4] [NumAmoOps] [NumSizes];
   int        cover_offset            [NumSizes] [     BE_W];
   int        cover_compare           [NumSizes] [        2];
