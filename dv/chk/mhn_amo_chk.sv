@@ -114,12 +114,21 @@ module mhn_amo_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(out_valid));
   a_out_valid_low_after_reset :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$past(rst_n) |-> !out_valid);
+  // A reset pulse can fall between two edges, so the latency check restarts
+  // from a count that the reset clears at once
+  logic [1:0] edges_since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_since_reset <= '0;
+    end else if (edges_since_reset != 2'(Latency)) begin
+      edges_since_reset <= edges_since_reset + 2'd1;
+    end
+  end
+
   a_out_latency :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
-      rst_n
-  ) && $past(
-      rst_n, Latency
-  ) |-> out_valid == $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (edges_since_reset == 2'(Latency)) |-> out_valid == $past(
       in_valid, Latency
   ));
 
