@@ -103,7 +103,7 @@ Stage Work
 ===== ============================================================================================
 D1    The line is compared with every entry that is not free, and the match is registered. Entry
       locks are built from every element of ``trk_dir_lock`` with ``in_vic`` set, whatever its
-      set, except the operation's own tracker.
+      set, except that of a lookup's own tracker.
 D2    An entry that the commit of the previous cycle wrote with another line is dropped from the
       match, and the state of the matched entry is read again. The lowest free unlocked entry,
       the lowest valid unlocked entry of the set (refill) and the PLRU valid unlocked entry

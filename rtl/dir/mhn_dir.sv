@@ -202,11 +202,13 @@ module mhn_dir
   // not tied to the set, and the claim register below covers the one added
   // by the operation in D3.
   always_comb begin
+    logic own_lock;
     locked_ways_d1    = '0;
     locked_entries_d1 = '0;
     for (int index = 0; index < NUM_LOCK; index++) begin
-      if (trk_dir_lock[index].loc.valid &&
-          !((index < NUM_TRK) && (trk_idx_t'(index) == op_d1.trk))) begin
+      own_lock = (op_d1.op != DIR_OP_CLEAR) && (index < NUM_TRK) &&
+          (trk_idx_t'(index) == op_d1.trk);
+      if (trk_dir_lock[index].loc.valid && !own_lock) begin
         if (trk_dir_lock[index].loc.in_vic) begin
           locked_entries_d1[trk_dir_lock[index].loc.index[VIC_W-1:0]] = 1'b1;
         end else if (trk_dir_lock[index].set == set_d1) begin
