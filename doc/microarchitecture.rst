@@ -108,7 +108,8 @@ D2    An entry that the commit of the previous cycle wrote with another line is 
       match, and the state of the matched entry is read again. The lowest free unlocked entry,
       the lowest valid unlocked entry of the set (refill) and the PLRU valid unlocked entry
       (back-invalidation target) are chosen and registered. The target walk also leaves out the
-      entry that holds the line of the operation then in D0, which will be in D1 at the decision.
+      entry that holds the line of the operation behind, which is in D0 then (in D1 on a second
+      pass) and will still be in the pipeline at the decision.
 D3    The decision writes at most one entry and touches the victim PLRU, at the end of the cycle.
 ===== ============================================================================================
 

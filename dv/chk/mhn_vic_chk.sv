@@ -12,6 +12,8 @@ module mhn_vic_chk
     input vic_commit_t                 commit,
     input logic                        valid_d1,
     input dir_stage_op_t               op_d1,
+    input logic                        valid_d2,
+    input dir_stage_op_t               op_d2,
     input logic                        valid_d3,
     input dir_stage_op_t               op_d3,
     input logic                        row_write_d3,
@@ -112,10 +114,11 @@ module mhn_vic_chk
       drains |-> (old_entry.vstate == VIC_VALID) && !locked_by_other && commit.keep_line &&
       (commit.entry.line == old_entry.line));
 
-  // The operation in D1 has matched the line, so it counts as a lock
+  // An operation behind, in D1 or held in D2, counts as a lock on its line
   a_drain_not_matched :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      drains |-> !(valid_d1 && (old_entry.line == op_d1.line)));
+      drains |-> !(valid_d1 && (old_entry.line == op_d1.line)) &&
+      !(valid_d2 && (old_entry.line == op_d2.line)));
 
   a_free_not_locked_valid :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -215,6 +218,8 @@ bind mhn_dir mhn_vic_chk u_mhn_vic_chk (
     .commit        (vic_commit),
     .valid_d1      (valid_d1),
     .op_d1         (op_d1),
+    .valid_d2      (valid_d2),
+    .op_d2         (op_d2),
     .valid_d3      (valid_d3),
     .op_d3         (op_d3),
     .row_write_d3  (row_write_d3),

@@ -173,13 +173,15 @@ module mhn_vic
     ) == set_d2);
   end
 
-  // The operation behind, now in D0, will be in D1 when this one decides,
-  // so an entry that holds its line counts as locked for the target
+  // The operation behind will be in D1 or D2 when this one decides, so an
+  // entry that holds its line counts as locked for the target. It is in D0
+  // now, or in D1 when this one is on its second pass.
   logic [NUM_VIC-1:0] behind_entries;
 
   for (genvar index = 0; index < NUM_VIC; index++) begin : gen_behind
-    assign behind_entries[index] = behind_valid_d0 && !free_entries[index] &&
-        (entry_q[index].line == line_d0);
+    assign behind_entries[index] = (behind_valid_d0 && !free_entries[index] &&
+                                    (entry_q[index].line == line_d0)) ||
+        (valid_d1 && match_d1[index]);
   end
 
   assign open_entries     = free_entries & ~locked_entries_d2;
