@@ -3,4 +3,5 @@ rtl/mhn_pkg.sv
 -f rtl/dir/mhn_dir.f
 dv/chk/mhn_sp_ram_chk.sv
 dv/chk/mhn_dir_chk.sv
+dv/chk/mhn_vic_chk.sv
 dv/unit/dir/tb_mhn_dir.sv

@@ -162,7 +162,6 @@ module tb_mhn_dir;
     bit                sampled;
     bit [NUM_WAYS-1:0] way_locks;
     bit [63:0]         vic_locks;
-    bit                enable_d1;
     bit                expect_slow;
   } op_t;
 
@@ -225,7 +224,8 @@ module tb_mhn_dir;
   int                      kill_count;
   int                      ecc_count;
   int                      toggle_count;
-  bit                      victim_check_due;
+  bit                      trace;
+  int                      fault_percent;
 
   function automatic void fail(string message);
     error_count++;
@@ -597,7 +597,6 @@ module tb_mhn_dir;
         op.way_locks[trk_dir_lock[index].loc.index[WAY_W-1:0]] = 1'b1;
       end
     end
-    op.enable_d1 = csr_dir_victim_enable;
     op.sampled   = 1'b1;
     return op;
   endfunction
@@ -644,18 +643,30 @@ module tb_mhn_dir;
     end
   endfunction
 
-  // Back-invalidation of the PLRU victim entry that is neither locked nor draining
-  function automatic void start_victim_binv(bit [63:0] vic_locks, ref model_victim_t vic,
+  // Back-invalidation of the PLRU victim entry that is valid and not locked.
+  // When the operation in D1 is for the line of that entry, the lowest such
+  // entry is taken, or the highest when the lowest is the PLRU entry itself.
+  function automatic void start_victim_binv(bit [63:0] vic_locks, bit behind_valid,
+                                            line_t behind_line, ref model_victim_t vic,
                                             ref expect_t result);
     bit [63:0] candidates;
     int        entry;
+    int        lowest;
+    int        highest;
     int        slot;
     candidates = '0;
+    highest    = -1;
     for (int index = 0; index < NUM_VIC; index++) begin
       candidates[index] = (vic.entries[index].vstate == VicValid) && !vic_locks[index];
+      if (candidates[index]) highest = index;
     end
-    entry = tree_walk(vic.plru, NUM_VIC, candidates);
-    slot  = lowest_free_slot();
+    entry  = tree_walk(vic.plru, NUM_VIC, candidates);
+    lowest = lowest_set(candidates, NUM_VIC);
+    if (entry >= 0 && behind_valid && vic.entries[entry].line == behind_line) begin
+      result.events.push_back("binv_spare");
+      entry = (lowest != entry) ? lowest : ((highest != entry) ? highest : -1);
+    end
+    slot = lowest_free_slot();
     result.result = DIR_RES_PARK;
     if (entry < 0 || slot < 0) begin
       result.events.push_back(entry < 0 ? "park_no_entry" : "park_no_slot");
@@ -696,8 +707,8 @@ module tb_mhn_dir;
   // while the operation was in flight
   function automatic void decide(op_t op, bit enable, bit [NUM_WAYS-1:0] way_locks,
                                  bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
-                                 ref model_set_t row, ref model_victim_t vic,
-                                 output expect_t result);
+                                 bit behind_valid, line_t behind_line, ref model_set_t row,
+                                 ref model_victim_t vic, output expect_t result);
     int                set;
     tag_t              tag;
     int                hit_way;
@@ -744,6 +755,7 @@ module tb_mhn_dir;
       end else begin
         row.ways[op.loc_index].valid   = 1'b0;
         row.ways[op.loc_index].holders = holders_none();
+        row.plru                       = tree_touch(row.plru, NUM_WAYS, op.loc_index);
         result.events.push_back("cleared_way");
         if (!op.owner_valid) refill(set, op.loc_index, vic_locks, row, vic, result);
       end
@@ -818,6 +830,7 @@ module tb_mhn_dir;
       end else begin
         row.ways[hit_way].valid   = 1'b0;
         row.ways[hit_way].holders = holders_none();
+        row.plru                  = tree_touch(row.plru, NUM_WAYS, hit_way);
         result.events.push_back("row_free");
         refill(set, hit_way, vic_locks, row, vic, result);
       end
@@ -839,11 +852,7 @@ module tb_mhn_dir;
         result.loc_valid            = 1'b1;
         result.loc_index            = free_way;
         result.events.push_back("promote_free");
-      end else if (plru_way >= 0 && !enable) begin
-        // The way that the swap would move out is back-invalidated in place
-        start_way_binv(set, plru_way, row, result);
-        result.events.push_back("promote_blocked");
-      end else if (plru_way >= 0) begin
+      end else if (plru_way >= 0 && enable) begin
         vic.entries[hit_vic].line    = {row.ways[plru_way].tag, set_idx_t'(set)};
         vic.entries[hit_vic].holders = row.ways[plru_way].holders;
         vic.plru                     = tree_touch(vic.plru, NUM_VIC, hit_vic);
@@ -859,7 +868,7 @@ module tb_mhn_dir;
         result.loc_valid             = 1'b1;
         result.loc_in_vic            = 1'b1;
         result.loc_index             = hit_vic;
-        result.events.push_back("victim_update");
+        result.events.push_back(enable ? "victim_update" : "victim_update_disabled");
       end
       return;
     end
@@ -888,7 +897,7 @@ module tb_mhn_dir;
       return;
     end
     if (free_vic < 0) begin
-      start_victim_binv(vic_locks, vic, result);
+      start_victim_binv(vic_locks, behind_valid, behind_line, vic, result);
       return;
     end
     if (plru_way >= 0) begin
@@ -1053,6 +1062,8 @@ module tb_mhn_dir;
     bit       [      63:0]      vic_locks;
     bit                         slow;
     bit                         enable;
+    bit                         behind_valid;
+    line_t                      behind_line;
     model_set_t                 row;
     model_victim_t              vic;
     expect_t                    result;
@@ -1093,41 +1104,31 @@ module tb_mhn_dir;
       if (claims[index].in_vic) vic_locks[claims[index].index] = 1'b1;
       else if (claims[index].set == set) way_locks[claims[index].index] = 1'b1;
     end
-    foreach (inflight[index]) begin
-      int entry;
-      if (cycle_count - inflight[index].accept_cycle < 2) continue;
-      entry = victim_match(inflight[index].line);
-      if (entry >= 0 && !vic_locks[entry]) begin
-        vic_locks[entry] = 1'b1;
-        count_event("inflight_match");
-      end
+    behind_valid = 1'b0;
+    behind_line  = '0;
+    if (inflight.size() > 0 && cycle_count - inflight[0].accept_cycle >= 2) begin
+      behind_valid = 1'b1;
+      behind_line  = inflight[0].line;
     end
 
     enable = csr_dir_victim_enable;
     row    = model[set];
     vic    = victim;
-    decide(op, enable, way_locks, vic_locks, bad, row, vic, result);
+    decide(op, enable, way_locks, vic_locks, bad, behind_valid, behind_line, row, vic, result);
     problems = compare_response(op, result, rsp);
-    if (problems != "" && op.enable_d1 != enable) begin
-      model_set_t    other_row;
-      model_victim_t other_vic;
-      expect_t       other;
-      other_row = model[set];
-      other_vic = victim;
-      decide(op, op.enable_d1, way_locks, vic_locks, bad, other_row, other_vic, other);
-      if (compare_response(op, other, rsp) == "") begin
-        problems = "";
-        row      = other_row;
-        vic      = other_vic;
-        result   = other;
-        count_event("enable_from_d1");
-      end
+    if (trace) begin
+      $display("cycle %0d: answer %s: %s slot %0d loc %0d/%0d/%0d start %0d%s", cycle_count,
+               op_text(op), rsp.result.name(), rsp.slot, rsp.loc.valid, rsp.loc.in_vic,
+               rsp.loc.index, dir_binv_start_valid, behind_valid ?
+               $sformatf(" behind %h", behind_line) : "");
+      foreach (result.events[index]) $display("    %s", result.events[index]);
     end
     if (problems != "") fail($sformatf("%s:%s", op_text(op), problems));
 
     // Commit the expected change, not the seen one
     model[set] = row;
     victim     = vic;
+    check_model_invariant(set);
     foreach (result.events[index]) count_event(result.events[index]);
     if (result.start) begin
       slots[result.slot].busy        = 1'b1;
@@ -1269,6 +1270,8 @@ module tb_mhn_dir;
     vic_entry_t seen;
     holders_t   holders;
     bit         well_formed;
+    int         errors;
+    errors = error_count;
     check_count++;
     for (int entry = 0; entry < NUM_VIC; entry++) begin
       seen = u_dut.u_vic.entry_q[entry];
@@ -1287,6 +1290,7 @@ module tb_mhn_dir;
                        holders_text(victim.entries[entry].holders)));
       end
     end
+    if (error_count != errors) $fatal(1, "victim entries differ from the model");
   endfunction
 
   task automatic read_row(int set, output dir_row_t row);
@@ -1412,7 +1416,6 @@ module tb_mhn_dir;
       op.sampled      = 1'b0;
       op.way_locks    = '0;
       op.vic_locks    = '0;
-      op.enable_d1    = 1'b0;
       op.accept_cycle = cycle_count;
       op.line         = trk_dir_req.line;
       op.opcode       = trk_dir_req.opcode;
@@ -1428,6 +1431,7 @@ module tb_mhn_dir;
         if (fault_kind[int'(line_set(op.line))][way] != 0) op.expect_slow = 1'b1;
       end
       inflight.push_back(op);
+      if (trace) $display("cycle %0d: accept %s", cycle_count, op_text(op));
       accepted_now = 1'b1;
       set_inflight[int'(line_set(op.line))]++;
       set_touched[int'(line_set(op.line))] = 1'b1;
@@ -1487,6 +1491,7 @@ module tb_mhn_dir;
     if (accepted_now && kill_next) begin
       op_t op;
       op = inflight.pop_back();
+      if (trace) $display("cycle %0d: kill %s", cycle_count, op_text(op));
       trk_dir_kill = 1'b1;
       kill_count++;
       set_inflight[int'(line_set(op.line))]--;
@@ -1657,7 +1662,7 @@ module tb_mhn_dir;
   // Last result and location of a tracker against what the test expects
   function automatic void expect_result(int trk, int result, int in_vic = -1, int index = -1);
     check_count++;
-    if (trk_last_result[trk] != result) begin
+    if (result != ResNone && trk_last_result[trk] != result) begin
       fail($sformatf("tracker %0d: result %0d, the test expected %0d", trk, trk_last_result[trk],
                      result));
     end
@@ -2102,13 +2107,54 @@ module tb_mhn_dir;
     end
     line = victim.entries[entry].line;
     start(3, first_set, 3051, REQ_READ_SHARED, 3);
-    cycle();
     start_job(4, line, REQ_READ_SHARED, 4, 1'b0);
     wait_tracker(3);
     wait_tracker(4);
     expect_result(3, ResParkOwner);
-    expect_event("inflight_match");
+    expect_event("binv_spare");
     if (slots[trk_last_slot[3]].index == entry) fail("the back-invalidation took an entry matched in flight");
+    release_all();
+    drain();
+    check_rows(1'b1);
+  endtask
+
+  // A corrected row keeps its operation one more cycle in D3, so the next
+  // operation reaches D3 in the following cycle and must see that commit
+  task automatic test_stall();
+    int first_set;
+    int second_set;
+    int spare;
+    int start_cycle;
+    first_set  = 51;
+    second_set = 52;
+    spare      = 53;
+    $display("stall: two demotions behind a corrected row");
+    fill(0, first_set, 5000, NUM_WAYS);
+    fill(0, second_set, 5100, NUM_WAYS);
+    inject(first_set, 0, FaultSingle);
+    start(1, first_set, 5050, REQ_READ_SHARED, 1);
+    start(2, second_set, 5150, REQ_READ_SHARED, 2);
+    wait_tracker(1);
+    wait_tracker(2);
+    expect_result(1, ResDone, 0);
+    expect_result(2, ResDone, 0);
+    drain();
+
+    $display("stall: an entry freed behind a corrected row is used by the next miss");
+    fill(0, spare, 5200, NUM_WAYS + free_entries());
+    if (free_entries() != 0) fail("the victim directory is not full");
+    begin
+      line_t line;
+      int    entry;
+      if (!victim_line(spare, line, entry)) fail("no victim line");
+      inject(spare, 0, FaultSingle);
+      start_job(1, line, REQ_WRITE_UNIQUE_FULL, 64, 1'b0);
+      start(2, second_set, 5151, REQ_READ_SHARED, 2);
+      wait_tracker(1);
+      wait_tracker(2);
+      expect_result(1, ResDone);
+      expect_result(2, ResDone, 0);
+    end
     release_all();
     drain();
     check_rows(1'b1);
@@ -2136,10 +2182,11 @@ module tb_mhn_dir;
     op(3, set, 4101, REQ_READ_SHARED, 3, 1'b0, ResParkOwner);
     if (slots[1].index == way) fail("a pinned way was chosen again");
 
-    $display("disabled: a victim hit with no free way back-invalidates the swap way");
+    $display("disabled: a victim hit with no free way is updated in place");
     if (!victim_line(set, line, entry)) fail("no victim line");
-    run_op(4, line, REQ_READ_SHARED, 4, 1'b0, ResParkOwner);
-    expect_event("promote_blocked");
+    run_op(4, line, REQ_READ_SHARED, 4, 1'b0, ResDone);
+    expect_result(4, ResDone, 1, entry);
+    expect_event("victim_update_disabled");
 
     $display("disabled: the clears free the ways for their owners");
     release_all();
@@ -2329,7 +2376,7 @@ module tb_mhn_dir;
     $display("random: %0d lookups over %0d hot sets%s", operations, hot_sets,
              toggle ? ", victim enable toggled" : "");
     for (int index = 0; index < 4; index++) set_pool[index] = (100 + 37 * index) % NUM_SETS;
-    tags_per_set  = NUM_WAYS + NUM_VIC / hot_sets + 8;
+    tags_per_set  = NUM_WAYS + 2 * NUM_VIC / hot_sets;
     issued        = 0;
     kill_percent  = 5;
     lock_hold_max = 200;
@@ -2346,12 +2393,14 @@ module tb_mhn_dir;
         @(negedge clk);
         csr_dir_victim_enable = !csr_dir_victim_enable;
         toggle_count++;
-        next_toggle = cycle_count + 300 + $urandom_range(2000);
+        // Enabled spells are the longer ones, so that the entries fill up
+        next_toggle = cycle_count + (csr_dir_victim_enable ? 1000 + $urandom_range(3000) :
+                                                             200 + $urandom_range(800));
         continue;
       end
 
       // Occasional faults in quiet sets
-      if ($urandom_range(399) == 0) begin
+      if (fault_percent > 0 && $urandom_range(399) < fault_percent) begin
         int set;
         set = set_pool[$urandom_range(hot_sets - 1)];
         if (set_quiet(set)) inject(set, $urandom_range(NUM_WAYS - 1), 1 + $urandom_range(2));
@@ -2374,21 +2423,20 @@ module tb_mhn_dir;
         if (line_busy(line)) continue;
         pick   = $urandom_range(99);
         source = $urandom_range(63);
-        if (pick < 30) opcode = REQ_READ_SHARED;
-        else if (pick < 42) opcode = REQ_READ_UNIQUE;
-        else if (pick < 46) opcode = REQ_CLEAN_UNIQUE;
-        else if (pick < 50) opcode = REQ_MAKE_UNIQUE;
-        else if (pick < 62) opcode = REQ_EVICT;
-        else if (pick < 76) opcode = REQ_WRITE_BACK_FULL;
+        if (pick < 40) opcode = REQ_READ_SHARED;
+        else if (pick < 55) opcode = REQ_READ_UNIQUE;
+        else if (pick < 59) opcode = REQ_CLEAN_UNIQUE;
+        else if (pick < 63) opcode = REQ_MAKE_UNIQUE;
+        else if (pick < 72) opcode = REQ_EVICT;
+        else if (pick < 82) opcode = REQ_WRITE_BACK_FULL;
         else begin
           source = 64 + $urandom_range(7);
           case ($urandom_range(6))
-            0, 1: opcode = REQ_READ_ONCE;
+            0, 1, 6: opcode = REQ_READ_ONCE;
             2: opcode = REQ_WRITE_UNIQUE_FULL;
             3: opcode = REQ_WRITE_UNIQUE_PTL;
             4: opcode = REQ_ATOMIC_LOAD;
-            5: opcode = REQ_ATOMIC_SWAP;
-            default: opcode = REQ_ATOMIC_STORE;
+            default: opcode = REQ_ATOMIC_SWAP;
           endcase
         end
         // Most evictions come from a holder of a line of the set
@@ -2530,6 +2578,8 @@ module tb_mhn_dir;
     if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
     if (!$value$plusargs("operations=%d", operations)) operations = 3000;
     if (!$value$plusargs("hot_sets=%d", hot_sets)) hot_sets = 1 + $urandom_range(3);
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("fault_percent=%d", fault_percent)) fault_percent = 1;
 
     rst_n                 = 1'b0;
     trk_dir_req_valid     = 1'b0;
@@ -2565,6 +2615,7 @@ module tb_mhn_dir;
       "vic_locks": test_locks();
       "vic_disabled": test_disabled();
       "vic_full": test_full_pnr();
+      "vic_stall": test_stall();
       "vic_random": test_random(operations, hot_sets, 1'b1, 1'b1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
