@@ -13,7 +13,6 @@ module tb_mhn_dir;
   localparam int ClockHalf = 5;
   localparam int WatchdogCycles = 3000;
   localparam int FastLatency = 4;
-  localparam int SlowLatency = 5;
   localparam int CodedW = ENTRY_W;
   localparam int HammingW = ECC_W - 1;
   localparam int RowCheckDelay = 4;
@@ -163,6 +162,7 @@ module tb_mhn_dir;
     bit [NUM_WAYS-1:0] way_locks;
     bit [63:0]         vic_locks;
     bit                expect_slow;
+    bit                enable_seen[2];
   } op_t;
 
   // Location that an answered operation holds before its lock is visible
@@ -191,7 +191,6 @@ module tb_mhn_dir;
     int       start_index;
     line_t    start_line;
     holders_t start_holders;
-    int       cleared_slot;
     bit       vic_matched;
     string    events[$];
   } expect_t;
@@ -226,6 +225,7 @@ module tb_mhn_dir;
   int                      toggle_count;
   bit                      trace;
   int                      fault_percent;
+  int                      last_answer_cycle;
 
   function automatic void fail(string message);
     error_count++;
@@ -621,7 +621,6 @@ module tb_mhn_dir;
     result.start_index    = 0;
     result.start_line     = '0;
     result.start_holders  = holders_none();
-    result.cleared_slot   = -1;
     result.vic_matched    = 1'b0;
     result.events.delete();
   endfunction
@@ -644,29 +643,20 @@ module tb_mhn_dir;
   endfunction
 
   // Back-invalidation of the PLRU victim entry that is valid and not locked.
-  // When the operation in D1 is for the line of that entry, the lowest such
-  // entry is taken, or the highest when the lowest is the PLRU entry itself.
-  function automatic void start_victim_binv(bit [63:0] vic_locks, bit behind_valid,
-                                            line_t behind_line, ref model_victim_t vic,
-                                            ref expect_t result);
+  // Entries matched by operations in flight count as locked for this walk.
+  function automatic void start_victim_binv(bit [63:0] vic_locks, bit [63:0] inflight_locks,
+                                            ref model_victim_t vic, ref expect_t result);
     bit [63:0] candidates;
     int        entry;
-    int        lowest;
-    int        highest;
     int        slot;
     candidates = '0;
-    highest    = -1;
     for (int index = 0; index < NUM_VIC; index++) begin
       candidates[index] = (vic.entries[index].vstate == VicValid) && !vic_locks[index];
-      if (candidates[index]) highest = index;
     end
-    entry  = tree_walk(vic.plru, NUM_VIC, candidates);
-    lowest = lowest_set(candidates, NUM_VIC);
-    if (entry >= 0 && behind_valid && vic.entries[entry].line == behind_line) begin
-      result.events.push_back("binv_spare");
-      entry = (lowest != entry) ? lowest : ((highest != entry) ? highest : -1);
-    end
-    slot = lowest_free_slot();
+    if ((candidates & inflight_locks) != '0) result.events.push_back("inflight_lock");
+    candidates = candidates & ~inflight_locks;
+    entry = tree_walk(vic.plru, NUM_VIC, candidates);
+    slot  = lowest_free_slot();
     result.result = DIR_RES_PARK;
     if (entry < 0 || slot < 0) begin
       result.events.push_back(entry < 0 ? "park_no_entry" : "park_no_slot");
@@ -707,7 +697,7 @@ module tb_mhn_dir;
   // while the operation was in flight
   function automatic void decide(op_t op, bit enable, bit [NUM_WAYS-1:0] way_locks,
                                  bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
-                                 bit behind_valid, line_t behind_line, ref model_set_t row,
+                                 bit [63:0] inflight_locks, ref model_set_t row,
                                  ref model_victim_t vic, output expect_t result);
     int                set;
     tag_t              tag;
@@ -748,14 +738,12 @@ module tb_mhn_dir;
       result.loc_valid    = 1'b1;
       result.loc_in_vic   = op.loc_in_vic;
       result.loc_index    = op.loc_index;
-      result.cleared_slot = op.slot;
       if (op.loc_in_vic) begin
         vic.entries[op.loc_index].vstate = VicFree;
         result.events.push_back("cleared_victim");
       end else begin
         row.ways[op.loc_index].valid   = 1'b0;
         row.ways[op.loc_index].holders = holders_none();
-        row.plru                       = tree_touch(row.plru, NUM_WAYS, op.loc_index);
         result.events.push_back("cleared_way");
         if (!op.owner_valid) refill(set, op.loc_index, vic_locks, row, vic, result);
       end
@@ -830,7 +818,6 @@ module tb_mhn_dir;
       end else begin
         row.ways[hit_way].valid   = 1'b0;
         row.ways[hit_way].holders = holders_none();
-        row.plru                  = tree_touch(row.plru, NUM_WAYS, hit_way);
         result.events.push_back("row_free");
         refill(set, hit_way, vic_locks, row, vic, result);
       end
@@ -852,7 +839,11 @@ module tb_mhn_dir;
         result.loc_valid            = 1'b1;
         result.loc_index            = free_way;
         result.events.push_back("promote_free");
-      end else if (plru_way >= 0 && enable) begin
+      end else if (plru_way >= 0 && !enable) begin
+        // The way that a swap would move out is back-invalidated in place
+        start_way_binv(set, plru_way, row, result);
+        result.events.push_back("promote_blocked");
+      end else if (plru_way >= 0) begin
         vic.entries[hit_vic].line    = {row.ways[plru_way].tag, set_idx_t'(set)};
         vic.entries[hit_vic].holders = row.ways[plru_way].holders;
         vic.plru                     = tree_touch(vic.plru, NUM_VIC, hit_vic);
@@ -868,7 +859,7 @@ module tb_mhn_dir;
         result.loc_valid             = 1'b1;
         result.loc_in_vic            = 1'b1;
         result.loc_index             = hit_vic;
-        result.events.push_back(enable ? "victim_update" : "victim_update_disabled");
+        result.events.push_back("victim_update");
       end
       return;
     end
@@ -897,7 +888,7 @@ module tb_mhn_dir;
       return;
     end
     if (free_vic < 0) begin
-      start_victim_binv(vic_locks, behind_valid, behind_line, vic, result);
+      start_victim_binv(vic_locks, inflight_locks, vic, result);
       return;
     end
     if (plru_way >= 0) begin
@@ -1062,8 +1053,8 @@ module tb_mhn_dir;
     bit       [      63:0]      vic_locks;
     bit                         slow;
     bit                         enable;
-    bit                         behind_valid;
-    line_t                      behind_line;
+    bit       [      63:0]      inflight_locks;
+    int                         expected_cycle;
     model_set_t                 row;
     model_victim_t              vic;
     expect_t                    result;
@@ -1087,11 +1078,19 @@ module tb_mhn_dir;
         bad[way] = 1'b1;
       end
     end
-    latency = cycle_count - op.accept_cycle;
-    if (latency != (slow ? SlowLatency : FastLatency)) begin
-      fail($sformatf("%s answered after %0d cycles, expected %0d", op_text(op), latency,
-                     slow ? SlowLatency : FastLatency));
+    // D3 answers are at least two cycles apart, and a lookup whose D2 meets
+    // the commit of a corrected row is held there for one cycle
+    latency        = cycle_count - op.accept_cycle;
+    expected_cycle = op.accept_cycle + FastLatency + int'(slow);
+    if (last_answer_cycle + 2 > expected_cycle) begin
+      expected_cycle = last_answer_cycle + 2;
+      count_event("held_behind_corrected");
     end
+    if (cycle_count != expected_cycle) begin
+      fail($sformatf("%s answered after %0d cycles, expected %0d", op_text(op), latency,
+                     expected_cycle - op.accept_cycle));
+    end
+    last_answer_cycle = cycle_count;
     if (slow != op.expect_slow) fail("fault state changed while an operation was in flight");
     if (!op.sampled) fail($sformatf("%s was never in D1", op_text(op)));
 
@@ -1104,23 +1103,41 @@ module tb_mhn_dir;
       if (claims[index].in_vic) vic_locks[claims[index].index] = 1'b1;
       else if (claims[index].set == set) way_locks[claims[index].index] = 1'b1;
     end
-    behind_valid = 1'b0;
-    behind_line  = '0;
-    if (inflight.size() > 0 && cycle_count - inflight[0].accept_cycle >= 2) begin
-      behind_valid = 1'b1;
-      behind_line  = inflight[0].line;
+    inflight_locks = '0;
+    foreach (inflight[index]) begin
+      int entry;
+      if (cycle_count - inflight[index].accept_cycle < 2) continue;
+      entry = victim_match(inflight[index].line);
+      if (entry >= 0) inflight_locks[entry] = 1'b1;
     end
 
+    // The enable is read once for the decision, in a cycle the specification
+    // leaves open, so a decision on either value seen from D1 to D3 is taken
     enable = csr_dir_victim_enable;
     row    = model[set];
     vic    = victim;
-    decide(op, enable, way_locks, vic_locks, bad, behind_valid, behind_line, row, vic, result);
+    decide(op, enable, way_locks, vic_locks, bad, inflight_locks, row, vic, result);
     problems = compare_response(op, result, rsp);
+    if (problems != "" && op.enable_seen[!enable]) begin
+      model_set_t    other_row;
+      model_victim_t other_vic;
+      expect_t       other;
+      other_row = model[set];
+      other_vic = victim;
+      decide(op, !enable, way_locks, vic_locks, bad, inflight_locks, other_row, other_vic, other);
+      if (compare_response(op, other, rsp) == "") begin
+        problems = "";
+        row      = other_row;
+        vic      = other_vic;
+        result   = other;
+        count_event("enable_before_d3");
+      end
+    end
     if (trace) begin
       $display("cycle %0d: answer %s: %s slot %0d loc %0d/%0d/%0d start %0d%s", cycle_count,
                op_text(op), rsp.result.name(), rsp.slot, rsp.loc.valid, rsp.loc.in_vic,
-               rsp.loc.index, dir_binv_start_valid, behind_valid ?
-               $sformatf(" behind %h", behind_line) : "");
+               rsp.loc.index, dir_binv_start_valid, (inflight_locks != '0) ?
+               $sformatf(" in flight %h", inflight_locks) : "");
       foreach (result.events[index]) $display("    %s", result.events[index]);
     end
     if (problems != "") fail($sformatf("%s:%s", op_text(op), problems));
@@ -1427,6 +1444,7 @@ module tb_mhn_dir;
       op.loc_index    = int'(trk_dir_req.loc.index);
       op.owner_valid  = trk_dir_req.owner_valid;
       op.expect_slow  = 1'b0;
+      op.enable_seen  = '{1'b0, 1'b0};
       for (int way = 0; way < NUM_WAYS; way++) begin
         if (fault_kind[int'(line_set(op.line))][way] != 0) op.expect_slow = 1'b1;
       end
@@ -1449,8 +1467,11 @@ module tb_mhn_dir;
       end
     end
 
-    // Locks as the design samples them in D1
+    // Locks as the design samples them in D1, and the enable values of D1 on
     foreach (inflight[index]) begin
+      if (cycle_count - inflight[index].accept_cycle >= 2) begin
+        inflight[index].enable_seen[csr_dir_victim_enable] = 1'b1;
+      end
       if (inflight[index].accept_cycle == cycle_count - 2) begin
         inflight[index] = sample_locks(inflight[index]);
       end
@@ -2033,9 +2054,7 @@ module tb_mhn_dir;
   // Back-invalidation of victim entries, slots, owners and waits
   task automatic test_binv();
     int    set;
-    int    owners [$];
     line_t line;
-    int    slot;
     set = 11;
     $display("binv: fill set %0d and all %0d victim entries", set, NUM_VIC);
     fill(0, set, 1000, NUM_WAYS + NUM_VIC);
@@ -2111,7 +2130,7 @@ module tb_mhn_dir;
     wait_tracker(3);
     wait_tracker(4);
     expect_result(3, ResParkOwner);
-    expect_event("binv_spare");
+    expect_event("inflight_lock");
     if (slots[trk_last_slot[3]].index == entry) fail("the back-invalidation took an entry matched in flight");
     release_all();
     drain();
@@ -2124,11 +2143,11 @@ module tb_mhn_dir;
     int first_set;
     int second_set;
     int spare;
-    int start_cycle;
     first_set  = 51;
     second_set = 52;
     spare      = 53;
     $display("stall: two demotions behind a corrected row");
+    // The second lookup is held in D2 while the corrected row commits
     fill(0, first_set, 5000, NUM_WAYS);
     fill(0, second_set, 5100, NUM_WAYS);
     inject(first_set, 0, FaultSingle);
@@ -2138,6 +2157,7 @@ module tb_mhn_dir;
     wait_tracker(2);
     expect_result(1, ResDone, 0);
     expect_result(2, ResDone, 0);
+    expect_event("held_behind_corrected");
     drain();
 
     $display("stall: an entry freed behind a corrected row is used by the next miss");
@@ -2182,11 +2202,10 @@ module tb_mhn_dir;
     op(3, set, 4101, REQ_READ_SHARED, 3, 1'b0, ResParkOwner);
     if (slots[1].index == way) fail("a pinned way was chosen again");
 
-    $display("disabled: a victim hit with no free way is updated in place");
+    $display("disabled: a victim hit with no free way back-invalidates the swap way");
     if (!victim_line(set, line, entry)) fail("no victim line");
-    run_op(4, line, REQ_READ_SHARED, 4, 1'b0, ResDone);
-    expect_result(4, ResDone, 1, entry);
-    expect_event("victim_update_disabled");
+    run_op(4, line, REQ_READ_SHARED, 4, 1'b0, ResParkOwner);
+    expect_event("promote_blocked");
 
     $display("disabled: the clears free the ways for their owners");
     release_all();
@@ -2393,6 +2412,7 @@ module tb_mhn_dir;
         @(negedge clk);
         csr_dir_victim_enable = !csr_dir_victim_enable;
         toggle_count++;
+        if (trace) $display("cycle %0d: victim enable %0d", cycle_count, csr_dir_victim_enable);
         // Enabled spells are the longer ones, so that the entries fill up
         next_toggle = cycle_count + (csr_dir_victim_enable ? 1000 + $urandom_range(3000) :
                                                              200 + $urandom_range(800));
@@ -2479,6 +2499,7 @@ module tb_mhn_dir;
     first_accept_cycle = -1;
     kill_next          = 1'b0;
     accepted_now       = 1'b0;
+    last_answer_cycle  = -10;
     wake_count         = 0;
     retired_set.delete();
     retired_way.delete();
