@@ -798,6 +798,7 @@ package mhn_pkg;
     binv_idx_t slot;
     loc_t      loc;
     logic      owner_valid;
+    state_t    state;
   } trk_dir_req_t;
 
   // Directory decision of one operation, valid in D3

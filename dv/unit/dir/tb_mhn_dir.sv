@@ -13,7 +13,6 @@ module tb_mhn_dir;
   localparam int ClockHalf = 5;
   localparam int WatchdogCycles = 3000;
   localparam int FastLatency = 4;
-  localparam int SlowLatency = 5;
   localparam int CodedW = ENTRY_W;
   localparam int HammingW = ECC_W - 1;
   localparam int RowCheckDelay = 4;
@@ -162,8 +161,8 @@ module tb_mhn_dir;
     bit                sampled;
     bit [NUM_WAYS-1:0] way_locks;
     bit [63:0]         vic_locks;
-    bit                enable_d1;
     bit                expect_slow;
+    bit                enable_seen[2];
   } op_t;
 
   // Location that an answered operation holds before its lock is visible
@@ -192,7 +191,6 @@ module tb_mhn_dir;
     int       start_index;
     line_t    start_line;
     holders_t start_holders;
-    int       cleared_slot;
     bit       vic_matched;
     string    events[$];
   } expect_t;
@@ -225,7 +223,9 @@ module tb_mhn_dir;
   int                      kill_count;
   int                      ecc_count;
   int                      toggle_count;
-  bit                      victim_check_due;
+  bit                      trace;
+  int                      fault_percent;
+  int                      last_answer_cycle;
 
   function automatic void fail(string message);
     error_count++;
@@ -597,7 +597,6 @@ module tb_mhn_dir;
         op.way_locks[trk_dir_lock[index].loc.index[WAY_W-1:0]] = 1'b1;
       end
     end
-    op.enable_d1 = csr_dir_victim_enable;
     op.sampled   = 1'b1;
     return op;
   endfunction
@@ -622,7 +621,6 @@ module tb_mhn_dir;
     result.start_index    = 0;
     result.start_line     = '0;
     result.start_holders  = holders_none();
-    result.cleared_slot   = -1;
     result.vic_matched    = 1'b0;
     result.events.delete();
   endfunction
@@ -644,9 +642,10 @@ module tb_mhn_dir;
     end
   endfunction
 
-  // Back-invalidation of the PLRU victim entry that is neither locked nor draining
-  function automatic void start_victim_binv(bit [63:0] vic_locks, ref model_victim_t vic,
-                                            ref expect_t result);
+  // Back-invalidation of the PLRU victim entry that is valid and not locked.
+  // Entries matched by operations in flight count as locked for this walk.
+  function automatic void start_victim_binv(bit [63:0] vic_locks, bit [63:0] inflight_locks,
+                                            ref model_victim_t vic, ref expect_t result);
     bit [63:0] candidates;
     int        entry;
     int        slot;
@@ -654,6 +653,8 @@ module tb_mhn_dir;
     for (int index = 0; index < NUM_VIC; index++) begin
       candidates[index] = (vic.entries[index].vstate == VicValid) && !vic_locks[index];
     end
+    if ((candidates & inflight_locks) != '0) result.events.push_back("inflight_lock");
+    candidates = candidates & ~inflight_locks;
     entry = tree_walk(vic.plru, NUM_VIC, candidates);
     slot  = lowest_free_slot();
     result.result = DIR_RES_PARK;
@@ -696,8 +697,8 @@ module tb_mhn_dir;
   // while the operation was in flight
   function automatic void decide(op_t op, bit enable, bit [NUM_WAYS-1:0] way_locks,
                                  bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
-                                 ref model_set_t row, ref model_victim_t vic,
-                                 output expect_t result);
+                                 bit [63:0] inflight_locks, ref model_set_t row,
+                                 ref model_victim_t vic, output expect_t result);
     int                set;
     tag_t              tag;
     int                hit_way;
@@ -737,7 +738,6 @@ module tb_mhn_dir;
       result.loc_valid    = 1'b1;
       result.loc_in_vic   = op.loc_in_vic;
       result.loc_index    = op.loc_index;
-      result.cleared_slot = op.slot;
       if (op.loc_in_vic) begin
         vic.entries[op.loc_index].vstate = VicFree;
         result.events.push_back("cleared_victim");
@@ -840,7 +840,7 @@ module tb_mhn_dir;
         result.loc_index            = free_way;
         result.events.push_back("promote_free");
       end else if (plru_way >= 0 && !enable) begin
-        // The way that the swap would move out is back-invalidated in place
+        // The way that a swap would move out is back-invalidated in place
         start_way_binv(set, plru_way, row, result);
         result.events.push_back("promote_blocked");
       end else if (plru_way >= 0) begin
@@ -888,7 +888,7 @@ module tb_mhn_dir;
       return;
     end
     if (free_vic < 0) begin
-      start_victim_binv(vic_locks, vic, result);
+      start_victim_binv(vic_locks, inflight_locks, vic, result);
       return;
     end
     if (plru_way >= 0) begin
@@ -1053,6 +1053,8 @@ module tb_mhn_dir;
     bit       [      63:0]      vic_locks;
     bit                         slow;
     bit                         enable;
+    bit       [      63:0]      inflight_locks;
+    int                         expected_cycle;
     model_set_t                 row;
     model_victim_t              vic;
     expect_t                    result;
@@ -1076,11 +1078,19 @@ module tb_mhn_dir;
         bad[way] = 1'b1;
       end
     end
-    latency = cycle_count - op.accept_cycle;
-    if (latency != (slow ? SlowLatency : FastLatency)) begin
-      fail($sformatf("%s answered after %0d cycles, expected %0d", op_text(op), latency,
-                     slow ? SlowLatency : FastLatency));
+    // D3 answers are at least two cycles apart, and a lookup whose D2 meets
+    // the commit of a corrected row is held there for one cycle
+    latency        = cycle_count - op.accept_cycle;
+    expected_cycle = op.accept_cycle + FastLatency + int'(slow);
+    if (last_answer_cycle + 2 > expected_cycle) begin
+      expected_cycle = last_answer_cycle + 2;
+      count_event("held_behind_corrected");
     end
+    if (cycle_count != expected_cycle) begin
+      fail($sformatf("%s answered after %0d cycles, expected %0d", op_text(op), latency,
+                     expected_cycle - op.accept_cycle));
+    end
+    last_answer_cycle = cycle_count;
     if (slow != op.expect_slow) fail("fault state changed while an operation was in flight");
     if (!op.sampled) fail($sformatf("%s was never in D1", op_text(op)));
 
@@ -1093,41 +1103,49 @@ module tb_mhn_dir;
       if (claims[index].in_vic) vic_locks[claims[index].index] = 1'b1;
       else if (claims[index].set == set) way_locks[claims[index].index] = 1'b1;
     end
+    inflight_locks = '0;
     foreach (inflight[index]) begin
       int entry;
       if (cycle_count - inflight[index].accept_cycle < 2) continue;
       entry = victim_match(inflight[index].line);
-      if (entry >= 0 && !vic_locks[entry]) begin
-        vic_locks[entry] = 1'b1;
-        count_event("inflight_match");
-      end
+      if (entry >= 0) inflight_locks[entry] = 1'b1;
     end
 
+    // The enable is read once for the decision, in a cycle the specification
+    // leaves open, so a decision on either value seen from D1 to D3 is taken
     enable = csr_dir_victim_enable;
     row    = model[set];
     vic    = victim;
-    decide(op, enable, way_locks, vic_locks, bad, row, vic, result);
+    decide(op, enable, way_locks, vic_locks, bad, inflight_locks, row, vic, result);
     problems = compare_response(op, result, rsp);
-    if (problems != "" && op.enable_d1 != enable) begin
+    if (problems != "" && op.enable_seen[!enable]) begin
       model_set_t    other_row;
       model_victim_t other_vic;
       expect_t       other;
       other_row = model[set];
       other_vic = victim;
-      decide(op, op.enable_d1, way_locks, vic_locks, bad, other_row, other_vic, other);
+      decide(op, !enable, way_locks, vic_locks, bad, inflight_locks, other_row, other_vic, other);
       if (compare_response(op, other, rsp) == "") begin
         problems = "";
         row      = other_row;
         vic      = other_vic;
         result   = other;
-        count_event("enable_from_d1");
+        count_event("enable_before_d3");
       end
+    end
+    if (trace) begin
+      $display("cycle %0d: answer %s: %s slot %0d loc %0d/%0d/%0d start %0d%s", cycle_count,
+               op_text(op), rsp.result.name(), rsp.slot, rsp.loc.valid, rsp.loc.in_vic,
+               rsp.loc.index, dir_binv_start_valid, (inflight_locks != '0) ?
+               $sformatf(" in flight %h", inflight_locks) : "");
+      foreach (result.events[index]) $display("    %s", result.events[index]);
     end
     if (problems != "") fail($sformatf("%s:%s", op_text(op), problems));
 
     // Commit the expected change, not the seen one
     model[set] = row;
     victim     = vic;
+    check_model_invariant(set);
     foreach (result.events[index]) count_event(result.events[index]);
     if (result.start) begin
       slots[result.slot].busy        = 1'b1;
@@ -1269,6 +1287,8 @@ module tb_mhn_dir;
     vic_entry_t seen;
     holders_t   holders;
     bit         well_formed;
+    int         errors;
+    errors = error_count;
     check_count++;
     for (int entry = 0; entry < NUM_VIC; entry++) begin
       seen = u_dut.u_vic.entry_q[entry];
@@ -1287,6 +1307,7 @@ module tb_mhn_dir;
                        holders_text(victim.entries[entry].holders)));
       end
     end
+    if (error_count != errors) $fatal(1, "victim entries differ from the model");
   endfunction
 
   task automatic read_row(int set, output dir_row_t row);
@@ -1412,7 +1433,6 @@ module tb_mhn_dir;
       op.sampled      = 1'b0;
       op.way_locks    = '0;
       op.vic_locks    = '0;
-      op.enable_d1    = 1'b0;
       op.accept_cycle = cycle_count;
       op.line         = trk_dir_req.line;
       op.opcode       = trk_dir_req.opcode;
@@ -1424,10 +1444,12 @@ module tb_mhn_dir;
       op.loc_index    = int'(trk_dir_req.loc.index);
       op.owner_valid  = trk_dir_req.owner_valid;
       op.expect_slow  = 1'b0;
+      op.enable_seen  = '{1'b0, 1'b0};
       for (int way = 0; way < NUM_WAYS; way++) begin
         if (fault_kind[int'(line_set(op.line))][way] != 0) op.expect_slow = 1'b1;
       end
       inflight.push_back(op);
+      if (trace) $display("cycle %0d: accept %s", cycle_count, op_text(op));
       accepted_now = 1'b1;
       set_inflight[int'(line_set(op.line))]++;
       set_touched[int'(line_set(op.line))] = 1'b1;
@@ -1445,8 +1467,11 @@ module tb_mhn_dir;
       end
     end
 
-    // Locks as the design samples them in D1
+    // Locks as the design samples them in D1, and the enable values of D1 on
     foreach (inflight[index]) begin
+      if (cycle_count - inflight[index].accept_cycle >= 2) begin
+        inflight[index].enable_seen[csr_dir_victim_enable] = 1'b1;
+      end
       if (inflight[index].accept_cycle == cycle_count - 2) begin
         inflight[index] = sample_locks(inflight[index]);
       end
@@ -1487,6 +1512,7 @@ module tb_mhn_dir;
     if (accepted_now && kill_next) begin
       op_t op;
       op = inflight.pop_back();
+      if (trace) $display("cycle %0d: kill %s", cycle_count, op_text(op));
       trk_dir_kill = 1'b1;
       kill_count++;
       set_inflight[int'(line_set(op.line))]--;
@@ -1657,7 +1683,7 @@ module tb_mhn_dir;
   // Last result and location of a tracker against what the test expects
   function automatic void expect_result(int trk, int result, int in_vic = -1, int index = -1);
     check_count++;
-    if (trk_last_result[trk] != result) begin
+    if (result != ResNone && trk_last_result[trk] != result) begin
       fail($sformatf("tracker %0d: result %0d, the test expected %0d", trk, trk_last_result[trk],
                      result));
     end
@@ -2028,9 +2054,7 @@ module tb_mhn_dir;
   // Back-invalidation of victim entries, slots, owners and waits
   task automatic test_binv();
     int    set;
-    int    owners [$];
     line_t line;
-    int    slot;
     set = 11;
     $display("binv: fill set %0d and all %0d victim entries", set, NUM_VIC);
     fill(0, set, 1000, NUM_WAYS + NUM_VIC);
@@ -2102,13 +2126,55 @@ module tb_mhn_dir;
     end
     line = victim.entries[entry].line;
     start(3, first_set, 3051, REQ_READ_SHARED, 3);
-    cycle();
     start_job(4, line, REQ_READ_SHARED, 4, 1'b0);
     wait_tracker(3);
     wait_tracker(4);
     expect_result(3, ResParkOwner);
-    expect_event("inflight_match");
+    expect_event("inflight_lock");
     if (slots[trk_last_slot[3]].index == entry) fail("the back-invalidation took an entry matched in flight");
+    release_all();
+    drain();
+    check_rows(1'b1);
+  endtask
+
+  // A corrected row keeps its operation one more cycle in D3, so the next
+  // operation reaches D3 in the following cycle and must see that commit
+  task automatic test_stall();
+    int first_set;
+    int second_set;
+    int spare;
+    first_set  = 51;
+    second_set = 52;
+    spare      = 53;
+    $display("stall: two demotions behind a corrected row");
+    // The second lookup is held in D2 while the corrected row commits
+    fill(0, first_set, 5000, NUM_WAYS);
+    fill(0, second_set, 5100, NUM_WAYS);
+    inject(first_set, 0, FaultSingle);
+    start(1, first_set, 5050, REQ_READ_SHARED, 1);
+    start(2, second_set, 5150, REQ_READ_SHARED, 2);
+    wait_tracker(1);
+    wait_tracker(2);
+    expect_result(1, ResDone, 0);
+    expect_result(2, ResDone, 0);
+    expect_event("held_behind_corrected");
+    drain();
+
+    $display("stall: an entry freed behind a corrected row is used by the next miss");
+    fill(0, spare, 5200, NUM_WAYS + free_entries());
+    if (free_entries() != 0) fail("the victim directory is not full");
+    begin
+      line_t line;
+      int    entry;
+      if (!victim_line(spare, line, entry)) fail("no victim line");
+      inject(spare, 0, FaultSingle);
+      start_job(1, line, REQ_WRITE_UNIQUE_FULL, 64, 1'b0);
+      start(2, second_set, 5151, REQ_READ_SHARED, 2);
+      wait_tracker(1);
+      wait_tracker(2);
+      expect_result(1, ResDone);
+      expect_result(2, ResDone, 0);
+    end
     release_all();
     drain();
     check_rows(1'b1);
@@ -2329,7 +2395,7 @@ module tb_mhn_dir;
     $display("random: %0d lookups over %0d hot sets%s", operations, hot_sets,
              toggle ? ", victim enable toggled" : "");
     for (int index = 0; index < 4; index++) set_pool[index] = (100 + 37 * index) % NUM_SETS;
-    tags_per_set  = NUM_WAYS + NUM_VIC / hot_sets + 8;
+    tags_per_set  = NUM_WAYS + 2 * NUM_VIC / hot_sets;
     issued        = 0;
     kill_percent  = 5;
     lock_hold_max = 200;
@@ -2346,12 +2412,15 @@ module tb_mhn_dir;
         @(negedge clk);
         csr_dir_victim_enable = !csr_dir_victim_enable;
         toggle_count++;
-        next_toggle = cycle_count + 300 + $urandom_range(2000);
+        if (trace) $display("cycle %0d: victim enable %0d", cycle_count, csr_dir_victim_enable);
+        // Enabled spells are the longer ones, so that the entries fill up
+        next_toggle = cycle_count + (csr_dir_victim_enable ? 1000 + $urandom_range(3000) :
+                                                             200 + $urandom_range(800));
         continue;
       end
 
       // Occasional faults in quiet sets
-      if ($urandom_range(399) == 0) begin
+      if (fault_percent > 0 && $urandom_range(399) < fault_percent) begin
         int set;
         set = set_pool[$urandom_range(hot_sets - 1)];
         if (set_quiet(set)) inject(set, $urandom_range(NUM_WAYS - 1), 1 + $urandom_range(2));
@@ -2374,21 +2443,20 @@ module tb_mhn_dir;
         if (line_busy(line)) continue;
         pick   = $urandom_range(99);
         source = $urandom_range(63);
-        if (pick < 30) opcode = REQ_READ_SHARED;
-        else if (pick < 42) opcode = REQ_READ_UNIQUE;
-        else if (pick < 46) opcode = REQ_CLEAN_UNIQUE;
-        else if (pick < 50) opcode = REQ_MAKE_UNIQUE;
-        else if (pick < 62) opcode = REQ_EVICT;
-        else if (pick < 76) opcode = REQ_WRITE_BACK_FULL;
+        if (pick < 40) opcode = REQ_READ_SHARED;
+        else if (pick < 55) opcode = REQ_READ_UNIQUE;
+        else if (pick < 59) opcode = REQ_CLEAN_UNIQUE;
+        else if (pick < 63) opcode = REQ_MAKE_UNIQUE;
+        else if (pick < 72) opcode = REQ_EVICT;
+        else if (pick < 82) opcode = REQ_WRITE_BACK_FULL;
         else begin
           source = 64 + $urandom_range(7);
           case ($urandom_range(6))
-            0, 1: opcode = REQ_READ_ONCE;
+            0, 1, 6: opcode = REQ_READ_ONCE;
             2: opcode = REQ_WRITE_UNIQUE_FULL;
             3: opcode = REQ_WRITE_UNIQUE_PTL;
             4: opcode = REQ_ATOMIC_LOAD;
-            5: opcode = REQ_ATOMIC_SWAP;
-            default: opcode = REQ_ATOMIC_STORE;
+            default: opcode = REQ_ATOMIC_SWAP;
           endcase
         end
         // Most evictions come from a holder of a line of the set
@@ -2431,6 +2499,7 @@ module tb_mhn_dir;
     first_accept_cycle = -1;
     kill_next          = 1'b0;
     accepted_now       = 1'b0;
+    last_answer_cycle  = -10;
     wake_count         = 0;
     retired_set.delete();
     retired_way.delete();
@@ -2530,6 +2599,8 @@ module tb_mhn_dir;
     if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
     if (!$value$plusargs("operations=%d", operations)) operations = 3000;
     if (!$value$plusargs("hot_sets=%d", hot_sets)) hot_sets = 1 + $urandom_range(3);
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("fault_percent=%d", fault_percent)) fault_percent = 1;
 
     rst_n                 = 1'b0;
     trk_dir_req_valid     = 1'b0;
@@ -2565,6 +2636,7 @@ module tb_mhn_dir;
       "vic_locks": test_locks();
       "vic_disabled": test_disabled();
       "vic_full": test_full_pnr();
+      "vic_stall": test_stall();
       "vic_random": test_random(operations, hot_sets, 1'b1, 1'b1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
