@@ -202,6 +202,26 @@ successor.
 ``dir_csr_vic_hit``, ``dir_csr_binv_ovf`` and ``dir_csr_binv_other`` are pulses in D3 for a lookup
 that hits a victim entry, a start on a victim entry, and a start in place.
 
+3.2 Lost entries and re-install
+-------------------------------
+
+Every directory operation has a client, a tracker or a CompAck entry. ``client_ack`` in
+``trk_dir_req`` and ``dir_trk_rsp`` is high for a CompAck entry, whose index is then in the low bits
+of ``trk``. ``owner_ack`` does the same for the owner of a back-invalidation start and of its clear.
+
+``dir_trk_lost_valid`` is a pulse with ``dir_trk_lost`` (set and way, ``dir_ecc_log_t``), one for
+each way that the directory found uncorrectable and wrote as INV, at most one a cycle. A tracker or
+CompAck entry whose lock names that set and way has lost its entry. Before it completes, and so
+before its chain successor wakes, it makes a re-install operation (``op`` DIR_OP_REINSTALL with its
+``line`` and the ``state`` that its lookup wrote). The directory places the state as a miss that
+allocates would be placed (free way, demotion, victim entry or back-invalidation), so the results
+DONE, PARK and CLEARED apply as for a lookup. A DONE response moves the client's lock to the new
+location.
+
+Purge operations come from ``mhn_csr`` on a port of their own (``csr_dir_purge*``), and the retire
+table is read and freed by ``mhn_csr`` (``dir_csr_retire*``, ``csr_dir_retire_free*``), as section 7
+gives.
+
 4 Trackers to snoop engine
 ==========================
 

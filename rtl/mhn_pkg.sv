@@ -799,6 +799,7 @@ package mhn_pkg;
     loc_t      loc;
     logic      owner_valid;
     state_t    state;
+    logic      client_ack;
   } trk_dir_req_t;
 
   // Directory decision of one operation, valid in D3
@@ -820,6 +821,7 @@ package mhn_pkg;
     binv_idx_t slot;
     logic      binv_owner;
     logic      owner_valid;
+    logic      client_ack;
   } dir_trk_rsp_t;
 
   // Back-invalidation started by the directory in D3
@@ -831,6 +833,7 @@ package mhn_pkg;
     state_t    state;
     logic      owner_valid;
     trk_idx_t  owner;
+    logic      owner_ack;
   } dir_binv_start_t;
 
   // Line held by a back-invalidation slot, pinned for lookups
