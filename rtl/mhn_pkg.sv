@@ -798,6 +798,8 @@ package mhn_pkg;
     binv_idx_t slot;
     loc_t      loc;
     logic      owner_valid;
+    state_t    state;
+    logic      client_ack;
   } trk_dir_req_t;
 
   // Directory decision of one operation, valid in D3
@@ -819,6 +821,7 @@ package mhn_pkg;
     binv_idx_t slot;
     logic      binv_owner;
     logic      owner_valid;
+    logic      client_ack;
   } dir_trk_rsp_t;
 
   // Back-invalidation started by the directory in D3
@@ -830,6 +833,7 @@ package mhn_pkg;
     state_t    state;
     logic      owner_valid;
     trk_idx_t  owner;
+    logic      owner_ack;
   } dir_binv_start_t;
 
   // Line held by a back-invalidation slot, pinned for lookups
@@ -949,5 +953,16 @@ package mhn_pkg;
     txn_id_t    txn_id;
     logic [3:0] opcode;
   } unexp_log_t;
+
+  // ==========================================================================
+  // Atomic ALU
+  // ==========================================================================
+
+  // Operand size as log2 of bytes (REQ size field), and byte offset in a beat
+  localparam int AMO_SIZE_W = 3;
+  localparam int BEAT_OFS_W = $clog2(BE_W);
+
+  typedef logic [AMO_SIZE_W-1:0] amo_size_t;
+  typedef logic [BEAT_OFS_W-1:0] beat_ofs_t;
 
 endpackage

@@ -1,6 +1,8 @@
 rtl/trk/mhn_trk_pkg.sv
 -f rtl/haz/mhn_haz.f
+rtl/binv/mhn_binv.sv
 rtl/trk/mhn_trk_entry.sv
 rtl/trk/mhn_trk_lookup.sv
+rtl/trk/mhn_trk_mem.sv
 rtl/trk/mhn_trk_rsp.sv
 rtl/trk/mhn_trk.sv
