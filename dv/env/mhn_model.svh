@@ -252,6 +252,7 @@ class mhn_model;
   int unsigned   binv_starts       [  TB_SLICES];
   line_addr_t    last_binv_line    [  TB_SLICES];
   line_addr_t    binv_history      [  TB_SLICES] [                $];
+  int unsigned   binv_start_cycle  [  TB_SLICES] [                $];
 
   // Credits
   int            owed              [  TB_SLICES] [          NUM_REQ];
@@ -295,6 +296,7 @@ class mhn_model;
       end
       binv_starts[slice] = 0;
       binv_history[slice].delete();
+      binv_start_cycle[slice].delete();
     end
   endfunction
 
@@ -896,6 +898,7 @@ class mhn_model;
       binv_starts[slice]++;
       last_binv_line[slice] = record.line;
       binv_history[slice].push_back(record.line);
+      binv_start_cycle[slice].push_back(mhn_log::cycle);
       mhn_log::debug($sformatf(
                      "model: slice %0d slot %0d back-invalidates %s %s",
                      slice,

@@ -544,6 +544,17 @@ class test_chain_behind_binv extends mhn_victim_test;
     end
     if (env.model.binv_starts[0] == 0 || target_index < 0) begin
       mhn_log::error("no resident line of the set was back-invalidated");
+    end else begin
+      mhn_model_req first_read;
+      first_read = env.model.by_key[mhn_model::key_of(16+target_index, firsts[target_index].txn)];
+      if (first_read.arrival >= env.model.binv_start_cycle[0][0]) begin
+        mhn_log::error($sformatf(
+                       "the first read of line %0d was taken at %0d, after the back-invalidation snoop left at %0d",
+                       target_index,
+                       first_read.arrival,
+                       env.model.binv_start_cycle[0][0]
+                       ));
+      end
     end
     checkpoint();
     check_binv_counters(0, overflow, other);
