@@ -503,7 +503,6 @@ module tb_mhn_dir;
   int                      trk_last_index   [NUM_TRK];
   int                      trk_responses    [NUM_TRK];
   int                      trk_wake_seen    [NUM_TRK];
-  bit                      trk_no_kill      [NUM_TRK];
   trk_lock_t               lock_drive       [NUM_LOCK];
   line_t                   ack_line         [NUM_ACK];
   int                      ack_timer        [NUM_ACK];
@@ -1463,7 +1462,7 @@ module tb_mhn_dir;
         if (first_accept_cycle < 0) first_accept_cycle = cycle_count;
         last_accept_cycle = cycle_count;
         if (!op.replay) last_progress = cycle_count;
-        kill_next = !op.replay && !trk_no_kill[presented_trk] && ($urandom_range(99) < kill_percent);
+        kill_next = !op.replay && ($urandom_range(99) < kill_percent);
       end
     end
 
@@ -1757,7 +1756,7 @@ module tb_mhn_dir;
     ack_timer[entry]        = 0;
   endtask
 
-  task automatic drain(bit free_lines = 1'b0);
+  task automatic drain();
     int start;
     bit busy;
     start = cycle_count;
@@ -2539,7 +2538,6 @@ module tb_mhn_dir;
       trk_responses[index]    = 0;
       trk_replay[index]       = 1'b0;
       trk_last_result[index]  = ResNone;
-      trk_no_kill[index]      = 1'b0;
     end
     for (int index = 0; index < NUM_LOCK; index++) begin
       lock_drive[index]   = '0;
