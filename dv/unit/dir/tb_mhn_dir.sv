@@ -692,8 +692,7 @@ module tb_mhn_dir;
   endfunction
 
   // The decision works on copies of the row and the victim directory, so that
-  // it can be taken again with the other enable value when the enable changed
-  // while the operation was in flight
+  // it can be taken again with the other enable value
   function automatic void decide(op_t op, bit enable, bit [NUM_WAYS-1:0] way_locks,
                                  bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
                                  bit [63:0] inflight_locks, ref model_set_t row,
@@ -2136,8 +2135,8 @@ module tb_mhn_dir;
     check_rows(1'b1);
   endtask
 
-  // A corrected row keeps its operation one more cycle in D3, so the next
-  // operation reaches D3 in the following cycle and must see that commit
+  // A corrected row keeps its operation one more cycle in D3 while the next
+  // lookup is in D2, and that lookup must decide on the committed state
   task automatic test_stall();
     int first_set;
     int second_set;
@@ -2212,6 +2211,7 @@ module tb_mhn_dir;
     if (trk_last_in_vic[1] || trk_last_index[1] != way) fail("owner 1 did not get its way");
     drain();
     expect_event("cleared_way");
+    expect_event("promote_free");
 
     $display("disabled: existing entries leave by refill and invalidation");
     if (victim_line(set, line, entry)) run_op(5, line, REQ_WRITE_UNIQUE_FULL, 64, 1'b0, ResDone);
@@ -2235,8 +2235,10 @@ module tb_mhn_dir;
     check_rows(1'b1);
   endtask
 
-  // Layout build only: 8 entries drain in every slot and CompAck entries lock
-  // the other 8, so a miss that needs an entry parks with no back-invalidation
+  // Layout build only (16 entries, 8 slots). Eight entries drain, one in each
+  // slot, and CompAck entries lock the other eight. No build has as many slots
+  // as entries, so this is the nearest to every entry draining: a miss that
+  // needs an entry then parks with no back-invalidation.
   task automatic test_full_pnr();
     int set_a;
     int set_b;
