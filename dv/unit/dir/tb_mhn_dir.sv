@@ -1658,6 +1658,7 @@ module tb_mhn_dir;
 
   // A new job drops the lock of the previous one
   task automatic start_job(int trk, line_t line, req_op_e opcode, int source, bit hold);
+    if (trk >= NUM_TRK) $fatal(1, "tracker %0d does not exist in this build", trk);
     drop_lock(trk);
     trk_line[trk]         = line;
     trk_opcode[trk]       = opcode;
@@ -2591,6 +2592,11 @@ module tb_mhn_dir;
   // Main
   // ==========================================================================
 
+  // Directed tests that use more trackers than the layout build has
+  task automatic needs_full_build(string name);
+    if (NUM_TRK < 32) $fatal(1, "test %s needs the full build", name);
+  endtask
+
   initial begin
     string test_name;
     int    operations;
@@ -2622,7 +2628,10 @@ module tb_mhn_dir;
         test_back_to_back();
         test_stream();
       end
-      "ecc": test_ecc();
+      "ecc": begin
+        needs_full_build(test_name);
+        test_ecc();
+      end
       "random": test_random(operations, hot_sets, 1'b0, 1'b1);
       "reset": begin
         test_random(operations / 4, hot_sets, 1'b1, 1'b0);
@@ -2631,8 +2640,14 @@ module tb_mhn_dir;
         test_flows();
         test_random(operations / 2, hot_sets, 1'b1, 1'b1);
       end
-      "vic_replace": test_replace();
-      "vic_binv": test_binv();
+      "vic_replace": begin
+        needs_full_build(test_name);
+        test_replace();
+      end
+      "vic_binv": begin
+        needs_full_build(test_name);
+        test_binv();
+      end
       "vic_locks": test_locks();
       "vic_disabled": test_disabled();
       "vic_full": test_full_pnr();
