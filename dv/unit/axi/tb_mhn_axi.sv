@@ -5,7 +5,7 @@
 module tb_mhn_axi;
   import mhn_pkg::*;
 
-  localparam int RandomCycles = 12000;
+  localparam int RandomCycles = 16000;
   localparam int ResetCycle = 6000;
   localparam int WatchdogLimit = 2000;
   localparam int NumWriteIds = 16;
