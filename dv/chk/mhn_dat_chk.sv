@@ -35,19 +35,21 @@ module mhn_dat_chk
     input logic                                          axi_dat_wq_valid,
     input logic          [   DATBUF_W-1:0]               axi_dat_wq_line,
     input logic          [   NumLines-1:0]               line_owned,
+    input agent_t                                        line_owner         [NumLines],
     input logic          [ SendCountW-1:0]               line_sends         [NumLines],
     input logic          [WriteCountW-1:0]               line_writes        [NumLines],
     input logic          [   NumLines-1:0][NumKinds-1:0] line_event,
     input logic                                          wq_push_ready,
     input logic          [WriteCountW-1:0]               wq_count,
-    input logic                                          in_complete_d1,
-    input logic          [   DATBUF_W-1:0]               in_line_d1,
-    input logic          [            1:0]               in_kind_d1,
+    input logic                                          in_complete,
+    input logic          [   DATBUF_W-1:0]               in_line,
+    input logic          [            1:0]               in_kind,
     input logic                                          r_to_buffer,
+    input logic                                          r_to_out,
     input logic                                          r_complete,
     input logic          [   DATBUF_W-1:0]               r_line,
-    input logic                                          out_load,
-    input logic                                          out_grant_r,
+    input logic                                          out_fire,
+    input logic                                          out_sel_r,
     input logic                                          send_valid
 );
 
@@ -70,6 +72,8 @@ module mhn_dat_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$past(rst_n) |-> !dat_in_ready);
   a_in_ready_high :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(rst_n) |-> dat_in_ready);
+  a_rready_low_after_reset :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$past(rst_n) |-> !m_axi_rready);
 
   // Output channels hold until taken
   a_out_hold :
@@ -130,15 +134,31 @@ module mhn_dat_chk
   // A completed message never lands on an event still pending
   a_in_event_not_pending :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      in_complete_d1 |-> !line_event[in_line_d1][in_kind_d1]);
+      in_complete |-> !line_event[in_line][in_kind]);
   a_r_event_not_pending :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       r_complete |-> !line_event[r_line][KindMemory]);
 
+  // A beat waiting for DAT out keeps AXI R closed
+  a_r_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      r_to_out && !(out_fire && out_sel_r) |-> !m_axi_rready);
+
   // R beats and buffer sends alternate for DAT out when both wait
   a_out_fair :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      out_load && out_grant_r && send_valid |=> !(out_load && out_grant_r && send_valid));
+      out_fire && out_sel_r && send_valid |=> !(out_fire && out_sel_r && send_valid));
+
+  // Back-invalidation slots only take snoop data and write it to memory
+  a_slot_no_send :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_send_valid |-> !agent_is_binv(
+      line_owner[trk_dat_send.line]
+  ));
+  a_slot_no_memory_data :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) r_to_buffer |-> !agent_is_binv(
+      line_owner[r_line]
+  ));
 
   a_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(

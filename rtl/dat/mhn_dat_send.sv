@@ -1,0 +1,146 @@
+// ============================================================================
+// mhn_dat_send.sv : Buffer sends and read streams to DAT out
+// ============================================================================
+
+module mhn_dat_send
+  import mhn_pkg::*;
+#(
+    parameter int SEND_DEPTH = 2,
+    parameter int SLOT_W     = DATBUF_W + 1
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input node_id_t strap_node_id,
+
+    // Trackers
+    input  logic          trk_dat_send_valid,
+    input  trk_dat_send_t trk_dat_send,
+    output logic          dat_trk_send_ready,
+    // The stream header carries no line
+    // verilator lint_off UNUSEDSIGNAL
+    input  trk_dat_rhdr_t trk_dat_rhdr,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Memory beat that streams to DAT out
+    input  logic                       r_to_out,
+    input  logic      [  AXI_ID_W-1:0] r_id,
+    input  logic                       r_data_id,
+    input  resp_err_e                  r_err,
+    input  logic      [AXI_DATA_W-1:0] r_data,
+    output logic                       r_out_taken,
+
+    // Line store
+    output logic [SLOT_W-1:0] send_slot,
+    input  logic [DATA_W-1:0] send_data,
+
+    // Line use
+    output logic                send_push,
+    output logic                send_pop,
+    output logic [DATBUF_W-1:0] send_pop_line,
+
+    // DAT out
+    output logic      dat_out_valid,
+    input  logic      dat_out_ready,
+    output dat_flit_t dat_out_flit,
+
+    // Arbitration state for the bound checker
+    output logic send_valid,
+    output logic out_fire,
+    output logic out_sel_r
+);
+
+  // free_line takes effect when the send is accepted, not at the head
+  // verilator lint_off UNUSEDSIGNAL
+  trk_dat_send_t send_head;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic send_beat_q;
+  logic last_send_q;
+  logic lock_q;
+  logic lock_r_q;
+  logic choose_r;
+
+  // ==========================================================================
+  // Send queue
+  // ==========================================================================
+
+  // Per-line counts stand in for the occupancy
+  /* verilator lint_off PINCONNECTEMPTY */
+  mhn_fifo #(
+      .WIDTH($bits(trk_dat_send_t)),
+      .DEPTH(SEND_DEPTH)
+  ) u_send_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(trk_dat_send_valid),
+      .push_ready(dat_trk_send_ready),
+      .push_data (trk_dat_send),
+      .pop_valid (send_valid),
+      .pop_ready (send_pop),
+      .pop_data  (send_head),
+      .count     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign send_push     = trk_dat_send_valid && dat_trk_send_ready;
+  assign send_slot     = {send_head.line, send_beat_q};
+  assign send_pop_line = send_head.line;
+
+  // ==========================================================================
+  // DAT out
+  // ==========================================================================
+
+  // The flit is driven from the held read beat or the line store, with no
+  // output register. A source shown and not taken stays chosen, and R beats
+  // and buffer sends alternate when both wait.
+  assign choose_r      = r_to_out && (!send_valid || last_send_q);
+  assign out_sel_r     = lock_q ? lock_r_q : choose_r;
+  assign dat_out_valid = out_sel_r ? r_to_out : send_valid;
+  assign out_fire      = dat_out_valid && dat_out_ready;
+  assign r_out_taken   = out_fire && out_sel_r;
+  assign send_pop      = out_fire && !out_sel_r && send_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q      <= 1'b0;
+      lock_r_q    <= 1'b0;
+      last_send_q <= 1'b0;
+      send_beat_q <= 1'b0;
+    end else begin
+      lock_q   <= dat_out_valid && !dat_out_ready;
+      lock_r_q <= out_sel_r;
+      if (out_fire) begin
+        last_send_q <= !out_sel_r;
+      end
+      if (out_fire && !out_sel_r) begin
+        send_beat_q <= !send_beat_q;
+      end
+    end
+  end
+
+  always_comb begin
+    dat_out_flit            = '0;
+    dat_out_flit.src_id     = strap_node_id;
+    dat_out_flit.opcode     = DAT_COMP_DATA;
+    dat_out_flit.pass_dirty = 1'b0;
+    dat_out_flit.be         = '1;
+    if (out_sel_r) begin
+      dat_out_flit.tgt_id  = trk_dat_rhdr.tgt_id;
+      dat_out_flit.txn_id  = trk_dat_rhdr.txn_id;
+      dat_out_flit.dbid    = dbid_t'(r_id);
+      dat_out_flit.resp    = trk_dat_rhdr.resp;
+      dat_out_flit.err     = r_err;
+      dat_out_flit.data_id = r_data_id;
+      dat_out_flit.data    = r_data;
+    end else begin
+      dat_out_flit.tgt_id  = send_head.tgt_id;
+      dat_out_flit.txn_id  = send_head.txn_id;
+      dat_out_flit.dbid    = send_head.dbid;
+      dat_out_flit.resp    = send_head.resp;
+      dat_out_flit.err     = send_head.err;
+      dat_out_flit.data_id = send_beat_q;
+      dat_out_flit.data    = send_data;
+    end
+  end
+
+endmodule
