@@ -194,6 +194,74 @@ unrepaired figure is listed because it shows the longest logic: its worst path
 runs from the tracker phase registers (``u_trk``) to the line allocation of
 the data buffer (``u_dat``).
 
+3.3 Data buffer alone
+---------------------
+
+The figures above were measured before the data buffer was split into its
+seven files. The data buffer was then counted alone, with ``mhn_dat`` as the
+top. No make target counts one unit, so the count was taken by running Yosys
+on ``syn/flop_stat.tcl`` as the synth target does, with ``FLOP_STAT_TOP`` set
+to ``mhn_dat``, ``FLOP_STAT_LIST`` naming ``rtl/mhn_pkg.sv``, the files of
+``rtl/common.f`` and those of ``rtl/dat/mhn_dat.f``, and ``FLOP_STAT_DEFINES``
+empty (full configuration).
+
+The count before the split is given by instance in the table below. It is
+taken on the version with agent-typed lines and events (owners one bit wider).
+It is 52 above the ``u_dat`` figure of section 3.2, which counts the earlier
+version inside the top level by the register record of synthesis, so the two
+are not the same measurement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance in ``mhn_dat``
+     - Flip-flops
+   * - (``mhn_dat`` itself: line store, DAT in and DAT out registers, line state)
+     - 5,650
+   * - ``u_r_skid`` (two-entry AXI R skid)
+     - 533
+   * - ``u_send_fifo``
+     - 69
+   * - ``u_wq``
+     - 35
+   * - ``u_event_arb``
+     - 24
+   * - Total
+     - 6,311
+
+The count after the split is given by file in the table below. The DAT in and
+DAT out flit registers (328 bits each) and the per-ID beat toggles (64) are
+gone. The R path keeps one register for the beat and its tracker header in
+place of the two-entry skid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance in ``mhn_dat``
+     - Flip-flops
+   * - ``u_store``: 16 beats of 256 bits, byte valids, full bits
+     - 4,624
+   * - ``u_read``: AXI R register with the tracker header
+     - 289
+   * - ``u_msg``: beats seen, headers, events and their arbiter
+     - 201
+   * - ``u_lines``: reservation and use counts
+     - 116
+   * - ``u_send``: send queue and DAT out choice
+     - 71
+   * - ``u_write``: AXI W queue
+     - 36
+   * - ``u_intake``: DAT in ready and the unexpected-flit log
+     - 21
+   * - Total
+     - 5,358
+
+The architecture's budget for the data buffer is 4,700, so 658 flip-flops
+remain above it. The line store alone takes 4,624, and the R register brings
+the floor to 4,913 before any other control state. The budget cannot be met
+without a change of architecture, such as dropping the byte valids or keeping
+the lines in a RAM macro.
+
 4 Layout of the reduced build
 =============================
 

@@ -163,9 +163,11 @@ Net                   Direction Meaning
 ``trk_dat_send*``     trk > dat Sends a line on DAT out as CompData with the given header. With
                                 ``free_line`` set the tracker gives the line up after the send.
 ``trk_dat_free*``     trk > dat Pulse: the tracker gives its line up without sending it.
-``dat_trk_rid``       dat > trk Combinational lookup of the tracker that owns an AXI R beat.
+``dat_trk_rid``       dat > trk Combinational lookup of the tracker that owns the AXI R beat
+                                offered at the port (``m_axi_rid``).
 ``trk_dat_rhdr``      trk > dat Answer in the same cycle: buffer line, or CompData header for a
-                                beat that streams to DAT out through the skid register.
+                                beat that streams to DAT out. It is taken into the R register
+                                with the beat.
 ===================== ========= ==================================================================
 
 DAT in flits find their line by agent: a line is owned by the agent that reserved it, and DAT in
@@ -173,6 +175,13 @@ carries the tracker index as DBID (write data) or the agent's snoop TxnID (snoop
 their line by ARID, the tracker index.
 A line is free once its tracker has given it up and no send or memory write of it is pending.
 A DAT in flit that matches no reserved line is reported on ``dat_csr_unexp`` and dropped.
+
+A DAT in flit is matched and written into its line in the cycle it arrives, and its report on
+``dat_csr_unexp`` follows one cycle later. An R beat waits in one register. ``m_axi_rready`` is high
+while that register is empty or is emptied in the same cycle, so it depends combinationally on
+``dat_out_ready`` when the held beat streams to DAT out. The two beats of a burst are told apart by
+RLAST. DAT out has no output register: a flit is driven from the R register or from the line store,
+and a source shown and not taken stays chosen until it is taken.
 
 6 Trackers to memory master
 ===========================

@@ -69,57 +69,58 @@ module mhn_dat
   localparam int SlotW = DATBUF_W + 1;
 
   // Line state
-  logic                                      alloc_fire;
-  logic      [ NUM_DATBUF-1:0]               line_owned;
-  agent_t                                    line_owner         [NUM_DATBUF];
-  logic      [ NUM_DATBUF-1:0]               line_still;
-  logic      [ NUM_DATBUF-1:0]               event_pending_next;
-  logic      [ NUM_DATBUF-1:0][         1:0] seen_write;
-  logic      [ NUM_DATBUF-1:0][         1:0] seen_snoop;
-  logic      [ NUM_DATBUF-1:0][         1:0] seen_memory;
+  logic                                          alloc_fire;
+  logic          [ NUM_DATBUF-1:0]               line_owned;
+  agent_t                                        line_owner         [NUM_DATBUF];
+  logic          [ NUM_DATBUF-1:0]               line_still;
+  logic          [ NUM_DATBUF-1:0]               event_pending_next;
+  logic          [ NUM_DATBUF-1:0][         1:0] seen_write;
+  logic          [ NUM_DATBUF-1:0][         1:0] seen_snoop;
+  logic          [ NUM_DATBUF-1:0][         1:0] seen_memory;
 
   // DAT in beat
-  logic                                      in_accept;
-  logic      [   DATBUF_W-1:0]               in_line;
-  logic                                      in_snoop;
-  logic                                      in_fwded;
-  logic                                      in_complete;
+  logic                                          in_accept;
+  logic          [   DATBUF_W-1:0]               in_line;
+  logic                                          in_snoop;
+  logic                                          in_fwded;
+  logic                                          in_complete;
 
   // Memory beat
-  logic                                      r_to_buffer;
-  logic                                      r_to_out;
-  logic      [   DATBUF_W-1:0]               r_line;
-  logic                                      r_data_id;
-  logic                                      r_complete;
-  logic      [   AXI_ID_W-1:0]               r_id;
-  resp_err_e                                 r_err;
-  logic      [ AXI_DATA_W-1:0]               r_data;
-  logic                                      r_out_taken;
+  logic                                          r_to_buffer;
+  logic                                          r_to_out;
+  logic          [   DATBUF_W-1:0]               r_line;
+  logic                                          r_data_id;
+  logic                                          r_complete;
+  logic          [   AXI_ID_W-1:0]               r_id;
+  trk_dat_rhdr_t                                 r_hdr;
+  resp_err_e                                     r_err;
+  logic          [ AXI_DATA_W-1:0]               r_data;
+  logic                                          r_out_taken;
 
   // Sends and writes
-  logic      [      SlotW-1:0]               send_slot;
-  logic      [     DATA_W-1:0]               send_data;
-  logic                                      send_push;
-  logic                                      send_pop;
-  logic      [   DATBUF_W-1:0]               send_pop_line;
-  logic      [      SlotW-1:0]               w_slot;
-  logic      [     DATA_W-1:0]               w_data;
-  logic      [       BE_W-1:0]               w_strb;
-  logic                                      wq_pop;
-  logic      [   DATBUF_W-1:0]               wq_head;
+  logic          [      SlotW-1:0]               send_slot;
+  logic          [     DATA_W-1:0]               send_data;
+  logic                                          send_push;
+  logic                                          send_pop;
+  logic          [   DATBUF_W-1:0]               send_pop_line;
+  logic          [      SlotW-1:0]               w_slot;
+  logic          [     DATA_W-1:0]               w_data;
+  logic          [       BE_W-1:0]               w_strb;
+  logic                                          wq_pop;
+  logic          [   DATBUF_W-1:0]               wq_head;
 
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [ SendCountW-1:0]               line_sends         [NUM_DATBUF];
-  logic      [WriteCountW-1:0]               line_writes        [NUM_DATBUF];
-  logic      [ NUM_DATBUF-1:0][NumKinds-1:0] line_event;
-  logic      [            1:0]               in_kind;
-  logic                                      send_valid;
-  logic                                      out_fire;
-  logic                                      out_sel_r;
-  logic                                      wq_push_ready;
-  logic      [WriteCountW-1:0]               wq_count;
+  logic          [ SendCountW-1:0]               line_sends         [NUM_DATBUF];
+  logic          [WriteCountW-1:0]               line_writes        [NUM_DATBUF];
+  logic          [ NUM_DATBUF-1:0][NumKinds-1:0] line_event;
+  logic          [            1:0]               in_kind;
+  logic                                          send_valid;
+  logic                                          out_fire;
+  logic                                          out_sel_r;
+  logic                                          wq_push_ready;
+  logic          [WriteCountW-1:0]               wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_kind = {1'b0, in_snoop};
@@ -201,6 +202,7 @@ module mhn_dat
       .r_data_id   (r_data_id),
       .r_complete  (r_complete),
       .r_id        (r_id),
+      .r_hdr       (r_hdr),
       .r_err       (r_err),
       .r_data      (r_data)
   );
@@ -281,8 +283,8 @@ module mhn_dat
       .trk_dat_send_valid(trk_dat_send_valid),
       .trk_dat_send      (trk_dat_send),
       .dat_trk_send_ready(dat_trk_send_ready),
-      .trk_dat_rhdr      (trk_dat_rhdr),
       .r_to_out          (r_to_out),
+      .r_hdr             (r_hdr),
       .r_id              (r_id),
       .r_data_id         (r_data_id),
       .r_err             (r_err),

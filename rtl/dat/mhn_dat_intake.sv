@@ -40,9 +40,15 @@ module mhn_dat_intake
   logic                        ready_q;
   logic                        in_fire;
   logic                        in_known;
-  logic                        in_named;
-  agent_t                      in_agent;
-  logic       [NUM_DATBUF-1:0] in_match;
+  agent_t                      write_agent;
+  logic                        write_named;
+  logic       [NUM_DATBUF-1:0] write_match;
+  line_idx_t                   write_line;
+  agent_t                      snoop_agent;
+  logic                        snoop_named;
+  logic       [NUM_DATBUF-1:0] snoop_match;
+  line_idx_t                   snoop_line;
+  logic                        in_any;
   logic       [           1:0] in_seen;
   logic                        in_dup;
   logic                        unexp_valid_q;
@@ -64,20 +70,16 @@ module mhn_dat_intake
   // Decode
   // ==========================================================================
 
-  // Write data names its tracker by DBID, snoop data its agent by TxnID
   always_comb begin
     in_known = 1'b1;
     in_snoop = 1'b0;
     in_fwded = 1'b0;
-    in_agent = agent_of_trk(trk_idx_t'(dat_in_flit.dbid));
-    in_named = (dat_in_flit.dbid < dbid_t'(NUM_TRK));
     case (dat_in_flit.opcode)
       DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA: in_snoop = 1'b0;
-      DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED: begin
+      DAT_SNP_RESP_DATA: in_snoop = 1'b1;
+      DAT_SNP_RESP_DATA_FWDED: begin
         in_snoop = 1'b1;
-        in_fwded = (dat_in_flit.opcode == DAT_SNP_RESP_DATA_FWDED);
-        in_agent = snp_txn_agent(dat_in_flit.txn_id);
-        in_named = snp_txn_known(dat_in_flit.txn_id);
+        in_fwded = 1'b1;
       end
       default: in_known = 1'b0;
     endcase
@@ -87,26 +89,42 @@ module mhn_dat_intake
   // Line match
   // ==========================================================================
 
+  // Write data names its tracker by DBID and snoop data its agent by TxnID.
+  // Both readings are matched at once and the opcode picks one at the end,
+  // which keeps the opcode off the compare path.
+  assign write_agent = agent_of_trk(trk_idx_t'(dat_in_flit.dbid));
+  assign write_named = (dat_in_flit.dbid < dbid_t'(NUM_TRK));
+  assign snoop_agent = snp_txn_agent(dat_in_flit.txn_id);
+  assign snoop_named = snp_txn_known(dat_in_flit.txn_id);
+
   always_comb begin
     for (int line = 0; line < NUM_DATBUF; line++) begin
-      in_match[line] = line_owned[line] && in_named && (in_agent == line_owner[line]) &&
-          line_still[line];
+      write_match[line] = line_owned[line] && line_still[line] && write_named &&
+          (write_agent == line_owner[line]);
+      snoop_match[line] = line_owned[line] && line_still[line] && snoop_named &&
+          (snoop_agent == line_owner[line]);
     end
   end
 
   // An agent with two lines receives DAT in data in the lower one
   always_comb begin
-    in_line = '0;
+    write_line = '0;
+    snoop_line = '0;
     for (int line = NUM_DATBUF - 1; line >= 0; line--) begin
-      if (in_match[line]) begin
-        in_line = line_idx_t'(line);
+      if (write_match[line]) begin
+        write_line = line_idx_t'(line);
+      end
+      if (snoop_match[line]) begin
+        snoop_line = line_idx_t'(line);
       end
     end
   end
 
-  assign in_seen     = in_snoop ? seen_snoop[in_line] : seen_write[in_line];
+  assign in_any      = in_snoop ? (|snoop_match) : (|write_match);
+  assign in_line     = in_snoop ? snoop_line : write_line;
+  assign in_seen     = in_snoop ? seen_snoop[snoop_line] : seen_write[write_line];
   assign in_dup      = in_seen[dat_in_flit.data_id];
-  assign in_accept   = in_fire && in_known && (|in_match) && !in_dup;
+  assign in_accept   = in_fire && in_known && in_any && !in_dup;
   assign in_complete = in_accept && in_seen[!dat_in_flit.data_id];
 
   // ==========================================================================

@@ -18,24 +18,22 @@ module mhn_dat_read
 
     // Header lookup in the trackers
     output trk_idx_t      dat_trk_rid,
-    // Only the routing fields; the send path reads the stream header
-    // verilator lint_off UNUSEDSIGNAL
     input  trk_dat_rhdr_t trk_dat_rhdr,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Memory beats seen per line
     input logic [NUM_DATBUF-1:0][1:0] seen_memory,
 
     // Beat held in the register
-    input  logic                       r_out_taken,
-    output logic                       r_to_buffer,
-    output logic                       r_to_out,
-    output logic      [  DATBUF_W-1:0] r_line,
-    output logic                       r_data_id,
-    output logic                       r_complete,
-    output logic      [  AXI_ID_W-1:0] r_id,
-    output resp_err_e                  r_err,
-    output logic      [AXI_DATA_W-1:0] r_data
+    input  logic                           r_out_taken,
+    output logic                           r_to_buffer,
+    output logic                           r_to_out,
+    output logic          [  DATBUF_W-1:0] r_line,
+    output logic                           r_data_id,
+    output logic                           r_complete,
+    output logic          [  AXI_ID_W-1:0] r_id,
+    output trk_dat_rhdr_t                  r_hdr,
+    output resp_err_e                      r_err,
+    output logic          [AXI_DATA_W-1:0] r_data
 );
 
   typedef struct packed {
@@ -45,10 +43,11 @@ module mhn_dat_read
     logic [AXI_DATA_W-1:0] data;
   } r_beat_t;
 
-  logic    run_q;
-  logic    valid_q;
-  r_beat_t beat_q;
-  logic    pop;
+  logic          run_q;
+  logic          valid_q;
+  r_beat_t       beat_q;
+  trk_dat_rhdr_t hdr_q;
+  logic          pop;
 
   // ==========================================================================
   // Register
@@ -56,7 +55,9 @@ module mhn_dat_read
 
   // Ready looks at the pop of the held beat, so a beat every cycle passes with
   // one register. This makes DAT out ready a path to RREADY without a flop,
-  // which the port budgets allow for.
+  // which the port budgets allow for. The trackers are asked for the header
+  // of the beat at the port, and the answer is held with the beat, so that
+  // neither RREADY nor DAT out waits on the lookup.
   assign pop          = valid_q && (r_to_buffer || r_out_taken);
   assign m_axi_rready = run_q && (!valid_q || pop);
 
@@ -74,6 +75,7 @@ module mhn_dat_read
 
   always_ff @(posedge clk) begin
     if (m_axi_rready && m_axi_rvalid) begin
+      hdr_q       <= trk_dat_rhdr;
       beat_q.id   <= m_axi_rid;
       beat_q.resp <= m_axi_rresp;
       beat_q.last <= m_axi_rlast;
@@ -86,11 +88,12 @@ module mhn_dat_read
   // ==========================================================================
 
   // A line is one burst of two beats, so RLAST is the beat index
-  assign dat_trk_rid = trk_idx_t'(beat_q.id);
+  assign dat_trk_rid = trk_idx_t'(m_axi_rid);
+  assign r_hdr       = hdr_q;
   assign r_data_id   = beat_q.last;
-  assign r_line      = trk_dat_rhdr.line;
-  assign r_to_buffer = valid_q && trk_dat_rhdr.to_buffer;
-  assign r_to_out    = valid_q && !trk_dat_rhdr.to_buffer;
+  assign r_line      = hdr_q.line;
+  assign r_to_buffer = valid_q && hdr_q.to_buffer;
+  assign r_to_out    = valid_q && !hdr_q.to_buffer;
   assign r_complete  = r_to_buffer && seen_memory[r_line][!r_data_id];
   assign r_id        = beat_q.id;
   assign r_data      = beat_q.data;

@@ -13,21 +13,20 @@ module mhn_dat_send
     input node_id_t strap_node_id,
 
     // Trackers
-    input  logic          trk_dat_send_valid,
-    input  trk_dat_send_t trk_dat_send,
-    output logic          dat_trk_send_ready,
-    // The stream header carries no line
+    input  logic                           trk_dat_send_valid,
+    input  trk_dat_send_t                  trk_dat_send,
+    output logic                           dat_trk_send_ready,
+    // Memory beat that streams to DAT out, with its header
+    input  logic                           r_to_out,
+    // The routing fields of the header are not needed here
     // verilator lint_off UNUSEDSIGNAL
-    input  trk_dat_rhdr_t trk_dat_rhdr,
+    input  trk_dat_rhdr_t                  r_hdr,
     // verilator lint_on UNUSEDSIGNAL
-
-    // Memory beat that streams to DAT out
-    input  logic                       r_to_out,
-    input  logic      [  AXI_ID_W-1:0] r_id,
-    input  logic                       r_data_id,
-    input  resp_err_e                  r_err,
-    input  logic      [AXI_DATA_W-1:0] r_data,
-    output logic                       r_out_taken,
+    input  logic          [  AXI_ID_W-1:0] r_id,
+    input  logic                           r_data_id,
+    input  resp_err_e                      r_err,
+    input  logic          [AXI_DATA_W-1:0] r_data,
+    output logic                           r_out_taken,
 
     // Line store
     output logic [SLOT_W-1:0] send_slot,
@@ -90,7 +89,7 @@ module mhn_dat_send
   // DAT out
   // ==========================================================================
 
-  // The flit is driven from the held read beat or the line store, with no
+  // The flit is driven from the read register or the line store, with no
   // output register. A source shown and not taken stays chosen, and R beats
   // and buffer sends alternate when both wait.
   assign choose_r      = r_to_out && (!send_valid || last_send_q);
@@ -125,10 +124,10 @@ module mhn_dat_send
     dat_out_flit.pass_dirty = 1'b0;
     dat_out_flit.be         = '1;
     if (out_sel_r) begin
-      dat_out_flit.tgt_id  = trk_dat_rhdr.tgt_id;
-      dat_out_flit.txn_id  = trk_dat_rhdr.txn_id;
+      dat_out_flit.tgt_id  = r_hdr.tgt_id;
+      dat_out_flit.txn_id  = r_hdr.txn_id;
       dat_out_flit.dbid    = dbid_t'(r_id);
-      dat_out_flit.resp    = trk_dat_rhdr.resp;
+      dat_out_flit.resp    = r_hdr.resp;
       dat_out_flit.err     = r_err;
       dat_out_flit.data_id = r_data_id;
       dat_out_flit.data    = r_data;
