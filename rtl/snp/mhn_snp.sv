@@ -157,7 +157,6 @@ module mhn_snp
 
   logic                             rsp_is_snoop;
   logic                             rsp_in_range;
-  agent_t                           rsp_agent;
   logic        [  NUM_SNP_JOBS-1:0] rsp_hit;
   logic                             rsp_unexpected;
   logic                             dat_is_snoop;
@@ -330,7 +329,6 @@ module mhn_snp
   assign rsp_is_snoop = rsp_in_valid &&
       ((rsp_in_flit.opcode == RSP_SNP_RESP) || (rsp_in_flit.opcode == RSP_SNP_RESP_FWDED));
   assign rsp_in_range = snp_txn_known(rsp_in_flit.txn_id);
-  assign rsp_agent = snp_txn_agent(rsp_in_flit.txn_id);
   assign dat_is_snoop = dat_trk_evt_valid && (dat_trk_evt.kind == DEV_SNOOP_DATA);
 
   // A response counts only against a slot with a snoop outstanding. When a
@@ -338,7 +336,7 @@ module mhn_snp
   always_comb begin
     for (int slot = 0; slot < NUM_SNP_JOBS; slot++) begin
       rsp_hit[slot] = rsp_is_snoop && rsp_in_range && slot_active[slot] &&
-          (slot_job[slot].agent == rsp_agent) && (slot_count[slot] != '0);
+          (slot_job[slot].agent == snp_txn_agent(rsp_in_flit.txn_id)) && (slot_count[slot] != '0);
       dat_hit[slot] = dat_is_snoop && slot_active[slot] &&
           (slot_job[slot].agent == dat_trk_evt.agent) &&
           (slot_count[slot] > count_t'(rsp_hit[slot]));
