@@ -95,6 +95,32 @@ locks are not yet visible in ``trk_dir_lock``.
 ``vic_entry_t`` (``u_dir.u_vic.entry_q`` in ``mhn_top``), which the testbench reads by hierarchical
 name. Every change to it is decided in D3 and takes effect at the end of that cycle.
 
+The work of the victim directory is spread over the pipeline as below. Operations are at least two
+cycles apart, so the operation in D1 meets the D3 commit of the one before it, and no other.
+
+===== ============================================================================================
+Stage Work
+===== ============================================================================================
+D1    The line is compared with every entry that is not free, and the match is registered. Entry
+      locks are built from every element of ``trk_dir_lock`` with ``in_vic`` set, whatever its
+      set, except the operation's own tracker.
+D2    An entry that the commit of the previous cycle wrote with another line is dropped from the
+      match, and the state of the matched entry is read again. The lowest free unlocked entry,
+      the lowest valid unlocked entry of the set (refill) and the PLRU valid unlocked entry
+      (back-invalidation target) are chosen and registered. The target walk also leaves out the
+      entry that holds the line of the operation then in D0, which will be in D1 at the decision.
+D3    The decision writes at most one entry and touches the victim PLRU, at the end of the cycle.
+===== ============================================================================================
+
+A DONE or CLEARED response that places its location in a victim entry shows in ``trk_dir_lock``
+one cycle later, so ``mhn_dir`` keeps it in a claim register for that cycle and adds it to the entry
+locks of the operation in D2. On a second D2 pass (corrected row) the match and entry locks of the
+first pass are kept, with the dropped entry and the claim included.
+
+A corrected row spends its extra cycle in D3 while the next lookup, accepted two cycles after it,
+is in D2. That lookup stays in D2 one more cycle, so that its choices see the commit of the
+corrected row, and its ``dir_trk_rsp`` comes in t+5 instead of t+4.
+
 ``mhn_binv`` is inside ``mhn_trk``. The nets between it and the directory are listed below.
 
 ======================== ========= ===============================================================
@@ -119,6 +145,58 @@ once every response is in and any write is entered in ``mhn_axi`` it requests a 
 owner). The slot frees at the CLEARED response. Its line is held in ``mhn_haz`` from the start to
 the CLEARED response. A request that arrives for that line while no tracker holds it is chained
 behind the slot and woken by the CLEARED response.
+
+A slot passes through the phases below. A start whose state is INV goes straight to the clear.
+
+============= =========================================================================================
+Slot phase    Leaves when
+============= =========================================================================================
+BUFFER        A buffer line is granted (EX only, before the snoop)
+JOB           The snoop job is taken by ``mhn_snp``
+SNOOP         ``snp_trk_done`` names the slot. An EX slot with dirty data goes to WRITE, any other
+              EX slot to FREE, a shared or coarse slot to CLEAR.
+WRITE         The write of the line is entered in ``mhn_axi`` (``want_bresp`` low)
+FREE          The buffer line is given up on ``trk_dat_free``
+CLEAR         The clear operation is accepted at the directory port
+CLEARING      The CLEARED response names the slot
+============= =========================================================================================
+
+Slots share the paths of the trackers. Snoop jobs of slots bypass the tracker job queue, so a
+tracker job that waits at the queue head for its buffer line holds up no slot, and the two sources
+take turns at ``trk_snp_job`` while both have a job. Buffer lines go first to the tracker whose job
+is at the queue head, then to slots, then to the other trackers. A slot gives its line up ahead of
+the trackers, and slots and trackers take turns at ``trk_axi_aw``. The lookup budget of section 4
+counts the slot jobs not yet taken by ``mhn_snp`` beside the tracker jobs. A slot starts in the D3
+cycle of the lookup that parks, so its job takes over the place that the lookup held in the budget.
+Clear operations make no snoop job and are not held by the budget.
+
+The table below lists what a tracker does after each result other than DONE.
+
+====================== ========================================================================
+Result                 Tracker
+====================== ========================================================================
+PARK with binv_owner   Waits for the CLEARED response that names it. It holds ``loc`` of that
+                       response as its lock from the next cycle and replays its lookup.
+PARK                   Waits for the next wake event, then replays. A wake event is a CLEARED
+                       response, a tracker lock that is dropped (completion with a valid
+                       location, or a DONE response that moves the lock) or a lock of the
+                       CompAck table that is dropped.
+WAIT                   Waits for the CLEARED response of slot ``slot``, then replays.
+CLEARED                Only to a tracker named as owner, as above.
+====================== ========================================================================
+
+Wake events and CLEARED slots are registered and kept for three more cycles. D3 decides on locks
+that D1 read, and a corrected row adds a D3 cycle, so an event up to four cycles before a PARK or
+WAIT response may not have been seen by the decision. Such a response sends its tracker straight
+back to the port, which can cost a replay but never loses a wake-up. Replays and woken chain
+successors are served round-robin ahead of new lookups, and a clear operation goes ahead of both.
+
+``mhn_haz`` compares an arrival with the tails of the tracker chains, the slots that have no
+successor, and the line of a start in the same cycle. A tracker tail takes the arrival before any
+slot. A slot started in the arrival cycle counts as holding its line. A tracker that completes and
+a slot whose CLEARED response comes in the arrival cycle count as gone, and the arrival becomes
+head. A line therefore never has two chain heads, where a slot counts as head only while it has a
+successor.
 
 ``dir_csr_vic_hit``, ``dir_csr_binv_ovf`` and ``dir_csr_binv_other`` are pulses in D3 for a lookup
 that hits a victim entry, a start on a victim entry, and a start in place.
@@ -202,3 +280,96 @@ returns on ``axi_trk_b`` to the agent that entered the write. Otherwise a write 
 then. ``csr_offline_mask`` goes to intake and to the snoop engine. The event ports
 (``*_csr_unexp``, ``req_csr_err``, ``axi_csr_werr``, ``dir_csr_ecc``) are pulses that the registers
 log and turn into interrupt status bits.
+
+8 mhn_amo
+=========
+
+``mhn_amo`` is the atomic ALU. It takes one atomic operation per cycle on one 256-bit beat and
+returns the new beat and the old value two cycles later. It works on the beat of the line whose
+``data_id`` is PA[5], which holds every addressed byte (16 bytes at most, or 32 with the swap value of
+AtomicCompare). Bytes are little-endian, and the new value of each operation is the one given in the
+specification (Malkoha-HN Interface Specification, section 3.1). The unit is not yet instantiated in
+``mhn_top``.
+
+8.1 Ports
+---------
+
+The ports are listed in the table below. Types are declared in ``mhn_pkg``. The addressed bytes are
+the 2^\ ``in_size`` bytes that start at byte ``in_offset`` of the beat.
+
+=================== === ============ ===========================================================
+Port                Dir Type         Meaning
+=================== === ============ ===========================================================
+``clk``             in  logic        Clock.
+``rst_n``           in  logic        Asynchronous reset, active low. Clears the valid pipeline.
+``in_valid``        in  logic        Pulse: an operation enters in this cycle.
+``in_opcode``       in  req_op_e     REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP or
+                                     REQ_ATOMIC_COMPARE.
+``in_size``         in  amo_size_t   REQ ``size``: log2 of the operand bytes. For AtomicCompare
+                                     it is the size of the compare value and of the swap value
+                                     each.
+``in_amo_op``       in  amo_op_e     REQ ``amo_op`` of AtomicStore and AtomicLoad. Ignored for
+                                     AtomicSwap and AtomicCompare.
+``in_offset``       in  beat_ofs_t   PA[4:0], the byte offset of the addressed bytes.
+``in_old_data``     in  [255:0]      Beat PA[5] of the old line.
+``in_operand_data`` in  [255:0]      Beat PA[5] of the operand (NonCopyBackWrData) as received.
+``in_operand_be``   in  [31:0]       ``be`` of that beat. Operand bytes with ``be`` low are read
+                                     as zero.
+``out_valid``       out logic        Pulse, registered: the results of the operation that entered
+                                     two cycles earlier.
+``out_new_data``    out [255:0]      New value in the addressed bytes, ``in_old_data``
+                                     elsewhere. Equal to ``in_old_data`` when an AtomicCompare
+                                     does not match.
+``out_old_data``    out [255:0]      Old value in the addressed bytes, zero elsewhere.
+``out_old_be``      out [31:0]       High on exactly the addressed bytes (2^\ ``in_size`` bytes,
+                                     also for AtomicCompare).
+``out_match``       out logic        High when an AtomicCompare matched. Low for every other
+                                     opcode.
+=================== === ============ ===========================================================
+
+The result ports are defined in the cycle in which ``out_valid`` is high.
+
+8.2 Operation
+-------------
+
+The operation passes the two stages in the table below.
+
+======= ======= =====================================================================================
+Cycle   Stage   Work
+======= ======= =====================================================================================
+t       align   ``in_valid``. Decode and byte mask. CLR, SET, EOR, AtomicSwap and AtomicCompare are
+                done bytewise in place. The addressed value of ADD, SMAX, SMIN, UMAX and UMIN is
+                moved to byte 0 and sign- or zero-extended to 64 bits. Registered at the end of t.
+t+1     compute 64-bit add and 65-bit signed compare. The result and the old value are copied into
+                every aligned slot of the beat and kept in the addressed bytes. Registered at the
+                end of t+1.
+t+2             ``out_valid`` and the results.
+======= ======= =====================================================================================
+
+For AtomicCompare the compare value is the operand in the addressed bytes, and the swap value is the
+operand at byte offset ``in_offset`` XOR 2^\ ``in_size``. The old value is compared with the compare
+value over the addressed bytes, and only on a match is the swap value written into them.
+
+The pipeline accepts an operation in every cycle and has no stall or ready. An operation in flight
+when reset is asserted is lost.
+
+8.3 Use
+-------
+
+The user of ``mhn_amo`` must keep to the rules below.
+
+* ``in_valid`` is raised only for an atomic that passed the field checks of intake. ``in_size`` is 0
+  to 3 for AtomicStore, AtomicLoad and AtomicSwap and 1 to 4 for AtomicCompare, and ``in_offset`` is
+  a multiple of 2^\ ``in_size``.
+* Both results are taken in the cycle in which ``out_valid`` is high. ``out_new_data`` replaces beat
+  PA[5] of the line, and the other beat is written to memory unchanged. The line is written also when
+  ``out_match`` is low.
+* ``out_old_data`` and ``out_old_be`` form the CompData flit whose ``data_id`` is PA[5]. The other
+  flit carries ``be`` all zero.
+
+The bound checker ``mhn_amo_chk`` asserts the first rule, the valid pipeline (``out_valid`` equals
+``in_valid`` two cycles earlier), and these properties of each result: ``out_old_be`` covers the
+addressed bytes, ``out_old_data`` is the old beat under ``out_old_be`` and zero elsewhere,
+``out_new_data`` equals ``in_old_data`` outside ``out_old_be``, ``out_match`` is high only for
+AtomicCompare, and a compare that fails leaves the beat unchanged. It is not in the top-level checker
+list while the unit is not instantiated.
