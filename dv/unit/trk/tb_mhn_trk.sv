@@ -863,9 +863,12 @@ module tb_mhn_trk;
     pending_alloc = 1'b0;
     slot    = rec[pending_alloc_trk].slot;
     chained = (chain[slot].size() != 0);
+    // A CLEARED response seen in this cycle has already woken the arrival
     if (!chained && slot_held(slot, cycle - 1) >= 0) begin
       chained = 1'b1;
-      rec[pending_alloc_trk].behind_slot = slot_held(slot, cycle - 1);
+      if (binv[slot_held(slot, cycle-1)].busy) begin
+        rec[pending_alloc_trk].behind_slot = slot_held(slot, cycle - 1);
+      end
       cov_behind_slot++;
     end
     chain[slot].push_back(pending_alloc_trk);
