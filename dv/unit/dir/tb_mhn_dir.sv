@@ -503,7 +503,6 @@ module tb_mhn_dir;
   int                      trk_last_index   [NUM_TRK];
   int                      trk_responses    [NUM_TRK];
   int                      trk_wake_seen    [NUM_TRK];
-  bit                      trk_no_kill      [NUM_TRK];
   trk_lock_t               lock_drive       [NUM_LOCK];
   line_t                   ack_line         [NUM_ACK];
   int                      ack_timer        [NUM_ACK];
@@ -693,8 +692,7 @@ module tb_mhn_dir;
   endfunction
 
   // The decision works on copies of the row and the victim directory, so that
-  // it can be taken again with the other enable value when the enable changed
-  // while the operation was in flight
+  // it can be taken again with the other enable value
   function automatic void decide(op_t op, bit enable, bit [NUM_WAYS-1:0] way_locks,
                                  bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
                                  bit [63:0] inflight_locks, ref model_set_t row,
@@ -1463,7 +1461,7 @@ module tb_mhn_dir;
         if (first_accept_cycle < 0) first_accept_cycle = cycle_count;
         last_accept_cycle = cycle_count;
         if (!op.replay) last_progress = cycle_count;
-        kill_next = !op.replay && !trk_no_kill[presented_trk] && ($urandom_range(99) < kill_percent);
+        kill_next = !op.replay && ($urandom_range(99) < kill_percent);
       end
     end
 
@@ -1660,6 +1658,7 @@ module tb_mhn_dir;
 
   // A new job drops the lock of the previous one
   task automatic start_job(int trk, line_t line, req_op_e opcode, int source, bit hold);
+    if (trk >= NUM_TRK) $fatal(1, "tracker %0d does not exist in this build", trk);
     drop_lock(trk);
     trk_line[trk]         = line;
     trk_opcode[trk]       = opcode;
@@ -1757,7 +1756,7 @@ module tb_mhn_dir;
     ack_timer[entry]        = 0;
   endtask
 
-  task automatic drain(bit free_lines = 1'b0);
+  task automatic drain();
     int start;
     bit busy;
     start = cycle_count;
@@ -2137,8 +2136,8 @@ module tb_mhn_dir;
     check_rows(1'b1);
   endtask
 
-  // A corrected row keeps its operation one more cycle in D3, so the next
-  // operation reaches D3 in the following cycle and must see that commit
+  // A corrected row keeps its operation one more cycle in D3 while the next
+  // lookup is in D2, and that lookup must decide on the committed state
   task automatic test_stall();
     int first_set;
     int second_set;
@@ -2213,6 +2212,7 @@ module tb_mhn_dir;
     if (trk_last_in_vic[1] || trk_last_index[1] != way) fail("owner 1 did not get its way");
     drain();
     expect_event("cleared_way");
+    expect_event("promote_free");
 
     $display("disabled: existing entries leave by refill and invalidation");
     if (victim_line(set, line, entry)) run_op(5, line, REQ_WRITE_UNIQUE_FULL, 64, 1'b0, ResDone);
@@ -2236,8 +2236,10 @@ module tb_mhn_dir;
     check_rows(1'b1);
   endtask
 
-  // Layout build only: 8 entries drain in every slot and CompAck entries lock
-  // the other 8, so a miss that needs an entry parks with no back-invalidation
+  // Layout build only (16 entries, 8 slots). Eight entries drain, one in each
+  // slot, and CompAck entries lock the other eight. No build has as many slots
+  // as entries, so this is the nearest to every entry draining: a miss that
+  // needs an entry then parks with no back-invalidation.
   task automatic test_full_pnr();
     int set_a;
     int set_b;
@@ -2539,7 +2541,6 @@ module tb_mhn_dir;
       trk_responses[index]    = 0;
       trk_replay[index]       = 1'b0;
       trk_last_result[index]  = ResNone;
-      trk_no_kill[index]      = 1'b0;
     end
     for (int index = 0; index < NUM_LOCK; index++) begin
       lock_drive[index]   = '0;
@@ -2591,6 +2592,11 @@ module tb_mhn_dir;
   // Main
   // ==========================================================================
 
+  // Directed tests that use more trackers than the layout build has
+  task automatic needs_full_build(string name);
+    if (NUM_TRK < 32) $fatal(1, "test %s needs the full build", name);
+  endtask
+
   initial begin
     string test_name;
     int    operations;
@@ -2622,7 +2628,10 @@ module tb_mhn_dir;
         test_back_to_back();
         test_stream();
       end
-      "ecc": test_ecc();
+      "ecc": begin
+        needs_full_build(test_name);
+        test_ecc();
+      end
       "random": test_random(operations, hot_sets, 1'b0, 1'b1);
       "reset": begin
         test_random(operations / 4, hot_sets, 1'b1, 1'b0);
@@ -2631,8 +2640,14 @@ module tb_mhn_dir;
         test_flows();
         test_random(operations / 2, hot_sets, 1'b1, 1'b1);
       end
-      "vic_replace": test_replace();
-      "vic_binv": test_binv();
+      "vic_replace": begin
+        needs_full_build(test_name);
+        test_replace();
+      end
+      "vic_binv": begin
+        needs_full_build(test_name);
+        test_binv();
+      end
       "vic_locks": test_locks();
       "vic_disabled": test_disabled();
       "vic_full": test_full_pnr();
