@@ -848,7 +848,7 @@ class mhn_model;
   endfunction
 
   // The first snoop of a slot on a line starts its back-invalidation, which
-  // leaves the line INV for every request served after it (section 8.7)
+  // leaves the line INV for every request served after it
   function void on_binv_snoop(int slice, mhn_model_line record, snp_flit_t flit);
     int cores [$];
     int slot;
