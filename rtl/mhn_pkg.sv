@@ -123,6 +123,31 @@ package mhn_pkg;
     return agent_of_trk(trk_idx_t'(txn));
   endfunction
 
+  // CompAck entries and their DBIDs
+  typedef logic [ACK_W-1:0] ack_idx_t;
+
+  typedef enum logic [1:0] {
+    ACK_FREE    = 2'h0,
+    ACK_CLAIMED = 2'h1,
+    ACK_HELD    = 2'h2,
+    ACK_ACKED   = 2'h3
+  } ack_status_e;
+
+  function automatic dbid_t ack_dbid(ack_idx_t entry);
+    return dbid_t'(ACK_DBID_BASE) + dbid_t'(entry);
+  endfunction
+
+  function automatic logic dbid_is_ack(dbid_t dbid);
+    return (dbid >= dbid_t'(ACK_DBID_BASE)) && (dbid < dbid_t'(ACK_DBID_BASE + NUM_ACK));
+  endfunction
+
+  // Only the low bits name the entry once the range is known
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ack_idx_t dbid_ack_entry(dbid_t dbid);
+    return dbid[ACK_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ==========================================================================
   // Addresses
   // ==========================================================================
