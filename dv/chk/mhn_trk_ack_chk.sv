@@ -1,0 +1,142 @@
+// ============================================================================
+// mhn_trk_ack_chk.sv : Assertions bound to mhn_trk_ack
+// ============================================================================
+
+module mhn_trk_ack_chk
+  import mhn_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      ack_trk_offer_valid,
+    input ack_idx_t                  ack_trk_offer_entry,
+    input logic                      trk_ack_claim_valid,
+    input logic                      trk_ack_handover_valid,
+    input ack_idx_t                  trk_ack_handover_entry,
+    input logic                      trk_ack_handover_tail,
+    input logic                      haz_ack_append_valid,
+    input ack_idx_t                  haz_ack_append_entry,
+    input logic        [NUM_TRK-1:0] ack_haz_woken,
+    input logic                      ack_lock_drop,
+    input trk_lock_t                 ack_dir_lock                [NUM_ACK],
+    input logic        [NUM_ACK-1:0] ack_haz_tail,
+    input logic                      ack_dir_reinstall_valid,
+    input ack_idx_t                  ack_dir_reinstall_entry,
+    input logic                      dir_ack_reinstall_ready,
+    input logic                      dir_ack_reinstall_done,
+    input ack_idx_t                  dir_ack_reinstall_done_entry,
+    input logic                      ack_csr_unexp_valid,
+    input logic        [    ACK_W:0] ack_csr_active,
+    input ack_status_e               status_q                    [NUM_ACK],
+    input logic        [NUM_ACK-1:0] claim_here,
+    input logic        [NUM_ACK-1:0] holds_line,
+    input logic        [NUM_ACK-1:0] release_now,
+    input logic        [NUM_ACK-1:0] reinstall_need_q,
+    input logic        [NUM_ACK-1:0] reinstall_busy_q,
+    input logic        [NUM_ACK-1:0] tail_q
+);
+
+  logic [NUM_ACK-1:0] claimed;
+  logic [NUM_ACK-1:0] free;
+  logic [NUM_ACK-1:0] locked;
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      free[entry]    = (status_q[entry] == ACK_FREE);
+      claimed[entry] = (status_q[entry] == ACK_CLAIMED);
+      locked[entry]  = ack_dir_lock[entry].loc.valid;
+    end
+  end
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !ack_trk_offer_valid && !ack_dir_reinstall_valid &&
+      !ack_csr_unexp_valid && !ack_lock_drop && (ack_haz_woken == '0));
+
+  // ==========================================================================
+  // Claim and hand-over
+  // ==========================================================================
+
+  a_claim_offered :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_ack_claim_valid |-> ack_trk_offer_valid);
+  a_offer_free :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      ack_trk_offer_valid |-> free[ack_trk_offer_entry]);
+  a_handover_claimed :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_ack_handover_valid |-> claimed[trk_ack_handover_entry] ||
+      claim_here[trk_ack_handover_entry]);
+
+  // ==========================================================================
+  // Chains
+  // ==========================================================================
+
+  a_append_at_tail :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      haz_ack_append_valid |-> ack_haz_tail[haz_ack_append_entry] ||
+      (trk_ack_handover_valid && trk_ack_handover_tail &&
+       (trk_ack_handover_entry == haz_ack_append_entry)));
+  a_woken_one_hot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $countones(
+      ack_haz_woken
+  ) <= $countones(
+      release_now & ~tail_q
+  ));
+  a_release_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (release_now & ~holds_line) == '0);
+
+  // ==========================================================================
+  // Locks and re-install
+  // ==========================================================================
+
+  a_lock_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (locked & ~holds_line) == '0);
+  a_drop_when_unlocked :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ack_lock_drop |-> |($past(
+      locked
+  ) & ~locked));
+  a_release_drops :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      |(release_now & locked) |=> ack_lock_drop);
+  a_reinstall_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      ((reinstall_need_q | reinstall_busy_q) & ~holds_line) == '0);
+  a_reinstall_valid_hold :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      ack_dir_reinstall_valid && !dir_ack_reinstall_ready |=> ack_dir_reinstall_valid);
+  a_reinstall_named :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      ack_dir_reinstall_valid |-> reinstall_need_q[ack_dir_reinstall_entry] &&
+      !reinstall_busy_q[ack_dir_reinstall_entry]);
+  a_reinstall_done_busy :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_ack_reinstall_done |-> reinstall_busy_q[dir_ack_reinstall_done_entry]);
+
+  // ==========================================================================
+  // Occupancy
+  // ==========================================================================
+
+  a_active_bounded :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      ack_csr_active <= (ACK_W + 1)'(NUM_ACK));
+
+  a_known :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
+      {
+        ack_trk_offer_valid,
+        ack_haz_woken,
+        ack_lock_drop,
+        ack_haz_tail,
+        ack_dir_reinstall_valid,
+        ack_csr_unexp_valid,
+        ack_csr_active,
+        locked
+      }
+  ));
+
+endmodule
+
+bind mhn_trk_ack mhn_trk_ack_chk u_mhn_trk_ack_chk (.*);

@@ -1,0 +1,399 @@
+// ============================================================================
+// mhn_trk_ack.sv : CompAck table of the trackers
+// ============================================================================
+
+module mhn_trk_ack
+  import mhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Claim
+    output logic     ack_trk_offer_valid,
+    output ack_idx_t ack_trk_offer_entry,
+    input  logic     trk_ack_claim_valid,
+
+    // Hand-over at the last flit
+    input logic     trk_ack_handover_valid,
+    input ack_idx_t trk_ack_handover_entry,
+    input line_t    trk_ack_handover_line,
+    input loc_t     trk_ack_handover_loc,
+    input state_t   trk_ack_handover_state,
+    input node_id_t trk_ack_handover_src_id,
+    input logic     trk_ack_handover_tail,
+    input trk_idx_t trk_ack_handover_next,
+
+    // Chain append
+    input logic     haz_ack_append_valid,
+    input ack_idx_t haz_ack_append_entry,
+    input trk_idx_t haz_ack_append_trk,
+
+    // CompAck in
+    input logic     comp_ack_valid,
+    input dbid_t    comp_ack_dbid,
+    input node_id_t comp_ack_src_id,
+    input txn_id_t  comp_ack_txn_id,
+
+    // Release
+    output logic [NUM_TRK-1:0] ack_haz_woken,
+    output logic               ack_lock_drop,
+
+    // Locks and hazard search
+    output trk_lock_t               ack_dir_lock[NUM_ACK],
+    output line_t                   ack_haz_line[NUM_ACK],
+    output logic      [NUM_ACK-1:0] ack_haz_tail,
+
+    // Re-install of a line whose locked way went uncorrectable
+    input  logic         dir_ack_uncorr_valid,
+    input  dir_ecc_log_t dir_ack_uncorr,
+    output logic         ack_dir_reinstall_valid,
+    output ack_idx_t     ack_dir_reinstall_entry,
+    output line_t        ack_dir_reinstall_line,
+    output loc_t         ack_dir_reinstall_loc,
+    output state_t       ack_dir_reinstall_state,
+    input  logic         dir_ack_reinstall_ready,
+    input  logic         dir_ack_reinstall_done,
+    input  ack_idx_t     dir_ack_reinstall_done_entry,
+    input  loc_t         dir_ack_reinstall_done_loc,
+
+    // Registers
+    output logic                 ack_csr_unexp_valid,
+    output unexp_log_t           ack_csr_unexp,
+    output logic       [ACK_W:0] ack_csr_active
+);
+
+  // ==========================================================================
+  // Entries
+  // ==========================================================================
+
+  // Location index bits, after the valid and victim flags
+  localparam int LocIndexW = $bits(loc_t) - 2;
+
+  ack_status_e                 status_q         [NUM_ACK];
+  ack_status_e                 status_next      [NUM_ACK];
+  logic        [  NUM_ACK-1:0] reinstall_need_q;
+  logic        [  NUM_ACK-1:0] reinstall_busy_q;
+  logic        [  NUM_ACK-1:0] tail_q;
+  trk_idx_t                    next_q           [NUM_ACK];
+  logic        [  NUM_ACK-1:0] lock_q;
+  logic        [  NUM_ACK-1:0] lock_next;
+  logic        [  NUM_ACK-1:0] in_vic_q;
+  logic        [LocIndexW-1:0] index_q          [NUM_ACK];
+  loc_t                        loc_q            [NUM_ACK];
+  line_t                       line_q           [NUM_ACK];
+  state_t                      state_q          [NUM_ACK];
+  node_id_t                    src_id_q         [NUM_ACK];
+
+  // Per-entry events of this cycle
+  logic        [  NUM_ACK-1:0] claim_here;
+  logic        [  NUM_ACK-1:0] handover_here;
+  logic        [  NUM_ACK-1:0] append_here;
+  logic        [  NUM_ACK-1:0] ack_hit;
+  logic        [  NUM_ACK-1:0] uncorr_hit;
+  logic        [  NUM_ACK-1:0] reinstall_sent;
+  logic        [  NUM_ACK-1:0] reinstall_back;
+  logic        [  NUM_ACK-1:0] release_now;
+  logic        [  NUM_ACK-1:0] holds_line;
+
+  // ==========================================================================
+  // CompAck input register
+  // ==========================================================================
+
+  // The CompAck is registered before it is matched, because it comes straight
+  // from a mesh port and its match feeds the successor wake-up.
+  logic                        ack_in_valid_q;
+  ack_idx_t                    ack_in_entry_q;
+  node_id_t                    ack_in_src_id_q;
+  txn_id_t                     ack_in_txn_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_in_valid_q <= 1'b0;
+    end else begin
+      ack_in_valid_q <= comp_ack_valid && dbid_is_ack(comp_ack_dbid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (comp_ack_valid) begin
+      ack_in_entry_q  <= dbid_ack_entry(comp_ack_dbid);
+      ack_in_src_id_q <= comp_ack_src_id;
+      ack_in_txn_id_q <= comp_ack_txn_id;
+    end
+  end
+
+  // ==========================================================================
+  // Entry events
+  // ==========================================================================
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      holds_line[entry] = (status_q[entry] == ACK_HELD) || (status_q[entry] == ACK_ACKED);
+      claim_here[entry] = trk_ack_claim_valid && ack_trk_offer_valid &&
+          (ack_trk_offer_entry == ack_idx_t'(entry));
+      handover_here[entry] = trk_ack_handover_valid && (trk_ack_handover_entry == ack_idx_t'(entry));
+      append_here[entry] = haz_ack_append_valid && (haz_ack_append_entry == ack_idx_t'(entry));
+
+      // Only the requester that was sent the response may acknowledge it
+      ack_hit[entry] = ack_in_valid_q && (ack_in_entry_q == ack_idx_t'(entry)) &&
+          (status_q[entry] == ACK_HELD) && (src_id_q[entry] == ack_in_src_id_q);
+
+      reinstall_back[entry] = dir_ack_reinstall_done &&
+          (dir_ack_reinstall_done_entry == ack_idx_t'(entry));
+    end
+  end
+
+  // Uncorrectable way: an entry matches on its stored location or on the one
+  // handed over in this cycle
+  always_comb begin
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      uncorr_hit[entry] = 1'b0;
+      if (dir_ack_uncorr_valid) begin
+        if (handover_here[entry]) begin
+          uncorr_hit[entry] = trk_ack_handover_loc.valid && !trk_ack_handover_loc.in_vic &&
+              (WAY_W'(trk_ack_handover_loc.index) == dir_ack_uncorr.way) &&
+              (line_set(trk_ack_handover_line) == dir_ack_uncorr.set);
+        end else if (holds_line[entry]) begin
+          uncorr_hit[entry] = loc_q[entry].valid && !loc_q[entry].in_vic &&
+              (WAY_W'(loc_q[entry].index) == dir_ack_uncorr.way) &&
+              (line_set(line_q[entry]) == dir_ack_uncorr.set);
+        end
+      end
+    end
+  end
+
+  // An entry leaves once it has its CompAck and no re-install is owed or in
+  // flight. A way found uncorrectable in the same cycle holds it back.
+  always_comb begin
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      release_now[entry] = (ack_hit[entry] || (status_q[entry] == ACK_ACKED)) &&
+          !reinstall_need_q[entry] && !uncorr_hit[entry] &&
+          (!reinstall_busy_q[entry] || reinstall_back[entry]);
+    end
+  end
+
+  // ==========================================================================
+  // Re-install requests
+  // ==========================================================================
+
+  ack_idx_t reinstall_pick;
+  logic     reinstall_any;
+
+  always_comb begin
+    reinstall_any  = 1'b0;
+    reinstall_pick = '0;
+    for (int entry = NUM_ACK - 1; entry >= 0; entry--) begin
+      if (reinstall_need_q[entry] && !reinstall_busy_q[entry]) begin
+        reinstall_any  = 1'b1;
+        reinstall_pick = ack_idx_t'(entry);
+      end
+    end
+  end
+
+  assign ack_dir_reinstall_valid = reinstall_any;
+  assign ack_dir_reinstall_entry = reinstall_pick;
+  assign ack_dir_reinstall_line  = line_q[reinstall_pick];
+  assign ack_dir_reinstall_loc   = loc_q[reinstall_pick];
+  assign ack_dir_reinstall_state = state_q[reinstall_pick];
+
+  always_comb begin
+    reinstall_sent = '0;
+    reinstall_sent[reinstall_pick] = reinstall_any && dir_ack_reinstall_ready;
+  end
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      status_next[entry] = status_q[entry];
+      if (claim_here[entry]) begin
+        status_next[entry] = ACK_CLAIMED;
+      end
+      if (handover_here[entry]) begin
+        status_next[entry] = ACK_HELD;
+      end
+      if (ack_hit[entry]) begin
+        status_next[entry] = ACK_ACKED;
+      end
+      if (release_now[entry]) begin
+        status_next[entry] = ACK_FREE;
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < NUM_ACK; entry++) begin : gen_entry
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        status_q[entry]         <= ACK_FREE;
+        reinstall_need_q[entry] <= 1'b0;
+        reinstall_busy_q[entry] <= 1'b0;
+        tail_q[entry]           <= 1'b0;
+        next_q[entry]           <= '0;
+        lock_q[entry]           <= 1'b0;
+      end else begin
+        status_q[entry] <= status_next[entry];
+
+        // Chain position, then arrivals behind it
+        if (handover_here[entry]) begin
+          tail_q[entry] <= trk_ack_handover_tail;
+          next_q[entry] <= trk_ack_handover_next;
+        end
+        if (append_here[entry]) begin
+          tail_q[entry] <= 1'b0;
+          next_q[entry] <= haz_ack_append_trk;
+        end
+
+        // Re-install
+        if (reinstall_sent[entry]) begin
+          reinstall_need_q[entry] <= 1'b0;
+          reinstall_busy_q[entry] <= 1'b1;
+        end
+        if (reinstall_back[entry]) begin
+          reinstall_busy_q[entry] <= 1'b0;
+        end
+        if (uncorr_hit[entry]) begin
+          reinstall_need_q[entry] <= 1'b1;
+        end
+
+        lock_q[entry] <= lock_next[entry];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (handover_here[entry]) begin
+        line_q[entry]   <= trk_ack_handover_line;
+        state_q[entry]  <= trk_ack_handover_state;
+        src_id_q[entry] <= trk_ack_handover_src_id;
+        in_vic_q[entry] <= trk_ack_handover_loc.in_vic;
+        index_q[entry]  <= trk_ack_handover_loc.index;
+      end
+      if (reinstall_back[entry]) begin
+        in_vic_q[entry] <= dir_ack_reinstall_done_loc.in_vic;
+        index_q[entry]  <= dir_ack_reinstall_done_loc.index;
+      end
+    end
+
+    assign loc_q[entry].valid  = lock_q[entry];
+    assign loc_q[entry].in_vic = in_vic_q[entry];
+    assign loc_q[entry].index  = index_q[entry];
+  end
+
+  // ==========================================================================
+  // Offer of a free entry
+  // ==========================================================================
+
+  // The lowest entry that is free after this cycle is offered from a register,
+  // so a claim never waits on the search.
+  logic     offer_valid_next;
+  ack_idx_t offer_entry_next;
+  logic     offer_valid_q;
+  ack_idx_t offer_entry_q;
+
+  always_comb begin
+    offer_valid_next = 1'b0;
+    offer_entry_next = '0;
+    for (int entry = NUM_ACK - 1; entry >= 0; entry--) begin
+      if (status_next[entry] == ACK_FREE) begin
+        offer_valid_next = 1'b1;
+        offer_entry_next = ack_idx_t'(entry);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+      offer_entry_q <= '0;
+    end else begin
+      offer_valid_q <= offer_valid_next;
+      offer_entry_q <= offer_entry_next;
+    end
+  end
+
+  assign ack_trk_offer_valid = offer_valid_q;
+  assign ack_trk_offer_entry = offer_entry_q;
+
+  // ==========================================================================
+  // Release, locks and hazard search
+  // ==========================================================================
+
+  always_comb begin
+    ack_haz_woken = '0;
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (release_now[entry] && !tail_q[entry]) begin
+        ack_haz_woken[next_q[entry]] = 1'b1;
+      end
+    end
+  end
+
+  // A tail that leaves in this cycle takes no arrival, which then becomes head
+  always_comb begin
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      ack_haz_tail[entry] = holds_line[entry] && tail_q[entry] && !release_now[entry];
+    end
+  end
+
+  for (genvar entry = 0; entry < NUM_ACK; entry++) begin : gen_lock
+    assign ack_dir_lock[entry].loc = loc_q[entry];
+    assign ack_dir_lock[entry].set = line_set(line_q[entry]);
+    assign ack_haz_line[entry]     = line_q[entry];
+  end
+
+  // A lock that goes away for any reason is a wake event for parked trackers
+  logic lock_drop_q;
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      lock_next[entry] = lock_q[entry];
+      if (handover_here[entry]) begin
+        lock_next[entry] = trk_ack_handover_loc.valid;
+      end
+      if (reinstall_back[entry]) begin
+        lock_next[entry] = dir_ack_reinstall_done_loc.valid;
+      end
+      if (release_now[entry]) begin
+        lock_next[entry] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_drop_q <= 1'b0;
+    end else begin
+      lock_drop_q <= |(lock_q & ~lock_next);
+    end
+  end
+
+  assign ack_lock_drop = lock_drop_q;
+
+  // ==========================================================================
+  // Unexpected CompAck and occupancy
+  // ==========================================================================
+
+  assign ack_csr_unexp_valid = ack_in_valid_q && !(|ack_hit);
+  assign ack_csr_unexp.is_dat = 1'b0;
+  assign ack_csr_unexp.src_id = ack_in_src_id_q;
+  assign ack_csr_unexp.txn_id = ack_in_txn_id_q;
+  assign ack_csr_unexp.opcode = RSP_COMP_ACK;
+
+  logic [ACK_W:0] busy_count;
+
+  always_comb begin
+    busy_count = '0;
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      busy_count = busy_count + (ACK_W + 1)'(status_q[entry] != ACK_FREE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_csr_active <= '0;
+    end else begin
+      ack_csr_active <= busy_count;
+    end
+  end
+
+endmodule
