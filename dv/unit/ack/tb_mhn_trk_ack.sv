@@ -1,0 +1,767 @@
+// ============================================================================
+// tb_mhn_trk_ack.sv : Reference-model test of the CompAck table
+// ============================================================================
+
+module tb_mhn_trk_ack;
+
+  import mhn_pkg::*;
+
+  localparam int NumLines = 24;
+  localparam int RandomCycles = 40000;
+  localparam int ResetCycle = 17000;
+  localparam int KnobPeriod = 800;
+  localparam int EntryAgeLimit = 6000;
+  localparam int CycleLimit = 60000;
+  localparam int EntryNode = 1000;
+  localparam int NoClaim = -1;
+  localparam int Fallback = -2;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                       clk;
+  logic                       rst_n;
+  logic                       offer_valid;
+  ack_idx_t                   offer_entry;
+  logic                       claim_valid;
+  logic                       handover_valid;
+  ack_idx_t                   handover_entry;
+  line_t                      handover_line;
+  loc_t                       handover_loc;
+  state_t                     handover_state;
+  node_id_t                   handover_src_id;
+  logic                       handover_tail;
+  trk_idx_t                   handover_next;
+  logic                       append_valid;
+  ack_idx_t                   append_entry;
+  trk_idx_t                   append_trk;
+  logic                       comp_ack_valid;
+  dbid_t                      comp_ack_dbid;
+  node_id_t                   comp_ack_src_id;
+  txn_id_t                    comp_ack_txn_id;
+  logic         [NUM_TRK-1:0] woken;
+  logic                       lock_drop;
+  trk_lock_t                  lock_out             [NUM_ACK];
+  line_t                      line_out             [NUM_ACK];
+  logic         [NUM_ACK-1:0] tail_out;
+  logic                       uncorr_valid;
+  dir_ecc_log_t               uncorr;
+  logic                       reinstall_valid;
+  ack_idx_t                   reinstall_entry;
+  line_t                      reinstall_line;
+  loc_t                       reinstall_loc;
+  state_t                     reinstall_state;
+  logic                       reinstall_ready;
+  logic                       reinstall_done;
+  ack_idx_t                   reinstall_done_entry;
+  loc_t                       reinstall_done_loc;
+  logic                       unexp_valid;
+  unexp_log_t                 unexp;
+  logic         [    ACK_W:0] active;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  mhn_trk_ack u_dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .ack_trk_offer_valid         (offer_valid),
+      .ack_trk_offer_entry         (offer_entry),
+      .trk_ack_claim_valid         (claim_valid),
+      .trk_ack_handover_valid      (handover_valid),
+      .trk_ack_handover_entry      (handover_entry),
+      .trk_ack_handover_line       (handover_line),
+      .trk_ack_handover_loc        (handover_loc),
+      .trk_ack_handover_state      (handover_state),
+      .trk_ack_handover_src_id     (handover_src_id),
+      .trk_ack_handover_tail       (handover_tail),
+      .trk_ack_handover_next       (handover_next),
+      .haz_ack_append_valid        (append_valid),
+      .haz_ack_append_entry        (append_entry),
+      .haz_ack_append_trk          (append_trk),
+      .comp_ack_valid              (comp_ack_valid),
+      .comp_ack_dbid               (comp_ack_dbid),
+      .comp_ack_src_id             (comp_ack_src_id),
+      .comp_ack_txn_id             (comp_ack_txn_id),
+      .ack_haz_woken               (woken),
+      .ack_lock_drop               (lock_drop),
+      .ack_dir_lock                (lock_out),
+      .ack_haz_line                (line_out),
+      .ack_haz_tail                (tail_out),
+      .dir_ack_uncorr_valid        (uncorr_valid),
+      .dir_ack_uncorr              (uncorr),
+      .ack_dir_reinstall_valid     (reinstall_valid),
+      .ack_dir_reinstall_entry     (reinstall_entry),
+      .ack_dir_reinstall_line      (reinstall_line),
+      .ack_dir_reinstall_loc       (reinstall_loc),
+      .ack_dir_reinstall_state     (reinstall_state),
+      .dir_ack_reinstall_ready     (reinstall_ready),
+      .dir_ack_reinstall_done      (reinstall_done),
+      .dir_ack_reinstall_done_entry(reinstall_done_entry),
+      .dir_ack_reinstall_done_loc  (reinstall_done_loc),
+      .ack_csr_unexp_valid         (unexp_valid),
+      .ack_csr_unexp               (unexp),
+      .ack_csr_active              (active)
+  );
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  // An entry is free, claimed by the tracker at the head of a chain, holding
+  // that line after the hand-over, or acknowledged with a re-install still owed
+  typedef enum {
+    M_FREE,
+    M_CLAIMED,
+    M_HOLDING,
+    M_ACKED
+  } model_status_e;
+
+  typedef struct {
+    model_status_e status;
+    int            slot;
+    loc_t          loc;
+    state_t        state;
+    node_id_t      src_id;
+    bit            need;
+    bit            busy;
+    int            busy_age;
+    int            age;
+  } model_entry_t;
+
+  model_entry_t model                     [ NUM_ACK];
+
+  // Chain of every line in arrival order: trackers by index, entries as
+  // EntryNode plus the entry. The head tracker's claim is kept per line.
+  int           chain                     [NumLines] [$];
+  int           head_claim                [NumLines];
+  int           head_age                  [NumLines];
+  node_id_t     head_src                  [NumLines];
+  bit           tracker_busy              [ NUM_TRK];
+  line_t        line_value                [NumLines];
+
+  // CompAck of the previous cycle, matched in this one
+  bit           pending_valid;
+  int           pending_entry;
+  node_id_t     pending_src;
+  txn_id_t      pending_txn;
+
+  bit           drop_expected;
+  int           active_expected;
+  bit           first_after_reset;
+  bit           reset_release_due;
+
+  // Knobs
+  int           claim_pct;
+  int           handover_pct;
+  int           arrive_pct;
+  int           ack_pct;
+  int           bad_ack_pct;
+  int           uncorr_pct;
+  int           ready_pct;
+  int           complete_pct;
+
+  // Counters
+  int           error_count;
+  int           cycle;
+  int           count_claims;
+  int           count_fallbacks;
+  int           count_full_cycles;
+  int           count_same_cycle_handover;
+  int           count_releases;
+  int           count_wakes;
+  int           count_appends;
+  int           count_append_at_handover;
+  int           count_arrive_at_release;
+  int           count_unknown;
+  int           count_stale;
+  int           count_wrong_src;
+  int           count_early;
+  int           count_duplicate;
+  int           count_uncorr;
+  int           count_ack_waits_reinstall;
+  int           count_reset_occupied;
+
+  function automatic void fail(string text);
+    $error("cycle %0d: %s", cycle, text);
+    error_count++;
+  endfunction
+
+  function automatic void model_clear();
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      model[entry].status = M_FREE;
+      model[entry].need   = 1'b0;
+      model[entry].busy   = 1'b0;
+      model[entry].loc    = '0;
+      model[entry].age    = 0;
+    end
+    for (int slot = 0; slot < NumLines; slot++) begin
+      chain[slot].delete();
+      head_claim[slot] = NoClaim;
+      head_age[slot]   = 0;
+    end
+    for (int index = 0; index < NUM_TRK; index++) tracker_busy[index] = 1'b0;
+    pending_valid     = 1'b0;
+    drop_expected     = 1'b0;
+    active_expected   = 0;
+    first_after_reset = 1'b1;
+  endfunction
+
+  function automatic bit holding(int entry);
+    return (model[entry].status == M_HOLDING) || (model[entry].status == M_ACKED);
+  endfunction
+
+  function automatic int pick_idle_tracker();
+    int candidates[$];
+    for (int index = 0; index < NUM_TRK; index++)
+    if (!tracker_busy[index]) candidates.push_back(index);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  function automatic int pick_entry(model_status_e wanted);
+    int candidates[$];
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (model[entry].status == wanted) candidates.push_back(entry);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  // A location is rarely invalid, which no read flow hands over but the
+  // table must still carry without a lock
+  function automatic loc_t random_loc();
+    loc_t loc;
+    loc.valid = ($urandom_range(15) != 0);
+    loc.in_vic = ($urandom_range(3) == 0);
+    loc.index = loc.in_vic ? $bits(loc.index)'($urandom_range(NUM_VIC - 1)) :
+        $bits(loc.index)'($urandom_range(NUM_WAYS - 1));
+    return loc;
+  endfunction
+
+  function automatic bit uncorr_matches(loc_t loc, int slot);
+    return loc.valid && !loc.in_vic && (loc.index == $bits(loc.index)'(uncorr.way)) &&
+        (line_set(line_value[slot]) == uncorr.set);
+  endfunction
+
+  // ==========================================================================
+  // One cycle
+  // ==========================================================================
+
+  task automatic step();
+    bit   [NUM_ACK-1:0] ack_hit;
+    bit   [NUM_ACK-1:0] uncorr_hit;
+    bit   [NUM_ACK-1:0] release_entry;
+    bit   [NUM_ACK-1:0] back_entry;
+    bit   [NUM_ACK-1:0] tail_expected;
+    bit   [NUM_ACK-1:0] locked_before;
+    bit   [NUM_TRK-1:0] woken_expected;
+    bit                 unexp_expected;
+    bit                 any_free;
+    int                 claim_slot;
+    int                 handover_slot;
+    int                 arrive_slot;
+    int                 arrive_trk;
+    int                 append_to;
+    int                 back_pick;
+    int                 slot_order     [$];
+    int                 busy_now       [$];
+    int                 kind;
+    int                 entry;
+    int                 head;
+    int                 drop_next;
+    int                 active_now;
+    loc_t               back_loc;
+
+    @(negedge clk);
+    cycle++;
+    if (reset_release_due) begin
+      rst_n             = 1'b1;
+      reset_release_due = 1'b0;
+    end
+
+    // Registered outputs against the model
+    any_free = 1'b0;
+    for (int index = 0; index < NUM_ACK; index++)
+      if (model[index].status == M_FREE) any_free = 1'b1;
+    if (first_after_reset) begin
+      if (offer_valid !== 1'b0) fail("entry offered in the first cycle after reset");
+    end else if (offer_valid !== any_free) begin
+      fail($sformatf("offer valid %b, model has a free entry: %b", offer_valid, any_free));
+    end else if (offer_valid && model[offer_entry].status != M_FREE) begin
+      fail($sformatf("offered entry %0d is not free", offer_entry));
+    end
+    if (!any_free) count_full_cycles++;
+    for (int index = 0; index < NUM_ACK; index++) begin
+      bit locked;
+      locked = holding(index) && model[index].loc.valid;
+      if (lock_out[index].loc.valid !== locked) begin
+        fail($sformatf(
+             "entry %0d lock valid %b, expected %b", index, lock_out[index].loc.valid, locked));
+      end else if (locked && (lock_out[index].loc !== model[index].loc ||
+                              lock_out[index].set !== line_set(
+              line_value[model[index].slot]
+          ))) begin
+        fail($sformatf("entry %0d lock %p, expected %p", index, lock_out[index], model[index].loc));
+      end
+      if (holding(index) && line_out[index] !== line_value[model[index].slot]) begin
+        fail($sformatf(
+             "entry %0d line %h, expected %h", index, line_out[index], line_value[model[index].slot]
+             ));
+      end
+    end
+    if (lock_drop !== drop_expected)
+      fail($sformatf("lock drop %b, expected %b", lock_drop, drop_expected));
+    if (active !== (ACK_W + 1)'(active_expected)) begin
+      fail($sformatf("active %0d, expected %0d", active, active_expected));
+    end
+
+    // Directory events of this cycle: uncorrectable way, re-install answer
+    claim_valid    = 1'b0;
+    handover_valid = 1'b0;
+    append_valid   = 1'b0;
+    comp_ack_valid = 1'b0;
+    uncorr_valid   = 1'b0;
+    reinstall_done = 1'b0;
+    uncorr         = '0;
+    if ($urandom_range(999) < uncorr_pct) begin
+      uncorr_valid = 1'b1;
+      uncorr.set   = set_idx_t'($urandom);
+      uncorr.way   = $bits(uncorr.way)'($urandom_range(NUM_WAYS - 1));
+      entry        = pick_entry(($urandom_range(1) == 0) ? M_HOLDING : M_ACKED);
+      if (entry >= 0 && model[entry].loc.valid && !model[entry].loc.in_vic) begin
+        uncorr.set = line_set(line_value[model[entry].slot]);
+        uncorr.way = $bits(uncorr.way)'(model[entry].loc.index);
+      end
+    end
+    back_pick = -1;
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (model[index].busy && model[index].busy_age >= 2) busy_now.push_back(index);
+    end
+    if (busy_now.size() > 0 && $urandom_range(3) == 0) begin
+      back_pick            = busy_now[$urandom_range(busy_now.size()-1)];
+      back_loc             = random_loc();
+      reinstall_done       = 1'b1;
+      reinstall_done_entry = ack_idx_t'(back_pick);
+      reinstall_done_loc   = back_loc;
+    end
+    reinstall_ready = ($urandom_range(99) < ready_pct);
+
+    // Claims and the hand-over of one head tracker
+    for (int slot = 0; slot < NumLines; slot++) slot_order.push_back(slot);
+    slot_order.shuffle();
+    claim_slot    = -1;
+    handover_slot = -1;
+    foreach (slot_order[order]) begin
+      int slot;
+      slot = slot_order[order];
+      if (chain[slot].size() == 0 || chain[slot][0] >= EntryNode) continue;
+      if (head_claim[slot] >= 0 && handover_slot < 0 && $urandom_range(99) < handover_pct) begin
+        handover_slot = slot;
+      end
+    end
+    foreach (slot_order[order]) begin
+      int slot;
+      slot = slot_order[order];
+      if (chain[slot].size() == 0 || chain[slot][0] >= EntryNode) continue;
+      if (head_claim[slot] != NoClaim || claim_slot >= 0) continue;
+      if ($urandom_range(99) >= claim_pct) continue;
+      if (offer_valid && !first_after_reset) begin
+        claim_slot  = slot;
+        claim_valid = 1'b1;
+        count_claims++;
+        if (handover_slot < 0 && $urandom_range(2) == 0) begin
+          handover_slot = slot;
+          count_same_cycle_handover++;
+        end
+      end else begin
+        head_claim[slot] = Fallback;
+        count_fallbacks++;
+      end
+    end
+    if (handover_slot >= 0) begin
+      handover_valid = 1'b1;
+      handover_entry  = (handover_slot == claim_slot) ? offer_entry :
+          ack_idx_t'(head_claim[handover_slot]);
+      handover_line = line_value[handover_slot];
+      handover_loc = random_loc();
+      handover_state = state_t'($urandom);
+      handover_src_id = head_src[handover_slot];
+      handover_tail = (chain[handover_slot].size() == 1);
+      handover_next = handover_tail ? trk_idx_t'($urandom) : trk_idx_t'(chain[handover_slot][1]);
+      if (uncorr_valid && $urandom_range(1) == 0 && !handover_loc.in_vic) begin
+        uncorr.set = line_set(handover_line);
+        uncorr.way = $bits(uncorr.way)'(handover_loc.index);
+      end
+    end
+
+    // CompAck arriving now, matched next cycle
+    if ($urandom_range(99) < ack_pct) begin
+      kind            = $urandom_range(99);
+      comp_ack_valid  = 1'b1;
+      comp_ack_txn_id = txn_id_t'($urandom);
+      comp_ack_src_id = node_id_t'($urandom_range(NUM_REQ - 1));
+      entry           = pick_entry(M_HOLDING);
+      if (kind >= bad_ack_pct && entry >= 0) begin
+        comp_ack_dbid   = ack_dbid(ack_idx_t'(entry));
+        comp_ack_src_id = model[entry].src_id;
+      end else begin
+        unique case ($urandom_range(
+            4
+        ))
+          0: begin
+            comp_ack_dbid = ($urandom_range(1) == 0) ? dbid_t'($urandom_range(ACK_DBID_BASE - 1)) :
+                dbid_t'($urandom_range(255, ACK_DBID_BASE + NUM_ACK));
+          end
+          1: begin
+            entry = pick_entry(M_FREE);
+            comp_ack_dbid = ack_dbid(ack_idx_t'((entry >= 0) ? entry : 0));
+          end
+          2: begin
+            entry = pick_entry(M_HOLDING);
+            comp_ack_dbid = ack_dbid(ack_idx_t'((entry >= 0) ? entry : 0));
+            if (entry >= 0) comp_ack_src_id = model[entry].src_id ^ node_id_t'(1);
+          end
+          3: begin
+            entry = pick_entry(M_CLAIMED);
+            comp_ack_dbid = ack_dbid(ack_idx_t'((entry >= 0) ? entry : 0));
+            if (entry >= 0) comp_ack_src_id = head_src[model[entry].slot];
+          end
+          default: begin
+            entry = pick_entry(M_ACKED);
+            comp_ack_dbid = ack_dbid(ack_idx_t'((entry >= 0) ? entry : 0));
+            if (entry >= 0) comp_ack_src_id = model[entry].src_id;
+          end
+        endcase
+      end
+    end
+
+    // Expected matches and releases of this cycle
+    unexp_expected = pending_valid;
+    for (int index = 0; index < NUM_ACK; index++) begin
+      ack_hit[index] = pending_valid && (pending_entry == index) &&
+          (model[index].status == M_HOLDING) && (model[index].src_id == pending_src);
+      if (ack_hit[index]) unexp_expected = 1'b0;
+      back_entry[index] = (back_pick == index);
+      uncorr_hit[index] = 1'b0;
+      if (uncorr_valid) begin
+        if (handover_valid && handover_entry == ack_idx_t'(index)) begin
+          uncorr_hit[index] = uncorr_matches(handover_loc, handover_slot);
+        end else if (holding(index)) begin
+          uncorr_hit[index] = uncorr_matches(model[index].loc, model[index].slot);
+        end
+      end
+      // Leaves once acknowledged, with no re-install owed or still in flight
+      release_entry[index] = (ack_hit[index] || model[index].status == M_ACKED) &&
+          !model[index].need && !uncorr_hit[index] && (!model[index].busy || back_entry[index]);
+      if (ack_hit[index] && !release_entry[index]) count_ack_waits_reinstall++;
+    end
+    woken_expected = '0;
+    for (int index = 0; index < NUM_ACK; index++) begin
+      tail_expected[index] = 1'b0;
+      if (holding(index)) begin
+        head = chain[model[index].slot][0];
+        if (head != EntryNode + index)
+          fail($sformatf("model: entry %0d is not its chain head", index));
+        tail_expected[index] = (chain[model[index].slot].size() == 1) && !release_entry[index];
+        if (release_entry[index] && chain[model[index].slot].size() > 1) begin
+          woken_expected[chain[model[index].slot][1]] = 1'b1;
+        end
+      end
+    end
+
+    // One arrival from intake
+    arrive_slot = -1;
+    append_to   = -1;
+    if ($urandom_range(99) < arrive_pct) begin
+      arrive_trk = pick_idle_tracker();
+      if (arrive_trk >= 0) begin
+        arrive_slot = $urandom_range(NumLines - 1);
+        if (chain[arrive_slot].size() == 1) begin
+          head = chain[arrive_slot][0];
+          if (head >= EntryNode && tail_expected[head-EntryNode]) begin
+            append_to = head - EntryNode;
+          end else if (head >= EntryNode) begin
+            count_arrive_at_release++;
+          end else if (handover_slot == arrive_slot) begin
+            append_to = handover_entry;
+            count_append_at_handover++;
+          end
+        end
+        if (append_to >= 0) begin
+          append_valid = 1'b1;
+          append_entry = ack_idx_t'(append_to);
+          append_trk   = trk_idx_t'(arrive_trk);
+          count_appends++;
+        end
+      end
+    end
+
+    // Combinational outputs
+    #1;
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (tail_out[index] !== tail_expected[index]) begin
+        fail($sformatf(
+             "entry %0d tail %b, expected %b", index, tail_out[index], tail_expected[index]));
+      end
+    end
+    if (woken !== woken_expected) fail($sformatf("woken %h, expected %h", woken, woken_expected));
+    if (unexp_valid !== unexp_expected) begin
+      fail($sformatf("unexpected CompAck %b, expected %b", unexp_valid, unexp_expected));
+    end else if (unexp_valid && (unexp.src_id !== pending_src || unexp.txn_id !== pending_txn ||
+                                 unexp.opcode !== RSP_COMP_ACK)) begin
+      fail($sformatf("unexpected CompAck logged as %p", unexp));
+    end
+    if (reinstall_valid) begin
+      if (!model[reinstall_entry].need || model[reinstall_entry].busy) begin
+        fail($sformatf("re-install of entry %0d, which owes none", reinstall_entry));
+      end else if (reinstall_line !== line_value[model[reinstall_entry].slot] ||
+                   reinstall_loc !== model[reinstall_entry].loc ||
+                   reinstall_state !== model[reinstall_entry].state) begin
+        fail($sformatf(
+             "re-install of entry %0d carries the wrong line, location or state", reinstall_entry));
+      end
+    end else begin
+      for (int index = 0; index < NUM_ACK; index++) begin
+        if (model[index].need && !model[index].busy) begin
+          fail($sformatf("entry %0d owes a re-install that is not requested", index));
+        end
+      end
+    end
+
+    // Model update at the edge
+    drop_next  = 0;
+    active_now = 0;
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (model[index].status != M_FREE) active_now++;
+      locked_before[index] = holding(index) && model[index].loc.valid;
+    end
+    if (reinstall_valid && reinstall_ready) begin
+      model[reinstall_entry].need     = 1'b0;
+      model[reinstall_entry].busy     = 1'b1;
+      model[reinstall_entry].busy_age = 0;
+    end
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (model[index].busy) model[index].busy_age++;
+      if (model[index].status != M_FREE) model[index].age++;
+      if (back_entry[index]) begin
+        model[index].busy = 1'b0;
+        model[index].loc  = back_loc;
+      end
+      if (uncorr_hit[index]) begin
+        model[index].need = 1'b1;
+        count_uncorr++;
+      end
+      if (ack_hit[index]) model[index].status = M_ACKED;
+      if (release_entry[index]) begin
+        model[index].status = M_FREE;
+        model[index].loc    = '0;
+        model[index].age    = 0;
+        count_releases++;
+        void'(chain[model[index].slot].pop_front());
+        if (chain[model[index].slot].size() > 0) begin
+          head_claim[model[index].slot] = NoClaim;
+          head_src[model[index].slot]   = node_id_t'($urandom_range(NUM_CORES - 1));
+          head_age[model[index].slot]   = 0;
+          count_wakes++;
+        end
+      end
+    end
+    if (claim_valid) begin
+      model[offer_entry].status = M_CLAIMED;
+      model[offer_entry].slot   = claim_slot;
+      head_claim[claim_slot]    = offer_entry;
+    end
+    if (handover_valid) begin
+      entry                                 = handover_entry;
+      tracker_busy[chain[handover_slot][0]] = 1'b0;
+      chain[handover_slot][0]               = EntryNode + entry;
+      head_claim[handover_slot]             = NoClaim;
+      model[entry].status                   = M_HOLDING;
+      model[entry].slot                     = handover_slot;
+      model[entry].loc                      = handover_loc;
+      model[entry].state                    = handover_state;
+      model[entry].src_id                   = handover_src_id;
+      model[entry].age                      = 0;
+      if (uncorr_hit[entry]) model[entry].need = 1'b1;
+    end
+    // Any lock that went away is a drop, seen in the next cycle
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (locked_before[index] && !(holding(index) && model[index].loc.valid)) drop_next = 1;
+    end
+    if (arrive_slot >= 0) begin
+      tracker_busy[arrive_trk] = 1'b1;
+      if (chain[arrive_slot].size() == 0) begin
+        head_claim[arrive_slot] = NoClaim;
+        head_src[arrive_slot]   = node_id_t'($urandom_range(NUM_CORES - 1));
+        head_age[arrive_slot]   = 0;
+      end
+      chain[arrive_slot].push_back(arrive_trk);
+    end
+
+    // Head trackers that finish by themselves (fallback or no CompAck flow)
+    for (int slot = 0; slot < NumLines; slot++) begin
+      if (chain[slot].size() == 0 || chain[slot][0] >= EntryNode) continue;
+      head_age[slot]++;
+      if (head_claim[slot] >= 0) continue;
+      if (slot == arrive_slot && chain[slot].size() == 1) continue;
+      if ($urandom_range(99) < complete_pct) begin
+        tracker_busy[chain[slot][0]] = 1'b0;
+        void'(chain[slot].pop_front());
+        head_claim[slot] = NoClaim;
+        head_src[slot]   = node_id_t'($urandom_range(NUM_CORES - 1));
+        head_age[slot]   = 0;
+      end
+    end
+
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (model[index].age > EntryAgeLimit) begin
+        $fatal(1, "watchdog: entry %0d busy for %0d cycles (%s, need %b, busy %b)", index,
+               model[index].age, model[index].status.name(), model[index].need, model[index].busy);
+      end
+    end
+
+    pending_valid = comp_ack_valid && dbid_is_ack(comp_ack_dbid);
+    pending_entry = int'(comp_ack_dbid) - ACK_DBID_BASE;
+    pending_src   = comp_ack_src_id;
+    pending_txn   = comp_ack_txn_id;
+    if (comp_ack_valid && !dbid_is_ack(comp_ack_dbid)) count_unknown++;
+    if (pending_valid && !ack_hit_next(pending_entry)) begin
+      unique case (model[pending_entry].status)
+        M_FREE:    count_stale++;
+        M_CLAIMED: count_early++;
+        M_ACKED:   count_duplicate++;
+        default:   count_wrong_src++;
+      endcase
+    end
+    drop_expected     = (drop_next != 0);
+    active_expected   = active_now;
+    first_after_reset = 1'b0;
+  endtask
+
+  // Whether the CompAck registered now will be accepted, by the model's rule
+  function automatic bit ack_hit_next(int entry);
+    return (model[entry].status == M_HOLDING) && (model[entry].src_id == pending_src);
+  endfunction
+
+  // ==========================================================================
+  // Reset with entries occupied
+  // ==========================================================================
+
+  task automatic reset_now();
+    int occupied;
+    occupied = 0;
+    for (int index = 0; index < NUM_ACK; index++) if (model[index].status != M_FREE) occupied++;
+    if (occupied > 0) count_reset_occupied++;
+    @(negedge clk);
+    rst_n          = 1'b0;
+    claim_valid    = 1'b0;
+    handover_valid = 1'b0;
+    append_valid   = 1'b0;
+    comp_ack_valid = 1'b0;
+    uncorr_valid   = 1'b0;
+    reinstall_done = 1'b0;
+    #1;
+    if (offer_valid !== 1'b0 || reinstall_valid !== 1'b0 || unexp_valid !== 1'b0 ||
+        lock_drop !== 1'b0 || woken !== '0) begin
+      fail("an output is active in reset");
+    end
+    repeat (2) @(negedge clk);
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (lock_out[index].loc.valid !== 1'b0) fail($sformatf("entry %0d locked in reset", index));
+    end
+    model_clear();
+    reset_release_due = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  task automatic set_knobs(int phase);
+    claim_pct    = $urandom_range(10, 90);
+    handover_pct = $urandom_range(20, 90);
+    arrive_pct   = $urandom_range(10, 80);
+    ack_pct      = $urandom_range(5, 60);
+    bad_ack_pct  = $urandom_range(5, 30);
+    uncorr_pct   = $urandom_range(0, 40);
+    ready_pct    = $urandom_range(20, 100);
+    complete_pct = $urandom_range(2, 20);
+    // Every fourth period holds CompAcks back so that the table fills
+    if (phase % 4 == 1) ack_pct = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (cycle > CycleLimit) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  initial begin
+    error_count       = 0;
+    cycle             = 0;
+    reset_release_due = 1'b0;
+    rst_n             = 1'b0;
+    claim_valid       = 1'b0;
+    handover_valid    = 1'b0;
+    append_valid      = 1'b0;
+    comp_ack_valid    = 1'b0;
+    uncorr_valid      = 1'b0;
+    uncorr            = '0;
+    reinstall_done    = 1'b0;
+    reinstall_ready   = 1'b0;
+    for (int slot = 0; slot < NumLines; slot++) begin
+      line_value[slot] = line_t'({$urandom, $urandom});
+    end
+    // Two lines share a set, so that an uncorrectable way can hit either
+    line_value[1][SET_W-1:0] = line_value[0][SET_W-1:0];
+    model_clear();
+    set_knobs(0);
+    repeat (3) @(negedge clk);
+    reset_release_due = 1'b1;
+
+    for (int iteration = 0; iteration < RandomCycles; iteration++) begin
+      if (iteration % KnobPeriod == 0) set_knobs(iteration / KnobPeriod);
+      if (iteration >= ResetCycle && count_reset_occupied == 0 && iteration < RandomCycles - 2000) begin
+        if (active_expected > NUM_ACK / 2) reset_now();
+      end
+      step();
+    end
+
+    // Drain: acknowledge every entry and let the re-installs finish
+    claim_pct    = 0;
+    arrive_pct   = 0;
+    uncorr_pct   = 0;
+    ready_pct    = 100;
+    ack_pct      = 100;
+    bad_ack_pct  = 0;
+    handover_pct = 100;
+    complete_pct = 100;
+    for (int round = 0; round < 40 * NUM_ACK; round++) step();
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (model[index].status != M_FREE)
+        fail($sformatf("entry %0d not free after the drain", index));
+    end
+
+    $display("claims %0d, fallbacks %0d, full cycles %0d, claim and hand-over together %0d",
+             count_claims, count_fallbacks, count_full_cycles, count_same_cycle_handover);
+    $display(
+        "releases %0d, wakes %0d, appends %0d, appends at hand-over %0d, arrivals at release %0d",
+        count_releases, count_wakes, count_appends, count_append_at_handover,
+        count_arrive_at_release);
+    $display("CompAck unknown %0d, stale %0d, wrong source %0d, early %0d, duplicate %0d",
+             count_unknown, count_stale, count_wrong_src, count_early, count_duplicate);
+    $display("uncorrectable hits %0d, CompAcks waiting for a re-install %0d, resets occupied %0d",
+             count_uncorr, count_ack_waits_reinstall, count_reset_occupied);
+    if (count_fallbacks == 0 || count_full_cycles == 0 || count_same_cycle_handover == 0 ||
+        count_wakes == 0 || count_append_at_handover == 0 || count_arrive_at_release == 0 ||
+        count_unknown == 0 || count_stale == 0 || count_wrong_src == 0 || count_early == 0 ||
+        count_duplicate == 0 || count_uncorr == 0 || count_ack_waits_reinstall == 0 ||
+        count_reset_occupied == 0) begin
+      fail("a required case was not reached");
+    end
+    if (error_count == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", error_count);
+    $finish;
+  end
+
+endmodule
