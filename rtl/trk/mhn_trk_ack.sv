@@ -19,7 +19,7 @@ module mhn_trk_ack
     input line_t    trk_ack_handover_line,
     input loc_t     trk_ack_handover_loc,
     input state_t   trk_ack_handover_state,
-    input node_id_t trk_ack_handover_src_id,
+    input core_id_t trk_ack_handover_core,
     input logic     trk_ack_handover_tail,
     input trk_idx_t trk_ack_handover_next,
 
@@ -82,7 +82,7 @@ module mhn_trk_ack
   loc_t                        loc_q            [NUM_ACK];
   line_t                       line_q           [NUM_ACK];
   state_t                      state_q          [NUM_ACK];
-  node_id_t                    src_id_q         [NUM_ACK];
+  core_id_t                    core_q           [NUM_ACK];
 
   // Per-entry events of this cycle
   logic        [  NUM_ACK-1:0] claim_here;
@@ -134,9 +134,9 @@ module mhn_trk_ack
       handover_here[entry] = trk_ack_handover_valid && (trk_ack_handover_entry == ack_idx_t'(entry));
       append_here[entry] = haz_ack_append_valid && (haz_ack_append_entry == ack_idx_t'(entry));
 
-      // Only the requester that was sent the response may acknowledge it
+      // Only the core that was sent the response may acknowledge it
       ack_hit[entry] = ack_in_valid_q && (ack_in_entry_q == ack_idx_t'(entry)) &&
-          (status_q[entry] == ACK_HELD) && (src_id_q[entry] == ack_in_src_id_q);
+          (status_q[entry] == ACK_HELD) && (ack_in_src_id_q == {1'b0, core_q[entry]});
 
       reinstall_back[entry] = dir_ack_reinstall_done &&
           (dir_ack_reinstall_done_entry == ack_idx_t'(entry));
@@ -265,7 +265,7 @@ module mhn_trk_ack
       if (handover_here[entry]) begin
         line_q[entry]   <= trk_ack_handover_line;
         state_q[entry]  <= trk_ack_handover_state;
-        src_id_q[entry] <= trk_ack_handover_src_id;
+        core_q[entry]   <= trk_ack_handover_core;
         in_vic_q[entry] <= trk_ack_handover_loc.in_vic;
         index_q[entry]  <= trk_ack_handover_loc.index;
       end

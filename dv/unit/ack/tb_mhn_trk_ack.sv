@@ -30,7 +30,7 @@ module tb_mhn_trk_ack;
   line_t                      handover_line;
   loc_t                       handover_loc;
   state_t                     handover_state;
-  node_id_t                   handover_src_id;
+  core_id_t                   handover_core;
   logic                       handover_tail;
   trk_idx_t                   handover_next;
   logic                       append_valid;
@@ -74,7 +74,7 @@ module tb_mhn_trk_ack;
       .trk_ack_handover_line       (handover_line),
       .trk_ack_handover_loc        (handover_loc),
       .trk_ack_handover_state      (handover_state),
-      .trk_ack_handover_src_id     (handover_src_id),
+      .trk_ack_handover_core       (handover_core),
       .trk_ack_handover_tail       (handover_tail),
       .trk_ack_handover_next       (handover_next),
       .haz_ack_append_valid        (append_valid),
@@ -387,7 +387,7 @@ module tb_mhn_trk_ack;
       handover_line = line_value[handover_slot];
       handover_loc = random_loc();
       handover_state = state_t'($urandom);
-      handover_src_id = head_src[handover_slot];
+      handover_core = core_id_t'(head_src[handover_slot]);
       handover_tail = (chain[handover_slot].size() == 1);
       handover_next = handover_tail ? trk_idx_t'($urandom) : trk_idx_t'(chain[handover_slot][1]);
       if (uncorr_valid && $urandom_range(1) == 0 && !handover_loc.in_vic) begin
@@ -582,7 +582,7 @@ module tb_mhn_trk_ack;
       model[entry].slot                     = handover_slot;
       model[entry].loc                      = handover_loc;
       model[entry].state                    = handover_state;
-      model[entry].src_id                   = handover_src_id;
+      model[entry].src_id                   = head_src[handover_slot];
       model[entry].age                      = 0;
       if (uncorr_hit[entry]) model[entry].need = 1'b1;
     end
