@@ -123,6 +123,71 @@ behind the slot and woken by the CLEARED response.
 ``dir_csr_vic_hit``, ``dir_csr_binv_ovf`` and ``dir_csr_binv_other`` are pulses in D3 for a lookup
 that hits a victim entry, a start on a victim entry, and a start in place.
 
+3.2 CompAck table
+-----------------
+
+``mhn_trk_ack`` is inside ``mhn_trk``. It holds ``NUM_ACK`` entries (16 in the full build, 8 in the
+layout build and 2 in the proof build). Entry e answers to DBID 128 + e (``ack_dbid``), a range that
+no tracker index or back-invalidation slot uses. An entry is free, claimed by a tracker, holding a
+line after the hand-over, or acknowledged while a re-install is still owed.
+
+The table below lists the nets of the table. Those named ``trk_ack``, ``haz_ack`` and ``ack_haz``
+stay inside ``mhn_trk``.
+
+==================================== ========= ========================================================
+Net                                  Direction Meaning
+==================================== ========= ========================================================
+``ack_trk_offer*``                   ack > trk Registered. The lowest free entry, low while none is
+                                               free and in the first cycle after reset.
+``trk_ack_claim_valid``              trk > ack Pulse: the offered entry is taken for the response
+                                               formed in this cycle, which carries its DBID.
+``trk_ack_handover*``                trk > ack Pulse at the last flit of that response: line,
+                                               location, state written, requesting core and chain
+                                               link (``tail``, ``next``) move to the entry.
+``haz_ack_append*``                  haz > ack Pulse: tracker ``trk`` is chained behind the entry.
+``comp_ack_*``                       trk > ack Every CompAck from RSP in. The table keeps those whose
+                                               DBID is in its range.
+``ack_haz_woken``                    ack > haz Chain successors woken by entries that leave in this
+                                               cycle.
+``ack_haz_line``, ``ack_haz_tail``   ack > haz Line of every entry, and whether the entry is the
+                                               tail of its chain and stays in this cycle.
+``ack_dir_lock[e]``                  ack > dir Registered location and set, the elements
+                                               ``trk_dir_lock[NUM_TRK + e]``.
+``ack_lock_drop``                    ack > trk Registered pulse in the cycle a lock of the table goes
+                                               invalid, a wake event for parked trackers.
+``dir_ack_uncorr*``                  dir > ack Pulse in D3: the way (set, way) was found uncorrectable.
+``ack_dir_reinstall*``               ack > dir Valid/ready: re-install ``line`` with ``state`` for
+                                               entry ``entry``, which held ``loc``.
+``dir_ack_reinstall_done*``          dir > ack Pulse: the re-install of ``entry`` is written, and the
+                                               line now lives at ``loc``.
+``ack_csr_unexp*``                   ack > csr Pulse: a CompAck in the range of the table was dropped.
+``ack_csr_active``                   ack > csr Registered number of entries that are not free.
+==================================== ========= ========================================================
+
+A tracker of ReadShared, ReadUnique, CleanUnique or MakeUnique that has nothing left but the
+CompAck claims the offered entry when it forms its response, at most one claim a cycle. The
+hand-over comes in the same cycle or later, and the tracker frees in the hand-over cycle. The
+entry's lock is valid from the next cycle, when the tracker's lock has gone, so the way is never
+unlocked in between. An arrival that matches the tracker's tail in the hand-over cycle is appended
+to the entry instead. If no entry is offered, the response carries the tracker index and the
+tracker waits for the CompAck itself.
+
+A CompAck is registered on arrival and matched in the next cycle. It is accepted only by an entry
+that holds its line and has not been acknowledged, and only from the core recorded at the
+hand-over. Any other CompAck in the range (free entry, entry not yet handed over, repeated CompAck,
+another source) is reported on ``ack_csr_unexp`` and dropped. An accepted CompAck frees the entry
+in the cycle it is matched, unless a re-install is owed or in flight. The chain successor is woken
+in that cycle, and the lock is invalid from the next.
+
+When ``dir_ack_uncorr`` names the way locked by an entry, or the way handed over in that cycle, the
+entry owes a re-install and keeps its line, lock and chain until the re-install is done, even if
+its CompAck has come. A re-install that is answered with an invalid location drops the lock. Note
+that an entry that leaves between the row read of the operation that finds the error and its D3
+report is not matched. The directory side of the re-install is not built: nothing drives
+``dir_ack_uncorr`` or answers the request yet.
+
+Reset empties the table.
+
 4 Trackers to snoop engine
 ==========================
 
