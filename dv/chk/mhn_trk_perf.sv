@@ -1,0 +1,211 @@
+// ============================================================================
+// mhn_trk_perf.sv : Tracker phase and occupancy monitor
+// ============================================================================
+
+module mhn_trk_perf
+  import mhn_pkg::*;
+  import mhn_trk_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input req_trk_alloc_t               req_trk_alloc,
+    input trk_phase_e                   entry_phase      [NUM_TRK],
+    input logic           [NUM_TRK-1:0] entry_expects_ack,
+    input logic           [NUM_TRK-1:0] entry_release,
+    input logic           [NUM_TRK-1:0] dir_rsp_here,
+    input logic                         dir_trk_rsp_valid,
+    input dir_trk_rsp_t                 dir_trk_rsp,
+    input logic           [NUM_TRK-1:0] snp_done_here,
+    input logic           [NUM_TRK-1:0] ar_accepted,
+    input logic                         fast_ar_accepted,
+    input logic           [NUM_TRK-1:0] dat_evt_here,
+    input dat_trk_evt_t                 dat_trk_evt,
+    input logic                         rsp_out_valid,
+    input logic                         rsp_out_ready,
+    input rsp_flit_t                    rsp_out_flit,
+
+    // Slice ports, read from the enclosing top level
+    input logic                     axi_r_valid,
+    input logic                     axi_r_ready,
+    input logic      [AXI_ID_W-1:0] axi_r_id,
+    input logic                     dat_out_valid,
+    input logic                     dat_out_ready,
+    input dat_flit_t                dat_out_flit
+);
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  typedef enum int {
+    PERF_CHAINED,
+    PERF_PORT,
+    PERF_PARKED,
+    PERF_LOOKUP,
+    PERF_SNOOP,
+    PERF_MEMORY,
+    PERF_DATA_OUT,
+    PERF_COMP_ACK,
+    PERF_OTHER,
+    PERF_COUNT
+  } perf_phase_e;
+
+  localparam string PhaseName[PERF_COUNT] = '{
+      "chained behind the line",
+      "waiting for the directory port",
+      "parked",
+      "lookup",
+      "snoop",
+      "memory",
+      "data out",
+      "CompAck",
+      "other (write data, write, buffer line)"
+  };
+
+  // Progress seen from the ports, per tracker
+  logic            [NUM_TRK-1:0] snoop_q;
+  logic            [NUM_TRK-1:0] memory_q;
+  logic            [NUM_TRK-1:0] data_out_q;
+  logic            [NUM_TRK-1:0] responded_q;
+
+  longint unsigned               phase_cycles [PERF_COUNT];
+  longint unsigned               cycles;
+  longint unsigned               requests;
+  int                            tracker_high;
+  int                            busy_now;
+
+  function automatic perf_phase_e classify(int index);
+    unique case (entry_phase[index])
+      PH_CHAINED:                                       return PERF_CHAINED;
+      PH_LOOKUP_NEW, PH_LOOKUP_WOKEN, PH_LOOKUP_REPLAY: return PERF_PORT;
+      PH_PARKED:                                        return PERF_PARKED;
+      PH_DIR:                                           return PERF_LOOKUP;
+      default: begin
+        if (snoop_q[index]) return PERF_SNOOP;
+        if (memory_q[index]) return PERF_MEMORY;
+        if (data_out_q[index]) return PERF_DATA_OUT;
+        if (entry_expects_ack[index] && responded_q[index]) return PERF_COMP_ACK;
+        return PERF_OTHER;
+      end
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Progress
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_q     <= '0;
+      memory_q    <= '0;
+      data_out_q  <= '0;
+      responded_q <= '0;
+    end else begin
+      for (int index = 0; index < NUM_TRK; index++) begin
+        logic r_beat;
+        logic last_out;
+        logic comp_out;
+        r_beat = axi_r_valid && axi_r_ready && (axi_r_id == AXI_ID_W'(index));
+        last_out = dat_out_valid && dat_out_ready && (dat_out_flit.opcode == DAT_COMP_DATA) &&
+            (dat_out_flit.dbid == dbid_t'(index)) && dat_out_flit.data_id;
+        comp_out = rsp_out_valid && rsp_out_ready && (rsp_out_flit.opcode == RSP_COMP) &&
+            (rsp_out_flit.dbid == dbid_t'(index));
+
+        if (dir_rsp_here[index] && (dir_trk_rsp.result == DIR_RES_DONE)) begin
+          snoop_q[index]     <= (dir_trk_rsp.flow.snp_tgt != TGT_NONE);
+          memory_q[index]    <= fast_ar_accepted;
+          data_out_q[index]  <= 1'b0;
+          responded_q[index] <= 1'b0;
+        end
+        if (snp_done_here[index]) snoop_q[index] <= 1'b0;
+        if (ar_accepted[index]) memory_q[index] <= 1'b1;
+        if (r_beat && memory_q[index]) begin
+          memory_q[index]   <= 1'b0;
+          data_out_q[index] <= 1'b1;
+        end
+        if (dat_evt_here[index] && (dat_trk_evt.kind == DEV_SNOOP_DATA)) begin
+          data_out_q[index] <= 1'b1;
+        end
+        if (last_out || comp_out) begin
+          data_out_q[index]  <= 1'b0;
+          responded_q[index] <= 1'b1;
+        end
+        if (entry_release[index]) begin
+          snoop_q[index]     <= 1'b0;
+          memory_q[index]    <= 1'b0;
+          data_out_q[index]  <= 1'b0;
+          responded_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Counts
+  // ==========================================================================
+
+  initial begin
+    foreach (phase_cycles[phase]) phase_cycles[phase] = 0;
+    cycles       = 0;
+    requests     = 0;
+    tracker_high = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      cycles++;
+      if (req_trk_alloc.valid) requests++;
+      busy_now = 0;
+      for (int index = 0; index < NUM_TRK; index++) begin
+        if (entry_phase[index] != PH_IDLE) begin
+          busy_now++;
+          phase_cycles[classify(index)]++;
+        end
+      end
+      if (busy_now > tracker_high) tracker_high = busy_now;
+    end
+  end
+
+  // ==========================================================================
+  // Report at the end of a throughput test
+  // ==========================================================================
+
+  function automatic string pad(string text, int width);
+    string padded;
+    padded = text;
+    while (padded.len() < width) padded = {padded, " "};
+    return padded;
+  endfunction
+
+  final begin
+    string           test_name;
+    longint unsigned busy_total;
+    real             per_request;
+    real             share;
+    if ($value$plusargs("test=%s", test_name) && test_name.substr(0, 9) == "throughput") begin
+      busy_total = 0;
+      foreach (phase_cycles[phase]) busy_total += phase_cycles[phase];
+      $display("[perf] %m: %0d cycles, %0d requests, tracker high-water %0d, mean busy %0.1f",
+               cycles, requests, tracker_high,
+               (cycles == 0) ? 0.0 : real'(busy_total) / real'(cycles));
+      $display("[perf]   %s cycles/request   share", pad("phase", 40));
+      for (int phase = 0; phase < PERF_COUNT; phase++) begin
+        per_request = (requests == 0) ? 0.0 : real'(phase_cycles[phase]) / real'(requests);
+        share = (busy_total == 0) ? 0.0 : 100.0 * real'(phase_cycles[phase]) / real'(busy_total);
+        $display("[perf]   %s %s %s", pad(PhaseName[phase], 40), pad(
+                 $sformatf("%0.1f", per_request), 16), $sformatf("%0.1f%%", share));
+      end
+    end
+  end
+
+endmodule
+
+bind mhn_trk mhn_trk_perf u_mhn_trk_perf (
+    .*,
+    .axi_r_valid  (mhn_top.m_axi_rvalid),
+    .axi_r_ready  (mhn_top.m_axi_rready),
+    .axi_r_id     (mhn_top.m_axi_rid),
+    .dat_out_valid(mhn_top.dat_out_valid),
+    .dat_out_ready(mhn_top.dat_out_ready),
+    .dat_out_flit (mhn_top.dat_out_flit)
+);
