@@ -69,6 +69,8 @@ module mhn_trk_perf
   logic            [NUM_TRK-1:0] responded_q;
 
   longint unsigned               phase_cycles [PERF_COUNT];
+  int                            phase_now    [PERF_COUNT];
+  int                            phase_at_high[PERF_COUNT];
   longint unsigned               cycles;
   longint unsigned               requests;
   int                            tracker_high;
@@ -145,7 +147,10 @@ module mhn_trk_perf
   // ==========================================================================
 
   initial begin
-    foreach (phase_cycles[phase]) phase_cycles[phase] = 0;
+    foreach (phase_cycles[phase]) begin
+      phase_cycles[phase]  = 0;
+      phase_at_high[phase] = 0;
+    end
     cycles       = 0;
     requests     = 0;
     tracker_high = 0;
@@ -156,13 +161,20 @@ module mhn_trk_perf
       cycles++;
       if (req_trk_alloc.valid) requests++;
       busy_now = 0;
+      foreach (phase_now[phase]) phase_now[phase] = 0;
       for (int index = 0; index < NUM_TRK; index++) begin
         if (entry_phase[index] != PH_IDLE) begin
           busy_now++;
-          phase_cycles[classify(index)]++;
+          phase_now[classify(index)]++;
         end
       end
-      if (busy_now > tracker_high) tracker_high = busy_now;
+      foreach (phase_now[phase]) phase_cycles[phase] += phase_now[phase];
+
+      // The phase mix of the first cycle at the high-water mark shows what the tail is made of
+      if (busy_now > tracker_high) begin
+        tracker_high  = busy_now;
+        phase_at_high = phase_now;
+      end
     end
   end
 
@@ -188,12 +200,13 @@ module mhn_trk_perf
       $display("[perf] %m: %0d cycles, %0d requests, tracker high-water %0d, mean busy %0.1f",
                cycles, requests, tracker_high,
                (cycles == 0) ? 0.0 : real'(busy_total) / real'(cycles));
-      $display("[perf]   %s cycles/request   share", pad("phase", 40));
+      $display("[perf]   %s cycles/request   share    at high-water", pad("phase", 40));
       for (int phase = 0; phase < PERF_COUNT; phase++) begin
         per_request = (requests == 0) ? 0.0 : real'(phase_cycles[phase]) / real'(requests);
         share = (busy_total == 0) ? 0.0 : 100.0 * real'(phase_cycles[phase]) / real'(busy_total);
-        $display("[perf]   %s %s %s", pad(PhaseName[phase], 40), pad(
-                 $sformatf("%0.1f", per_request), 16), $sformatf("%0.1f%%", share));
+        $display("[perf]   %s %s %s %0d", pad(PhaseName[phase], 40), pad($sformatf("%0.1f",
+                                                                                   per_request), 16
+                 ), pad($sformatf("%0.1f%%", share), 8), phase_at_high[phase]);
       end
     end
   end
