@@ -10,6 +10,8 @@ module mhn_trk_ack_chk
     input logic                      ack_trk_offer_valid,
     input ack_idx_t                  ack_trk_offer_entry,
     input logic                      trk_ack_claim_valid,
+    input trk_idx_t                  trk_ack_claim_trk,
+    input trk_idx_t                  claimer_q                   [NUM_ACK],
     input logic                      trk_ack_handover_valid,
     input ack_idx_t                  trk_ack_handover_entry,
     input logic                      trk_ack_handover_tail,
@@ -65,6 +67,12 @@ module mhn_trk_ack_chk
   a_offer_free :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       ack_trk_offer_valid |-> free[ack_trk_offer_entry]);
+  // A tracker claims at most one entry
+  for (genvar entry = 0; entry < NUM_ACK; entry++) begin : gen_claim
+    a_claim_once :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        trk_ack_claim_valid && claimed[entry] |-> claimer_q[entry] != trk_ack_claim_trk);
+  end
   a_handover_claimed :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       trk_ack_handover_valid |-> claimed[trk_ack_handover_entry] ||

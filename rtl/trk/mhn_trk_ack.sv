@@ -12,6 +12,12 @@ module mhn_trk_ack
     output logic     ack_trk_offer_valid,
     output ack_idx_t ack_trk_offer_entry,
     input  logic     trk_ack_claim_valid,
+    input  trk_idx_t trk_ack_claim_trk,
+
+    // Entry claimed by a tracker whose CompData streams from memory
+    input  trk_idx_t trk_ack_stream_trk,
+    output logic     ack_trk_stream_hit,
+    output ack_idx_t ack_trk_stream_entry,
 
     // Hand-over at the last flit
     input logic     trk_ack_handover_valid,
@@ -75,6 +81,7 @@ module mhn_trk_ack
   logic        [  NUM_ACK-1:0] reinstall_busy_q;
   logic        [  NUM_ACK-1:0] tail_q;
   trk_idx_t                    next_q           [NUM_ACK];
+  trk_idx_t                    claimer_q        [NUM_ACK];
   logic        [  NUM_ACK-1:0] lock_q;
   logic        [  NUM_ACK-1:0] lock_next;
   logic        [  NUM_ACK-1:0] in_vic_q;
@@ -262,6 +269,9 @@ module mhn_trk_ack
     end
 
     always_ff @(posedge clk) begin
+      if (claim_here[entry]) begin
+        claimer_q[entry] <= trk_ack_claim_trk;
+      end
       if (handover_here[entry]) begin
         line_q[entry]   <= trk_ack_handover_line;
         state_q[entry]  <= trk_ack_handover_state;
@@ -278,6 +288,23 @@ module mhn_trk_ack
     assign loc_q[entry].valid  = lock_q[entry];
     assign loc_q[entry].in_vic = in_vic_q[entry];
     assign loc_q[entry].index  = index_q[entry];
+  end
+
+  // ==========================================================================
+  // Claimed entry of a streaming tracker
+  // ==========================================================================
+
+  // The second beat of a streamed CompData must carry the DBID of the first,
+  // so the tracker finds the entry it claimed by its own index
+  always_comb begin
+    ack_trk_stream_hit   = 1'b0;
+    ack_trk_stream_entry = '0;
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if ((status_q[entry] == ACK_CLAIMED) && (claimer_q[entry] == trk_ack_stream_trk)) begin
+        ack_trk_stream_hit   = 1'b1;
+        ack_trk_stream_entry = ack_idx_t'(entry);
+      end
+    end
   end
 
   // ==========================================================================

@@ -25,6 +25,10 @@ module tb_mhn_trk_ack;
   logic                       offer_valid;
   ack_idx_t                   offer_entry;
   logic                       claim_valid;
+  trk_idx_t                   claim_trk;
+  trk_idx_t                   stream_trk;
+  logic                       stream_hit;
+  ack_idx_t                   stream_entry;
   logic                       handover_valid;
   ack_idx_t                   handover_entry;
   line_t                      handover_line;
@@ -69,6 +73,10 @@ module tb_mhn_trk_ack;
       .ack_trk_offer_valid         (offer_valid),
       .ack_trk_offer_entry         (offer_entry),
       .trk_ack_claim_valid         (claim_valid),
+      .trk_ack_claim_trk           (claim_trk),
+      .trk_ack_stream_trk          (stream_trk),
+      .ack_trk_stream_hit          (stream_hit),
+      .ack_trk_stream_entry        (stream_entry),
       .trk_ack_handover_valid      (handover_valid),
       .trk_ack_handover_entry      (handover_entry),
       .trk_ack_handover_line       (handover_line),
@@ -120,6 +128,7 @@ module tb_mhn_trk_ack;
 
   typedef struct {
     model_status_e status;
+    int            owner;
     int            slot;
     loc_t          loc;
     state_t        state;
@@ -182,6 +191,7 @@ module tb_mhn_trk_ack;
   int           count_uncorr;
   int           count_ack_waits_reinstall;
   int           count_reset_occupied;
+  int           count_stream_hits;
 
   function automatic void fail(string text);
     $error("cycle %0d: %s", cycle, text);
@@ -370,6 +380,7 @@ module tb_mhn_trk_ack;
       if (offer_valid && !first_after_reset) begin
         claim_slot  = slot;
         claim_valid = 1'b1;
+        claim_trk   = trk_idx_t'(chain[slot][0]);
         count_claims++;
         if (handover_slot < 0 && $urandom_range(2) == 0) begin
           handover_slot = slot;
@@ -498,8 +509,27 @@ module tb_mhn_trk_ack;
       end
     end
 
+    // Claimed entry looked up by a tracker, half of the time one that claimed
+    stream_trk = trk_idx_t'($urandom);
+    entry      = pick_entry(M_CLAIMED);
+    if (entry >= 0 && $urandom_range(1) == 0) stream_trk = trk_idx_t'(model[entry].owner);
+
     // Combinational outputs
     #1;
+    entry = -1;
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (model[index].status == M_CLAIMED && model[index].owner == int'(stream_trk)) entry = index;
+    end
+    if (stream_hit !== (entry >= 0) || (entry >= 0 && stream_entry !== ack_idx_t'(entry))) begin
+      fail($sformatf(
+           "tracker %0d finds entry %b/%0d, expected %0d",
+           stream_trk,
+           stream_hit,
+           stream_entry,
+           entry
+           ));
+    end
+    if (entry >= 0) count_stream_hits++;
     for (int index = 0; index < NUM_ACK; index++) begin
       if (tail_out[index] !== tail_expected[index]) begin
         fail($sformatf(
@@ -570,6 +600,7 @@ module tb_mhn_trk_ack;
     end
     if (claim_valid) begin
       model[offer_entry].status = M_CLAIMED;
+      model[offer_entry].owner  = int'(claim_trk);
       model[offer_entry].slot   = claim_slot;
       head_claim[claim_slot]    = offer_entry;
     end
@@ -699,6 +730,7 @@ module tb_mhn_trk_ack;
   initial begin
     error_count       = 0;
     cycle             = 0;
+    count_stream_hits = 0;
     reset_release_due = 1'b0;
     rst_n             = 1'b0;
     claim_valid       = 1'b0;
@@ -752,11 +784,12 @@ module tb_mhn_trk_ack;
              count_unknown, count_stale, count_wrong_src, count_early, count_duplicate);
     $display("uncorrectable hits %0d, CompAcks waiting for a re-install %0d, resets occupied %0d",
              count_uncorr, count_ack_waits_reinstall, count_reset_occupied);
+    $display("claimed entries found by their tracker %0d", count_stream_hits);
     if (count_fallbacks == 0 || count_full_cycles == 0 || count_same_cycle_handover == 0 ||
         count_wakes == 0 || count_append_at_handover == 0 || count_arrive_at_release == 0 ||
         count_unknown == 0 || count_stale == 0 || count_wrong_src == 0 || count_early == 0 ||
         count_duplicate == 0 || count_uncorr == 0 || count_ack_waits_reinstall == 0 ||
-        count_reset_occupied == 0) begin
+        count_reset_occupied == 0 || count_stream_hits == 0) begin
       fail("a required case was not reached");
     end
     if (error_count == 0) $display("TEST PASSED");
