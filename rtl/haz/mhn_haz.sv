@@ -1,5 +1,5 @@
 // ============================================================================
-// mhn_haz.sv : Same-line chains of trackers and binv slots
+// mhn_haz.sv : Same-line chains of trackers, binv slots and CompAck entries
 // ============================================================================
 
 module mhn_haz
@@ -25,6 +25,20 @@ module mhn_haz
     input  logic [NUM_TRK-1:0] trk_haz_release,
     output logic [NUM_TRK-1:0] haz_trk_woken,
 
+    // Hand-over of a tracker's chain position to a CompAck entry
+    input  logic     [NUM_TRK-1:0] trk_haz_handover,
+    input  ack_idx_t               trk_haz_handover_entry,
+    output logic     [NUM_TRK-1:0] haz_trk_tail,
+    output trk_idx_t               haz_trk_next          [NUM_TRK],
+
+    // CompAck entries as chain heads
+    input  line_t                  ack_haz_line        [NUM_ACK],
+    input  logic     [NUM_ACK-1:0] ack_haz_tail,
+    input  logic     [NUM_TRK-1:0] ack_haz_woken,
+    output logic                   haz_ack_append_valid,
+    output ack_idx_t               haz_ack_append_entry,
+    output trk_idx_t               haz_ack_append_trk,
+
     // Line of every tracker and slot
     output line_t haz_trk_line [ NUM_TRK],
     output line_t haz_binv_line[NUM_BINV]
@@ -39,6 +53,9 @@ module mhn_haz
   trk_idx_t                entry_next       [ NUM_TRK];
   line_t                   entry_line       [ NUM_TRK];
   logic     [ NUM_TRK-1:0] tail_match;
+  logic     [ NUM_ACK-1:0] ack_match;
+  logic                    to_handover;
+  ack_idx_t                ack_match_entry;
 
   logic     [NUM_BINV-1:0] slot_valid;
   logic     [NUM_BINV-1:0] slot_tail;
@@ -52,6 +69,8 @@ module mhn_haz
 
   assign haz_trk_line  = entry_line;
   assign haz_binv_line = slot_line;
+  assign haz_trk_tail  = entry_tail;
+  assign haz_trk_next  = entry_next;
 
   always_comb begin
     slot_clear = '0;
@@ -74,7 +93,25 @@ module mhn_haz
       slot_match[slot] = slot_valid[slot] && slot_tail[slot] && !slot_clear[slot] &&
           (slot_line[slot] == trk_haz_arrive_line);
     end
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      ack_match[entry] = ack_haz_tail[entry] && (ack_haz_line[entry] == trk_haz_arrive_line);
+    end
   end
+
+  // A tracker that hands over in this cycle keeps its line through the entry,
+  // so an arrival at its tail joins the entry instead
+  assign to_handover = |(tail_match & trk_haz_handover);
+
+  always_comb begin
+    ack_match_entry = trk_haz_handover_entry;
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (ack_match[entry]) ack_match_entry = ack_idx_t'(entry);
+    end
+  end
+
+  assign haz_ack_append_valid = trk_haz_arrive_valid && (to_handover || (|ack_match));
+  assign haz_ack_append_entry = ack_match_entry;
+  assign haz_ack_append_trk = trk_haz_arrive_trk;
 
   // A slot started in this cycle counts as already held, so the arrival does
   // not look up a line that D3 has just marked draining
@@ -82,7 +119,7 @@ module mhn_haz
 
   // A line that a tracker holds keeps its own order, and a slot of the same
   // line gets no successors
-  assign trk_chain_found = |tail_match;
+  assign trk_chain_found = (|tail_match) || (|ack_match);
   assign slot_chain_found = !trk_chain_found && ((|slot_match) || start_match);
   assign haz_trk_chained = trk_haz_arrive_valid && (trk_chain_found || slot_chain_found);
 
@@ -91,7 +128,7 @@ module mhn_haz
   // ==========================================================================
 
   always_comb begin
-    haz_trk_woken = '0;
+    haz_trk_woken = ack_haz_woken;
     for (int entry = 0; entry < NUM_TRK; entry++) begin
       if (trk_haz_release[entry] && entry_valid[entry] && !entry_tail[entry]) begin
         haz_trk_woken[entry_next[entry]] = 1'b1;
@@ -124,10 +161,10 @@ module mhn_haz
         if (arrive_here) begin
           entry_valid[entry] <= 1'b1;
           entry_tail[entry]  <= 1'b1;
-        end else if (trk_haz_release[entry]) begin
+        end else if (trk_haz_release[entry] || trk_haz_handover[entry]) begin
           entry_valid[entry] <= 1'b0;
         end
-        if (append_here) begin
+        if (append_here && !trk_haz_handover[entry]) begin
           entry_tail[entry] <= 1'b0;
           entry_next[entry] <= trk_haz_arrive_trk;
         end

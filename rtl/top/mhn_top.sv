@@ -165,6 +165,11 @@ module mhn_top
   dat_trk_evt_t                    dat_trk_evt;
   trk_idx_t                        dat_trk_rid;
   trk_dat_rhdr_t                   trk_dat_rhdr;
+  // The data buffer does not report streamed R beats yet, so a CompData
+  // streamed from memory keeps the tracker index as DBID
+  // verilator lint_off UNUSEDSIGNAL
+  dbid_t                           trk_dat_rdbid;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Memory
   logic                            trk_axi_ar_valid;
@@ -280,7 +285,10 @@ module mhn_top
       .dat_trk_evt_valid   (dat_trk_evt_valid),
       .dat_trk_evt         (dat_trk_evt),
       .dat_trk_rid         (dat_trk_rid),
+      .dat_trk_rlast       (1'b0),
       .trk_dat_rhdr        (trk_dat_rhdr),
+      .trk_dat_rdbid       (trk_dat_rdbid),
+      .dat_trk_rbeat_valid (1'b0),
       .trk_axi_ar_valid    (trk_axi_ar_valid),
       .trk_axi_ar          (trk_axi_ar),
       .axi_trk_ar_ready    (axi_trk_ar_ready),

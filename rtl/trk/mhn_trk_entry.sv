@@ -60,6 +60,7 @@ module mhn_trk_entry
     // Requester
     input logic rsp_sent,
     input logic comp_ack,
+    input logic handed_over,
 
     // State
     output trk_phase_e phase,
@@ -70,6 +71,8 @@ module mhn_trk_entry
     output logic       lookup_replay,
     output logic       expects_ack,
     output logic       lock_dropped,
+    output logic       handover_ready,
+    output logic       stream_ready,
 
     // Requests
     output logic      buf_want,
@@ -205,6 +208,22 @@ module mhn_trk_entry
 
   assign expects_ack = in_flow && flow_q.wait_comp_ack && !prog_q.comp_ack;
 
+  // Nothing but the CompAck is left once the response that it acknowledges
+  // leaves: a Comp on RSP out, CompData from the buffer or CompData streamed
+  // from memory. Forwarded reads keep the tracker, whose index went out in
+  // the forwarding snoop.
+  logic ack_only_left;
+
+  assign ack_only_left = in_flow && flow_q.wait_comp_ack && !prog_q.comp_ack &&
+      (flow_q.first_rsp != RSP1_FWD) && !prog_q.snp_fwded && snoop_finished &&
+      !prog_q.buf_need && !prog_q.ar_need && prog_q.comp2_done;
+
+  assign handover_ready = ack_only_left &&
+      ((rsp1_want && (flow_q.first_rsp == RSP1_COMP) && !prog_q.buf_held) ||
+       (send_want && prog_q.rsp1_done));
+
+  assign stream_ready = ack_only_left && !prog_q.buf_held && prog_q.rsp1_done && !to_buffer;
+
   // Completion and a moved lock both free a location that a parked tracker
   // may be waiting for
   assign lock_dropped = loc_q.valid && (release_now || (dir_done && (dir_loc != loc_q)));
@@ -269,7 +288,7 @@ module mhn_trk_entry
         end
       end
       PH_FLOW: begin
-        if (release_now) begin
+        if (release_now || handed_over) begin
           phase_next = PH_IDLE;
         end
       end
@@ -391,8 +410,9 @@ module mhn_trk_entry
       end
     end
 
-    // Release clears the lock in the next cycle
-    if (release_now) begin
+    // Release clears the lock in the next cycle, and so does a hand-over,
+    // whose CompAck entry holds the lock from that cycle
+    if (release_now || handed_over) begin
       prog_next = '0;
       loc_next  = '0;
     end

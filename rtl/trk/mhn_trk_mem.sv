@@ -17,6 +17,7 @@ module mhn_trk_mem
     input logic      [ NUM_TRK-1:0] entry_ar_want,
     input logic      [ NUM_TRK-1:0] entry_aw_want,
     input logic      [DATBUF_W-1:0] entry_buf_line  [NUM_TRK],
+    input dbid_t                    entry_send_dbid [NUM_TRK],
     input node_id_t                 entry_src_id    [NUM_TRK],
     input txn_id_t                  entry_txn_id    [NUM_TRK],
     input cstate_e                  entry_grant     [NUM_TRK],
@@ -140,7 +141,7 @@ module mhn_trk_mem
     trk_dat_send.line      = entry_buf_line[send_grant_index];
     trk_dat_send.tgt_id    = entry_src_id[send_grant_index];
     trk_dat_send.txn_id    = entry_txn_id[send_grant_index];
-    trk_dat_send.dbid      = dbid_t'(send_grant_index);
+    trk_dat_send.dbid      = entry_send_dbid[send_grant_index];
     trk_dat_send.resp      = entry_grant[send_grant_index];
     trk_dat_send.err       = entry_data_err[send_grant_index];
     trk_dat_send.free_line = 1'b1;
