@@ -396,7 +396,8 @@ module mhn_top_chk
 
   a_inputs_ready :
   assert property (@(posedge clk) settled |-> rsp_in_ready && dat_in_ready)
-  else $error("ports: rsp_in_ready and dat_in_ready must be high from the second cycle after reset");
+  else
+    $error("ports: rsp_in_ready and dat_in_ready must be high from the second cycle after reset");
 
   a_silent_before_request :
   assert property (@(posedge clk) active && !request_seen |-> quiet_outgoing)
@@ -656,8 +657,11 @@ module mhn_top_chk
 
   a_rsp_dbid_range :
   assert property (@(posedge clk) disable iff (!active)
-      rsp_out_valid |-> rsp_out_flit.dbid < dbid_t'(NUM_TRK))
-  else $error("rsp out: dbid is not a tracker index");
+      rsp_out_valid |-> rsp_out_flit.dbid < dbid_t'(NUM_TRK) ||
+      (rsp_out_flit.opcode == RSP_COMP && dbid_is_ack(
+      rsp_out_flit.dbid
+  )))
+  else $error("rsp out: dbid is neither a tracker index nor, on a Comp, a CompAck entry");
 
   a_rsp_comp_state :
   assert property (@(posedge clk) disable iff (!active)
@@ -734,8 +738,10 @@ module mhn_top_chk
 
   a_dat_fields :
   assert property (@(posedge clk) disable iff (!active)
-      dat_out_valid |-> dat_out_flit.dbid < dbid_t'(NUM_TRK) && !dat_out_flit.pass_dirty &&
-      dat_out_flit.err != 2'b01 && dat_out_flit.resp inside {ST_I, ST_SC, ST_UC})
+      dat_out_valid |-> (dat_out_flit.dbid < dbid_t'(NUM_TRK) || dbid_is_ack(
+      dat_out_flit.dbid
+  )) && !dat_out_flit.pass_dirty && dat_out_flit.err != 2'b01 &&
+      dat_out_flit.resp inside {ST_I, ST_SC, ST_UC})
   else $error("dat out: dbid, pass_dirty, err or granted state out of range");
 
   a_dat_cached_grant :

@@ -23,6 +23,12 @@ module mhn_trk_chk
     input logic                            dir_trk_rsp_valid,
     input dir_trk_rsp_t                    dir_trk_rsp,
     input trk_lock_t                       trk_dir_lock        [NUM_LOCK],
+    input logic            [  NUM_TRK-1:0] handover_here,
+    input logic                            handover_valid,
+    input trk_idx_t                        handover_trk,
+    input ack_idx_t                        handover_entry,
+    input logic            [  NUM_TRK-1:0] entry_handover_ready,
+    input logic            [  NUM_TRK-1:0] entry_stream_ready,
     input logic                            dir_binv_start_valid,
     input dir_binv_start_t                 dir_binv_start,
     input logic            [ NUM_BINV-1:0] binv_dir_busy,
@@ -235,11 +241,27 @@ module mhn_trk_chk
       trk_axi_aw.agent
   ) |-> !trk_axi_aw.want_bresp);
 
-  // The CompAck part of the lock array stays invalid until that table is built
-  for (genvar index = NUM_TRK; index < NUM_LOCK; index++) begin : gen_ack_lock
-    a_ack_lock_invalid :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !trk_dir_lock[index].loc.valid);
+  // CompAck hand-over: one tracker a cycle, which has only the CompAck left,
+  // and whose lock goes to the entry with no cycle between
+  a_handover_one :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(handover_here));
+  a_handover_ready :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (handover_here & ~(entry_handover_ready | entry_stream_ready)) == '0);
+
+  logic     handover_q;
+  ack_idx_t handover_entry_q;
+  loc_t     handover_loc_q;
+
+  always_ff @(posedge clk) begin
+    handover_q       <= handover_valid;
+    handover_entry_q <= handover_entry;
+    handover_loc_q   <= trk_dir_lock[handover_trk].loc;
   end
+
+  a_handover_lock :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      handover_q |-> trk_dir_lock[NUM_TRK+handover_entry_q].loc == handover_loc_q);
   a_free_is_idle :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_csr_active <= (TRK_W + 1)'(NUM_TRK));
 

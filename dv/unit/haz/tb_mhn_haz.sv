@@ -52,22 +52,40 @@ module tb_mhn_haz;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // CompAck entries take part in the chains only inside mhn_trk; the table's
+  // own testbench and the top-level tests cover them
+  line_t no_ack_line[NUM_ACK];
+
+  initial begin
+    foreach (no_ack_line[entry]) no_ack_line[entry] = '0;
+  end
+
   mhn_haz u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .trk_haz_arrive_valid(arrive_valid),
-      .trk_haz_arrive_trk  (arrive_trk),
-      .trk_haz_arrive_line (arrive_line),
-      .haz_trk_chained     (chained),
-      .trk_haz_release     (release_vector),
-      .binv_haz_start_valid(start_valid),
-      .binv_haz_start_slot (start_slot),
-      .binv_haz_start_line (start_line),
-      .binv_haz_clear_valid(clear_valid),
-      .binv_haz_clear_slot (clear_slot),
-      .haz_trk_woken       (woken),
-      .haz_trk_line        (line_out),
-      .haz_binv_line       (slot_line_out)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .trk_haz_arrive_valid  (arrive_valid),
+      .trk_haz_arrive_trk    (arrive_trk),
+      .trk_haz_arrive_line   (arrive_line),
+      .haz_trk_chained       (chained),
+      .trk_haz_release       (release_vector),
+      .binv_haz_start_valid  (start_valid),
+      .binv_haz_start_slot   (start_slot),
+      .binv_haz_start_line   (start_line),
+      .binv_haz_clear_valid  (clear_valid),
+      .binv_haz_clear_slot   (clear_slot),
+      .haz_trk_woken         (woken),
+      .trk_haz_handover      ('0),
+      .trk_haz_handover_entry('0),
+      .haz_trk_tail          (),
+      .haz_trk_next          (),
+      .ack_haz_line          (no_ack_line),
+      .ack_haz_tail          ('0),
+      .ack_haz_woken         ('0),
+      .haz_ack_append_valid  (),
+      .haz_ack_append_entry  (),
+      .haz_ack_append_trk    (),
+      .haz_trk_line          (line_out),
+      .haz_binv_line         (slot_line_out)
   );
 
   // ==========================================================================
