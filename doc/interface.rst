@@ -370,7 +370,8 @@ tgt_id      39:33   Target node
 src_id      32:26   Source node
 txn_id      25:18   Transaction ID (see the table of field values)
 opcode      17:14   Response opcode
-dbid        13:6    Data buffer ID: the tracker index of the request at the slice
+dbid        13:6    Data buffer ID: the tracker index of the request at the slice, or a CompAck
+                    entry (section 6.9)
 resp        5:3     Cache state
 pass_dirty  2       The data or responsibility passed is dirty
 err         1:0     Error
@@ -388,7 +389,8 @@ tgt_id      327:321 Target node
 src_id      320:314 Source node
 txn_id      313:306 Transaction ID (see the table of field values)
 opcode      305:303 Data opcode
-dbid        302:295 Data buffer ID: the tracker index of the request at the slice
+dbid        302:295 Data buffer ID: the tracker index of the request at the slice, or a CompAck
+                    entry (section 6.9)
 resp        294:292 Cache state
 pass_dirty  291     The data is dirty and must be written to memory by the receiver of the
                     responsibility
@@ -407,23 +409,28 @@ receiver must accept both orders and complete a message only when both flits are
 --------------------------------
 
 The table below gives the field values of every message the slice sends. In it, r is the requester,
-t the TxnID of the request, n the tracker index that the request holds, and b a back-invalidation
-slot. The slice sends ``pass_dirty`` 0 in every message.
+t the TxnID of the request, n the tracker index that the request holds, a the DBID of a CompAck
+entry (section 6.9), and b a back-invalidation slot. The slice sends ``pass_dirty`` 0 in every
+message.
 
 =============== ======== ======== ======== ======== ================== ==============================
 Message         tgt_id   txn_id   dbid     resp     err                Notes
 =============== ======== ======== ======== ======== ================== ==============================
-Comp            r        t        n        granted  OK, or the write   Granted state UC for
+Comp            r        t        n or a   granted  OK, or the write   Granted state UC for
                                            state    error of an I/O    CleanUnique and MakeUnique,
-                                                    write or atomic    I otherwise
+                                                    write or atomic    I otherwise. a only for
+                                                                       CleanUnique and MakeUnique
 Comp (refusal)  r        t        0        I        NDERR              Answer to a failed field
                                                                        check
 CompDBIDResp    r        t        n        I        OK
 DBIDResp        r        t        n        I        OK
 RetryAck        r        t        0        I        OK
 CreditGrant     r        0        0        I        OK                 Names no transaction
-CompData        r        t        n        granted  per flit           ``be`` all ones, or the
-                                           state    (section 9.2)      addressed bytes of an atomic
+CompData        r        t        n or a   granted  per flit           ``be`` all ones, or the
+                                           state    (section 9.2)      addressed bytes of an atomic.
+                                                                       a only for ReadShared and
+                                                                       ReadUnique, the same in both
+                                                                       flits
 Any snoop       core     n or     --       --       --                 ``addr`` is the line address
                          64+b
 =============== ======== ======== ======== ======== ================== ==============================
@@ -454,7 +461,8 @@ CopyBackWrData      t       n     state    0                         OK         
 NonCopyBackWrData   t       n     I        0                         OK         see below
 =================== ======= ===== ======== ========================= ========== =====================
 
-The slice finds the tracker of a CompAck, CopyBackWrData or NonCopyBackWrData by its ``dbid``, and
+The slice finds the tracker or CompAck entry of a CompAck, and the tracker of CopyBackWrData or
+NonCopyBackWrData, by its ``dbid``, and
 the tracker or back-invalidation slot of a snoop response by its ``txn_id``. Write data is placed
 in the buffer line reserved for its ``dbid``, and snoop data in the line reserved for its
 ``txn_id``. The slice does not use the ``txn_id`` of CompAck and write data, nor the ``err`` field
@@ -811,7 +819,8 @@ Request                                         The tracker completes when
 =============================================== ===================================================
 ReadShared, ReadUnique, CleanUnique, MakeUnique CompAck is received, every snoop response is in,
                                                 and the memory write of any dirty snoop data is
-                                                entered
+                                                entered, or earlier when it hands over to a
+                                                CompAck entry (below)
 Evict                                           Comp has been sent
 WriteBackFull                                   both flits of CopyBackWrData are in, and their
                                                 memory write is entered when the data is dirty
@@ -820,6 +829,18 @@ ReadOnce                                        its CompData has been handed to 
 WriteUniqueFull, WriteUniquePtl, atomics        the final response has been sent (it follows every
                                                 snoop response and the BRESP of the write)
 =============================================== ===================================================
+
+A tracker of ReadShared, ReadUnique, CleanUnique or MakeUnique that has nothing left but the
+CompAck when it sends the response that the requester acknowledges (a Comp, or CompData from the
+data buffer) hands its line over to a CompAck entry and completes when that response is sent. The
+response then carries the entry's DBID, 128 + e for entry e of ``NUM_ACK`` (16 in the product
+configuration), a range that no tracker index or snoop TxnID uses. The entry keeps the line, its
+way lock and its place in the order of section 8.1 until the CompAck arrives, so a later request to
+the line waits for the CompAck exactly as it would behind the tracker. If no entry is free, the
+response carries the tracker index and the tracker completes as the table gives. Forwarded reads
+(section 6.2, 6.3) always carry the tracker index, because it goes out in the forwarding snoop.
+CompData streamed from memory to the requester also carries the tracker index in this release
+(section 14). Reset empties every entry.
 
 A snoop response therefore never arrives for a tracker that has been reused. The CompData flits of
 a ReadOnce can leave after its tracker has been reused, so their ``dbid`` may name a tracker that
@@ -1102,7 +1123,11 @@ A flit on RSP in or DAT in is unexpected in the cases below:
 
 * Its opcode is not one that the slice accepts on that channel (section 3.1). On DAT in these are
   SnpRespData, SnpRespDataFwded, CopyBackWrData and NonCopyBackWrData.
-* A CompAck whose ``dbid`` names a tracker that is not waiting for a CompAck.
+* A CompAck whose ``dbid`` names a tracker that is not waiting for a CompAck, or names neither a
+  tracker nor a CompAck entry.
+* A CompAck whose ``dbid`` names a CompAck entry that is not holding a line for the requester in
+  ``src_id``: a free entry, an entry whose response has not been sent in full, an entry that has
+  already received its CompAck, or a CompAck from another node.
 * SnpResp or SnpRespFwded whose ``txn_id`` names a tracker or slot with no snoop outstanding.
 * CopyBackWrData or NonCopyBackWrData whose ``dbid`` matches no buffer line reserved for write
   data, or SnpRespData or SnpRespDataFwded whose ``txn_id`` matches no line reserved for snoop
@@ -1519,7 +1544,10 @@ Replacement of a valid way (a full set       10.4
 parks its miss instead)
 Back-invalidation                            6.8, 8.7
 Re-install of an entry lost to an            9.5
-uncorrectable error while a tracker holds it
+uncorrectable error while a tracker or a
+CompAck entry holds it
+CompAck entry for CompData streamed from     6.9
+memory (the tracker keeps the CompAck)
 Report of a full retire table (RETIRE_OVF)   9.5, 11
 Purge (a start is refused or has no effect)  8.9, 11
 Atomics (refused with Comp NDERR)            6.7, 8.6, 9.1, 9.2, 9.3
