@@ -20,6 +20,9 @@ module mhn_trk_perf
     input logic                         fast_ar_accepted,
     input logic           [NUM_TRK-1:0] dat_evt_here,
     input dat_trk_evt_t                 dat_trk_evt,
+    input logic                         handover_valid,
+    input logic           [NUM_TRK-1:0] comp_ack_here,
+    input logic           [    ACK_W:0] ack_active,
     input logic                         rsp_out_valid,
     input logic                         rsp_out_ready,
     input rsp_flit_t                    rsp_out_flit,
@@ -74,13 +77,17 @@ module mhn_trk_perf
   longint unsigned               cycles;
   longint unsigned               requests;
   int                            tracker_high;
+  int                            table_high;
+  longint unsigned               table_cycles;
+  longint unsigned               handovers;
+  longint unsigned               tracker_acks;
   int                            busy_now;
 
   function automatic perf_phase_e classify(int index);
     unique case (entry_phase[index])
       PH_CHAINED:                                       return PERF_CHAINED;
       PH_LOOKUP_NEW, PH_LOOKUP_WOKEN, PH_LOOKUP_REPLAY: return PERF_PORT;
-      PH_PARKED:                                        return PERF_PARKED;
+      PH_PARK_OWNER, PH_PARK_RETRY, PH_WAIT_SLOT:       return PERF_PARKED;
       PH_DIR:                                           return PERF_LOOKUP;
       default: begin
         if (snoop_q[index]) return PERF_SNOOP;
@@ -154,12 +161,20 @@ module mhn_trk_perf
     cycles       = 0;
     requests     = 0;
     tracker_high = 0;
+    table_high   = 0;
+    table_cycles = 0;
+    handovers    = 0;
+    tracker_acks = 0;
   end
 
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
       cycles++;
       if (req_trk_alloc.valid) requests++;
+      if (handover_valid) handovers++;
+      tracker_acks += $countones(comp_ack_here);
+      table_cycles += ack_active;
+      if (int'(ack_active) > table_high) table_high = int'(ack_active);
       busy_now = 0;
       foreach (phase_now[phase]) phase_now[phase] = 0;
       for (int index = 0; index < NUM_TRK; index++) begin
@@ -200,6 +215,10 @@ module mhn_trk_perf
       $display("[perf] %m: %0d cycles, %0d requests, tracker high-water %0d, mean busy %0.1f",
                cycles, requests, tracker_high,
                (cycles == 0) ? 0.0 : real'(busy_total) / real'(cycles));
+      $display(
+          "[perf] CompAck table: high-water %0d, mean busy %0.1f, %0d hand-overs, %0d CompAcks to trackers",
+          table_high, (cycles == 0) ? 0.0 : real'(table_cycles) / real'(cycles), handovers,
+          tracker_acks);
       $display("[perf]   %s cycles/request   share    at high-water", pad("phase", 40));
       for (int phase = 0; phase < PERF_COUNT; phase++) begin
         per_request = (requests == 0) ? 0.0 : real'(phase_cycles[phase]) / real'(requests);
@@ -215,6 +234,7 @@ endmodule
 
 bind mhn_trk mhn_trk_perf u_mhn_trk_perf (
     .*,
+    .ack_active   (u_ack.ack_csr_active),
     .axi_r_valid  (mhn_top.m_axi_rvalid),
     .axi_r_ready  (mhn_top.m_axi_rready),
     .axi_r_id     (mhn_top.m_axi_rid),
