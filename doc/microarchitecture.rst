@@ -264,12 +264,22 @@ Net                                  Direction Meaning
 ==================================== ========= ========================================================
 
 A tracker of ReadShared, ReadUnique, CleanUnique or MakeUnique that has nothing left but the
-CompAck claims the offered entry when it forms its response, at most one claim a cycle. The
-hand-over comes in the same cycle or later, and the tracker frees in the hand-over cycle. The
+CompAck claims the offered entry when it forms its response, at most one claim a cycle. A Comp
+claims when it is loaded into the RSP out register, CompData from the buffer when its send is
+accepted, and both hand over in the same cycle. CompData streamed from memory claims at its first
+beat toward DAT out and hands over at its last, and its tracker finds the claimed entry for the
+second beat with ``trk_ack_stream_trk``. When claims meet in one cycle, the Comp goes first, then
+the buffer send, then the stream, and a stream that hands over keeps the other two off the table.
+The tracker frees in the hand-over cycle. The
 entry's lock is valid from the next cycle, when the tracker's lock has gone, so the way is never
 unlocked in between. An arrival that matches the tracker's tail in the hand-over cycle is appended
 to the entry instead. If no entry is offered, the response carries the tracker index and the
 tracker waits for the CompAck itself.
+
+Trackers do not keep the state that their lookup wrote, so the hand-over gives EX of the requester
+for a UC grant, which is exact, and every coarse group for an SC grant, which is a superset of the
+state written. A re-install from an entry would therefore track more cores than needed after an
+SC grant, which costs snoops but never misses a copy.
 
 A CompAck is registered on arrival and matched in the next cycle. It is accepted only by an entry
 that holds its line and has not been acknowledged, and only from the core recorded at the
@@ -333,7 +343,15 @@ Net                   Direction Meaning
 ``dat_trk_rid``       dat > trk Combinational lookup of the tracker that owns an AXI R beat.
 ``trk_dat_rhdr``      trk > dat Answer in the same cycle: buffer line, or CompData header for a
                                 beat that streams to DAT out through the skid register.
+``dat_trk_rlast``     dat > trk The beat named by ``dat_trk_rid`` is the last of its burst.
+``trk_dat_rdbid``     trk > dat Answer in the same cycle: the DBID of a streamed CompData beat.
+``dat_trk_rbeat*``    dat > trk Pulse (``dat_trk_rbeat_valid``): the beat named by ``dat_trk_rid``
+                                was loaded toward DAT out.
 ===================== ========= ==================================================================
+
+``mhn_dat`` does not drive ``dat_trk_rlast`` and ``dat_trk_rbeat_valid`` or read ``trk_dat_rdbid``
+yet. ``mhn_top`` ties the two inputs of ``mhn_trk`` low, and a streamed CompData carries the ARID as
+DBID, the tracker index.
 
 DAT in flits find their line by agent: a line is owned by the agent that reserved it, and DAT in
 carries the tracker index as DBID (write data) or the agent's snoop TxnID (snoop data). R beats find
