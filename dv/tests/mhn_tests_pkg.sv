@@ -12,6 +12,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_traffic.svh"
   `include "mhn_tests_errors.svh"
   `include "mhn_tests_io.svh"
+  `include "mhn_tests_ack.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -140,7 +141,7 @@ package mhn_tests_pkg;
         evict_snoop_race_test = new(env);
         return evict_snoop_race_test;
       end
-      default: return null;
+      default: return mhn_ack_test_create(name, env);
     endcase
   endfunction
 
