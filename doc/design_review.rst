@@ -112,3 +112,32 @@ C5   A core sends ReadShared for a line while     high     A requester rule: no 
      removes the core from the entry while it
      holds the line.
 ==== ============================================ ======== =========================================== ===================================
+
+=====================================================================================================
+3 Review of the CompAck table
+=====================================================================================================
+
+The CompAck table (Malkoha-HN Slice Architecture, section 7.1) was reviewed from the requirements
+and the changed plan. Its findings are listed in the table below. A2 has no test yet, because the
+re-install of a lost entry is not built (Malkoha-HN Interface Specification, section 14).
+
+==== ============================================ ======== =========================================== ===================================
+ID   Failing case                                 Severity Fix                                         Covered by
+==== ============================================ ======== =========================================== ===================================
+A1   Victim insertion off, 16 reads lock every    high     Every lock drop, by a tracker or by a       ``top_a1_prompt``,
+     way of a set and a 17th miss parks. The               CompAck entry, is a wake event for parked   ``top_a1_delayed`` (CompAcks held
+     reads hand their locks to CompAck entries             trackers                                    back 300 cycles), cycle watchdog
+     and free, the CompAcks arrive, and no
+     tracker ever drops a lock, so the parked
+     miss never replays.
+A2   SH2(3,9), ReadShared from 17 writes          medium   The entry keeps the state that the lookup   none yet (planned: an uncorrectable
+     SH3(3,9,17) and hands over. A later lookup            wrote and re-installs it before its         error on the way of an entry whose
+     finds the way uncorrectable and retires it.           successor wakes                             CompAck is held back, then a
+     Nothing re-installs the line, and a later                                                         same-line ReadUnique)
+     ReadUnique gets E while 3, 9 and 17 still
+     hold the old data.
+A3   The table saves about 4 trackers of the      medium   The throughput test reports the tracker     ``top_throughput``,
+     measured 43, not down to 38, and the                  and table high-water marks and the cycles   ``top_throughput_s2``,
+     target failed on the tail, which a 9% cut             per phase; make synth is rerun              ``top_throughput_poisson``, make
+     of the mean is not shown to fix.                                                                  synth
+==== ============================================ ======== =========================================== ===================================
