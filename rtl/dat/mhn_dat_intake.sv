@@ -11,7 +11,7 @@ module mhn_dat_intake
     // DAT in
     input  logic      dat_in_valid,
     output logic      dat_in_ready,
-    // The slice ignores tgt_id, err, be and data here; the line store takes be and data
+    // The line store takes be and data, and the slice ignores tgt_id and err
     // verilator lint_off UNUSEDSIGNAL
     input  dat_flit_t dat_in_flit,
     // verilator lint_on UNUSEDSIGNAL

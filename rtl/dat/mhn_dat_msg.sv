@@ -59,7 +59,7 @@ module mhn_dat_msg
 
   typedef logic [DATBUF_W-1:0] line_idx_t;
 
-  // Headers of DAT in messages; write data is never forwarded
+  // Headers of DAT in messages, where write data is never forwarded
   typedef struct packed {
     cstate_e resp;
     logic    pass_dirty;
@@ -159,7 +159,7 @@ module mhn_dat_msg
           end
         end
 
-        // Memory beat; the worse error of the two beats is kept
+        // Memory beat, keeping the worse error of the two beats
         if (r_to_buffer && r_line == line_idx_t'(line)) begin
           if (r_complete) begin
             seen_memory[line] <= 2'b00;
