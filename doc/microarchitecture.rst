@@ -340,13 +340,16 @@ Net                   Direction Meaning
 ``trk_dat_send*``     trk > dat Sends a line on DAT out as CompData with the given header. With
                                 ``free_line`` set the tracker gives the line up after the send.
 ``trk_dat_free*``     trk > dat Pulse: the tracker gives its line up without sending it.
-``dat_trk_rid``       dat > trk Combinational lookup of the tracker that owns an AXI R beat.
+``dat_trk_rid``       dat > trk Combinational lookup of the tracker that owns the AXI R beat
+                                offered at the port (``m_axi_rid``).
 ``trk_dat_rhdr``      trk > dat Answer in the same cycle: buffer line, or CompData header for a
-                                beat that streams to DAT out through the skid register.
+                                beat that streams to DAT out. It is taken into the R register
+                                with the beat.
 ``dat_trk_rlast``     dat > trk The beat named by ``dat_trk_rid`` is the last of its burst.
-``trk_dat_rdbid``     trk > dat Answer in the same cycle: the DBID of a streamed CompData beat.
+``trk_dat_rdbid``     trk > dat Answer in the same cycle: the DBID of a streamed CompData beat,
+                                taken into the R register with the beat.
 ``dat_trk_rbeat*``    dat > trk Pulse (``dat_trk_rbeat_valid``): the beat named by ``dat_trk_rid``
-                                was loaded toward DAT out.
+                                was taken from AXI R to stream to DAT out.
 ===================== ========= ==================================================================
 
 ``mhn_dat`` does not drive ``dat_trk_rlast`` and ``dat_trk_rbeat_valid`` or read ``trk_dat_rdbid``
@@ -358,6 +361,13 @@ carries the tracker index as DBID (write data) or the agent's snoop TxnID (snoop
 their line by ARID, the tracker index.
 A line is free once its tracker has given it up and no send or memory write of it is pending.
 A DAT in flit that matches no reserved line is reported on ``dat_csr_unexp`` and dropped.
+
+A DAT in flit is matched and written into its line in the cycle it arrives, and its report on
+``dat_csr_unexp`` follows one cycle later. An R beat waits in one register. ``m_axi_rready`` is high
+while that register is empty or is emptied in the same cycle, so it depends combinationally on
+``dat_out_ready`` when the held beat streams to DAT out. The two beats of a burst are told apart by
+RLAST. DAT out has no output register: a flit is driven from the R register or from the line store,
+and a source shown and not taken stays chosen until it is taken.
 
 6 Trackers to memory master
 ===========================
