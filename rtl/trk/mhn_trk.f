@@ -1,6 +1,6 @@
 rtl/trk/mhn_trk_pkg.sv
 -f rtl/haz/mhn_haz.f
-rtl/binv/mhn_binv.sv
+-f rtl/binv/mhn_binv.f
 rtl/trk/mhn_trk_entry.sv
 rtl/trk/mhn_trk_lookup.sv
 rtl/trk/mhn_trk_mem.sv

@@ -1,0 +1,1 @@
+rtl/binv/mhn_binv.sv
