@@ -10,7 +10,7 @@ module tb_mhn_trk;
   // Settings
   // ==========================================================================
 
-  localparam int Slots = 6;
+  localparam int Slots = 10;
   localparam int RandomCycles = 40000;
   localparam int ResetCycle = 22000;
   localparam int WatchdogLimit = 3000;
@@ -20,7 +20,7 @@ module tb_mhn_trk;
   localparam node_id_t HomeId = node_id_t'(7'd97);
   localparam int DirLatency = 4;
   localparam int RetryIdleLimit = 2;
-  localparam int VictimLines = 4;
+  localparam int VictimLines = 12;
   localparam int Never = 32'h7fff_ffff;
 
   // Park kinds of a tracker
@@ -345,6 +345,8 @@ module tb_mhn_trk;
   int           ready_percent;
   int           park_percent;
   int           forced_victim;
+  bit           slot_first;
+  bit           owners_only;
   int           max_delay;
 
   // Coverage of the flow table and of the races
@@ -365,6 +367,9 @@ module tb_mhn_trk;
   int           cov_behind_slot;
   int           cov_side_slot;
   int           cov_early_wake;
+  int           cov_free_pair;
+  int           cov_slot_data;
+  int           cov_slot_peak;
   int           cov_kill;
   int           cov_unexp;
   int           cov_buffer_full;
@@ -645,7 +650,7 @@ module tb_mhn_trk;
         if (busy_slot_of(line) < 0 && !line_locked(line)) return pool;
       end
     end
-    for (int attempt = 0; attempt < 4; attempt++) begin
+    for (int attempt = 0; attempt < VictimLines; attempt++) begin
       line = victim_line[$urandom_range(VictimLines-1)];
       if (busy_slot_of(line) < 0) return -1;
     end
@@ -834,6 +839,19 @@ module tb_mhn_trk;
   // CLEARED response
   task automatic check_slots();
     bit expected;
+    int ready_to_free;
+    int busy_count;
+    ready_to_free = 0;
+    busy_count    = 0;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (binv[slot].busy) busy_count++;
+      if (binv[slot].busy && binv[slot].snp_done && binv[slot].buf_held &&
+          (!binv[slot].dirty || binv[slot].aw_done)) begin
+        ready_to_free++;
+      end
+    end
+    if (ready_to_free > 1) cov_free_pair++;
+    if (busy_count > cov_slot_peak) cov_slot_peak = busy_count;
     for (int slot = 0; slot < NUM_BINV; slot++) begin
       expected = binv[slot].busy && cycle > binv[slot].start_cycle;
       if (binv_dir_busy[slot] !== expected) begin
@@ -972,7 +990,7 @@ module tb_mhn_trk;
       fail($sformatf("clear of slot %0d before it completed", slot));
     end
     if (trk_dir_req.line != binv[slot].line || trk_dir_req.loc != binv[slot].loc ||
-        trk_dir_req.owner_valid != binv[slot].owner_valid ||
+        trk_dir_req.owner_valid != binv[slot].owner_valid || trk_dir_req.replay ||
         (binv[slot].owner_valid && trk_dir_req.trk != trk_idx_t'(binv[slot].owner))) begin
       fail($sformatf("clear fields of slot %0d are wrong", slot));
     end
@@ -1065,15 +1083,18 @@ module tb_mhn_trk;
     end else if (!rec[index].reserved && ($urandom_range(99) < park_percent)) begin
       slot = pick_free_slot();
       pool = pick_victim(line);
-      if (slot >= 0 && pool != -2 && ($urandom_range(2) != 0 || forced_victim >= 0)) begin
+      if (slot >= 0 && pool != -2 && ($urandom_range(
+              2
+          ) != 0 || forced_victim >= 0 || slot_first)) begin
         // A back-invalidation for this tracker, started in the same cycle
-        start.slot        = binv_idx_t'(slot);
-        start.in_place    = $urandom_range(1);
-        start.loc.valid   = 1'b1;
-        start.loc.in_vic  = !start.in_place;
-        start.loc.index   = $urandom_range(start.in_place ? NUM_WAYS - 1 : NUM_VIC - 1);
-        start.line        = line;
-        start.state       = make_prior($urandom_range(1, PriorKinds - 1), node_id_t'(NUM_CORES));
+        start.slot       = binv_idx_t'(slot);
+        start.in_place   = $urandom_range(1);
+        start.loc.valid  = 1'b1;
+        start.loc.in_vic = !start.in_place;
+        start.loc.index  = $urandom_range(start.in_place ? NUM_WAYS - 1 : NUM_VIC - 1);
+        start.line       = line;
+        start.state      = make_prior($urandom_range(1, PriorKinds - 1), node_id_t'(NUM_CORES));
+        if (owners_only) start.state = make_prior(PriorExOther, node_id_t'(NUM_CORES));
         start.owner_valid = 1'b1;
         start.owner       = trk_idx_t'(index);
         dir_binv_start_valid <= 1'b1;
@@ -1323,6 +1344,7 @@ module tb_mhn_trk;
     item.agent = trk_snp_job.agent;
     item.fwded = 1'b0;
     item.data  = (binv[slot].state.fmt == FMT_EX) && ($urandom_range(99) < 60);
+    if (item.data) cov_slot_data++;
     item.dirty = item.data && ($urandom_range(1) == 1);
     item.due   = delay() + 2;
     if (item.data) begin
@@ -2169,6 +2191,8 @@ module tb_mhn_trk;
     end
     park_percent  = 0;
     forced_victim = -1;
+    slot_first    = 1'b0;
+    owners_only   = 1'b0;
     if (waited >= 100) fail("directed: no slot started on the chosen line");
     #1;
     issue_alloc(11, REQ_READ_UNIQUE, 4, PriorShOther);
@@ -2178,6 +2202,39 @@ module tb_mhn_trk;
     @(posedge clk);
     #1;
     issue_alloc(13, REQ_READ_SHARED, 4, PriorInv);
+    wait_idle(20000);
+  endtask
+
+  // Every slot busy at once, each owner parked, with slow snoop answers
+  task automatic directed_all_slots();
+    int waited;
+    int busy_count;
+    traffic_on    = 1'b0;
+    ready_percent = 100;
+    wait_idle(20000);
+    alloc_percent = 0;
+    traffic_on    = 1'b1;
+    park_percent  = 100;
+    slot_first    = 1'b1;
+    max_delay     = 300;
+    waited        = 0;
+    busy_count    = 0;
+    while (busy_count < NUM_BINV && waited < 8000) begin
+      @(posedge clk);
+      #1;
+      waited++;
+      busy_count = 0;
+      for (int slot = 0; slot < NUM_BINV; slot++) if (binv[slot].busy) busy_count++;
+      for (int index = 20; index < 40; index++) begin
+        if (!rec[index].busy && trk_req_free[index]) begin
+          issue_alloc(index, REQ_READ_SHARED, index % Slots, PriorInv);
+          break;
+        end
+      end
+    end
+    park_percent = 0;
+    slot_first   = 1'b0;
+    if (busy_count < NUM_BINV) fail("directed: the slots were never all busy");
     wait_idle(20000);
   endtask
 
@@ -2214,8 +2271,17 @@ module tb_mhn_trk;
       alloc_percent = $urandom_range(5, 90);
       ready_percent = $urandom_range(30, 100);
       park_percent  = $urandom_range(0, 8);
-      max_delay     = $urandom_range(2, 40);
-      traffic_on    = 1'b1;
+
+      // Every fourth phase parks often, so that many slots finish together
+      owners_only   = 1'b0;
+      if (phase % 4 == 3) begin
+        owners_only   = $urandom_range(1);
+        park_percent  = $urandom_range(30, 70);
+        alloc_percent = $urandom_range(60, 90);
+        max_delay     = $urandom_range(30, 60);
+      end
+      max_delay  = $urandom_range(2, 40);
+      traffic_on = 1'b1;
       if (phase * 1000 == ResetCycle) begin
         // Reset in mid-traffic, then an allocation in the first cycle after it
         apply_reset(3);
@@ -2225,8 +2291,10 @@ module tb_mhn_trk;
     end
 
     directed_behind_slot();
+    directed_all_slots();
 
     // Drain
+    owners_only   = 1'b0;
     traffic_on    = 1'b0;
     ready_percent = 100;
     park_percent  = 0;
@@ -2267,6 +2335,8 @@ module tb_mhn_trk;
              cov_park_retry, cov_wait, cov_early_wake);
     $display("back-invalidations %0d, dirty writes %0d, behind a slot %0d, beside a chain %0d",
              cov_binv_done, cov_binv_dirty, cov_behind_slot, cov_side_slot);
+    $display("cycles with two slots giving their lines up %0d, most slots busy %0d", cov_free_pair,
+             cov_slot_peak);
     for (int op = 1; op <= 9; op++) begin
       for (int kind = 0; kind < PriorKinds; kind++) begin
         if (op >= 7 && (kind == PriorShListed || kind == PriorExOwn)) continue;
@@ -2278,7 +2348,8 @@ module tb_mhn_trk;
         cov_wb_clean == 0 || cov_wb_dirty == 0 || cov_ack_before_snoop == 0 || cov_park == 0 ||
         cov_kill == 0 || cov_unexp == 0 || cov_buffer_full == 0 || cov_park_owner == 0 ||
         cov_park_retry == 0 || cov_wait == 0 || cov_binv_done == 0 || cov_binv_dirty == 0 ||
-        cov_behind_slot == 0 || cov_side_slot == 0 || cov_wake == 0) begin
+        cov_behind_slot == 0 || cov_side_slot == 0 || cov_wake == 0 || cov_free_pair == 0 ||
+        cov_slot_peak < NUM_BINV) begin
       fail("a race or corner case was not reached");
     end
     if (error_count == 0) $display("TEST PASSED");
