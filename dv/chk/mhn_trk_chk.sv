@@ -272,7 +272,8 @@ module mhn_trk_chk
         trk_axi_ar_valid,
         trk_axi_aw_valid,
         trk_csr_unexp_valid,
-        trk_csr_active
+        trk_csr_active,
+        binv_dir_busy
       }
   ));
 
