@@ -2236,6 +2236,24 @@ module tb_mhn_dir;
     check_rows(1'b1);
   endtask
 
+  // Retires half of a set and locks the rest, then puts eight lines of it
+  // straight into victim entries whose locks go to CompAck entries
+  task automatic lock_half_of_victim(int set);
+    if (NUM_VIC != 16 || NUM_BINV != 8 || NUM_ACK < 8) begin
+      $fatal(1, "needs the layout build");
+    end
+    $display("retire half of set %0d and lock the rest", set);
+    for (int way = NUM_WAYS / 2; way < NUM_WAYS; way++) inject(set, way, FaultDouble);
+    for (int index = 0; index < NUM_WAYS / 2; index++) op(index, set, 300 + index, REQ_READ_SHARED, index, 1'b1);
+    if (retired_set.size() != NUM_RETIRE) fail("ways were not retired");
+    $display("eight lines go straight into entries and hand their locks over");
+    for (int index = 0; index < 8; index++) begin
+      op(8 + index, set, 310 + index, REQ_READ_SHARED, 8 + index, 1'b1);
+      expect_result(8 + index, ResDone, 1);
+      hand_to_ack(8 + index, index);
+    end
+  endtask
+
   // Layout build only (16 entries, 8 slots). Eight entries drain, one in each
   // slot, and CompAck entries lock the other eight. No build has as many slots
   // as entries, so this is the nearest to every entry draining: a miss that
@@ -2245,22 +2263,7 @@ module tb_mhn_dir;
     int set_b;
     set_a = 40;
     set_b = 41;
-    if (NUM_VIC != 16 || NUM_BINV != 8 || NUM_ACK < 8) begin
-      $fatal(1, "full: needs the layout build");
-    end
-    $display("full: retire half of set %0d and lock the rest", set_a);
-    for (int way = NUM_WAYS / 2; way < NUM_WAYS; way++) inject(set_a, way, FaultDouble);
-    op(0, set_a, 300, REQ_READ_SHARED, 0, 1'b1);
-    for (int index = 1; index < NUM_WAYS / 2; index++) op(index, set_a, 300 + index, REQ_READ_SHARED, index, 1'b1);
-    if (retired_set.size() != NUM_RETIRE) fail("ways were not retired");
-
-    $display("full: eight lines go straight into entries and hand their locks over");
-    for (int index = 0; index < 8; index++) begin
-      op(8 + index, set_a, 310 + index, REQ_READ_SHARED, 8 + index, 1'b1);
-      expect_result(8 + index, ResDone, 1);
-      hand_to_ack(8 + index, index);
-    end
-
+    lock_half_of_victim(set_a);
     $display("full: the other eight entries take lines of set %0d", set_b);
     fill(8, set_b, 400, NUM_WAYS + 8);
     if (free_entries() != 0) fail("the victim directory is not full");
@@ -2272,6 +2275,46 @@ module tb_mhn_dir;
     repeat (4) cycle();
     op(0, set_a, 320, REQ_READ_SHARED, 40, 1'b0, ResPark);
     expect_event("park_no_entry");
+    release_all();
+    for (int index = 0; index < 8; index++) release_ack(index);
+    drain();
+    check_rows(1'b1);
+  endtask
+
+  // Layout build only. One valid entry is left that is neither locked nor
+  // draining. A miss parks because the lookup behind it is for that entry's
+  // line, and that lookup then frees the entry. The testbench trackers wake
+  // only on the events that the specification names (a lock drop or a
+  // CLEARED), none comes, and the cycle watchdog ends the run.
+  task automatic test_wake_pnr();
+    int    set_a;
+    int    set_b;
+    int    set_c;
+    line_t line;
+    int    entry;
+    set_a = 42;
+    set_b = 43;
+    set_c = 44;
+    lock_half_of_victim(set_a);
+    fill(8, set_b, 400, NUM_WAYS + 8);
+    fill(8, set_c, 500, NUM_WAYS);
+    hold_clears = 1'b1;
+    for (int index = 0; index < 7; index++) op(8 + index, set_b, 430 + index, REQ_READ_SHARED, 20 + index, 1'b0, ResParkOwner);
+    if (!victim_line(set_b, line, entry)) fail("no victim line left");
+    release_lock(0);
+    repeat (4) cycle();
+
+    $display("wake: a miss, then an I/O write of the last candidate's line");
+    start(0, set_c, 540, REQ_READ_SHARED, 40);
+    while (trk_state[0] != TrkInflight) cycle();
+    start_job(15, line, REQ_WRITE_UNIQUE_FULL, 64, 1'b0);
+    wait_tracker(0);
+    wait_tracker(15);
+    expect_result(0, ResPark);
+    expect_result(15, ResDone);
+    expect_event("park_no_entry");
+    $display("wake: the entry is free, the parked miss must repeat its lookup");
+    await_answer(0, ResDone);
     release_all();
     for (int index = 0; index < 8; index++) release_ack(index);
     drain();
@@ -2651,6 +2694,7 @@ module tb_mhn_dir;
       "vic_locks": test_locks();
       "vic_disabled": test_disabled();
       "vic_full": test_full_pnr();
+      "vic_wake": test_wake_pnr();
       "vic_stall": test_stall();
       "vic_random": test_random(operations, hot_sets, 1'b1, 1'b1);
       default: $fatal(1, "unknown test %s", test_name);
