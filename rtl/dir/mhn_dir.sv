@@ -567,7 +567,8 @@ module mhn_dir
   // ==========================================================================
 
   // Replays take the same path as first lookups
-  logic unused_replay;
-  assign unused_replay = trk_dir_req.replay;
+  // Re-install is not built, so its state and client are not read
+  logic unused_request;
+  assign unused_request = ^{trk_dir_req.replay, trk_dir_req.state, trk_dir_req.client_ack};
 
 endmodule
