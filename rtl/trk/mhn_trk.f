@@ -1,8 +1,9 @@
 rtl/trk/mhn_trk_pkg.sv
 -f rtl/haz/mhn_haz.f
-rtl/binv/mhn_binv.sv
+-f rtl/binv/mhn_binv.f
 rtl/trk/mhn_trk_entry.sv
 rtl/trk/mhn_trk_lookup.sv
 rtl/trk/mhn_trk_mem.sv
 rtl/trk/mhn_trk_rsp.sv
+rtl/trk/mhn_trk_ack.sv
 rtl/trk/mhn_trk.sv
