@@ -565,6 +565,7 @@ class mhn_core;
               set_state(request.line, CS_E, lines[request.line].data);
             end
             request.granted = flit.resp;
+            request.dbid    = flit.dbid;
             send_rsp(HOME_NODE_BASE + request.slice, request.txn, RSP_COMP_ACK, ST_I, 1'b0,
                      flit.dbid);
             finish(request);
@@ -572,6 +573,7 @@ class mhn_core;
           REQ_MAKE_UNIQUE: begin
             fills--;
             request.granted = flit.resp;
+            request.dbid    = flit.dbid;
             set_state(request.line, CS_E, sb.latest(request.line));
             store(request.line);
             send_rsp(HOME_NODE_BASE + request.slice, request.txn, RSP_COMP_ACK, ST_I, 1'b0,

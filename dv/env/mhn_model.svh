@@ -542,8 +542,10 @@ class mhn_model;
   function void resolve(mhn_model_req request, int trk, first_out_e seen, snp_op_e seen_snoop,
                         int seen_target);
     mhn_model_line record;
-    snoop_seen_t kept[$];
+    snoop_seen_t   kept       [$];
+    bit            once_taken;
     record              = line_rec(request.line);
+    once_taken          = 1'b0;
     request.status      = MR_SERVED;
     request.trk         = trk;
     request.seen_first  = seen;
@@ -555,11 +557,29 @@ class mhn_model;
       if (trk >= 0 && trk < SNP_TXN_BINV_BASE) trk_holder[request.slice][trk] = request;
     end
     foreach (record.snoops[index]) begin
-      if (record.snoops[index].trk == trk) request.snoops.push_back(record.snoops[index]);
-      else kept.push_back(record.snoops[index]);
+      if (owns_snoop(request, trk, record.snoops[index], once_taken)) begin
+        request.snoops.push_back(record.snoops[index]);
+        if (record.snoops[index].opcode == SNP_ONCE) once_taken = 1'b1;
+      end else begin
+        kept.push_back(record.snoops[index]);
+      end
     end
     record.snoops = kept;
     advance(record);
+  endfunction
+
+  // Snoops of a line go to the request that the first home output names. A
+  // CompAck entry's DBID names no tracker, but the entry is claimed only when
+  // every snoop of the request is answered and the line is served in order,
+  // so the line's snoops are its own. A ReadOnce's tracker is free before its
+  // CompData leaves, so the next request of the line may reuse it first: a
+  // ReadOnce owns one SnpOnce, and no other request owns a SnpOnce.
+  static function bit owns_snoop(mhn_model_req request, int trk, snoop_seen_t snoop,
+                                 bit once_taken);
+    if (request.opcode == REQ_READ_ONCE)
+      return snoop.trk == trk && snoop.opcode == SNP_ONCE && !once_taken;
+    if (snoop.opcode == SNP_ONCE) return 1'b0;
+    return snoop.trk == trk || dbid_is_ack(dbid_t'(trk));
   endfunction
 
   // A request holds its line from its first response until the ports show

@@ -1,3 +1,4 @@
 -f rtl/mhn_top.f
 -f dv/chk/mhn_chk.f
+dv/chk/mhn_trk_perf.sv
 -f dv/tb/tb_mhn_env.f
