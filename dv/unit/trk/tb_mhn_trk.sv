@@ -2189,7 +2189,7 @@ module tb_mhn_trk;
   // This testbench checks the trackers with the tracker index as DBID, so no
   // CompAck entry is ever offered. The table has its own testbench, and the
   // hand-over is covered by the top-level tests.
-  initial force u_dut.u_ack.offer_valid_q = 1'b0;
+  initial force u_dut.u_handover.u_ack.offer_valid_q = 1'b0;
 
   initial begin
     error_count   = 0;
