@@ -2213,7 +2213,7 @@ module tb_mhn_trk;
   // This testbench checks the trackers with the tracker index as DBID, so no
   // CompAck entry is ever offered. The table has its own testbench, and the
   // hand-over is covered by the top-level tests.
-  initial force u_dut.u_ack.offer_valid_q = 1'b0;
+  initial force u_dut.u_handover.u_ack.offer_valid_q = 1'b0;
 
   // Every slot busy at once, each owner parked, with slow snoop answers
   task automatic directed_all_slots();
