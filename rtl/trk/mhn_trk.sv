@@ -164,7 +164,6 @@ module mhn_trk
   logic                      ack_lock_dropped;
   logic                      wake_now;
   logic                      wake_q;
-  logic                      wake_recent;
   logic       [NUM_BINV-1:0] cleared_now;
   logic       [NUM_BINV-1:0] cleared_q;
   logic       [NUM_BINV-1:0] cleared_recent;
@@ -201,32 +200,35 @@ module mhn_trk
 
   localparam int WakeWindow = 3;
 
-  logic [WakeWindow-1:0] wake_history;
-  logic [  NUM_BINV-1:0] cleared_history[WakeWindow];
+  logic                dir_freed;
+  logic [NUM_BINV-1:0] cleared_history[WakeWindow];
 
   assign dir_cleared = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED);
-  assign wake_now = dir_cleared || (|entry_lock_dropped) || ack_lock_dropped;
+
+  // A DONE that leaves its line INV after a hit, or that moves a victim
+  // entry, frees a location without any lock drop, so it wakes as well
+  assign dir_freed = dir_done && ((dir_trk_rsp.hit && !dir_trk_rsp.loc.valid) ||
+      dir_trk_rsp.vic_hit);
+  assign wake_now = dir_cleared || dir_freed || (|entry_lock_dropped) || ack_lock_dropped;
 
   always_comb begin
     cleared_now = '0;
     cleared_now[dir_trk_rsp.slot] = dir_cleared;
   end
 
-  // D3 decides on locks that D1 read two cycles earlier, three with a
-  // corrected row, so a PARK or WAIT looks back over the registered event
-  // and the history behind it, four cycles in all
+  // Each tracker notes the wake events since its lookup was accepted. A WAIT
+  // names a slot that D1 saw pinned on the lookup's own set, whose clear is
+  // ordered with the lookup, so a short history of CLEARED slots suffices.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wake_q       <= 1'b0;
-      cleared_q    <= '0;
-      wake_history <= '0;
+      wake_q    <= 1'b0;
+      cleared_q <= '0;
       for (int age = 0; age < WakeWindow; age++) begin
         cleared_history[age] <= '0;
       end
     end else begin
       wake_q             <= wake_now;
       cleared_q          <= cleared_now;
-      wake_history       <= {wake_history[WakeWindow-2:0], wake_q};
       cleared_history[0] <= cleared_q;
       for (int age = 1; age < WakeWindow; age++) begin
         cleared_history[age] <= cleared_history[age-1];
@@ -235,7 +237,6 @@ module mhn_trk
   end
 
   always_comb begin
-    wake_recent    = |wake_history;
     cleared_recent = '0;
     for (int age = 0; age < WakeWindow; age++) begin
       cleared_recent = cleared_recent | cleared_history[age];
@@ -340,7 +341,6 @@ module mhn_trk
         .alloc_lookup_accepted(alloc_lookup_accepted),
         .haz_woken            (haz_trk_woken[index]),
         .wake_event           (wake_q),
-        .wake_recent          (wake_recent),
         .cleared_event        (cleared_q),
         .cleared_recent       (cleared_recent),
         .lookup_accepted      (lookup_accepted[index]),

@@ -18,9 +18,8 @@ module mhn_trk_entry
     input logic     alloc_lookup_accepted,
     input logic     haz_woken,
 
-    // Wake events, registered, and those of the last cycles
+    // Wake events, registered, and the CLEARED slots of the last cycles
     input logic                wake_event,
-    input logic                wake_recent,
     input logic [NUM_BINV-1:0] cleared_event,
     input logic [NUM_BINV-1:0] cleared_recent,
 
@@ -108,6 +107,7 @@ module mhn_trk_entry
   loc_t       loc_q;
   loc_t       loc_next;
   binv_idx_t  wait_slot_q;
+  logic       woken_in_dir_q;
   req_op_e    opcode_q;
   node_id_t   src_id_q;
   txn_id_t    txn_id_q;
@@ -239,15 +239,15 @@ module mhn_trk_entry
           phase_next = PH_DIR;
         end
       end
-      // An event that fell between the decision in D3 and the lock or slot
-      // state that D3 saw may have been missed, so a recent one replays at once
+      // A wake event after the lookup was accepted, or a recent CLEARED of
+      // the named slot, may not have been seen by the decision
       PH_DIR: begin
         if (dir_done) begin
           phase_next = PH_FLOW;
         end else if (dir_park && dir_binv_owner) begin
           phase_next = PH_PARK_OWNER;
         end else if (dir_park) begin
-          phase_next = (wake_recent || wake_event) ? PH_LOOKUP_REPLAY : PH_PARK_RETRY;
+          phase_next = (woken_in_dir_q || wake_event) ? PH_LOOKUP_REPLAY : PH_PARK_RETRY;
         end else if (dir_wait) begin
           phase_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? PH_LOOKUP_REPLAY :
               PH_WAIT_SLOT;
@@ -413,6 +413,18 @@ module mhn_trk_entry
       flow_q  <= flow_next;
       prog_q  <= prog_next;
       loc_q   <= loc_next;
+    end
+  end
+
+  // An event after the acceptance of the lookup may have come too late for
+  // the locks that D1 read, so a PARK after one replays at once
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      woken_in_dir_q <= 1'b0;
+    end else if (phase_next == PH_DIR && phase_q != PH_DIR) begin
+      woken_in_dir_q <= 1'b0;
+    end else if (phase_q == PH_DIR && wake_event) begin
+      woken_in_dir_q <= 1'b1;
     end
   end
 
