@@ -180,16 +180,19 @@ PARK with binv_owner   Waits for the CLEARED response that names it. It holds ``
                        response as its lock from the next cycle and replays its lookup.
 PARK                   Waits for the next wake event, then replays. A wake event is a CLEARED
                        response, a tracker lock that is dropped (completion with a valid
-                       location, or a DONE response that moves the lock) or a lock of the
-                       CompAck table that is dropped.
+                       location, or a DONE response that moves the lock), a lock of the
+                       CompAck table that is dropped, or a DONE response that frees a
+                       location (``hit`` high and ``loc.valid`` low) or has ``vic_hit`` high.
 WAIT                   Waits for the CLEARED response of slot ``slot``, then replays.
 CLEARED                Only to a tracker named as owner, as above.
 ====================== ========================================================================
 
-Wake events and CLEARED slots are registered and kept for three more cycles. D3 decides on locks
-that D1 read, and a corrected row adds a D3 cycle, so an event up to four cycles before a PARK or
-WAIT response may not have been seen by the decision. Such a response sends its tracker straight
-back to the port, which can cost a replay but never loses a wake-up. Replays and woken chain
+Each tracker notes the wake events that come after its lookup is accepted. D3 decides on locks
+that D1 read, so such an event may not have been seen by the decision, and a PARK response after
+one sends the tracker straight back to the port. This can cost a replay but never loses a wake-up.
+A WAIT names a slot pinned on the lookup's own set, and the clear of that slot is ordered with the
+lookup in the pipeline, so a CLEARED of that slot in the four cycles before the WAIT is the only
+one that can have been missed, and it also sends the tracker back at once. Replays and woken chain
 successors are served round-robin ahead of new lookups, and a clear operation goes ahead of both.
 
 ``mhn_haz`` compares an arrival with the tails of the tracker chains, the slots that have no

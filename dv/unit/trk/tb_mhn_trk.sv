@@ -347,6 +347,7 @@ module tb_mhn_trk;
   int           forced_victim;
   bit           slot_first;
   bit           owners_only;
+  bit           force_retry_park;
   int           max_delay;
 
   // Coverage of the flow table and of the races
@@ -369,6 +370,7 @@ module tb_mhn_trk;
   int           cov_early_wake;
   int           cov_free_pair;
   int           cov_slot_data;
+  int           cov_free_wake;
   int           cov_slot_peak;
   int           cov_kill;
   int           cov_unexp;
@@ -641,7 +643,7 @@ module tb_mhn_trk;
       line = slot_line[forced_victim];
       return (busy_slot_of(line) < 0 && !line_locked(line)) ? forced_victim : -2;
     end
-    if ($urandom_range(1) == 0) begin
+    if ($urandom_range(1) == 0 && !slot_first) begin
       int first;
       first = $urandom_range(Slots - 1);
       for (int offset = 0; offset < Slots; offset++) begin
@@ -670,7 +672,7 @@ module tb_mhn_trk;
   // was accepted before it may retry, and those whose lookup read the locks
   // before it must.
   function automatic void note_wake(int when);
-    last_wake_cycle = when;
+    if (when > last_wake_cycle) last_wake_cycle = when;
     for (int index = 0; index < NUM_TRK; index++) begin
       if (!rec[index].busy) continue;
       if (!(rec[index].in_dir || rec[index].park_kind == ParkRetry)) continue;
@@ -1051,6 +1053,7 @@ module tb_mhn_trk;
     int              slot;
     int              pool;
     line_t           line;
+    bit              slot_path;
     dir_trk_rsp_valid    <= 1'b0;
     dir_trk_rsp          <= '0;
     dir_binv_start_valid <= 1'b0;
@@ -1083,9 +1086,8 @@ module tb_mhn_trk;
     end else if (!rec[index].reserved && ($urandom_range(99) < park_percent)) begin
       slot = pick_free_slot();
       pool = pick_victim(line);
-      if (slot >= 0 && pool != -2 && ($urandom_range(
-              2
-          ) != 0 || forced_victim >= 0 || slot_first)) begin
+      slot_path = ($urandom_range(2) != 0) || (forced_victim >= 0) || slot_first;
+      if (slot >= 0 && pool != -2 && slot_path && !force_retry_park) begin
         // A back-invalidation for this tracker, started in the same cycle
         start.slot       = binv_idx_t'(slot);
         start.in_place   = $urandom_range(1);
@@ -1125,7 +1127,7 @@ module tb_mhn_trk;
         rec[index].park_kind = ParkOwner;
         rec[index].woken     = 1'b0;
         cov_park_owner++;
-      end else if (wake_coming(index)) begin
+      end else if (wake_coming(index) || force_retry_park) begin
         response.result      = DIR_RES_PARK;
         rec[index].parked    = 1'b1;
         rec[index].park_kind = ParkRetry;
@@ -1147,7 +1149,11 @@ module tb_mhn_trk;
         rec[index].loc.in_vic = $urandom_range(1);
         rec[index].loc.index  = $urandom_range(NUM_WAYS - 1);
       end
-      if (!rec[index].loc.valid || rec[index].flow.next.fmt == FMT_INV) rec[index].loc = '0;
+      // I/O writes leave the line INV, and so do some other updates
+      if (!rec[index].loc.valid || rec[index].op inside {REQ_WRITE_UNIQUE_FULL,
+                                                         REQ_WRITE_UNIQUE_PTL}) begin
+        rec[index].loc = '0;
+      end
       rec[index].done_cycle = cycle + 1;
       rec[index].lock_prev = rec[index].lock_loc;
       rec[index].lock_loc = rec[index].loc;
@@ -1163,6 +1169,9 @@ module tb_mhn_trk;
       response.prior = rec[index].prior;
       response.flow = rec[index].flow;
       cov_flow[rec[index].op][rec[index].prior_kind]++;
+
+      // A line left INV after a hit frees its location, which wakes parked trackers
+      if (response.hit && !response.loc.valid) note_wake(cycle + 1);
     end
     dir_trk_rsp_valid <= 1'b1;
     dir_trk_rsp       <= response;
@@ -2086,29 +2095,31 @@ module tb_mhn_trk;
   // ==========================================================================
 
   task automatic quiet_inputs();
-    req_trk_alloc       <= '0;
-    req_trk_rsp_valid   <= 1'b0;
-    req_trk_rsp         <= '0;
-    rsp_out_ready       <= 1'b0;
-    rsp_in_valid        <= 1'b0;
-    rsp_in_flit         <= '0;
-    dir_trk_req_ready   <= 1'b0;
-    dir_trk_rsp_valid   <= 1'b0;
-    dir_trk_rsp         <= '0;
-    snp_trk_job_ready   <= 1'b0;
-    snp_trk_free_jobs   <= '0;
-    snp_trk_done_valid  <= 1'b0;
-    snp_trk_done        <= '0;
-    dat_trk_alloc_ready <= 1'b0;
-    dat_trk_alloc_line  <= '0;
-    dat_trk_send_ready  <= 1'b0;
-    dat_trk_evt_valid   <= 1'b0;
-    dat_trk_evt         <= '0;
-    dat_trk_rid         <= '0;
-    axi_trk_ar_ready    <= 1'b0;
-    axi_trk_aw_ready    <= 1'b0;
-    axi_trk_b_valid     <= 1'b0;
-    axi_trk_b           <= '0;
+    req_trk_alloc        <= '0;
+    req_trk_rsp_valid    <= 1'b0;
+    req_trk_rsp          <= '0;
+    rsp_out_ready        <= 1'b0;
+    rsp_in_valid         <= 1'b0;
+    rsp_in_flit          <= '0;
+    dir_trk_req_ready    <= 1'b0;
+    dir_trk_rsp_valid    <= 1'b0;
+    dir_trk_rsp          <= '0;
+    dir_binv_start_valid <= 1'b0;
+    dir_binv_start       <= '0;
+    snp_trk_job_ready    <= 1'b0;
+    snp_trk_free_jobs    <= '0;
+    snp_trk_done_valid   <= 1'b0;
+    snp_trk_done         <= '0;
+    dat_trk_alloc_ready  <= 1'b0;
+    dat_trk_alloc_line   <= '0;
+    dat_trk_send_ready   <= 1'b0;
+    dat_trk_evt_valid    <= 1'b0;
+    dat_trk_evt          <= '0;
+    dat_trk_rid          <= '0;
+    axi_trk_ar_ready     <= 1'b0;
+    axi_trk_aw_ready     <= 1'b0;
+    axi_trk_b_valid      <= 1'b0;
+    axi_trk_b            <= '0;
   endtask
 
   task automatic apply_reset(int cycles);
@@ -2238,18 +2249,55 @@ module tb_mhn_trk;
     wait_idle(20000);
   endtask
 
-  initial begin
-    error_count   = 0;
-    forced_victim = -1;
-    cycle         = 0;
-    idle_cycles   = 0;
-    txn_counter   = 0;
+  // A tracker parked without a slot while no lock is held and no slot is
+  // busy is woken by a DONE that leaves its line INV after a hit
+  task automatic directed_free_wake();
+    int waited;
     traffic_on    = 1'b0;
-    in_reset      = 1'b1;
-    alloc_percent = 30;
-    ready_percent = 80;
-    park_percent  = 3;
-    max_delay     = 12;
+    ready_percent = 100;
+    wait_idle(20000);
+    alloc_percent    = 0;
+    traffic_on       = 1'b1;
+    park_percent     = 100;
+    force_retry_park = 1'b1;
+    @(posedge clk);
+    #1;
+    issue_alloc(45, REQ_READ_SHARED, 2, PriorInv);
+    waited = 0;
+    while (rec[45].park_kind != ParkRetry && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    force_retry_park = 1'b0;
+    park_percent     = 0;
+    if (waited >= 100) fail("directed: tracker 45 did not park without a slot");
+    repeat (20) @(posedge clk);
+    if (rec[45].looked_up) fail("directed: tracker 45 replayed with no wake event");
+    #1;
+    issue_alloc(46, REQ_WRITE_UNIQUE_FULL, 3, PriorShOther);
+    waited = 0;
+    while (!rec[45].looked_up && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!rec[45].looked_up) fail("directed: tracker 45 not woken by a line left INV");
+    else cov_free_wake++;
+    wait_idle(20000);
+  endtask
+
+  initial begin
+    error_count      = 0;
+    forced_victim    = -1;
+    force_retry_park = 1'b0;
+    cycle            = 0;
+    idle_cycles      = 0;
+    txn_counter      = 0;
+    traffic_on       = 1'b0;
+    in_reset         = 1'b1;
+    alloc_percent    = 30;
+    ready_percent    = 80;
+    park_percent     = 3;
+    max_delay        = 12;
     for (int slot = 0; slot < Slots; slot++) begin
       slot_line[slot] = line_t'({$urandom, $urandom});
     end
@@ -2292,6 +2340,7 @@ module tb_mhn_trk;
 
     directed_behind_slot();
     directed_all_slots();
+    directed_free_wake();
 
     // Drain
     owners_only   = 1'b0;
@@ -2349,7 +2398,7 @@ module tb_mhn_trk;
         cov_kill == 0 || cov_unexp == 0 || cov_buffer_full == 0 || cov_park_owner == 0 ||
         cov_park_retry == 0 || cov_wait == 0 || cov_binv_done == 0 || cov_binv_dirty == 0 ||
         cov_behind_slot == 0 || cov_side_slot == 0 || cov_wake == 0 || cov_free_pair == 0 ||
-        cov_slot_peak < NUM_BINV) begin
+        cov_slot_peak < NUM_BINV || cov_free_wake == 0) begin
       fail("a race or corner case was not reached");
     end
     if (error_count == 0) $display("TEST PASSED");
