@@ -796,8 +796,7 @@ at once.
 
 A back-invalidation completes when every snoop response is in and the memory write of any dirty
 data is entered. It does not wait for the BRESP, because a later read of the line is held until
-then (section 8.8). Requests for the line wait until the back-invalidation has completed (section
-8.7).
+then (section 8.8). Requests for the line wait for the back-invalidation (section 8.7).
 
 6.9 Completion points
 ---------------------
@@ -1000,9 +999,9 @@ different lines are not ordered. Atomics are refused in this release (section 6.
 -------------------------------------------
 
 A back-invalidation is started only for a line that no request holds after its directory update.
-A request to that line accepted while the back-invalidation runs waits for it, then makes its
-update and finds INV. A request accepted in the cycle in which the back-invalidation completes does
-not wait for it.
+It holds the line from its start until its location has been freed in the directory, a few cycles
+after it completes. A request to that line accepted in that time waits for it, then makes its
+update and finds INV.
 
 When a request already holds a line, later requests to it wait in that request's order, and never
 behind the back-invalidation. A back-invalidation can have requests waiting behind it only when no
