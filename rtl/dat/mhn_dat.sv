@@ -48,6 +48,9 @@ module mhn_dat
     output dat_trk_evt_t                 dat_trk_evt,
     output trk_idx_t                     dat_trk_rid,
     input  trk_dat_rhdr_t                trk_dat_rhdr,
+    output logic                         dat_trk_rlast,
+    input  dbid_t                        trk_dat_rdbid,
+    output logic                         dat_trk_rbeat_valid,
 
     // Memory master
     input logic                axi_dat_wq_valid,
@@ -91,7 +94,7 @@ module mhn_dat
   logic          [   DATBUF_W-1:0]               r_line;
   logic                                          r_data_id;
   logic                                          r_complete;
-  logic          [   AXI_ID_W-1:0]               r_id;
+  dbid_t                                         r_dbid;
   trk_dat_rhdr_t                                 r_hdr;
   resp_err_e                                     r_err;
   logic          [ AXI_DATA_W-1:0]               r_data;
@@ -184,27 +187,30 @@ module mhn_dat
   );
 
   mhn_dat_read u_read (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready),
-      .m_axi_rid   (m_axi_rid),
-      .m_axi_rdata (m_axi_rdata),
-      .m_axi_rresp (m_axi_rresp),
-      .m_axi_rlast (m_axi_rlast),
-      .dat_trk_rid (dat_trk_rid),
-      .trk_dat_rhdr(trk_dat_rhdr),
-      .seen_memory (seen_memory),
-      .r_out_taken (r_out_taken),
-      .r_to_buffer (r_to_buffer),
-      .r_to_out    (r_to_out),
-      .r_line      (r_line),
-      .r_data_id   (r_data_id),
-      .r_complete  (r_complete),
-      .r_id        (r_id),
-      .r_hdr       (r_hdr),
-      .r_err       (r_err),
-      .r_data      (r_data)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .dat_trk_rid        (dat_trk_rid),
+      .trk_dat_rhdr       (trk_dat_rhdr),
+      .dat_trk_rlast      (dat_trk_rlast),
+      .trk_dat_rdbid      (trk_dat_rdbid),
+      .dat_trk_rbeat_valid(dat_trk_rbeat_valid),
+      .seen_memory        (seen_memory),
+      .r_out_taken        (r_out_taken),
+      .r_to_buffer        (r_to_buffer),
+      .r_to_out           (r_to_out),
+      .r_line             (r_line),
+      .r_data_id          (r_data_id),
+      .r_complete         (r_complete),
+      .r_dbid             (r_dbid),
+      .r_hdr              (r_hdr),
+      .r_err              (r_err),
+      .r_data             (r_data)
   );
 
   // ==========================================================================
@@ -285,7 +291,7 @@ module mhn_dat
       .dat_trk_send_ready(dat_trk_send_ready),
       .r_to_out          (r_to_out),
       .r_hdr             (r_hdr),
-      .r_id              (r_id),
+      .r_dbid            (r_dbid),
       .r_data_id         (r_data_id),
       .r_err             (r_err),
       .r_data            (r_data),

@@ -11,7 +11,10 @@ module mhn_dat_read
     // AXI4 read data
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
+    // ARID bits above the tracker index are zero
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [AXI_DATA_W-1:0] m_axi_rdata,
     input  logic [           1:0] m_axi_rresp,
     input  logic                  m_axi_rlast,
@@ -19,6 +22,9 @@ module mhn_dat_read
     // Header lookup in the trackers
     output trk_idx_t      dat_trk_rid,
     input  trk_dat_rhdr_t trk_dat_rhdr,
+    output logic          dat_trk_rlast,
+    input  dbid_t         trk_dat_rdbid,
+    output logic          dat_trk_rbeat_valid,
 
     // Memory beats seen per line
     input logic [NUM_DATBUF-1:0][1:0] seen_memory,
@@ -30,14 +36,13 @@ module mhn_dat_read
     output logic          [  DATBUF_W-1:0] r_line,
     output logic                           r_data_id,
     output logic                           r_complete,
-    output logic          [  AXI_ID_W-1:0] r_id,
+    output dbid_t                          r_dbid,
     output trk_dat_rhdr_t                  r_hdr,
     output resp_err_e                      r_err,
     output logic          [AXI_DATA_W-1:0] r_data
 );
 
   typedef struct packed {
-    logic [AXI_ID_W-1:0]   id;
     logic [1:0]            resp;
     logic                  last;
     logic [AXI_DATA_W-1:0] data;
@@ -47,6 +52,8 @@ module mhn_dat_read
   logic          valid_q;
   r_beat_t       beat_q;
   trk_dat_rhdr_t hdr_q;
+  dbid_t         dbid_q;
+  logic          take;
   logic          pop;
 
   // ==========================================================================
@@ -60,6 +67,7 @@ module mhn_dat_read
   // neither RREADY nor DAT out waits on the lookup.
   assign pop          = valid_q && (r_to_buffer || r_out_taken);
   assign m_axi_rready = run_q && (!valid_q || pop);
+  assign take         = m_axi_rvalid && m_axi_rready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,9 +82,9 @@ module mhn_dat_read
   end
 
   always_ff @(posedge clk) begin
-    if (m_axi_rready && m_axi_rvalid) begin
+    if (take) begin
       hdr_q       <= trk_dat_rhdr;
-      beat_q.id   <= m_axi_rid;
+      dbid_q      <= trk_dat_rdbid;
       beat_q.resp <= m_axi_rresp;
       beat_q.last <= m_axi_rlast;
       beat_q.data <= m_axi_rdata;
@@ -88,15 +96,18 @@ module mhn_dat_read
   // ==========================================================================
 
   // A line is one burst of two beats, so RLAST is the beat index
-  assign dat_trk_rid = trk_idx_t'(m_axi_rid);
-  assign r_hdr       = hdr_q;
-  assign r_data_id   = beat_q.last;
-  assign r_line      = hdr_q.line;
-  assign r_to_buffer = valid_q && hdr_q.to_buffer;
-  assign r_to_out    = valid_q && !hdr_q.to_buffer;
-  assign r_complete  = r_to_buffer && seen_memory[r_line][!r_data_id];
-  assign r_id        = beat_q.id;
-  assign r_data      = beat_q.data;
+  assign dat_trk_rid         = trk_idx_t'(m_axi_rid);
+  assign dat_trk_rlast       = m_axi_rlast;
+  assign dat_trk_rbeat_valid = take && !trk_dat_rhdr.to_buffer;
+
+  assign r_hdr               = hdr_q;
+  assign r_data_id           = beat_q.last;
+  assign r_line              = hdr_q.line;
+  assign r_to_buffer         = valid_q && hdr_q.to_buffer;
+  assign r_to_out            = valid_q && !hdr_q.to_buffer;
+  assign r_complete          = r_to_buffer && seen_memory[r_line][!r_data_id];
+  assign r_dbid              = dbid_q;
+  assign r_data              = beat_q.data;
 
   always_comb begin
     r_err = ERR_OK;

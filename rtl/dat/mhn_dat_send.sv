@@ -22,7 +22,7 @@ module mhn_dat_send
     // verilator lint_off UNUSEDSIGNAL
     input  trk_dat_rhdr_t                  r_hdr,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [  AXI_ID_W-1:0] r_id,
+    input  dbid_t                          r_dbid,
     input  logic                           r_data_id,
     input  resp_err_e                      r_err,
     input  logic          [AXI_DATA_W-1:0] r_data,
@@ -126,7 +126,7 @@ module mhn_dat_send
     if (out_sel_r) begin
       dat_out_flit.tgt_id  = r_hdr.tgt_id;
       dat_out_flit.txn_id  = r_hdr.txn_id;
-      dat_out_flit.dbid    = dbid_t'(r_id);
+      dat_out_flit.dbid    = r_dbid;
       dat_out_flit.resp    = r_hdr.resp;
       dat_out_flit.err     = r_err;
       dat_out_flit.data_id = r_data_id;
