@@ -165,11 +165,9 @@ module mhn_top
   dat_trk_evt_t                    dat_trk_evt;
   trk_idx_t                        dat_trk_rid;
   trk_dat_rhdr_t                   trk_dat_rhdr;
-  // The data buffer does not report streamed R beats yet, so a CompData
-  // streamed from memory keeps the tracker index as DBID
-  // verilator lint_off UNUSEDSIGNAL
+  logic                            dat_trk_rlast;
   dbid_t                           trk_dat_rdbid;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                            dat_trk_rbeat_valid;
 
   // Memory
   logic                            trk_axi_ar_valid;
@@ -285,10 +283,10 @@ module mhn_top
       .dat_trk_evt_valid   (dat_trk_evt_valid),
       .dat_trk_evt         (dat_trk_evt),
       .dat_trk_rid         (dat_trk_rid),
-      .dat_trk_rlast       (1'b0),
+      .dat_trk_rlast       (dat_trk_rlast),
       .trk_dat_rhdr        (trk_dat_rhdr),
       .trk_dat_rdbid       (trk_dat_rdbid),
-      .dat_trk_rbeat_valid (1'b0),
+      .dat_trk_rbeat_valid (dat_trk_rbeat_valid),
       .trk_axi_ar_valid    (trk_axi_ar_valid),
       .trk_axi_ar          (trk_axi_ar),
       .axi_trk_ar_ready    (axi_trk_ar_ready),
@@ -394,6 +392,9 @@ module mhn_top
       .dat_trk_evt        (dat_trk_evt),
       .dat_trk_rid        (dat_trk_rid),
       .trk_dat_rhdr       (trk_dat_rhdr),
+      .dat_trk_rlast      (dat_trk_rlast),
+      .trk_dat_rdbid      (trk_dat_rdbid),
+      .dat_trk_rbeat_valid(dat_trk_rbeat_valid),
       .axi_dat_wq_valid   (axi_dat_wq_valid),
       .axi_dat_wq_line    (axi_dat_wq_line),
       .dat_csr_unexp_valid(dat_csr_unexp_valid),
