@@ -78,6 +78,9 @@ module tb_mhn_dat;
   dat_trk_evt_t                   dat_trk_evt;
   trk_idx_t                       dat_trk_rid;
   trk_dat_rhdr_t                  trk_dat_rhdr;
+  logic                           dat_trk_rlast;
+  dbid_t                          trk_dat_rdbid;
+  logic                           dat_trk_rbeat_valid;
   logic                           axi_dat_wq_valid;
   logic          [  DATBUF_W-1:0] axi_dat_wq_line;
   logic                           dat_csr_unexp_valid;
@@ -117,6 +120,9 @@ module tb_mhn_dat;
       .dat_trk_evt        (dat_trk_evt),
       .dat_trk_rid        (dat_trk_rid),
       .trk_dat_rhdr       (trk_dat_rhdr),
+      .dat_trk_rlast      (dat_trk_rlast),
+      .trk_dat_rdbid      (trk_dat_rdbid),
+      .dat_trk_rbeat_valid(dat_trk_rbeat_valid),
       .axi_dat_wq_valid   (axi_dat_wq_valid),
       .axi_dat_wq_line    (axi_dat_wq_line),
       .dat_csr_unexp_valid(dat_csr_unexp_valid),
@@ -141,42 +147,47 @@ module tb_mhn_dat;
   int                           r_percent;
   int                           event_count;
   int                           stream_beats;
+  int                           rbeat_pulses;
+  int                           rbeat_last_pulses;
+  bit                           out_hold;
   int                           send_beats;
   int                           w_beats;
   int                           unexp_count;
 
   // Line model: final contents, which do not depend on arrival order
-  logic          [         7:0] model_data    [NumLines] [2] [BE_W];
-  bit                           model_written [NumLines] [2] [BE_W];
-  bit                           model_full    [NumLines] [2];
-  bit                           model_owned   [NumLines];
-  int                           model_writes  [NumLines];
+  logic          [         7:0] model_data        [NumLines] [2] [BE_W];
+  bit                           model_written     [NumLines] [2] [BE_W];
+  bit                           model_full        [NumLines] [2];
+  bit                           model_owned       [NumLines];
+  int                           model_writes      [NumLines];
 
   // Tracker side
-  bit                           trk_busy      [ NUM_TRK];
-  bit                           slot_busy     [NUM_BINV];
-  bit                           txn_busy      [     256];
-  trk_dat_rhdr_t                rhdr_table    [ NUM_TRK];
-  agent_t                       alloc_requests[       $];
-  int                           alloc_result  [int];
-  trk_dat_send_t                send_queue    [       $];
-  int                           send_done     [int];
-  logic          [DATBUF_W-1:0] free_queue    [       $];
-  logic          [DATBUF_W-1:0] wq_queue      [       $];
-  int                           wq_done       [int];
+  bit                           trk_busy          [ NUM_TRK];
+  bit                           slot_busy         [NUM_BINV];
+  bit                           txn_busy          [     256];
+  trk_dat_rhdr_t                rhdr_table        [ NUM_TRK];
+  dbid_t                        rdbid_table       [ NUM_TRK] [2];
+  agent_t                       alloc_requests    [       $];
+  int                           alloc_result      [int];
+  trk_dat_send_t                send_queue        [       $];
+  int                           send_done         [int];
+  logic          [DATBUF_W-1:0] free_queue        [       $];
+  logic          [DATBUF_W-1:0] wq_queue          [       $];
+  int                           wq_done           [int];
 
   // Channel pools
-  dat_flit_t                    in_pool       [       $];
-  r_burst_t                     r_pool        [       $];
+  dat_flit_t                    in_pool           [       $];
+  r_burst_t                     r_pool            [       $];
 
   // Expectations
-  dat_trk_evt_t                 event_expected[int];
-  bit                           event_seen    [int];
-  dat_flit_t                    out_expected  [int];
-  w_beat_t                      w_expected    [       $];
-  unexp_log_t                   unexp_expected[       $];
+  dat_trk_evt_t                 event_expected    [int];
+  bit                           event_seen        [int];
+  dat_flit_t                    out_expected      [int];
+  w_beat_t                      w_expected        [       $];
+  unexp_log_t                   unexp_expected    [       $];
 
-  assign trk_dat_rhdr = rhdr_table[dat_trk_rid];
+  assign trk_dat_rhdr  = rhdr_table[dat_trk_rid];
+  assign trk_dat_rdbid = rdbid_table[dat_trk_rid][dat_trk_rlast];
 
   function automatic beat_data_t random_data();
     beat_data_t value;
@@ -395,6 +406,7 @@ module tb_mhn_dat;
     end
     r_pool.push_back(burst);
     if (!to_buffer) begin
+      stream_beats += 2;
       for (int beat = 0; beat < 2; beat++) begin
         dat_flit_t flit;
         flit                                             = '0;
@@ -402,7 +414,7 @@ module tb_mhn_dat;
         flit.src_id                                      = NodeId;
         flit.txn_id                                      = rhdr_table[trk].txn_id;
         flit.opcode                                      = DAT_COMP_DATA;
-        flit.dbid                                        = DBID_W'(trk);
+        flit.dbid                                        = rdbid_table[trk][beat];
         flit.resp                                        = rhdr_table[trk].resp;
         flit.pass_dirty                                  = 1'b0;
         flit.err                                         = axi_err(burst.resp[beat]);
@@ -533,6 +545,11 @@ module tb_mhn_dat;
       rhdr_table[trk].tgt_id    = node_id_t'($urandom_range(71));
       rhdr_table[trk].txn_id    = txn;
       rhdr_table[trk].resp      = cstate_e'($urandom_range(2));
+      // Each beat takes its own answer, so the two may differ here
+      for (int beat = 0; beat < 2; beat++) begin
+        rdbid_table[trk][beat] = ($urandom_range(1) == 0) ? DBID_W'(trk) :
+            ack_dbid(ack_idx_t'($urandom_range(NUM_ACK - 1)));
+      end
       send_memory(trk, 0, 1'b0, err);
       wait_out_done(txn);
       txn_busy[txn] = 1'b0;
@@ -783,7 +800,7 @@ module tb_mhn_dat;
       in_percent  = $urandom_range(30, 100);
       r_percent   = $urandom_range(30, 100);
     end
-    dat_out_ready <= ($urandom_range(99) < out_percent);
+    dat_out_ready <= !out_hold && ($urandom_range(99) < out_percent);
     m_axi_wready  <= ($urandom_range(99) < w_percent);
   end
 
@@ -881,6 +898,20 @@ module tb_mhn_dat;
       if (m_axi_rvalid && m_axi_rready) begin
         idle_cycles = 0;
       end
+      if (dat_trk_rbeat_valid !== (m_axi_rvalid && m_axi_rready && !trk_dat_rhdr.to_buffer)) begin
+        $error("R beat pulse %b, beat taken %b to buffer %b", dat_trk_rbeat_valid,
+               m_axi_rvalid && m_axi_rready, trk_dat_rhdr.to_buffer);
+        error_count++;
+      end
+      if (dat_trk_rbeat_valid) begin
+        rbeat_pulses++;
+        if (dat_trk_rlast) rbeat_last_pulses++;
+        if (dat_trk_rlast !== m_axi_rlast || dat_trk_rid !== trk_idx_t'(m_axi_rid)) begin
+          $error("R beat pulse names tracker %0d last %b, port has %0d last %b", dat_trk_rid,
+                 dat_trk_rlast, m_axi_rid, m_axi_rlast);
+          error_count++;
+        end
+      end
       if (active_jobs == 0) begin
         idle_cycles = 0;
       end
@@ -928,6 +959,9 @@ module tb_mhn_dat;
     for (int trk = 0; trk < NUM_TRK; trk++) begin
       trk_busy[trk]   = 1'b0;
       rhdr_table[trk] = '0;
+      for (int beat = 0; beat < 2; beat++) begin
+        rdbid_table[trk][beat] = DBID_W'(trk);
+      end
     end
     for (int slot = 0; slot < NUM_BINV; slot++) begin
       slot_busy[slot] = 1'b0;
@@ -1120,6 +1154,53 @@ module tb_mhn_dat;
     end
   endtask
 
+  // A streamed burst whose first beat waits in the R register while DAT out is
+  // held. The pulse marks each beat as it is taken from R, and the DBID is the
+  // answer given at that point, not the one given while the beat waits.
+  task automatic directed_stream_dbid();
+    trk_idx_t  trk;
+    txn_id_t   txn;
+    resp_err_e err;
+    int        pulses_before;
+    int        last_before;
+
+    out_hold = 1'b1;
+    get_trk(trk);
+    get_txn(txn);
+    rhdr_table[trk].to_buffer = 1'b0;
+    rhdr_table[trk].line      = '0;
+    rhdr_table[trk].tgt_id    = 7'd12;
+    rhdr_table[trk].txn_id    = txn;
+    rhdr_table[trk].resp      = ST_UC;
+    rdbid_table[trk][0]       = ack_dbid(ack_idx_t'(3));
+    rdbid_table[trk][1]       = ack_dbid(ack_idx_t'(3));
+    pulses_before             = rbeat_pulses;
+    last_before               = rbeat_last_pulses;
+    send_memory(trk, 0, 1'b0, err);
+
+    repeat (30) @(posedge clk);
+    if (rbeat_pulses - pulses_before != 1 || rbeat_last_pulses != last_before) begin
+      $error("held stream: %0d pulses (%0d last), expected one first-beat pulse",
+             rbeat_pulses - pulses_before, rbeat_last_pulses - last_before);
+      error_count++;
+    end
+
+    // A later answer must not reach the beat already held
+    rdbid_table[trk][0] = DBID_W'(trk);
+    repeat (3) @(posedge clk);
+    out_hold = 1'b0;
+    wait_out_done(txn);
+    if (rbeat_pulses - pulses_before != 2 || rbeat_last_pulses - last_before != 1) begin
+      $error("stream: %0d pulses (%0d last), expected 2 (1 last)", rbeat_pulses - pulses_before,
+             rbeat_last_pulses - last_before);
+      error_count++;
+    end
+    rdbid_table[trk][0] = DBID_W'(trk);
+    rdbid_table[trk][1] = DBID_W'(trk);
+    txn_busy[txn]       = 1'b0;
+    trk_busy[trk]       = 1'b0;
+  endtask
+
   // A flit offered in the first cycle after reset waits one cycle and is taken once
   task automatic first_cycle_access();
     dat_flit_t  flit;
@@ -1146,17 +1227,21 @@ module tb_mhn_dat;
   endtask
 
   initial begin
-    error_count   = 0;
-    cycle         = 0;
-    idle_cycles   = 0;
-    finished_jobs = 0;
-    event_count   = 0;
-    w_beats       = 0;
-    unexp_count   = 0;
-    out_percent   = 100;
-    w_percent     = 100;
-    in_percent    = 100;
-    r_percent     = 100;
+    error_count       = 0;
+    cycle             = 0;
+    idle_cycles       = 0;
+    finished_jobs     = 0;
+    event_count       = 0;
+    w_beats           = 0;
+    unexp_count       = 0;
+    stream_beats      = 0;
+    rbeat_pulses      = 0;
+    rbeat_last_pulses = 0;
+    out_hold          = 1'b0;
+    out_percent       = 100;
+    w_percent         = 100;
+    in_percent        = 100;
+    r_percent         = 100;
     clear_model();
     // Reset falls after time zero, so that every simulator sees its edge
     rst_n = 1'b1;
@@ -1170,6 +1255,8 @@ module tb_mhn_dat;
     drain("unexpected");
     directed_slots();
     drain("slots");
+    directed_stream_dbid();
+    drain("stream DBID");
 
     // Each kind alone, then all mixed
     for (int kind = 0; kind < NumJobKinds; kind++) begin
@@ -1178,6 +1265,11 @@ module tb_mhn_dat;
     end
     launch_jobs(RandomJobs, 0, NumJobKinds - 1);
     drain("random");
+    if (rbeat_pulses != stream_beats || 2 * rbeat_last_pulses != stream_beats) begin
+      $error("%0d R beat pulses (%0d last) for %0d streamed beats", rbeat_pulses,
+             rbeat_last_pulses, stream_beats);
+      error_count++;
+    end
 
     // Reset in mid-traffic, then traffic from the first cycle after it
     fork
