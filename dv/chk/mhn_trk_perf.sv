@@ -13,6 +13,10 @@ module mhn_trk_perf
     input logic           [NUM_TRK-1:0] entry_expects_ack,
     input logic           [NUM_TRK-1:0] entry_release,
     input logic           [NUM_TRK-1:0] dir_rsp_here,
+    input logic                         trk_dir_req_valid,
+    input trk_dir_req_t                 trk_dir_req,
+    input logic                         dir_trk_req_ready,
+    input logic                         trk_dir_kill,
     input logic                         dir_trk_rsp_valid,
     input dir_trk_rsp_t                 dir_trk_rsp,
     input logic           [NUM_TRK-1:0] snp_done_here,
@@ -71,9 +75,9 @@ module mhn_trk_perf
   logic            [NUM_TRK-1:0] data_out_q;
   logic            [NUM_TRK-1:0] responded_q;
 
-  longint unsigned               phase_cycles [PERF_COUNT];
-  int                            phase_now    [PERF_COUNT];
-  int                            phase_at_high[PERF_COUNT];
+  longint unsigned               phase_cycles       [PERF_COUNT];
+  int                            phase_now          [PERF_COUNT];
+  int                            phase_at_high      [PERF_COUNT];
   longint unsigned               cycles;
   longint unsigned               requests;
   int                            tracker_high;
@@ -82,6 +86,18 @@ module mhn_trk_perf
   longint unsigned               handovers;
   longint unsigned               tracker_acks;
   int                            busy_now;
+
+  // Directory port use
+  longint unsigned               port_new;
+  longint unsigned               port_replay;
+  longint unsigned               port_clear;
+  longint unsigned               port_killed;
+  longint unsigned               port_held;
+  longint unsigned               port_idle;
+  longint unsigned               port_lost_valid;
+  longint unsigned               port_lost_ready;
+  logic                          port_accepted_last;
+  longint unsigned               result_count       [         4];
 
   function automatic perf_phase_e classify(int index);
     unique case (entry_phase[index])
@@ -158,13 +174,23 @@ module mhn_trk_perf
       phase_cycles[phase]  = 0;
       phase_at_high[phase] = 0;
     end
-    cycles       = 0;
-    requests     = 0;
-    tracker_high = 0;
-    table_high   = 0;
-    table_cycles = 0;
-    handovers    = 0;
-    tracker_acks = 0;
+    cycles             = 0;
+    requests           = 0;
+    tracker_high       = 0;
+    table_high         = 0;
+    table_cycles       = 0;
+    handovers          = 0;
+    tracker_acks       = 0;
+    port_new           = 0;
+    port_replay        = 0;
+    port_clear         = 0;
+    port_killed        = 0;
+    port_held          = 0;
+    port_idle          = 0;
+    port_lost_valid    = 0;
+    port_lost_ready    = 0;
+    port_accepted_last = 1'b0;
+    foreach (result_count[result]) result_count[result] = 0;
   end
 
   always @(posedge clk) begin
@@ -173,6 +199,15 @@ module mhn_trk_perf
       if (req_trk_alloc.valid) requests++;
       if (handover_valid) handovers++;
       tracker_acks += $countones(comp_ack_here);
+      if (trk_dir_req_valid && dir_trk_req_ready) begin
+        if (trk_dir_req.op != DIR_OP_LOOKUP) port_clear++;
+        else if (trk_dir_req.replay) port_replay++;
+        else port_new++;
+      end
+      if (trk_dir_req_valid && !dir_trk_req_ready) port_held++;
+      if (!trk_dir_req_valid) port_idle++;
+      if (trk_dir_kill) port_killed++;
+      if (dir_trk_rsp_valid) result_count[int'(dir_trk_rsp.result)]++;
       table_cycles += ack_active;
       if (int'(ack_active) > table_high) table_high = int'(ack_active);
       busy_now = 0;
@@ -184,6 +219,13 @@ module mhn_trk_perf
         end
       end
       foreach (phase_now[phase]) phase_cycles[phase] += phase_now[phase];
+
+      // A cycle after a free one, with a tracker waiting, that the port did not use
+      if (!port_accepted_last && (phase_now[PERF_PORT] != 0)) begin
+        if (!trk_dir_req_valid) port_lost_valid++;
+        else if (!dir_trk_req_ready) port_lost_ready++;
+      end
+      port_accepted_last = trk_dir_req_valid && dir_trk_req_ready;
 
       // The phase mix of the first cycle at the high-water mark shows what the tail is made of
       if (busy_now > tracker_high) begin
@@ -219,6 +261,17 @@ module mhn_trk_perf
           "[perf] CompAck table: high-water %0d, mean busy %0.1f, %0d hand-overs, %0d CompAcks to trackers",
           table_high, (cycles == 0) ? 0.0 : real'(table_cycles) / real'(cycles), handovers,
           tracker_acks);
+      $display(
+          "[perf] directory port: %0d lookups (%0d killed), %0d replays, %0d clears; a request waits in %0.1f%% of cycles, none in %0.1f%%",
+          port_new, port_killed, port_replay, port_clear,
+          (cycles == 0) ? 0.0 : 100.0 * real'(port_held) / real'(cycles),
+          (cycles == 0) ? 0.0 : 100.0 * real'(port_idle) / real'(cycles));
+      $display(
+          "[perf] directory port unused with a tracker waiting, outside the cycle after an accept: %0d cycles with no request, %0d not ready",
+          port_lost_valid, port_lost_ready);
+      $display("[perf] directory results: %0d DONE, %0d PARK, %0d WAIT, %0d CLEARED",
+               result_count[DIR_RES_DONE], result_count[DIR_RES_PARK], result_count[DIR_RES_WAIT],
+               result_count[DIR_RES_CLEARED]);
       $display("[perf]   %s cycles/request   share    at high-water", pad("phase", 40));
       for (int phase = 0; phase < PERF_COUNT; phase++) begin
         per_request = (requests == 0) ? 0.0 : real'(phase_cycles[phase]) / real'(requests);
