@@ -1524,8 +1524,15 @@ The throughput test runs under the conditions below:
 * The rate is counted over the run after the first 2,000 cycles, and the test also reports the
   RetryAck count and TRK_HWM.
 
-The overflow target cannot be measured in this release, because CNT_BINV_OVF and CNT_BINV_OTHER
-read 0 until the victim directory and back-invalidation are built (section 14).
+The overflow test runs under the conditions below:
+
+* 64 cores each read a fixed stream of 307 lines of the slice, 19,648 lines in all (60% of the
+  32,768 ways), spread uniformly over the sets.
+* Steady churn follows, in which each core reads a new line of its stream and evicts its oldest
+  line, 100 times.
+* The same streams run once with VIC_EN 1 and once, after a reset, with VIC_EN 0.
+* The counts of the ratio are taken over the churn, and the test also reports the counts of the
+  fill, the highest number of busy back-invalidation slots and the occupancy at the end.
 
 =====================================================================================================
 14 Features not yet built
@@ -1538,10 +1545,6 @@ they are built.
 ============================================ ===================================================
 Feature                                      Sections
 ============================================ ===================================================
-Victim directory, promotion and refill       10.4, 10.5
-Replacement of a valid way (a full set       10.4
-parks its miss instead)
-Back-invalidation                            6.8, 8.7
 Re-install of an entry lost to an            9.5
 uncorrectable error while a tracker or a
 CompAck entry holds it
