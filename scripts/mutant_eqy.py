@@ -174,6 +174,7 @@ def main():
     parser.add_argument("--amend", action="append", default=[],
                         help="partition amended with the partitions that drive it")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit in seconds")
+    parser.add_argument("--unit", help="enclosing unit to compare, if not the row's own")
     arguments = parser.parse_args()
     masks = [tuple(text.split("=", 1)) for text in arguments.mask]
     if any(len(mask) != 2 for mask in masks):
@@ -189,7 +190,8 @@ def main():
     if problem:
         print(f"mutant_eqy: {row['id']}: {problem}")
         return 1
-    config = write_config(folder, Path("."), folder / "gate", row["unit"], arguments.depth,
+    unit = arguments.unit or row["unit"]
+    config = write_config(folder, Path("."), folder / "gate", unit, arguments.depth,
                           arguments.define, masks, arguments.nomatch, arguments.amend)
     command = ["eqy", "-f", "-j", str(arguments.jobs), "-d", str(folder / "run"), str(config)]
     with open(folder / "eqy.log", "w") as log:
