@@ -929,6 +929,9 @@ package mhn_pkg;
     logic [WAY_W-1:0] way;
   } dir_ecc_log_t;
 
+  // One bit per retire table entry
+  typedef logic [NUM_RETIRE-1:0] retire_mask_t;
+
   // Error events logged by the registers
   typedef enum logic [2:0] {
     REQERR_OPCODE  = 3'h0,

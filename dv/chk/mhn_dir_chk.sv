@@ -43,8 +43,22 @@ module mhn_dir_chk
     input logic                           report_valid,
     input logic                           report_active_valid,
     input logic                           report_active_last,
-    input logic                           report_queued_valid
+    input logic                           report_queued_valid,
+    input logic                           csr_dir_purge_valid,
+    input logic                           dir_csr_purge_ready,
+    input logic                           dir_csr_purge_done,
+    input logic                           purge_accept,
+    input logic                           purge_d0,
+    input logic                           purge_d3,
+    input logic            [NUM_WAYS-1:0] pinned_ways_d3,
+    input dir_data_row_t                  new_row_d3,
+    input logic                           dir_trk_lost_valid,
+    input dir_ecc_log_t                   dir_trk_lost,
+    input retire_mask_t                   dir_csr_retire_valid,
+    input logic                           dir_csr_retire_ovf
 );
+
+  localparam int PurgeWaitLimit = 128;
 
   // ==========================================================================
   // Reset and scrub
@@ -69,10 +83,10 @@ module mhn_dir_chk
   // Tracker port
   // ==========================================================================
 
-  // Re-install and purge operations are not built
+  // Purges arrive on their own port
   a_supported_op :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      trk_dir_req_valid |-> (trk_dir_req.op == DIR_OP_LOOKUP) || (trk_dir_req.op == DIR_OP_CLEAR));
+      trk_dir_req_valid |-> (trk_dir_req.op != DIR_OP_PURGE));
 
   a_request_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_dir_req_valid |-> !$isunknown(
@@ -80,7 +94,7 @@ module mhn_dir_chk
   ));
 
   a_kill_after_accept :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_dir_kill |-> valid_d0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) trk_dir_kill |-> valid_d0 && !purge_d0);
 
   a_response_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_trk_rsp_valid |-> !$isunknown(
@@ -171,7 +185,8 @@ module mhn_dir_chk
       outstanding <= 0;
     end else begin
       outstanding <= outstanding + int'(trk_dir_req_valid && dir_trk_req_ready) -
-          int'(trk_dir_kill) - int'(dir_trk_rsp_valid);
+          int'(trk_dir_kill) - int'(dir_trk_rsp_valid) + int'(purge_accept) -
+          int'(dir_csr_purge_done);
     end
   end
 
@@ -257,8 +272,90 @@ module mhn_dir_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) report_valid |-> corrected_d3);
 
   // ==========================================================================
+  // Purge port
+  // ==========================================================================
+
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      !(purge_accept && trk_dir_req_valid && dir_trk_req_ready));
+  a_purge_accept :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      purge_accept == (csr_dir_purge_valid && dir_csr_purge_ready));
+  a_purge_no_response :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_d3 |-> !dir_trk_rsp_valid &&
+      dir_csr_purge_done && row_write_d3 && !dir_binv_start_valid);
+  a_purge_ready_low_in_scrub :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      !dir_csr_scrub_done |-> !dir_csr_purge_ready);
+
+  // The guaranteed share bounds the wait of a purge under any tracker load
+  int purge_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_wait <= 0;
+    end else if (!csr_dir_purge_valid || purge_accept) begin
+      purge_wait <= 0;
+    end else begin
+      purge_wait <= purge_wait + 1;
+    end
+  end
+
+  a_purge_wait_bounded :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_wait < PurgeWaitLimit);
+
+  // Every unpinned way of the purged row is clear of the core
+  logic purge_row_clean;
+
+  always_comb begin
+    purge_row_clean = 1'b1;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (!pinned_ways_d3[way] && shr_lists_ptr(
+              {new_row_d3.entries[way].fmt, new_row_d3.entries[way].sharers}, op_d3.core
+          )) begin
+        purge_row_clean = 1'b0;
+      end
+    end
+  end
+
+  a_purge_row_clean :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_d3 |-> purge_row_clean);
+
+  // ==========================================================================
+  // Lost entries and retire table
+  // ==========================================================================
+
+  a_lost_then_report :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_lost_valid |=> dir_csr_ecc_valid && (dir_csr_ecc == $past(
+      dir_trk_lost
+  )));
+  a_report_after_lost :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_csr_ecc_valid |-> $past(
+      dir_trk_lost_valid
+  ));
+  a_overflow_when_full :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_csr_retire_ovf |-> dir_csr_ecc_valid && (&dir_csr_retire_valid));
+  a_lost_known :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
+      {dir_trk_lost_valid, dir_csr_retire_ovf, dir_csr_purge_ready, dir_csr_purge_done}
+  ));
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
+
+  c_purge_under_load :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_accept && trk_dir_req_valid);
+  c_reinstall_done :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (op_d3.op == DIR_OP_REINSTALL) && (dir_trk_rsp.result == DIR_RES_DONE));
+  c_reinstall_park :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (op_d3.op == DIR_OP_REINSTALL) && (dir_trk_rsp.result == DIR_RES_PARK));
+  c_retire_overflow :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_csr_retire_ovf);
 
   c_second_pass :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) retry_d2);
@@ -322,5 +419,17 @@ bind mhn_dir mhn_dir_chk u_mhn_dir_chk (
     .report_valid        (u_retire.report_valid),
     .report_active_valid (u_retire.active_valid),
     .report_active_last  (u_retire.active_last),
-    .report_queued_valid (u_retire.queued_valid)
+    .report_queued_valid (u_retire.queued_valid),
+    .csr_dir_purge_valid (csr_dir_purge_valid),
+    .dir_csr_purge_ready (dir_csr_purge_ready),
+    .dir_csr_purge_done  (dir_csr_purge_done),
+    .purge_accept        (purge_accept),
+    .purge_d0            (purge_d0),
+    .purge_d3            (purge_d3),
+    .pinned_ways_d3      (pinned_ways_d3),
+    .new_row_d3          (new_row_d3),
+    .dir_trk_lost_valid  (dir_trk_lost_valid),
+    .dir_trk_lost        (dir_trk_lost),
+    .dir_csr_retire_valid(dir_csr_retire_valid),
+    .dir_csr_retire_ovf  (dir_csr_retire_ovf)
 );

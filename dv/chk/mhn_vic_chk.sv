@@ -25,7 +25,8 @@ module mhn_vic_chk
     input logic                        claim_valid_q,
     input vic_idx_t                    claim_index_q,
     input binv_pin_t                   binv_dir_pin  [NUM_BINV],
-    input logic                        victim_enable
+    input logic                        victim_enable,
+    input vic_purge_t                  purge
 );
 
   // ==========================================================================
@@ -48,12 +49,16 @@ module mhn_vic_chk
 
   // Locks of other trackers as the directory sees them in D3, with the claim
   // of the previous operation that the lock inputs do not show yet
+  int own_index;
+
+  assign own_index = !((op_d3.op == DIR_OP_LOOKUP) || (op_d3.op == DIR_OP_REINSTALL)) ? -1 :
+      (op_d3.client_ack ? (NUM_TRK + int'(op_d3.trk[ACK_W-1:0])) : int'(op_d3.trk));
+
   always_comb begin
     locked_by_other = claim_valid_q && (claim_index_q == commit.index);
     for (int index = 0; index < NUM_LOCK; index++) begin
       if (trk_dir_lock[index].loc.valid && trk_dir_lock[index].loc.in_vic &&
-          (trk_dir_lock[index].loc.index[VIC_W-1:0] == commit.index) &&
-          !((index < NUM_TRK) && (trk_idx_t'(index) == op_d3.trk))) begin
+          (trk_dir_lock[index].loc.index[VIC_W-1:0] == commit.index) && (index != own_index)) begin
         locked_by_other = 1'b1;
       end
     end
@@ -117,8 +122,8 @@ module mhn_vic_chk
   // An operation behind, in D1 or held in D2, counts as a lock on its line
   a_drain_not_matched :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      drains |-> !(valid_d1 && (old_entry.line == op_d1.line)) &&
-      !(valid_d2 && (old_entry.line == op_d2.line)));
+      drains |-> !(valid_d1 && (op_d1.op != DIR_OP_PURGE) && (old_entry.line == op_d1.line)) &&
+      !(valid_d2 && (op_d2.op != DIR_OP_PURGE) && (old_entry.line == op_d2.line)));
 
   a_free_not_locked_valid :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -190,8 +195,62 @@ module mhn_vic_chk
       valid_d3 && row_write_d3 |-> !in_both);
 
   // ==========================================================================
+  // Purge
+  // ==========================================================================
+
+  // After a purge, no valid entry of its set lists the core. Draining
+  // entries are left to their back-invalidation.
+  logic     purge_valid_q;
+  set_idx_t purge_set_q;
+  core_id_t purge_core_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_valid_q <= 1'b0;
+      purge_set_q   <= '0;
+      purge_core_q  <= '0;
+    end else begin
+      purge_valid_q <= purge.valid;
+      purge_set_q   <= purge.set;
+      purge_core_q  <= purge.core;
+    end
+  end
+
+  logic purge_clean;
+
+  always_comb begin
+    purge_clean = 1'b1;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if ((entry_q[index].vstate == VIC_VALID) && (line_set(
+              entry_q[index].line
+          ) == purge_set_q) && shr_lists_ptr(
+              {entry_q[index].fmt, entry_q[index].sharers}, purge_core_q
+          )) begin
+        purge_clean = 1'b0;
+      end
+    end
+  end
+
+  a_purge_entries_clean :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_valid_q |-> purge_clean);
+  a_purge_in_d3 :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      purge.valid |-> valid_d3 && (op_d3.op == DIR_OP_PURGE));
+  // A purge moves at most the refill entry, into a way that it freed
+  a_purge_commit_frees :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      purge.valid && commit.write |-> frees && (old_entry.vstate == VIC_VALID) &&
+      vic_match_d3.refill_valid && (commit.index == vic_match_d3.refill_index));
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
+
+  c_purge_frees_entry :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      purge_valid_q && (entry_q[0].vstate == VIC_FREE) && ($past(
+      entry_q[0].vstate
+  ) == VIC_VALID));
 
   c_insert_free :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -231,5 +290,6 @@ bind mhn_dir mhn_vic_chk u_mhn_vic_chk (
     .claim_valid_q (claim_valid_q),
     .claim_index_q (claim_index_q),
     .binv_dir_pin  (binv_dir_pin),
-    .victim_enable (victim_enable_q)
+    .victim_enable (victim_enable_q),
+    .purge         (vic_purge)
 );

@@ -31,7 +31,25 @@ module mhn_dir
     output dir_ecc_log_t dir_csr_ecc,
     output logic         dir_csr_vic_hit,
     output logic         dir_csr_binv_ovf,
-    output logic         dir_csr_binv_other
+    output logic         dir_csr_binv_other,
+
+    // Lost entries
+    output logic         dir_trk_lost_valid,
+    output dir_ecc_log_t dir_trk_lost,
+
+    // Purge port. Its inputs default low, so that a bench without the purge
+    // still builds.
+    input  logic     csr_dir_purge_valid = 1'b0,
+    input  set_idx_t csr_dir_purge_set = '0,
+    input  core_id_t csr_dir_purge_core = '0,
+    output logic     dir_csr_purge_ready,
+    output logic     dir_csr_purge_done,
+
+    // Retire table
+    output retire_mask_t dir_csr_retire_valid,
+    output dir_ecc_log_t dir_csr_retire          [NUM_RETIRE],
+    output logic         dir_csr_retire_ovf,
+    input  retire_mask_t csr_dir_retire_free = '0
 );
 
   // ==========================================================================
@@ -39,101 +57,113 @@ module mhn_dir
   // ==========================================================================
 
   // Stage valids and operations
-  logic                           valid_d0;
-  logic                           valid_d1;
-  logic                           valid_d2;
-  logic                           valid_d3;
-  logic                           valid_d4;
-  dir_stage_op_t                  op_d0;
-  dir_stage_op_t                  op_d1;
-  dir_stage_op_t                  op_d2;
-  dir_stage_op_t                  op_d3;
-  set_idx_t                       set_d0;
-  set_idx_t                       set_d1;
-  set_idx_t                       set_d2;
-  set_idx_t                       set_d3;
-  set_idx_t                       set_d4;
+  logic                                valid_d0;
+  logic                                valid_d1;
+  logic                                valid_d2;
+  logic                                valid_d3;
+  logic                                valid_d4;
+  dir_stage_op_t                       op_d0;
+  dir_stage_op_t                       op_d1;
+  dir_stage_op_t                       op_d2;
+  dir_stage_op_t                       op_d3;
+  set_idx_t                            set_d0;
+  set_idx_t                            set_d1;
+  set_idx_t                            set_d2;
+  set_idx_t                            set_d3;
+  set_idx_t                            set_d4;
 
   // Second pass of D2 on a corrected row, and its uncorrectable ways
-  logic                           corrected_d2;
-  logic            [NUM_WAYS-1:0] bad_ways_d2;
-  logic                           corrected_d3;
-  logic            [NUM_WAYS-1:0] bad_ways_d3;
+  logic                                corrected_d2;
+  logic            [     NUM_WAYS-1:0] bad_ways_d2;
+  logic                                corrected_d3;
+  logic            [     NUM_WAYS-1:0] bad_ways_d3;
 
   // Row registers: read row for D2 and D3, write row for a slow D3 and D4
-  dir_row_t                       read_row_d2;
-  dir_data_row_t                  write_row_d4;
+  dir_row_t                            read_row_d2;
+  dir_data_row_t                       write_row_d4;
 
   // D2 results
-  dir_match_t                     match_d2;
-  dir_match_t                     match_d3;
-  logic                           error_found_d2;
-  entry_t          [NUM_WAYS-1:0] corrected_entries_d2;
-  logic            [NUM_WAYS-1:0] uncorrectable_ways_d2;
+  dir_match_t                          match_d2;
+  dir_match_t                          match_d3;
+  logic                                error_found_d2;
+  entry_t          [     NUM_WAYS-1:0] corrected_entries_d2;
+  logic            [     NUM_WAYS-1:0] uncorrectable_ways_d2;
 
   // Way and entry masks, compared in D1 and used in D2
-  logic            [NUM_WAYS-1:0] locked_ways_d1;
-  logic            [NUM_WAYS-1:0] retired_ways_d1;
-  logic            [NUM_WAYS-1:0] locked_ways_d2;
-  logic            [NUM_WAYS-1:0] retired_ways_d2;
-  logic            [ NUM_VIC-1:0] locked_entries_d1;
-  logic            [ NUM_VIC-1:0] locked_entries_q;
-  logic            [ NUM_VIC-1:0] locked_entries_d2;
+  logic            [     NUM_WAYS-1:0] locked_ways_d1;
+  logic            [     NUM_WAYS-1:0] retired_ways_d1;
+  logic            [     NUM_WAYS-1:0] locked_ways_d2;
+  logic            [     NUM_WAYS-1:0] retired_ways_d2;
+  logic            [      NUM_VIC-1:0] locked_entries_d1;
+  logic            [      NUM_VIC-1:0] locked_entries_q;
+  logic            [      NUM_VIC-1:0] locked_entries_d2;
 
   // Victim entry claimed in D3, before its lock shows
-  logic                           claim_valid_q;
-  vic_idx_t                       claim_index_q;
+  logic                                claim_valid_q;
+  vic_idx_t                            claim_index_q;
 
   // Inputs sampled ahead of D3, so that no port reaches the response
   // through the decision
-  logic                           victim_enable_q;
-  logic            [NUM_BINV-1:0] binv_busy_d3;
+  logic                                victim_enable_q;
+  logic            [     NUM_BINV-1:0] binv_busy_d3;
 
-  // Pins of the set in D2
-  logic            [NUM_WAYS-1:0] pinned_ways_d2;
-  binv_idx_t                      pin_slots_d2          [NUM_WAYS];
+  // Pins of the set in D2, and the masks that a purge uses in D3
+  logic            [     NUM_WAYS-1:0] pinned_ways_d2;
+  binv_idx_t                           pin_slots_d2          [NUM_WAYS];
+  logic            [     NUM_WAYS-1:0] locked_ways_d3;
+  logic            [     NUM_WAYS-1:0] pinned_ways_d3;
 
   // Victim directory results
-  logic                           vic_hit_d2;
-  state_t                         vic_state_d2;
-  vic_match_t                     vic_match_d3;
-  vic_entry_t                     binv_entry_d3;
-  vic_entry_t                     refill_entry_d3;
-  vic_commit_t                    vic_commit_d3;
-  vic_commit_t                    vic_commit;
-  logic                           binv_start_d3;
-  dir_binv_start_t                binv_start_data_d3;
-  logic                           count_vic_hit_d3;
-  logic                           count_binv_ovf_d3;
-  logic                           count_binv_other_d3;
+  logic                                vic_hit_d2;
+  state_t                              vic_state_d2;
+  vic_match_t                          vic_match_d3;
+  vic_entry_t                          binv_entry_d3;
+  vic_entry_t                          refill_entry_d3;
+  vic_commit_t                         vic_commit_d3;
+  vic_commit_t                         vic_commit;
+  vic_purge_t                          vic_purge_d3;
+  vic_purge_t                          vic_purge;
+  logic                                binv_start_d3;
+  dir_binv_start_t                     binv_start_data_d3;
+  logic                                count_vic_hit_d3;
+  logic                                count_binv_ovf_d3;
+  logic                                count_binv_other_d3;
 
   // D3 results
-  dir_data_row_t                  row_d3;
-  dir_data_row_t                  new_row_d3;
-  dir_trk_rsp_t                   rsp_d3;
-  logic                           row_write_d3;
+  dir_data_row_t                       row_d3;
+  dir_data_row_t                       new_row_d3;
+  dir_trk_rsp_t                        rsp_d3;
+  logic                                row_write_d3;
 
   // Port
-  logic                           scrub_active;
-  set_idx_t                       scrub_set;
-  logic                           write_now_d4;
-  logic                           ram_enable;
-  logic                           ram_write;
-  set_idx_t                       ram_address;
-  dir_row_t                       ram_write_data;
-  dir_row_t                       ram_read_data;
-  dir_row_t                       scrub_row;
-  dir_row_t                       encoded_row_d4;
+  logic                                scrub_active;
+  set_idx_t                            scrub_set;
+  logic                                write_now_d4;
+  logic                                ram_enable;
+  logic                                ram_write;
+  set_idx_t                            ram_address;
+  dir_row_t                            ram_write_data;
+  dir_row_t                            ram_read_data;
+  dir_row_t                            scrub_row;
+  dir_row_t                            encoded_row_d4;
 
   // Control
-  logic                           accept;
-  logic                           same_set_busy;
-  logic                           slow_busy;
-  logic                           report_busy;
-  logic                           advance_d2;
-  logic                           retry_d2;
-  logic                           hold_d2;
-  set_idx_t                       request_set;
+  logic                                accept;
+  logic                                trk_accept;
+  logic                                purge_accept;
+  logic                                port_open;
+  logic                                same_set_busy;
+  logic                                purge_set_busy;
+  logic                                purge_first;
+  logic            [PURGE_SHARE_W-1:0] share_count;
+  logic                                purge_d0;
+  logic                                purge_d3;
+  logic                                slow_busy;
+  logic                                report_busy;
+  logic                                advance_d2;
+  logic                                retry_d2;
+  logic                                hold_d2;
+  set_idx_t                            request_set;
 
   // ==========================================================================
   // Request acceptance
@@ -148,6 +178,8 @@ module mhn_dir
   // No forwarding, so a set is read again only after its row is written
   assign same_set_busy = (valid_d1 && (set_d1 == request_set)) ||
       (valid_d2 && (set_d2 == request_set)) || (valid_d3 && (set_d3 == request_set));
+  assign purge_set_busy = (valid_d1 && (set_d1 == csr_dir_purge_set)) ||
+      (valid_d2 && (set_d2 == csr_dir_purge_set)) || (valid_d3 && (set_d3 == csr_dir_purge_set));
 
   // Reads are two cycles apart, so a row in D2 or D3 is never overwritten.
   // A D4 row waits at most one cycle, because no read is accepted while a
@@ -156,27 +188,54 @@ module mhn_dir
   // behind a row with uncorrectable entries, which the report queue holds.
   assign slow_busy = (valid_d2 && corrected_d2) || (valid_d3 && corrected_d3);
 
-  assign dir_trk_req_ready = dir_csr_scrub_done && !valid_d0 && !slow_busy && !report_busy &&
-      !same_set_busy;
+  assign port_open = dir_csr_scrub_done && !valid_d0 && !slow_busy && !report_busy;
 
-  assign accept = trk_dir_req_valid && dir_trk_req_ready;
+  // A waiting purge takes the port when the trackers leave it, and in any
+  // case after PURGE_SHARE - 1 tracker grants. Its turn holds the trackers
+  // off even while its set is busy, which lasts at most three cycles.
+  assign purge_first = csr_dir_purge_valid && (share_count == PURGE_SHARE_W'(PURGE_SHARE - 1));
+
+  assign dir_trk_req_ready = port_open && !same_set_busy && !purge_first;
+  assign trk_accept = trk_dir_req_valid && dir_trk_req_ready;
+  assign dir_csr_purge_ready = port_open && !purge_set_busy && !trk_accept;
+  assign purge_accept = csr_dir_purge_valid && dir_csr_purge_ready;
+  assign accept = trk_accept || purge_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_count <= '0;
+    end else if (purge_accept || !csr_dir_purge_valid) begin
+      share_count <= '0;
+    end else if (trk_accept) begin
+      share_count <= share_count + 1'b1;
+    end
+  end
 
   // ==========================================================================
   // D0 and D1
   // ==========================================================================
 
+  // A kill only ever cancels a tracker operation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_d0 <= 1'b0;
       valid_d1 <= 1'b0;
+      purge_d0 <= 1'b0;
     end else begin
       valid_d0 <= accept;
-      valid_d1 <= valid_d0 && !trk_dir_kill;
+      valid_d1 <= valid_d0 && !(trk_dir_kill && !purge_d0);
+      purge_d0 <= purge_accept;
     end
   end
 
+  // A purge carries its set in the line, with a zero tag that nothing uses
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (purge_accept) begin
+      op_d0      <= '0;
+      op_d0.op   <= DIR_OP_PURGE;
+      op_d0.line <= LINE_W'(csr_dir_purge_set);
+      op_d0.core <= csr_dir_purge_core;
+    end else if (trk_accept) begin
       op_d0.op          <= trk_dir_req.op;
       op_d0.trk         <= trk_dir_req.trk;
       op_d0.opcode      <= trk_dir_req.opcode;
@@ -185,6 +244,9 @@ module mhn_dir
       op_d0.slot        <= trk_dir_req.slot;
       op_d0.loc         <= trk_dir_req.loc;
       op_d0.owner_valid <= trk_dir_req.owner_valid;
+      op_d0.state       <= trk_dir_req.state;
+      op_d0.client_ack  <= trk_dir_req.client_ack;
+      op_d0.core        <= '0;
     end
     if (valid_d0) begin
       op_d1 <= op_d0;
@@ -201,13 +263,20 @@ module mhn_dir
   // sample can only hold a released lock for one more cycle. Entry locks are
   // not tied to the set, and the claim register below covers the one added
   // by the operation in D3.
+  // A lookup or a re-install leaves out the lock of its own client, a
+  // tracker or a CompAck entry. Clears and purges have no lock of their own.
+  logic has_client_d1;
+  int   own_index_d1;
+
+  assign has_client_d1 = (op_d1.op == DIR_OP_LOOKUP) || (op_d1.op == DIR_OP_REINSTALL);
+  assign own_index_d1 = op_d1.client_ack ? (NUM_TRK + int'(op_d1.trk[ACK_W-1:0])) : int'(op_d1.trk);
+
   always_comb begin
     logic own_lock;
     locked_ways_d1    = '0;
     locked_entries_d1 = '0;
     for (int index = 0; index < NUM_LOCK; index++) begin
-      own_lock = (op_d1.op != DIR_OP_CLEAR) && (index < NUM_TRK) &&
-          (trk_idx_t'(index) == op_d1.trk);
+      own_lock = has_client_d1 && (index == own_index_d1);
       if (trk_dir_lock[index].loc.valid && !own_lock) begin
         if (trk_dir_lock[index].loc.in_vic) begin
           locked_entries_d1[trk_dir_lock[index].loc.index[VIC_W-1:0]] = 1'b1;
@@ -248,7 +317,7 @@ module mhn_dir
       claim_valid_q <= 1'b0;
       claim_index_q <= '0;
     end else begin
-      claim_valid_q <= valid_d3 && dir_trk_rsp.loc.valid && dir_trk_rsp.loc.in_vic &&
+      claim_valid_q <= dir_trk_rsp_valid && dir_trk_rsp.loc.valid && dir_trk_rsp.loc.in_vic &&
           ((dir_trk_rsp.result == DIR_RES_DONE) ||
            ((dir_trk_rsp.result == DIR_RES_CLEARED) && dir_trk_rsp.owner_valid));
       claim_index_q <= dir_trk_rsp.loc.index[VIC_W-1:0];
@@ -380,9 +449,10 @@ module mhn_dir
   mhn_vic u_vic (
       .clk              (clk),
       .rst_n            (rst_n),
-      .behind_valid_d0  (valid_d0 && !trk_dir_kill),
+      .behind_valid_d0  (valid_d0 && !trk_dir_kill && !purge_d0),
       .line_d0          (op_d0.line),
       .valid_d1         (valid_d1),
+      .lookup_d1        (op_d1.op != DIR_OP_PURGE),
       .line_d1          (op_d1.line),
       .valid_d2         (valid_d2),
       .corrected_d2     (corrected_d2),
@@ -395,7 +465,8 @@ module mhn_dir
       .match_d3         (vic_match_d3),
       .binv_entry_d3    (binv_entry_d3),
       .refill_entry_d3  (refill_entry_d3),
-      .commit           (vic_commit)
+      .commit           (vic_commit),
+      .purge            (vic_purge)
   );
 
   mhn_dir_lookup u_lookup (
@@ -431,13 +502,21 @@ module mhn_dir
     end
   end
 
+  // A re-install allocates on a miss exactly when its state is valid
   always_ff @(posedge clk) begin
     if (advance_d2) begin
-      op_d3       <= op_d2;
-      match_d3    <= match_d2;
-      bad_ways_d3 <= corrected_d2 ? bad_ways_d2 : '0;
+      op_d3          <= op_d2;
+      match_d3       <= match_d2;
+      bad_ways_d3    <= corrected_d2 ? bad_ways_d2 : '0;
+      locked_ways_d3 <= locked_ways_d2;
+      pinned_ways_d3 <= pinned_ways_d2;
+      if (op_d2.op == DIR_OP_REINSTALL) begin
+        match_d3.miss_allocates <= (op_d2.state.fmt != FMT_INV);
+      end
     end
   end
+
+  assign purge_d3 = valid_d3 && (op_d3.op == DIR_OP_PURGE);
 
   // The fast path decides from the read row. A corrected row has moved to the
   // write row, because the next read lands in the read row meanwhile.
@@ -480,10 +559,13 @@ module mhn_dir
       .binv_busy       (binv_busy_d3),
       .binv_entry      (binv_entry_d3),
       .refill_entry    (refill_entry_d3),
+      .locked_ways     (locked_ways_d3),
+      .pinned_ways     (pinned_ways_d3),
       .rsp             (rsp_d3),
       .row_write       (row_write_d3),
       .new_row         (new_row_d3),
       .vic_commit      (vic_commit_d3),
+      .vic_purge       (vic_purge_d3),
       .binv_start_valid(binv_start_d3),
       .binv_start      (binv_start_data_d3),
       .count_vic_hit   (count_vic_hit_d3),
@@ -491,14 +573,21 @@ module mhn_dir
       .count_binv_other(count_binv_other_d3)
   );
 
-  assign dir_trk_rsp_valid = valid_d3;
-  assign dir_trk_rsp       = rsp_d3;
+  // A purge has no client, and reports its end to the registers instead
+  assign dir_trk_rsp_valid  = valid_d3 && !purge_d3;
+  assign dir_trk_rsp        = rsp_d3;
+  assign dir_csr_purge_done = purge_d3;
 
   // Victim changes take effect at the end of D3
   always_comb begin
     vic_commit       = vic_commit_d3;
     vic_commit.write = valid_d3 && vic_commit_d3.write;
     vic_commit.touch = valid_d3 && vic_commit_d3.touch;
+  end
+
+  always_comb begin
+    vic_purge       = vic_purge_d3;
+    vic_purge.valid = purge_d3;
   end
 
   assign dir_binv_start_valid = valid_d3 && binv_start_d3;
@@ -550,16 +639,22 @@ module mhn_dir
   // ==========================================================================
 
   mhn_dir_retire u_retire (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .report_valid     (valid_d3 && (bad_ways_d3 != '0)),
-      .report_set       (set_d3),
-      .report_ways      (bad_ways_d3),
-      .lookup_set       (set_d1),
-      .retired_ways     (retired_ways_d1),
-      .busy             (report_busy),
-      .dir_csr_ecc_valid(dir_csr_ecc_valid),
-      .dir_csr_ecc      (dir_csr_ecc)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .report_valid        (valid_d3 && (bad_ways_d3 != '0)),
+      .report_set          (set_d3),
+      .report_ways         (bad_ways_d3),
+      .lookup_set          (set_d1),
+      .retired_ways        (retired_ways_d1),
+      .busy                (report_busy),
+      .lost_valid          (dir_trk_lost_valid),
+      .lost                (dir_trk_lost),
+      .dir_csr_ecc_valid   (dir_csr_ecc_valid),
+      .dir_csr_ecc         (dir_csr_ecc),
+      .dir_csr_retire_valid(dir_csr_retire_valid),
+      .dir_csr_retire      (dir_csr_retire),
+      .dir_csr_retire_ovf  (dir_csr_retire_ovf),
+      .csr_dir_retire_free (csr_dir_retire_free)
   );
 
   // ==========================================================================

@@ -8,6 +8,10 @@ package mhn_dir_pkg;
 
   typedef logic [VIC_W-1:0] vic_idx_t;
 
+  // Purge share of the port: one grant in PURGE_SHARE goes to a waiting purge
+  localparam int PURGE_SHARE = 4;
+  localparam int PURGE_SHARE_W = $clog2(PURGE_SHARE);
+
   // Operation carried down the pipeline
   typedef struct packed {
     dir_op_e   op;
@@ -18,6 +22,9 @@ package mhn_dir_pkg;
     binv_idx_t slot;
     loc_t      loc;
     logic      owner_valid;
+    state_t    state;
+    logic      client_ack;
+    core_id_t  core;
   } dir_stage_op_t;
 
   // Row without check bits, as decided in D3 and encoded in D4
@@ -65,5 +72,12 @@ package mhn_dir_pkg;
     logic       keep_line;
     logic       touch;
   } vic_commit_t;
+
+  // Purge edit of every valid victim entry of one set, in D3
+  typedef struct packed {
+    logic     valid;
+    set_idx_t set;
+    core_id_t core;
+  } vic_purge_t;
 
 endpackage

@@ -18,8 +18,16 @@ module mhn_dir_retire
     output logic     [NUM_WAYS-1:0] retired_ways,
 
     output logic         busy,
+    output logic         lost_valid,
+    output dir_ecc_log_t lost,
     output logic         dir_csr_ecc_valid,
-    output dir_ecc_log_t dir_csr_ecc
+    output dir_ecc_log_t dir_csr_ecc,
+
+    // Retire table, read and freed through the registers
+    output retire_mask_t dir_csr_retire_valid,
+    output dir_ecc_log_t dir_csr_retire      [NUM_RETIRE],
+    output logic         dir_csr_retire_ovf,
+    input  retire_mask_t csr_dir_retire_free
 );
 
   localparam int RetireW = $clog2(NUM_RETIRE);
@@ -99,8 +107,14 @@ module mhn_dir_retire
   end
 
   // ==========================================================================
-  // Report register
+  // Lost-entry pulse and report register
   // ==========================================================================
+
+  // The pulse leaves a cycle ahead of the report register, which shortens
+  // the time in which a lock holder can complete without seeing it
+  assign lost_valid = active_valid;
+  assign lost.set   = active_set;
+  assign lost.way   = report_way;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,13 +138,13 @@ module mhn_dir_retire
   // Retire table
   // ==========================================================================
 
-  logic     [NUM_RETIRE-1:0] entry_valid;
-  set_idx_t                  entry_set     [NUM_RETIRE];
-  logic     [     WAY_W-1:0] entry_way     [NUM_RETIRE];
-  logic     [NUM_RETIRE-1:0] entry_free;
-  logic     [NUM_RETIRE-1:0] entry_present;
-  logic     [   RetireW-1:0] install_index;
-  logic                      install;
+  retire_mask_t               entry_valid;
+  set_idx_t                   entry_set     [NUM_RETIRE];
+  logic         [  WAY_W-1:0] entry_way     [NUM_RETIRE];
+  retire_mask_t               entry_free;
+  retire_mask_t               entry_present;
+  logic         [RetireW-1:0] install_index;
+  logic                       install;
 
   for (genvar index = 0; index < NUM_RETIRE; index++) begin : gen_entry
     assign entry_present[index] = entry_valid[index] && (entry_set[index] == dir_csr_ecc.set) &&
@@ -148,10 +162,11 @@ module mhn_dir_retire
     end
   end
 
-  // A full table leaves the way in service
-  assign install = dir_csr_ecc_valid && (entry_free != '0) && (entry_present == '0);
+  // A full table leaves the way in service and reports the overflow. A free
+  // in the same cycle counts only from the next report.
+  assign install            = dir_csr_ecc_valid && (entry_free != '0) && (entry_present == '0);
+  assign dir_csr_retire_ovf = dir_csr_ecc_valid && (entry_free == '0) && (entry_present == '0);
 
-  // Entries are freed only by reset, because no register port frees them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid <= '0;
@@ -159,11 +174,24 @@ module mhn_dir_retire
         entry_set[index] <= '0;
         entry_way[index] <= '0;
       end
-    end else if (install) begin
-      entry_valid[install_index] <= 1'b1;
-      entry_set[install_index]   <= dir_csr_ecc.set;
-      entry_way[install_index]   <= dir_csr_ecc.way;
+    end else begin
+      for (int index = 0; index < NUM_RETIRE; index++) begin
+        if (install && (install_index == RetireW'(index))) begin
+          entry_valid[index] <= 1'b1;
+          entry_set[index]   <= dir_csr_ecc.set;
+          entry_way[index]   <= dir_csr_ecc.way;
+        end else if (csr_dir_retire_free[index]) begin
+          entry_valid[index] <= 1'b0;
+        end
+      end
     end
+  end
+
+  assign dir_csr_retire_valid = entry_valid;
+
+  for (genvar index = 0; index < NUM_RETIRE; index++) begin : gen_export
+    assign dir_csr_retire[index].set = entry_set[index];
+    assign dir_csr_retire[index].way = entry_way[index];
   end
 
   always_comb begin

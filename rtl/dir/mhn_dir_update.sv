@@ -15,11 +15,14 @@ module mhn_dir_update
     input logic          [NUM_BINV-1:0] binv_busy,
     input vic_entry_t                   binv_entry,
     input vic_entry_t                   refill_entry,
+    input logic          [NUM_WAYS-1:0] locked_ways,
+    input logic          [NUM_WAYS-1:0] pinned_ways,
 
     output dir_trk_rsp_t    rsp,
     output logic            row_write,
     output dir_data_row_t   new_row,
     output vic_commit_t     vic_commit,
+    output vic_purge_t      vic_purge,
     output logic            binv_start_valid,
     output dir_binv_start_t binv_start,
     output logic            count_vic_hit,
@@ -33,18 +36,31 @@ module mhn_dir_update
 
   set_idx_t set;
   flow_t    flow;
+  flow_t    reinstall_flow;
   logic     new_valid;
   entry_t   new_entry;
+  logic     is_reinstall;
+  logic     is_purge;
 
-  assign set               = line_set(op.line);
-  assign flow              = flow_decode(op.opcode, match.prior, op.src_id);
-  assign new_valid         = (flow.next.fmt != FMT_INV);
+  assign is_reinstall = (op.op == DIR_OP_REINSTALL);
+  assign is_purge     = (op.op == DIR_OP_PURGE);
+
+  // A re-install writes the state that its client's lookup wrote, and has no
+  // flow of its own
+  always_comb begin
+    reinstall_flow      = '0;
+    reinstall_flow.next = op.state;
+  end
+
+  assign set = line_set(op.line);
+  assign flow = is_reinstall ? reinstall_flow : flow_decode(op.opcode, match.prior, op.src_id);
+  assign new_valid = (flow.next.fmt != FMT_INV);
 
   // A way that the flow leaves invalid keeps its tag, because every invalid
   // state of the flow table has empty sharers and nothing matches on an
   // invalid entry. This keeps the new-state decode off the row data select.
-  assign new_entry.tag     = line_tag(op.line);
-  assign new_entry.fmt     = flow.next.fmt;
+  assign new_entry.tag = line_tag(op.line);
+  assign new_entry.fmt = flow.next.fmt;
   assign new_entry.sharers = flow.next.sharers;
 
   // ==========================================================================
@@ -101,10 +117,10 @@ module mhn_dir_update
   assign clear_entry = is_clear && op.loc.in_vic;
 
   // A pinned way or a draining entry is left alone until its clear
-  assign wait_way = !is_clear && match.hit && match.pinned;
-  assign wait_entry = !is_clear && !match.hit && vic.hit && vic.draining;
+  assign wait_way = !is_clear && !is_purge && match.hit && match.pinned;
+  assign wait_entry = !is_clear && !is_purge && !match.hit && vic.hit && vic.draining;
   assign hold = wait_way || wait_entry;
-  assign lookup = !is_clear && !hold;
+  assign lookup = !is_clear && !is_purge && !hold;
 
   assign way_hit = lookup && match.hit;
   assign entry_hit = lookup && !match.hit && vic.hit;
@@ -201,15 +217,20 @@ module mhn_dir_update
       .plru_next   (plru_next)
   );
 
+  dir_data_row_t lookup_row;
+  dir_data_row_t purge_row;
+
   always_comb begin
-    new_row      = row;
-    new_row.plru = plru_next;
+    lookup_row      = row;
+    lookup_row.plru = plru_next;
     for (int way = 0; way < NUM_WAYS; way++) begin
       if (way_write && (way_index == WAY_W'(way))) begin
-        new_row.entries[way] = way_entry;
+        lookup_row.entries[way] = way_entry;
       end
     end
   end
+
+  assign new_row = is_purge ? purge_row : lookup_row;
 
   // ==========================================================================
   // Victim entry
@@ -228,45 +249,129 @@ module mhn_dir_update
   assign demoted_entry.fmt     = evicted_entry.fmt;
   assign demoted_entry.sharers = evicted_entry.sharers;
 
+  vic_commit_t lookup_commit;
+  vic_commit_t purge_commit;
+
+  assign vic_commit = is_purge ? purge_commit : lookup_commit;
+
   always_comb begin
-    vic_commit           = '0;
-    vic_commit.write     = 1'b1;
-    vic_commit.index     = vic.hit_index;
-    vic_commit.entry     = '0;
-    vic_commit.keep_line = 1'b0;
-    vic_commit.touch     = 1'b0;
+    lookup_commit           = '0;
+    lookup_commit.write     = 1'b1;
+    lookup_commit.index     = vic.hit_index;
+    lookup_commit.entry     = '0;
+    lookup_commit.keep_line = 1'b0;
+    lookup_commit.touch     = 1'b0;
     if (refill) begin
-      vic_commit.index = vic.refill_index;
+      lookup_commit.index = vic.refill_index;
     end else if (clear_entry) begin
-      vic_commit.index = op.loc.index[VIC_W-1:0];
+      lookup_commit.index = op.loc.index[VIC_W-1:0];
     end else if (promote_free || entry_drop) begin
-      vic_commit.index = vic.hit_index;
+      lookup_commit.index = vic.hit_index;
     end else if (promote_swap) begin
-      vic_commit.index = vic.hit_index;
-      vic_commit.entry = demoted_entry;
-      vic_commit.touch = 1'b1;
+      lookup_commit.index = vic.hit_index;
+      lookup_commit.entry = demoted_entry;
+      lookup_commit.touch = 1'b1;
     end else if (entry_update) begin
-      vic_commit.index     = vic.hit_index;
-      vic_commit.entry     = new_vic_entry;
-      vic_commit.keep_line = 1'b1;
-      vic_commit.touch     = 1'b1;
+      lookup_commit.index     = vic.hit_index;
+      lookup_commit.entry     = new_vic_entry;
+      lookup_commit.keep_line = 1'b1;
+      lookup_commit.touch     = 1'b1;
     end else if (demote_now) begin
-      vic_commit.index = vic.free_index;
-      vic_commit.entry = demoted_entry;
-      vic_commit.touch = 1'b1;
+      lookup_commit.index = vic.free_index;
+      lookup_commit.entry = demoted_entry;
+      lookup_commit.touch = 1'b1;
     end else if (straight_now) begin
-      vic_commit.index = vic.free_index;
-      vic_commit.entry = new_vic_entry;
-      vic_commit.touch = 1'b1;
+      lookup_commit.index = vic.free_index;
+      lookup_commit.entry = new_vic_entry;
+      lookup_commit.touch = 1'b1;
     end else if (start_entry) begin
-      vic_commit.index        = vic.target_index;
-      vic_commit.entry        = binv_entry;
-      vic_commit.entry.vstate = VIC_DRAINING;
-      vic_commit.keep_line    = 1'b1;
+      lookup_commit.index        = vic.target_index;
+      lookup_commit.entry        = binv_entry;
+      lookup_commit.entry.vstate = VIC_DRAINING;
+      lookup_commit.keep_line    = 1'b1;
     end else begin
-      vic_commit.write = 1'b0;
+      lookup_commit.write = 1'b0;
     end
   end
+
+  // ==========================================================================
+  // Purge
+  // ==========================================================================
+
+  // A purge removes its core from every pointer entry of the set, except a
+  // way pinned by a back-invalidation in place, which removes every copy.
+  // The lowest way that it frees, unless locked, takes the refill entry as
+  // cleaned by the same purge, and an entry that the purge leaves free is
+  // not moved.
+  state_t                purged_states    [NUM_WAYS];
+  logic   [NUM_WAYS-1:0] freed_ways;
+  logic   [   WAY_W-1:0] purge_refill_way;
+  state_t                purged_refill;
+  logic                  purge_refill;
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_purge
+    state_t old_state;
+
+    assign old_state = {row.entries[way].fmt, row.entries[way].sharers};
+    assign purged_states[way] = pinned_ways[way] ? old_state : shr_remove(old_state, op.core);
+    assign freed_ways[way] = (old_state.fmt != FMT_INV) && (purged_states[way].fmt == FMT_INV) &&
+        !locked_ways[way];
+  end
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    purge_refill_way = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (freed_ways[way] && !seen) begin
+        purge_refill_way = WAY_W'(way);
+      end
+      seen = seen | freed_ways[way];
+    end
+  end
+
+  assign purged_refill = shr_remove({refill_entry.fmt, refill_entry.sharers}, op.core);
+  assign purge_refill  = (freed_ways != '0) && vic.refill_valid && (purged_refill.fmt != FMT_INV);
+
+  logic [PLRU_W-1:0] purge_plru_next;
+  logic              unused_purge_victim_valid;
+  logic [ WAY_W-1:0] unused_purge_victim_way;
+
+  mhn_plru_tree #(
+      .N(NUM_WAYS)
+  ) u_purge_plru (
+      .plru_state  (row.plru),
+      .eligible    ('1),
+      .victim_valid(unused_purge_victim_valid),
+      .victim_way  (unused_purge_victim_way),
+      .touch_enable(purge_refill),
+      .touch_way   (purge_refill_way),
+      .plru_next   (purge_plru_next)
+  );
+
+  always_comb begin
+    purge_row      = row;
+    purge_row.plru = purge_plru_next;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      purge_row.entries[way].fmt     = purged_states[way].fmt;
+      purge_row.entries[way].sharers = purged_states[way].sharers;
+      if (purge_refill && (purge_refill_way == WAY_W'(way))) begin
+        purge_row.entries[way].tag     = line_tag(refill_entry.line);
+        purge_row.entries[way].fmt     = purged_refill.fmt;
+        purge_row.entries[way].sharers = purged_refill.sharers;
+      end
+    end
+  end
+
+  always_comb begin
+    purge_commit       = '0;
+    purge_commit.write = purge_refill;
+    purge_commit.index = vic.refill_index;
+  end
+
+  assign vic_purge.valid = is_purge;
+  assign vic_purge.set = set;
+  assign vic_purge.core = op.core;
 
   // ==========================================================================
   // Back-invalidation start
@@ -281,6 +386,7 @@ module mhn_dir_update
     binv_start.loc.valid   = 1'b1;
     binv_start.owner_valid = 1'b1;
     binv_start.owner       = op.trk;
+    binv_start.owner_ack   = op.client_ack;
     if (start_in_place) begin
       binv_start.loc.in_vic = 1'b0;
       binv_start.loc.index  = $bits(binv_start.loc.index)'(match.evict_way);
@@ -315,6 +421,7 @@ module mhn_dir_update
     rsp.slot        = '0;
     rsp.binv_owner  = 1'b0;
     rsp.owner_valid = 1'b0;
+    rsp.client_ack  = op.client_ack;
     if (is_clear) begin
       rsp.result      = DIR_RES_CLEARED;
       rsp.loc         = op.loc;
@@ -343,7 +450,7 @@ module mhn_dir_update
   // Counters
   // ==========================================================================
 
-  assign count_vic_hit    = entry_hit && !promote_blocked;
+  assign count_vic_hit    = entry_hit && !promote_blocked && (op.op == DIR_OP_LOOKUP);
   assign count_binv_ovf   = start_entry;
   assign count_binv_other = start_in_place;
 

@@ -135,13 +135,13 @@ module mhn_top
   logic                            trk_dir_kill;
   logic                            dir_trk_rsp_valid;
   dir_trk_rsp_t                    dir_trk_rsp;
-  trk_lock_t                       trk_dir_lock          [NUM_LOCK];
+  trk_lock_t                       trk_dir_lock          [  NUM_LOCK];
 
   // Back-invalidation
   logic                            dir_binv_start_valid;
   dir_binv_start_t                 dir_binv_start;
   logic            [ NUM_BINV-1:0] binv_dir_busy;
-  binv_pin_t                       binv_dir_pin          [NUM_BINV];
+  binv_pin_t                       binv_dir_pin          [  NUM_BINV];
 
   // Snoop engine
   logic                            trk_snp_job_valid;
@@ -203,7 +203,24 @@ module mhn_top
   logic                            dir_csr_binv_other;
   logic            [      TRK_W:0] trk_csr_active;
 
-  logic                            rsp_in_fire;
+  // Purge, retire table and lost entries
+  logic                            csr_dir_purge_valid;
+  set_idx_t                        csr_dir_purge_set;
+  core_id_t                        csr_dir_purge_core;
+  logic                            dir_csr_purge_ready;
+  logic                            dir_csr_purge_done;
+  retire_mask_t                    dir_csr_retire_valid;
+  dir_ecc_log_t                    dir_csr_retire        [NUM_RETIRE];
+  logic                            dir_csr_retire_ovf;
+  retire_mask_t                    csr_dir_retire_free;
+  logic                            dir_trk_lost_valid;
+  dir_ecc_log_t                    dir_trk_lost;
+
+  // The trackers do not take the lost-entry pulse yet
+  logic                            unused_lost;
+  assign unused_lost = ^{dir_trk_lost_valid, dir_trk_lost};
+
+  logic rsp_in_fire;
 
   assign rsp_in_fire = rsp_in_valid & rsp_in_ready;
 
@@ -318,7 +335,18 @@ module mhn_top
       .dir_csr_ecc          (dir_csr_ecc),
       .dir_csr_vic_hit      (dir_csr_vic_hit),
       .dir_csr_binv_ovf     (dir_csr_binv_ovf),
-      .dir_csr_binv_other   (dir_csr_binv_other)
+      .dir_csr_binv_other   (dir_csr_binv_other),
+      .dir_trk_lost_valid   (dir_trk_lost_valid),
+      .dir_trk_lost         (dir_trk_lost),
+      .csr_dir_purge_valid  (csr_dir_purge_valid),
+      .csr_dir_purge_set    (csr_dir_purge_set),
+      .csr_dir_purge_core   (csr_dir_purge_core),
+      .dir_csr_purge_ready  (dir_csr_purge_ready),
+      .dir_csr_purge_done   (dir_csr_purge_done),
+      .dir_csr_retire_valid (dir_csr_retire_valid),
+      .dir_csr_retire       (dir_csr_retire),
+      .dir_csr_retire_ovf   (dir_csr_retire_ovf),
+      .csr_dir_retire_free  (csr_dir_retire_free)
   );
 
   // ==========================================================================
@@ -483,7 +511,16 @@ module mhn_top
       .dir_csr_vic_hit      (dir_csr_vic_hit),
       .dir_csr_binv_ovf     (dir_csr_binv_ovf),
       .dir_csr_binv_other   (dir_csr_binv_other),
-      .trk_csr_active       (trk_csr_active)
+      .trk_csr_active       (trk_csr_active),
+      .csr_dir_purge_valid  (csr_dir_purge_valid),
+      .csr_dir_purge_set    (csr_dir_purge_set),
+      .csr_dir_purge_core   (csr_dir_purge_core),
+      .dir_csr_purge_ready  (dir_csr_purge_ready),
+      .dir_csr_purge_done   (dir_csr_purge_done),
+      .dir_csr_retire_valid (dir_csr_retire_valid),
+      .dir_csr_retire       (dir_csr_retire),
+      .dir_csr_retire_ovf   (dir_csr_retire_ovf),
+      .csr_dir_retire_free  (csr_dir_retire_free)
   );
 
 endmodule

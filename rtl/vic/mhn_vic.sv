@@ -13,6 +13,7 @@ module mhn_vic
     input logic  behind_valid_d0,
     input line_t line_d0,
     input logic  valid_d1,
+    input logic  lookup_d1,
     input line_t line_d1,
 
     // D2 choices
@@ -30,8 +31,9 @@ module mhn_vic
     output vic_entry_t binv_entry_d3,
     output vic_entry_t refill_entry_d3,
 
-    // D3 commit
-    input vic_commit_t commit
+    // D3 commit and purge edit
+    input vic_commit_t commit,
+    input vic_purge_t  purge
 );
 
   // ==========================================================================
@@ -52,6 +54,39 @@ module mhn_vic
     assign free_entries[index]     = (entry_q[index].vstate == VIC_FREE);
   end
 
+  // ==========================================================================
+  // Purge edit
+  // ==========================================================================
+
+  // A purge cleans the sharer field of every valid entry of its set. An entry
+  // left with no pointer becomes free. Draining entries are left to their
+  // back-invalidation.
+  vic_entry_t purged_entries[NUM_VIC];
+
+  for (genvar index = 0; index < NUM_VIC; index++) begin : gen_purge
+    state_t kept_state;
+    logic   purge_entry;
+
+    assign kept_state = shr_remove({entry_q[index].fmt, entry_q[index].sharers}, purge.core);
+    assign purge_entry = purge.valid && valid_entries[index] && (line_set(
+        entry_q[index].line
+    ) == purge.set);
+
+    always_comb begin
+      purged_entries[index] = entry_q[index];
+      if (purge_entry) begin
+        if (kept_state.fmt == FMT_INV) begin
+          purged_entries[index] = '0;
+        end else begin
+          purged_entries[index].fmt     = kept_state.fmt;
+          purged_entries[index].sharers = kept_state.sharers;
+        end
+      end
+    end
+  end
+
+  // The commit of the same operation goes last, so a refill that moves an
+  // entry into a way frees it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int index = 0; index < NUM_VIC; index++) begin
@@ -59,6 +94,9 @@ module mhn_vic
       end
       plru_q <= '0;
     end else begin
+      for (int index = 0; index < NUM_VIC; index++) begin
+        entry_q[index] <= purged_entries[index];
+      end
       if (commit.write) begin
         entry_q[commit.index] <= commit.entry;
       end
@@ -75,7 +113,7 @@ module mhn_vic
   logic [NUM_VIC-1:0] match_d2;
 
   for (genvar index = 0; index < NUM_VIC; index++) begin : gen_compare
-    assign match_d1[index] = !free_entries[index] && (entry_q[index].line == line_d1);
+    assign match_d1[index] = lookup_d1 && !free_entries[index] && (entry_q[index].line == line_d1);
   end
 
   // The previous operation commits in the cycle of this compare. A commit
