@@ -7,19 +7,30 @@ module mhn_csr_chk
 #(
     parameter int NUM_IRQ = 6
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  apb_psel,
-    input logic                  apb_penable,
-    input logic                  apb_pwrite,
-    input logic                  apb_pready,
-    input logic [APB_DATA_W-1:0] apb_prdata,
-    input logic                  apb_pslverr,
-    input logic                  irq_err,
-    input logic                  csr_req_open,
-    input logic                  dir_csr_scrub_done,
-    input logic [   NUM_IRQ-1:0] irq_status,
-    input logic [   NUM_IRQ-1:0] irq_enable
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      apb_psel,
+    input logic                      apb_penable,
+    input logic                      apb_pwrite,
+    input logic                      apb_pready,
+    input logic     [APB_DATA_W-1:0] apb_prdata,
+    input logic                      apb_pslverr,
+    input logic                      irq_err,
+    input logic                      csr_req_open,
+    input logic                      dir_csr_scrub_done,
+    input logic     [   NUM_IRQ-1:0] irq_status,
+    input logic     [   NUM_IRQ-1:0] irq_enable,
+    input logic                      csr_dir_purge_valid,
+    input set_idx_t                  csr_dir_purge_set,
+    input core_id_t                  csr_dir_purge_core,
+    input logic                      dir_csr_purge_ready,
+    input logic                      dir_csr_purge_done,
+    input logic                      purge_start,
+    input logic                      purge_accept,
+    input logic                      purge_refuse,
+    input logic                      purge_done,
+    input logic     [           2:0] purge_in_flight,
+    input logic                      dir_csr_retire_ovf
 );
 
   // APB: no wait state and never an error
@@ -45,6 +56,45 @@ module mhn_csr_chk
   ));
   a_open_stays :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) csr_req_open |=> csr_req_open);
+
+  // Purge walker: a held request, sets in order and a bounded pipeline
+  a_purge_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      csr_dir_purge_valid && !dir_csr_purge_ready |=> csr_dir_purge_valid &&
+      $stable(
+      csr_dir_purge_set
+  ) && $stable(
+      csr_dir_purge_core
+  ));
+  a_purge_next_set :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      csr_dir_purge_valid && dir_csr_purge_ready && (csr_dir_purge_set != SET_W'(NUM_SETS - 1)) |=>
+      csr_dir_purge_valid && (csr_dir_purge_set == $past(
+      csr_dir_purge_set
+  ) + 1'b1));
+  a_purge_first_set :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      purge_accept |=> csr_dir_purge_valid && (csr_dir_purge_set == '0));
+  a_purge_in_flight :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_in_flight <= 3'd3);
+  a_purge_done_only_in_flight :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_csr_purge_done |-> (purge_in_flight != '0));
+  a_purge_start_decided :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      purge_start |-> (purge_accept != purge_refuse));
+  a_purge_refused_logged :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_refuse |=> irq_status[5]);
+  a_purge_idle_before_scrub :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      !dir_csr_scrub_done |-> !csr_dir_purge_valid);
+  a_retire_overflow_logged :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_csr_retire_ovf |=> irq_status[4]);
+
+  c_purge_done :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) $rose(purge_done));
+  c_purge_refused_busy :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_refuse && csr_req_open);
 
   a_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(

@@ -4,6 +4,7 @@
 
 module mhn_csr
   import mhn_pkg::*;
+  import mhn_csr_regs_pkg::*;
 (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -45,7 +46,20 @@ module mhn_csr
     input  logic                            dir_csr_vic_hit,
     input  logic                            dir_csr_binv_ovf,
     input  logic                            dir_csr_binv_other,
-    input  logic         [         TRK_W:0] trk_csr_active
+    input  logic         [         TRK_W:0] trk_csr_active,
+
+    // Purge walker
+    output logic     csr_dir_purge_valid,
+    output set_idx_t csr_dir_purge_set,
+    output core_id_t csr_dir_purge_core,
+    input  logic     dir_csr_purge_ready,
+    input  logic     dir_csr_purge_done,
+
+    // Retire table
+    input  retire_mask_t dir_csr_retire_valid,
+    input  dir_ecc_log_t dir_csr_retire      [NUM_RETIRE],
+    input  logic         dir_csr_retire_ovf,
+    output retire_mask_t csr_dir_retire_free
 );
 
   // ==========================================================================
@@ -53,46 +67,17 @@ module mhn_csr
   // ==========================================================================
 
   localparam int WordAddrWidth = APB_ADDR_W - 2;
-  localparam int NumIrq = 6;
-  localparam int NumReqErr = 7;
+  localparam int NumIrq = IRQ_PURGE_REFUSED_LSB + 1;
+  localparam int NumReqErr = REQERR_SEEN_KINDS_W;
   localparam int NumCounters = 5;
 
-  typedef enum logic [WordAddrWidth-1:0] {
-    REG_ID             = WordAddrWidth'('h000 >> 2),
-    REG_STRAPS         = WordAddrWidth'('h004 >> 2),
-    REG_CTRL           = WordAddrWidth'('h008 >> 2),
-    REG_STATUS         = WordAddrWidth'('h00C >> 2),
-    REG_IRQ_STATUS     = WordAddrWidth'('h010 >> 2),
-    REG_IRQ_ENABLE     = WordAddrWidth'('h014 >> 2),
-    REG_OFFLINE_LO     = WordAddrWidth'('h018 >> 2),
-    REG_OFFLINE_HI     = WordAddrWidth'('h01C >> 2),
-    REG_PURGE_TARGET   = WordAddrWidth'('h020 >> 2),
-    REG_REQERR_SEEN    = WordAddrWidth'('h030 >> 2),
-    REG_REQERR_INFO    = WordAddrWidth'('h034 >> 2),
-    REG_REQERR_ADDR_LO = WordAddrWidth'('h038 >> 2),
-    REG_REQERR_ADDR_HI = WordAddrWidth'('h03C >> 2),
-    REG_UNEXP_INFO     = WordAddrWidth'('h040 >> 2),
-    REG_UNEXP_COUNT    = WordAddrWidth'('h044 >> 2),
-    REG_WERR_ADDR_LO   = WordAddrWidth'('h048 >> 2),
-    REG_WERR_ADDR_HI   = WordAddrWidth'('h04C >> 2),
-    REG_ECC_LOG        = WordAddrWidth'('h050 >> 2),
-    REG_CNT_REQ        = WordAddrWidth'('h060 >> 2),
-    REG_CNT_RETRY      = WordAddrWidth'('h064 >> 2),
-    REG_CNT_BINV_OVF   = WordAddrWidth'('h068 >> 2),
-    REG_CNT_BINV_OTHER = WordAddrWidth'('h06C >> 2),
-    REG_CNT_VIC_HIT    = WordAddrWidth'('h070 >> 2),
-    REG_TRK_HWM        = WordAddrWidth'('h074 >> 2)
-  } reg_e;
-
-  localparam logic [APB_DATA_W-1:0] IdValue = 32'h4D48_4E01;
-
   // IRQ_STATUS bits
-  localparam int IrqReqErr = 0;
-  localparam int IrqUnexp = 1;
-  localparam int IrqMemWerr = 2;
-  localparam int IrqEccUncorr = 3;
-  localparam int IrqRetireOvf = 4;
-  localparam int IrqPurgeRefused = 5;
+  localparam int IrqReqErr = IRQ_REQ_ERR_LSB;
+  localparam int IrqUnexp = IRQ_UNEXP_LSB;
+  localparam int IrqMemWerr = IRQ_MEM_WERR_LSB;
+  localparam int IrqEccUncorr = IRQ_ECC_UNCORR_LSB;
+  localparam int IrqRetireOvf = IRQ_RETIRE_OVF_LSB;
+  localparam int IrqPurgeRefused = IRQ_PURGE_REFUSED_LSB;
 
   // Counter slots
   localparam int CntReq = 0;
@@ -102,8 +87,17 @@ module mhn_csr
   localparam int CntVicHit = 4;
 
   // CTRL bits
-  localparam int CtrlVicEn = 0;
-  localparam int CtrlPurgeStart = 1;
+  localparam int CtrlVicEn = CTRL_VIC_EN_LSB;
+  localparam int CtrlPurgeStart = CTRL_PURGE_START_LSB;
+
+  // Purge operations in the directory pipeline at once, with margin
+  localparam int InFlightW = 3;
+
+  typedef enum logic [1:0] {
+    PURGE_IDLE,
+    PURGE_ISSUE,
+    PURGE_DRAIN
+  } purge_state_e;
 
   // ==========================================================================
   // Declarations
@@ -124,6 +118,15 @@ module mhn_csr
   logic         [    NUM_CORES-1:0] offline_mask;
   logic         [       CORE_W-1:0] purge_target;
   logic                             purge_start;
+  logic                             purge_accept;
+  logic                             purge_refuse;
+  purge_state_e                     purge_state;
+  logic                             purge_done;
+  logic                             purge_issue;
+  logic                             purge_last_set;
+  logic         [    InFlightW-1:0] purge_in_flight;
+  logic         [    InFlightW-1:0] purge_in_flight_next;
+  retire_mask_t                     retire_free;
 
   logic         [    NumReqErr-1:0] reqerr_seen;
   logic         [    NumReqErr-1:0] reqerr_seen_kept;
@@ -141,7 +144,7 @@ module mhn_csr
   dir_ecc_log_t                     ecc_log;
 
   logic         [  NumCounters-1:0] counter_event;
-  logic         [   APB_DATA_W-1:0] counter          [NumCounters];
+  logic         [   APB_DATA_W-1:0] counter              [NumCounters];
   logic         [          TRK_W:0] active_peak;
 
   logic         [   APB_DATA_W-1:0] read_data;
@@ -223,13 +226,80 @@ module mhn_csr
     end
   end
 
-  // The purge walker is not built. A start before the scrub is refused.
   assign purge_start = write_access && (word_addr == REG_CTRL) && apb_pstrb[0] &&
       apb_pwdata[CtrlPurgeStart];
 
   assign csr_req_open = scrub_done;
   assign csr_offline_mask = offline_mask;
   assign csr_dir_victim_enable = victim_enable;
+
+  // ==========================================================================
+  // Purge walker
+  // ==========================================================================
+
+  // One purge operation per set, issued as fast as the directory port takes
+  // them. The walk ends when the operation of the last set has decided.
+  assign purge_accept = purge_start && scrub_done && (purge_state == PURGE_IDLE);
+  assign purge_refuse = purge_start && !purge_accept;
+
+  assign csr_dir_purge_valid = (purge_state == PURGE_ISSUE);
+  assign purge_issue = csr_dir_purge_valid && dir_csr_purge_ready;
+  assign purge_last_set = (csr_dir_purge_set == SET_W'(NUM_SETS - 1));
+  assign purge_in_flight_next = purge_in_flight + InFlightW'(purge_issue) -
+      InFlightW'(dir_csr_purge_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_state        <= PURGE_IDLE;
+      purge_done         <= 1'b0;
+      purge_in_flight    <= '0;
+      csr_dir_purge_set  <= '0;
+      csr_dir_purge_core <= '0;
+    end else begin
+      purge_in_flight <= purge_in_flight_next;
+      unique case (purge_state)
+        PURGE_IDLE: begin
+          if (purge_accept) begin
+            purge_state        <= PURGE_ISSUE;
+            purge_done         <= 1'b0;
+            csr_dir_purge_set  <= '0;
+            csr_dir_purge_core <= purge_target;
+          end
+        end
+        PURGE_ISSUE: begin
+          if (purge_issue) begin
+            csr_dir_purge_set <= csr_dir_purge_set + 1'b1;
+            if (purge_last_set) begin
+              purge_state <= PURGE_DRAIN;
+            end
+          end
+        end
+        PURGE_DRAIN: begin
+          if (purge_in_flight_next == '0) begin
+            purge_state <= PURGE_IDLE;
+            purge_done  <= 1'b1;
+          end
+        end
+        default: purge_state <= PURGE_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Retire table
+  // ==========================================================================
+
+  // Registered, so that no APB input reaches the directory in one cycle
+  assign retire_free = (write_access && (word_addr == REG_RETIRE_FREE) && apb_pstrb[0]) ?
+      apb_pwdata[NUM_RETIRE-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_dir_retire_free <= '0;
+    end else begin
+      csr_dir_retire_free <= retire_free;
+    end
+  end
 
   // ==========================================================================
   // Interrupt status
@@ -243,9 +313,8 @@ module mhn_csr
     irq_set[IrqUnexp]        = unexp_any;
     irq_set[IrqMemWerr]      = axi_csr_werr_valid;
     irq_set[IrqEccUncorr]    = dir_csr_ecc_valid;
-    // No retire-table overflow event reaches the registers yet
-    irq_set[IrqRetireOvf]    = 1'b0;
-    irq_set[IrqPurgeRefused] = purge_start && !scrub_done;
+    irq_set[IrqRetireOvf]    = dir_csr_retire_ovf;
+    irq_set[IrqPurgeRefused] = purge_refuse;
   end
 
   assign irq_clear = (write_access && (word_addr == REG_IRQ_STATUS)) ? write_bits[NumIrq-1:0] : '0;
@@ -378,16 +447,24 @@ module mhn_csr
   // Read mux
   // ==========================================================================
 
+  logic [$clog2(NUM_RETIRE)-1:0] retire_index;
+
+  assign retire_index = word_addr[$clog2(NUM_RETIRE)-1:0];
+
   always_comb begin
     read_data = '0;
     unique case (word_addr)
-      REG_ID:             read_data = IdValue;
+      REG_ID:             read_data = ID_RESET;
       REG_STRAPS: begin
         read_data[SLICE_W-1:0] = strap_slice_idx;
         read_data[8+:NODE_W]   = strap_node_id;
       end
       REG_CTRL:           read_data[CtrlVicEn] = victim_enable;
-      REG_STATUS:         read_data[0] = scrub_done;
+      REG_STATUS: begin
+        read_data[STATUS_SCRUB_DONE_LSB] = scrub_done;
+        read_data[STATUS_PURGE_BUSY_LSB] = (purge_state != PURGE_IDLE);
+        read_data[STATUS_PURGE_DONE_LSB] = purge_done;
+      end
       REG_IRQ_STATUS:     read_data[NumIrq-1:0] = irq_status;
       REG_IRQ_ENABLE:     read_data[NumIrq-1:0] = irq_enable;
       REG_OFFLINE_LO:     read_data = offline_mask[31:0];
@@ -417,9 +494,15 @@ module mhn_csr
         read_data[15:0]  = werr_addr[PA_W-1:32];
       end
       REG_ECC_LOG: begin
-        read_data[31]        = irq_status[IrqEccUncorr];
-        read_data[16+:SET_W] = ecc_log.set;
-        read_data[0+:WAY_W]  = ecc_log.way;
+        read_data[ECC_LOG_VALID_LSB]      = irq_status[IrqEccUncorr];
+        read_data[ECC_LOG_SET_LSB+:SET_W] = ecc_log.set;
+        read_data[ECC_LOG_WAY_LSB+:WAY_W] = ecc_log.way;
+      end
+      REG_RETIRE0, REG_RETIRE1, REG_RETIRE2, REG_RETIRE3, REG_RETIRE4, REG_RETIRE5, REG_RETIRE6,
+      REG_RETIRE7: begin
+        read_data[RETIRE_VALID_LSB]      = dir_csr_retire_valid[retire_index];
+        read_data[RETIRE_SET_LSB+:SET_W] = dir_csr_retire[retire_index].set;
+        read_data[RETIRE_WAY_LSB+:WAY_W] = dir_csr_retire[retire_index].way;
       end
       REG_CNT_REQ:        read_data = counter[CntReq];
       REG_CNT_RETRY:      read_data = counter[CntRetry];
