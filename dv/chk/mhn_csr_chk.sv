@@ -30,7 +30,8 @@ module mhn_csr_chk
     input logic                      purge_refuse,
     input logic                      purge_done,
     input logic     [           2:0] purge_in_flight,
-    input logic                      dir_csr_retire_ovf
+    input logic                      dir_csr_retire_ovf,
+    input logic                      scrub_done
 );
 
   // APB: no wait state and never an error
@@ -87,7 +88,7 @@ module mhn_csr_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_refuse |=> irq_status[5]);
   a_purge_idle_before_scrub :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      !dir_csr_scrub_done |-> !csr_dir_purge_valid);
+      !scrub_done |-> !csr_dir_purge_valid);
   a_retire_overflow_logged :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_csr_retire_ovf |=> irq_status[4]);
 

@@ -10,6 +10,8 @@ module tb_mhn_csr;
   localparam node_id_t NodeId = 7'd117;
   localparam int WatchdogLimit = 200;
   localparam int RandomSteps = 3000;
+  localparam int PurgeDelay = 4;
+  localparam int PurgeCycleLimit = 16 * NUM_SETS + 1000;
 
   // ==========================================================================
   // DUT
@@ -47,7 +49,19 @@ module tb_mhn_csr;
   logic                            dir_csr_scrub_done;
   logic                            dir_csr_ecc_valid;
   dir_ecc_log_t                    dir_csr_ecc;
+  logic                            dir_csr_vic_hit;
+  logic                            dir_csr_binv_ovf;
+  logic                            dir_csr_binv_other;
   logic         [         TRK_W:0] trk_csr_active;
+  logic                            csr_dir_purge_valid;
+  set_idx_t                        csr_dir_purge_set;
+  core_id_t                        csr_dir_purge_core;
+  logic                            dir_csr_purge_ready;
+  logic                            dir_csr_purge_done;
+  retire_mask_t                    dir_csr_retire_valid;
+  dir_ecc_log_t                    dir_csr_retire        [NUM_RETIRE];
+  logic                            dir_csr_retire_ovf;
+  retire_mask_t                    csr_dir_retire_free;
 
   mhn_csr u_dut (
       .clk                  (clk),
@@ -84,7 +98,19 @@ module tb_mhn_csr;
       .dir_csr_scrub_done   (dir_csr_scrub_done),
       .dir_csr_ecc_valid    (dir_csr_ecc_valid),
       .dir_csr_ecc          (dir_csr_ecc),
-      .trk_csr_active       (trk_csr_active)
+      .dir_csr_vic_hit      (dir_csr_vic_hit),
+      .dir_csr_binv_ovf     (dir_csr_binv_ovf),
+      .dir_csr_binv_other   (dir_csr_binv_other),
+      .trk_csr_active       (trk_csr_active),
+      .csr_dir_purge_valid  (csr_dir_purge_valid),
+      .csr_dir_purge_set    (csr_dir_purge_set),
+      .csr_dir_purge_core   (csr_dir_purge_core),
+      .dir_csr_purge_ready  (dir_csr_purge_ready),
+      .dir_csr_purge_done   (dir_csr_purge_done),
+      .dir_csr_retire_valid (dir_csr_retire_valid),
+      .dir_csr_retire       (dir_csr_retire),
+      .dir_csr_retire_ovf   (dir_csr_retire_ovf),
+      .csr_dir_retire_free  (csr_dir_retire_free)
   );
 
   initial clk = 1'b0;
@@ -94,11 +120,14 @@ module tb_mhn_csr;
   // Register model, from the register map
   // ==========================================================================
 
+  // Same codes as the access kinds of the C header
   typedef enum int {
-    ACC_RO,
-    ACC_RW,
-    ACC_W1C,
-    ACC_CLR
+    ACC_RO  = 0,
+    ACC_RW  = 1,
+    ACC_W1C = 2,
+    ACC_WO  = 3,
+    ACC_CLR = 4,
+    ACC_CNT = 5
   } access_e;
 
   typedef struct {
@@ -108,19 +137,23 @@ module tb_mhn_csr;
     logic [31:0]     mask;
   } reg_info_t;
 
-  reg_info_t        info            [int];
-  logic      [31:0] value           [int];
+  reg_info_t        info                [int];
+  logic      [31:0] value               [int];
   int               error_count;
   int               idle_cycles;
   bit               scrubbed;
-  bit               purge_busy_seen;
   bit               reqerr_valid;
+  bit               purge_busy;
+  bit               purge_done;
+  core_id_t         purge_core;
+  int               purge_next_set;
+  int               purge_ready_percent;
 
   function automatic void build_map();
     info[12'h000] = '{"ID", ACC_RO, 32'h4D48_4E01, '1};
     info[12'h004] = '{"STRAPS", ACC_RO, {17'd0, NodeId, 3'd0, SliceIndex}, 32'h0000_7F1F};
     info[12'h008] = '{"CTRL", ACC_RW, 32'h1, 32'h1};
-    info[12'h00C] = '{"STATUS", ACC_RO, 32'h0, 32'h3};
+    info[12'h00C] = '{"STATUS", ACC_RO, 32'h0, 32'h7};
     info[12'h010] = '{"IRQ_STATUS", ACC_W1C, 32'h0, 32'h3F};
     info[12'h014] = '{"IRQ_ENABLE", ACC_RW, 32'h0, 32'h3F};
     info[12'h018] = '{"OFFLINE_LO", ACC_RW, 32'h0, '1};
@@ -135,18 +168,38 @@ module tb_mhn_csr;
     info[12'h048] = '{"WERR_ADDR_LO", ACC_RO, 32'h0, '1};
     info[12'h04C] = '{"WERR_ADDR_HI", ACC_RO, 32'h0, 32'h8003_FFFF};
     info[12'h050] = '{"ECC_LOG", ACC_RO, 32'h0, 32'h87FF_000F};
-    info[12'h060] = '{"CNT_REQ", ACC_CLR, 32'h0, '1};
-    info[12'h064] = '{"CNT_RETRY", ACC_CLR, 32'h0, '1};
-    info[12'h068] = '{"CNT_BINV_OVF", ACC_CLR, 32'h0, '1};
-    info[12'h06C] = '{"CNT_BINV_OTHER", ACC_CLR, 32'h0, '1};
-    info[12'h070] = '{"CNT_VIC_HIT", ACC_CLR, 32'h0, '1};
+    info[12'h054] = '{"RETIRE_FREE", ACC_WO, 32'h0, 32'hFF};
+    info[12'h060] = '{"CNT_REQ", ACC_CNT, 32'h0, '1};
+    info[12'h064] = '{"CNT_RETRY", ACC_CNT, 32'h0, '1};
+    info[12'h068] = '{"CNT_BINV_OVF", ACC_CNT, 32'h0, '1};
+    info[12'h06C] = '{"CNT_BINV_OTHER", ACC_CNT, 32'h0, '1};
+    info[12'h070] = '{"CNT_VIC_HIT", ACC_CNT, 32'h0, '1};
     info[12'h074] = '{"TRK_HWM", ACC_CLR, 32'h0, 32'h7F};
+    for (int index = 0; index < NUM_RETIRE; index++) begin
+      info[12'h080+4*index] = '{$sformatf("RETIRE%0d", index), ACC_RO, 32'h0, 32'h87FF_000F};
+    end
   endfunction
 
   function automatic void model_reset();
     foreach (info[offset]) value[offset] = info[offset].reset;
     scrubbed     = 1'b0;
     reqerr_valid = 1'b0;
+    purge_busy   = 1'b0;
+    purge_done   = 1'b0;
+  endfunction
+
+  // Registers that follow the testbench's own directory model
+  function automatic void model_refresh();
+    value[12'h00C] = {29'd0, purge_done, purge_busy, scrubbed};
+    for (int index = 0; index < NUM_RETIRE; index++) begin
+      value[12'h080+4*index] = {
+        dir_csr_retire_valid[index],
+        4'd0,
+        11'(dir_csr_retire[index].set),
+        12'd0,
+        4'(dir_csr_retire[index].way)
+      };
+    end
   endfunction
 
   function automatic logic [31:0] strobe_mask(logic [3:0] strb);
@@ -160,7 +213,14 @@ module tb_mhn_csr;
     logic [31:0] bits;
     bits = data & strobe_mask(strb);
     if (offset == 12'h008 && strb[0] && data[1]) begin
-      if (!scrubbed) value[12'h010][5] = 1'b1;
+      if (!scrubbed || purge_busy) begin
+        value[12'h010][5] = 1'b1;
+      end else begin
+        purge_busy     = 1'b1;
+        purge_done     = 1'b0;
+        purge_core     = core_id_t'(value[12'h020]);
+        purge_next_set = 0;
+      end
     end
     if (!info.exists(offset)) return;
     unique case (info[offset].access)
@@ -181,7 +241,7 @@ module tb_mhn_csr;
         end
       end
       // The high-water mark starts again from the present count
-      ACC_CLR: value[offset] = (offset == 12'h074) ? 32'(trk_csr_active) : 0;
+      ACC_CLR, ACC_CNT: value[offset] = (offset == 12'h074) ? 32'(trk_csr_active) : 0;
       default: ;
     endcase
   endfunction
@@ -240,6 +300,7 @@ module tb_mhn_csr;
     logic [31:0] data;
     logic [31:0] expected;
     apb_read(addr, data);
+    model_refresh();
     expected = info.exists(int'(addr)) ? value[int'(addr)] : 32'h0;
     if (data !== expected) begin
       $error("%s: %s (%h) reads %h, expected %h", what, info.exists(int'(addr)
@@ -255,7 +316,8 @@ module tb_mhn_csr;
       error_count++;
     end
     if (csr_offline_mask !== {value[12'h01C], value[12'h018]} ||
-        csr_dir_victim_enable !== value[12'h008][0] || csr_req_open !== scrubbed) begin
+        csr_dir_victim_enable !== value[12'h008][0] || csr_req_open !== scrubbed ||
+        (csr_dir_purge_valid && !purge_busy)) begin
       $error("%s: control outputs differ from the registers", what);
       error_count++;
     end
@@ -346,17 +408,49 @@ module tb_mhn_csr;
     value[12'h010][3] = 1'b1;
   endtask
 
-  task automatic pulse_counts(int accepts, int retries);
-    for (int index = 0; index < ((accepts > retries) ? accepts : retries); index++) begin
+  task automatic pulse_counts(int accepts, int retries, int vic_hits = 0, int overflows = 0,
+                              int others = 0);
+    int longest;
+    longest = accepts;
+    if (retries > longest) longest = retries;
+    if (vic_hits > longest) longest = vic_hits;
+    if (overflows > longest) longest = overflows;
+    if (others > longest) longest = others;
+    for (int index = 0; index < longest; index++) begin
       @(negedge clk);
-      req_csr_accept = index < accepts;
-      req_csr_retry  = index < retries;
+      req_csr_accept     = index < accepts;
+      req_csr_retry      = index < retries;
+      dir_csr_vic_hit    = index < vic_hits;
+      dir_csr_binv_ovf   = index < overflows;
+      dir_csr_binv_other = index < others;
     end
     @(negedge clk);
-    req_csr_accept = 1'b0;
-    req_csr_retry  = 1'b0;
+    req_csr_accept     = 1'b0;
+    req_csr_retry      = 1'b0;
+    dir_csr_vic_hit    = 1'b0;
+    dir_csr_binv_ovf   = 1'b0;
+    dir_csr_binv_other = 1'b0;
     value[12'h060] += accepts;
     value[12'h064] += retries;
+    value[12'h068] += overflows;
+    value[12'h06C] += others;
+    value[12'h070] += vic_hits;
+  endtask
+
+  // The retire table as the directory would hold it
+  task automatic retire_install(int index, logic [10:0] set, logic [3:0] way);
+    @(negedge clk);
+    dir_csr_retire_valid[index] = 1'b1;
+    dir_csr_retire[index].set   = set_idx_t'(set);
+    dir_csr_retire[index].way   = way;
+  endtask
+
+  task automatic pulse_retire_overflow();
+    @(negedge clk);
+    dir_csr_retire_ovf = 1'b1;
+    @(negedge clk);
+    dir_csr_retire_ovf = 1'b0;
+    value[12'h010][4]  = 1'b1;
   endtask
 
   task automatic set_active(int active);
@@ -383,6 +477,7 @@ module tb_mhn_csr;
     @(negedge clk);
     rst_n = 1'b0;
     trk_csr_active = '0;
+    dir_csr_retire_valid = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     model_reset();
@@ -399,6 +494,163 @@ module tb_mhn_csr;
       error_count++;
     end
   end
+
+  // ==========================================================================
+  // Directory model: purge port and retire table frees
+  // ==========================================================================
+
+  logic [PurgeDelay-1:0] purge_pipe;
+
+  // Like the directory, the model takes an operation at most every other cycle
+  always @(negedge clk) begin
+    dir_csr_purge_ready <= rst_n && !purge_pipe[0] && ($urandom_range(99) < purge_ready_percent);
+  end
+
+  // Each purge operation decides PurgeDelay cycles after its acceptance, in
+  // order. The walk ends with the decision of the last set.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_pipe         <= '0;
+      dir_csr_purge_done <= 1'b0;
+    end else begin
+      if (csr_dir_purge_valid && dir_csr_purge_ready) begin
+        if (!purge_busy || (int'(csr_dir_purge_set) != purge_next_set) ||
+            (csr_dir_purge_core != purge_core)) begin
+          $error("purge operation on set %0d core %0d, expected set %0d core %0d (busy %b)",
+                 csr_dir_purge_set, csr_dir_purge_core, purge_next_set, purge_core, purge_busy);
+          error_count++;
+        end
+        purge_next_set++;
+      end
+      if (dir_csr_purge_done && (purge_pipe == '0) && (purge_next_set == NUM_SETS)) begin
+        purge_busy = 1'b0;
+        purge_done = 1'b1;
+      end
+      purge_pipe <= {purge_pipe[PurgeDelay-2:0], csr_dir_purge_valid && dir_csr_purge_ready};
+      dir_csr_purge_done <= purge_pipe[PurgeDelay-1];
+      for (int index = 0; index < NUM_RETIRE; index++) begin
+        if (csr_dir_retire_free[index]) dir_csr_retire_valid[index] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // C header
+  // ==========================================================================
+
+  string          header_path;
+  int             header_offset[string];
+  logic    [31:0] header_reset [string];
+  access_e        header_access[string];
+
+  function automatic bit ends_with(string text, string suffix);
+    if (text.len() < suffix.len()) return 1'b0;
+    return text.substr(text.len() - suffix.len(), text.len() - 1) == suffix;
+  endfunction
+
+  function automatic string strip(string text, string suffix);
+    return text.substr(0, text.len() - suffix.len() - 1);
+  endfunction
+
+  // Offsets, reset values and access kinds, read from the header text
+  function automatic void read_header();
+    int           file;
+    string        line;
+    string        name;
+    string        text;
+    logic  [31:0] number;
+    file = $fopen(header_path, "r");
+    if (file == 0) begin
+      $error("cannot open the register header %s", header_path);
+      error_count++;
+      return;
+    end
+    while (!$feof(
+        file
+    )) begin
+      line = "";
+      void'($fgets(line, file));
+      if ($sscanf(line, "#define MHN_%s %s", name, text) != 2) continue;
+      if (ends_with(name, "_ACCESS")) begin
+        access_e kind;
+        kind = access_e'(-1);
+        if (text == "MHN_ACCESS_RO") kind = ACC_RO;
+        if (text == "MHN_ACCESS_RW") kind = ACC_RW;
+        if (text == "MHN_ACCESS_W1C") kind = ACC_W1C;
+        if (text == "MHN_ACCESS_WO") kind = ACC_WO;
+        if (text == "MHN_ACCESS_CLR") kind = ACC_CLR;
+        if (text == "MHN_ACCESS_CNT") kind = ACC_CNT;
+        if (int'(kind) < 0) begin
+          $error("header: %s has an unknown access %s", name, text);
+          error_count++;
+        end
+        header_access[strip(name, "_ACCESS")] = kind;
+        continue;
+      end
+      if (!ends_with(name, "_OFFSET") && !ends_with(name, "_RESET")) continue;
+      if ($sscanf(text, "0x%h", number) != 1) begin
+        $error("header: cannot read the value of %s (%s)", name, text);
+        error_count++;
+        continue;
+      end
+      if (ends_with(name, "_OFFSET")) header_offset[strip(name, "_OFFSET")] = int'(number);
+      else header_reset[strip(name, "_RESET")] = number;
+    end
+    $fclose(file);
+  endfunction
+
+  // The header against the register map of the specification
+  function automatic void check_header_map();
+    int matched;
+    matched = 0;
+    if (header_offset.size() == 0) begin
+      $error("header: no register offset found");
+      error_count++;
+    end
+    foreach (header_offset[name]) begin
+      int offset;
+      offset = header_offset[name];
+      if (!info.exists(offset) || info[offset].name != name) begin
+        $error("header: %s at %h is not in the register map", name, offset);
+        error_count++;
+        continue;
+      end
+      matched++;
+      if (!header_access.exists(name) || header_access[name] != info[offset].access) begin
+        $error("header: access of %s differs from the register map", name);
+        error_count++;
+      end
+      if (name == "STRAPS") begin
+        if (header_reset.exists(name)) begin
+          $error("header: STRAPS follows the straps and has no fixed reset");
+          error_count++;
+        end
+      end else if (!header_reset.exists(name) || header_reset[name] !== info[offset].reset) begin
+        $error("header: reset of %s differs from the register map", name);
+        error_count++;
+      end
+    end
+    if (matched != info.size()) begin
+      $error("header: %0d of %0d registers of the map found", matched, info.size());
+      error_count++;
+    end
+    $display("header: %0d registers checked against the register map", matched);
+  endfunction
+
+  // Every register after reset against the header's reset value. STRAPS is
+  // compared with the strap pins, which it follows.
+  task automatic check_header_resets();
+    logic [31:0] data;
+    logic [31:0] expected;
+    foreach (header_offset[name]) begin
+      apb_read(12'(header_offset[name]), data);
+      expected = header_reset.exists(name) ? header_reset[name] : info[12'h004].reset;
+      if (data !== expected) begin
+        $error("%s reads %h after reset, header reset %h", name, data, expected);
+        error_count++;
+      end
+    end
+  endtask
 
   // ==========================================================================
   // Sequences
@@ -420,12 +672,16 @@ module tb_mhn_csr;
       apb_write(12'(offset), '1);
       check_reg(12'(offset), "unmapped");
     end
-    for (int offset = 12'h054; offset < 12'h060; offset += 4) begin
+    for (int offset = 12'h058; offset < 12'h060; offset += 4) begin
       apb_write(12'(offset), '1);
       check_reg(12'(offset), "unmapped");
     end
     apb_write(12'h078, '1);
     check_reg(12'h078, "unmapped");
+    apb_write(12'h07C, '1);
+    check_reg(12'h07C, "unmapped");
+    apb_write(12'h0A0, '1);
+    check_reg(12'h0A0, "unmapped");
     apb_write(12'hFFC, '1);
     check_reg(12'hFFC, "unmapped");
     // Byte strobes
@@ -512,7 +768,7 @@ module tb_mhn_csr;
   endtask
 
   task automatic run_counters();
-    pulse_counts(5, 3);
+    pulse_counts(5, 3, 4, 2, 6);
     set_active(12);
     set_active(40);
     set_active(7);
@@ -541,9 +797,67 @@ module tb_mhn_csr;
     scrub_done();
     check_all("scrub done");
     apb_write(12'h010, 32'h20);
-    // After the scrub the start has no effect yet
+    check_all("refusal cleared");
+  endtask
+
+  task automatic wait_purge_end(string what);
+    int cycles;
+    cycles = 0;
+    while (purge_busy && (cycles < PurgeCycleLimit)) begin
+      @(negedge clk);
+      cycles++;
+      idle_cycles = 0;
+    end
+    if (purge_busy) begin
+      $fatal(1, "%s: the purge walk did not end within %0d cycles", what, PurgeCycleLimit);
+    end
+    repeat (2) @(negedge clk);
+    if (purge_next_set != NUM_SETS) begin
+      $error("%s: %0d purge operations, expected %0d", what, purge_next_set, NUM_SETS);
+      error_count++;
+    end
+    check_all(what);
+  endtask
+
+  task automatic run_purge();
+    // Start with the port held, then a start while busy is refused and a new
+    // target waits for the next start
+    apb_write(12'h020, 32'h2A);
+    purge_ready_percent = 0;
     apb_write(12'h008, 32'h3);
-    check_all("purge after scrub");
+    check_all("purge started");
+    apb_write(12'h020, 32'h05);
+    apb_write(12'h008, 32'h3);
+    check_all("purge start while busy");
+    purge_ready_percent = 60;
+    wait_purge_end("purge done");
+    apb_write(12'h010, 32'h20);
+
+    // A second purge clears PURGE_DONE and runs with the port always ready
+    purge_ready_percent = 100;
+    apb_write(12'h008, 32'h3);
+    check_all("second purge started");
+    wait_purge_end("second purge done");
+  endtask
+
+  task automatic run_retire();
+    retire_install(0, 11'h123, 4'h5);
+    retire_install(3, 11'h7FF, 4'hF);
+    retire_install(7, 11'h001, 4'h0);
+    check_all("retire table");
+    apb_write(12'h054, 32'h08);
+    check_all("retire entry 3 freed");
+    apb_write(12'h054, 32'h01, 4'b0000);
+    check_all("retire free without strobe");
+    for (int index = 0; index < NUM_RETIRE; index++) begin
+      retire_install(index, 11'($urandom), 4'($urandom));
+    end
+    pulse_retire_overflow();
+    check_all("retire table full and overflow");
+    apb_write(12'h054, 32'hFF);
+    check_all("retire table emptied");
+    apb_write(12'h010, 32'h10);
+    check_all("overflow cleared");
   endtask
 
   task automatic run_random();
@@ -568,8 +882,13 @@ module tb_mhn_csr;
         pulse_werr({$urandom, $urandom}, 2'($urandom));
       end else if (pick < 84) begin
         pulse_ecc(11'($urandom), 4'($urandom));
+      end else if (pick < 88) begin
+        pulse_counts($urandom_range(4), $urandom_range(4), $urandom_range(3), $urandom_range(2),
+                     $urandom_range(2));
+      end else if (pick < 90) begin
+        retire_install($urandom_range(NUM_RETIRE - 1), 11'($urandom), 4'($urandom));
       end else if (pick < 92) begin
-        pulse_counts($urandom_range(4), $urandom_range(4));
+        pulse_retire_overflow();
       end else begin
         set_active($urandom_range(NUM_TRK));
       end
@@ -582,34 +901,46 @@ module tb_mhn_csr;
   // ==========================================================================
 
   initial begin
-    error_count         = 0;
-    idle_cycles         = 0;
-    rst_n               = 1'b0;
-    apb_psel            = 1'b0;
-    apb_penable         = 1'b0;
-    apb_pwrite          = 1'b0;
-    apb_paddr           = '0;
-    apb_pwdata          = '0;
-    apb_pstrb           = '0;
-    apb_pprot           = '0;
-    req_csr_accept      = 1'b0;
-    req_csr_retry       = 1'b0;
-    req_csr_err_valid   = 1'b0;
-    req_csr_err         = '0;
-    trk_csr_unexp_valid = 1'b0;
-    trk_csr_unexp       = '0;
-    snp_csr_unexp_valid = 1'b0;
-    snp_csr_unexp       = '0;
-    dat_csr_unexp_valid = 1'b0;
-    dat_csr_unexp       = '0;
-    axi_csr_werr_valid  = 1'b0;
-    axi_csr_werr_addr   = '0;
-    axi_csr_werr_resp   = '0;
-    dir_csr_scrub_done  = 1'b0;
-    dir_csr_ecc_valid   = 1'b0;
-    dir_csr_ecc         = '0;
+    error_count          = 0;
+    idle_cycles          = 0;
+    rst_n                = 1'b0;
+    apb_psel             = 1'b0;
+    apb_penable          = 1'b0;
+    apb_pwrite           = 1'b0;
+    apb_paddr            = '0;
+    apb_pwdata           = '0;
+    apb_pstrb            = '0;
+    apb_pprot            = '0;
+    req_csr_accept       = 1'b0;
+    req_csr_retry        = 1'b0;
+    req_csr_err_valid    = 1'b0;
+    req_csr_err          = '0;
+    trk_csr_unexp_valid  = 1'b0;
+    trk_csr_unexp        = '0;
+    snp_csr_unexp_valid  = 1'b0;
+    snp_csr_unexp        = '0;
+    dat_csr_unexp_valid  = 1'b0;
+    dat_csr_unexp        = '0;
+    axi_csr_werr_valid   = 1'b0;
+    axi_csr_werr_addr    = '0;
+    axi_csr_werr_resp    = '0;
+    dir_csr_scrub_done   = 1'b0;
+    dir_csr_ecc_valid    = 1'b0;
+    dir_csr_ecc          = '0;
+    dir_csr_vic_hit      = 1'b0;
+    dir_csr_binv_ovf     = 1'b0;
+    dir_csr_binv_other   = 1'b0;
+    dir_csr_retire_ovf   = 1'b0;
+    dir_csr_retire_valid = '0;
+    for (int index = 0; index < NUM_RETIRE; index++) dir_csr_retire[index] = '0;
     trk_csr_active      = '0;
+    purge_ready_percent = 70;
+    purge_next_set      = 0;
+    purge_core          = '0;
+    if (!$value$plusargs("regs_header=%s", header_path)) header_path = "sw/mhn_regs.h";
     build_map();
+    read_header();
+    check_header_map();
     do_reset();
 
     // PURGE_START in the first cycle after reset is refused
@@ -631,7 +962,25 @@ module tb_mhn_csr;
     apb_penable = 1'b0;
     check_all("purge start in the first cycle after reset");
 
+    // A read in the first cycle after reset
     do_reset();
+    apb_psel   = 1'b1;
+    apb_pwrite = 1'b0;
+    apb_paddr  = 12'h000;
+    apb_pstrb  = 4'h0;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(posedge clk);
+    if (apb_pready !== 1'b1 || apb_prdata !== info[12'h000].reset) begin
+      $error("first read after reset: pready %b, ID %h", apb_pready, apb_prdata);
+      error_count++;
+    end
+    @(negedge clk);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+
+    do_reset();
+    check_header_resets();
     check_all("reset values");
     run_access_types();
     do_reset();
@@ -639,6 +988,8 @@ module tb_mhn_csr;
     run_event_clear_race();
     run_counters();
     run_purge_and_scrub();
+    run_purge();
+    run_retire();
 
     // Reset in mid-operation clears everything, scrub state included
     apb_write(12'h018, 32'hFFFF_0000);
