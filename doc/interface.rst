@@ -1033,8 +1033,8 @@ A purge operation on set S and any operation that moves an entry of S between th
 victim directory are ordered in the directory pipeline. The purge therefore removes the purged core
 from every pointer entry of S and from every valid, non-draining victim entry of S, whichever way
 the entry moved. COARSE entries keep their group bits. A purge has no effect at the ports except
-through the snoops that later requests no longer send to the purged core. The purge is not built
-in this release (section 11).
+through the snoops that later requests no longer send to the purged core. Section 11.2 gives the
+purge operation in full.
 
 =====================================================================================================
 9 Errors
@@ -1126,12 +1126,25 @@ UNEXP_INFO with source 0.
 
 A single-bit error in a directory entry is corrected when the row is read, and the corrected row is
 written back with the operation. An uncorrectable entry (a double-bit error, or a reserved format)
-is logged in ECC_LOG with its set and way, sets IRQ_STATUS.ECC_UNCORR, is written as INV and is
-retired in an 8-entry table so that it is not used again. If the table is full,
-IRQ_STATUS.RETIRE_OVF is set and the way stays in service. The tracking of the lost entry is gone.
-If a tracker holds the line, it writes its line back into the directory when it completes, and
-requests for the line wait behind it. Otherwise the cores that held the line are no longer tracked,
-which software handles as a machine-check event.
+is logged in ECC_LOG with its set and way, sets IRQ_STATUS.ECC_UNCORR and is written as INV. Its
+way is then retired: it is entered in the lowest free entry of the 8-entry retire table, which
+RETIRE0 to RETIRE7 show, unless the table already holds that set and way. A retired way is never
+hit, filled, refilled or chosen for replacement. Writing 1 to bit i of RETIRE_FREE frees entry i,
+and the way returns to service as an INV way. An operation whose set was read before the write may
+still treat the way as retired.
+
+If the retire table is full when an uncorrectable way is reported, IRQ_STATUS.RETIRE_OVF is set,
+the way is not entered and stays in service as an INV way, and it can be filled by the next
+request that allocates in its set. ECC_LOG and IRQ_STATUS.ECC_UNCORR are set as for any
+uncorrectable entry.
+
+The tracking held by the lost entry is gone. A tracker that holds the line keeps its place at the
+head of the line's chain, and before it completes it writes the state that its lookup wrote back
+into the directory (re-install), placed as a miss that allocates would be placed (section 10.4).
+Requests for the line wait behind it as usual. A line whose tracker has already completed when the
+loss is reported, a few cycles after the row is read, is not re-installed. The cores that held such
+a line, or a line that no tracker held, are no longer tracked, which software handles as a
+machine-check event.
 
 =====================================================================================================
 10 Directory
@@ -1366,7 +1379,8 @@ Offset Name            Access     Reset        Fields
 0x004  STRAPS          RO         strap pins   [4:0] slice index, [14:8] node ID
 0x008  CTRL            RW         0x00000001   [0] VIC_EN, victim directory enable.
                                                [1] PURGE_START, reads 0.
-0x00C  STATUS          RO         0            [0] SCRUB_DONE, [1] PURGE_BUSY
+0x00C  STATUS          RO         0            [0] SCRUB_DONE, [1] PURGE_BUSY,
+                                               [2] PURGE_DONE
 0x010  IRQ_STATUS      W1C        0            [0] REQ_ERR, [1] UNEXP, [2] MEM_WERR,
                                                [3] ECC_UNCORR, [4] RETIRE_OVF,
                                                [5] PURGE_REFUSED
@@ -1387,6 +1401,8 @@ Offset Name            Access     Reset        Fields
 0x048  WERR_ADDR_LO    RO         0            Line address [31:0] of the logged write error
 0x04C  WERR_ADDR_HI    RO         0            [31] valid, [17:16] BRESP, [15:0] address [47:32]
 0x050  ECC_LOG         RO         0            [31] valid, [26:16] set, [3:0] way
+0x054  RETIRE_FREE     WO         0            [7:0] write 1 to bit i to free retire entry i.
+                                               Reads 0.
 0x060  CNT_REQ         counter    0            Requests accepted into a tracker
 0x064  CNT_RETRY       counter    0            RetryAcks sent
 0x068  CNT_BINV_OVF    counter    0            Back-invalidations of a victim entry because
@@ -1396,11 +1412,18 @@ Offset Name            Access     Reset        Fields
 0x070  CNT_VIC_HIT     counter    0            Lookups that hit a victim entry
 0x074  TRK_HWM         RO, write  0            [6:0] highest number of busy trackers seen
                        clears                  since reset or the last write
+0x080  RETIRE0 to      RO         0            Retire table entry i at offset 0x080 + 4i:
+0x09C  RETIRE7                                 [31] valid, [26:16] set, [3:0] way
 ====== =============== ========== ============ ==================================================
 
-After a write, TRK_HWM restarts from the current number of busy trackers. Nothing drives
-IRQ_STATUS.RETIRE_OVF, CNT_BINV_OVF, CNT_BINV_OTHER, CNT_VIC_HIT or ECC_LOG in this release, so
-they read 0 (section 14).
+After a write, TRK_HWM restarts from the current number of busy trackers. In the layout
+configuration the set fields of ECC_LOG and RETIRE0 to RETIRE7 use bits 23:16, and bits 26:24 read
+0.
+
+The C header ``sw/mhn_regs.h`` and the register package of the RTL are generated from one table by
+``scripts/gen_regs.py`` and hold these offsets, reset values, access kinds and fields. The
+register unit test (``make test TESTS=csr_unit``) reads the header and checks it against this
+table and against the reset value of every register.
 
 The error interrupt ``irq_err`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 Events set IRQ_STATUS bits whether or not they are enabled, and writing 1 to a bit clears it.
@@ -1410,18 +1433,49 @@ IRQ_STATUS bit clears the valid bit of UNEXP_INFO, WERR_ADDR_HI and ECC_LOG. REQ
 cleared when every REQERR_SEEN bit has been cleared, and REQERR_ADDR_LO and REQERR_ADDR_HI belong to
 it. The opcode of a RSP flit is 4 bits and that of a DAT flit 3 bits, zero-extended in UNEXP_INFO.
 
-Writing 1 to CTRL.PURGE_START starts a purge of the core in PURGE_TARGET and sets
-STATUS.PURGE_BUSY until the purge has visited every set. A start before STATUS.SCRUB_DONE is set,
-or while a purge is busy, is refused. No purge then runs and IRQ_STATUS.PURGE_REFUSED is set.
-
-The purge is not built in this release. A start before STATUS.SCRUB_DONE is set is refused as
-above, a start after it has no effect, and STATUS.PURGE_BUSY reads 0.
+11.1 Taking a core offline
+--------------------------
 
 To take core c offline, software flushes its cache, stops its requests, sets its OFFLINE bit and
 starts a purge of c. From then on requests from c are refused with the offline check, snoops are
 not sent to c, and its credits are cancelled (section 8.5). A core must still answer any snoop it
 received before the bit was set. Clearing the bit brings the core back, and it starts with no
 credits.
+
+11.2 Purge
+----------
+
+Writing 1 to CTRL.PURGE_START (with PSTRB[0] set) while STATUS.SCRUB_DONE is set and no purge is
+busy starts a purge of the core held in PURGE_TARGET at that write. STATUS.PURGE_BUSY is set and
+STATUS.PURGE_DONE is cleared. A start before STATUS.SCRUB_DONE is set, or while STATUS.PURGE_BUSY is
+set, is refused. It sets IRQ_STATUS.PURGE_REFUSED and changes nothing else, and a running purge
+goes on with its own core. A write to PURGE_TARGET during a purge applies to the next start.
+
+The purge makes one purge operation on each set, in set order from 0 to the last set (2,047, or 255
+in the layout configuration). STATUS.PURGE_BUSY falls and STATUS.PURGE_DONE rises when the
+operation on the last set has been decided. PURGE_DONE stays set until the next accepted start or
+reset. At that point no way and no valid victim entry holds a pointer to the purged core, except
+as listed below, unless a request of that core has added it again.
+
+A purge operation on set S for core C reads row S and changes it as follows, and writes it back
+whole:
+
+* C is removed from every way as an Evict from C would remove it. EX(C) and SH1(C) become INV.
+  SH2 and SH3 lose the pointer to C, and the pointers in higher slots move down. Tags and other
+  formats, COARSE included, are unchanged. A way pinned by a back-invalidation in place is left as it is, because
+  that back-invalidation removes every copy.
+* Every valid victim entry of set S is changed in the same way, and an entry left INV becomes free.
+  Draining entries are left as they are.
+* When the purge leaves ways INV that held a line and that no tracker or CompAck entry holds
+  locked, the lowest-numbered of them is refilled as section 10.4 gives. The candidate is the
+  lowest-numbered valid victim entry of set S that is not locked, and it moves in its purged form.
+  If the purge leaves that entry INV, it is freed and no way is refilled. The refilled way is the
+  only one that the purge touches in the PLRU.
+
+A purge operation has no effect at the ports. It competes for the single directory port with the
+requests. While a purge operation waits, the port grants it after at most three grants to other
+operations, so a purge takes at least one port access in every four under full load. While no purge
+runs, the purge takes no port cycle and the request timing of section 13 is unchanged.
 
 =====================================================================================================
 12 Reset
@@ -1520,12 +1574,9 @@ parks its miss instead)
 Back-invalidation                            6.8, 8.7
 Re-install of an entry lost to an            9.5
 uncorrectable error while a tracker holds it
-Report of a full retire table (RETIRE_OVF)   9.5, 11
-Purge (a start is refused or has no effect)  8.9, 11
+(the directory accepts the re-install, the
+trackers do not make it yet)
 Atomics (refused with Comp NDERR)            6.7, 8.6, 9.1, 9.2, 9.3
 ============================================ ===================================================
 
 The registers that only these features drive read 0 (section 11).
-
-The register map has no register for freeing a retired way, so a retired way stays out of service
-until reset.

@@ -202,25 +202,45 @@ successor.
 ``dir_csr_vic_hit``, ``dir_csr_binv_ovf`` and ``dir_csr_binv_other`` are pulses in D3 for a lookup
 that hits a victim entry, a start on a victim entry, and a start in place.
 
-3.2 Lost entries and re-install
--------------------------------
+3.2 Lost entries, re-install and purge
+--------------------------------------
 
-Every directory operation has a client, a tracker or a CompAck entry. ``client_ack`` in
-``trk_dir_req`` and ``dir_trk_rsp`` is high for a CompAck entry, whose index is then in the low bits
-of ``trk``. ``owner_ack`` does the same for the owner of a back-invalidation start and of its clear.
+Every directory operation except a purge has a client, a tracker or a CompAck entry.
+``client_ack`` in ``trk_dir_req`` and ``dir_trk_rsp`` is high for a CompAck entry, whose index is
+then in the low bits of ``trk``. ``owner_ack`` in ``dir_binv_start`` does the same for the owner of
+a back-invalidation, and the clear of that slot carries it back as ``client_ack``. A lookup or a
+re-install leaves the lock of its own client out of its lock masks, element ``trk`` of
+``trk_dir_lock`` for a tracker and element ``NUM_TRK`` plus ``trk`` for a CompAck entry.
 
 ``dir_trk_lost_valid`` is a pulse with ``dir_trk_lost`` (set and way, ``dir_ecc_log_t``), one for
-each way that the directory found uncorrectable and wrote as INV, at most one a cycle. A tracker or
-CompAck entry whose lock names that set and way has lost its entry. Before it completes, and so
-before its chain successor wakes, it makes a re-install operation (``op`` DIR_OP_REINSTALL with its
-``line`` and the ``state`` that its lookup wrote). The directory places the state as a miss that
-allocates would be placed (free way, demotion, victim entry or back-invalidation), so the results
-DONE, PARK and CLEARED apply as for a lookup. A DONE response moves the client's lock to the new
-location.
+each way that the directory found uncorrectable and wrote as INV, at most one a cycle, lowest way
+first. For an operation accepted in cycle t whose row holds uncorrectable ways, the first pulse
+comes in t+6 (t+7 when the operation was held in D2 behind a corrected row) and each further way of
+the row one cycle later. A second row waits behind the reports of the first. ``dir_csr_ecc_valid``
+repeats each pulse one cycle later. A client whose lock names that set and way in the pulse cycle
+has lost its entry. Before it completes, and so before its chain successor wakes, it makes a
+re-install operation (``op`` DIR_OP_REINSTALL with its ``line``, ``trk``, ``client_ack`` and the
+``state`` that its lookup wrote). The directory takes ``state`` as the new state, places it as a
+miss that allocates would be placed (free way, demotion, victim entry or back-invalidation), and
+answers DONE, PARK, WAIT or CLEARED as for a lookup. ``flow`` of the response is zero except
+``flow.next``. A DONE response moves the client's lock to the new location. A client whose lock
+drops between cycle t+2 (D1, where the locks are sampled) and its pulse loses the line, which the
+specification lists as a limitation.
 
-Purge operations come from ``mhn_csr`` on a port of their own (``csr_dir_purge*``), and the retire
-table is read and freed by ``mhn_csr`` (``dir_csr_retire*``, ``csr_dir_retire_free*``), as section 7
-gives.
+Purge operations come from ``mhn_csr`` on a port of their own. They pass D0 to D3 like any
+operation, with the set in the low bits of ``line``, and are never cancelled by ``trk_dir_kill``.
+A purge gets no ``dir_trk_rsp``. ``dir_csr_purge_done`` pulses in its D3 cycle instead, and the
+row and victim changes commit at the end of that cycle. All victim entries of the set are edited
+in that one commit, so the operation in D1 sees them as it sees any D3 commit.
+
+The port arbitration is the one of section 3 with the purge added. While ``csr_dir_purge_valid``
+is high, a counter counts the tracker grants since the last purge grant. When it reaches
+``PURGE_SHARE`` minus 1 (3), ``dir_trk_req_ready`` is held low until the purge is accepted. In
+other cycles the purge is accepted when the port is free for its set and no tracker operation is
+accepted. ``dir_csr_purge_ready`` is combinational and may depend on ``trk_dir_req_valid``.
+
+The nets between ``mhn_csr`` and ``mhn_dir`` for the purge and the retire table are listed in
+section 7.
 
 4 Trackers to snoop engine
 ==========================
@@ -290,8 +310,34 @@ returns on ``axi_trk_b`` to the agent that entered the write. Otherwise a write 
 
 ``csr_req_open`` rises when ``dir_csr_scrub_done`` is first seen after reset; REQ stays closed until
 then. ``csr_offline_mask`` goes to intake and to the snoop engine. The event ports
-(``*_csr_unexp``, ``req_csr_err``, ``axi_csr_werr``, ``dir_csr_ecc``) are pulses that the registers
-log and turn into interrupt status bits.
+(``*_csr_unexp``, ``req_csr_err``, ``axi_csr_werr``, ``dir_csr_ecc``, ``dir_csr_retire_ovf``) are
+pulses that the registers log and turn into interrupt status bits.
+
+The offsets, reset values and fields come from ``mhn_csr_regs_pkg``, which ``scripts/gen_regs.py``
+writes from the same table as the C header.
+
+The table below lists the nets between ``mhn_csr`` and ``mhn_dir`` for the purge and the retire
+table.
+
+======================== ========= ===============================================================
+Net                      Direction Meaning
+======================== ========= ===============================================================
+``csr_dir_purge_valid``  csr > dir Valid/ready with ``csr_dir_purge_set`` and
+                                   ``csr_dir_purge_core``: one purge operation. Registered.
+``dir_csr_purge_ready``  dir > csr Combinational, as section 3.2 gives.
+``dir_csr_purge_done``   dir > csr Pulse in the D3 cycle of each purge operation.
+``dir_csr_retire_valid`` dir > csr Registered. Bit i is high while retire entry i is in use.
+``dir_csr_retire``       dir > csr Registered. Set and way of each retire entry.
+``dir_csr_retire_ovf``   dir > csr Pulse with ``dir_csr_ecc_valid`` when the table is full and
+                                   does not hold that way.
+``csr_dir_retire_free``  csr > dir Registered pulse, one bit per entry, the cycle after the
+                                   RETIRE_FREE write. The entry is free from the next cycle.
+======================== ========= ===============================================================
+
+The purge walker in ``mhn_csr`` is idle, issuing or draining. An accepted start latches
+PURGE_TARGET and starts at set 0. It offers the next set as soon as the previous one is accepted
+and counts the operations that have no ``dir_csr_purge_done`` yet. After the last set is accepted
+it drains, and it returns to idle with PURGE_DONE set in the cycle after the last done pulse.
 
 8 mhn_amo
 =========
