@@ -57,113 +57,113 @@ module mhn_dir
   // ==========================================================================
 
   // Stage valids and operations
-  logic                                valid_d0;
-  logic                                valid_d1;
-  logic                                valid_d2;
-  logic                                valid_d3;
-  logic                                valid_d4;
-  dir_stage_op_t                       op_d0;
-  dir_stage_op_t                       op_d1;
-  dir_stage_op_t                       op_d2;
-  dir_stage_op_t                       op_d3;
-  set_idx_t                            set_d0;
-  set_idx_t                            set_d1;
-  set_idx_t                            set_d2;
-  set_idx_t                            set_d3;
-  set_idx_t                            set_d4;
+  logic                           valid_d0;
+  logic                           valid_d1;
+  logic                           valid_d2;
+  logic                           valid_d3;
+  logic                           valid_d4;
+  dir_stage_op_t                  op_d0;
+  dir_stage_op_t                  op_d1;
+  dir_stage_op_t                  op_d2;
+  dir_stage_op_t                  op_d3;
+  set_idx_t                       set_d0;
+  set_idx_t                       set_d1;
+  set_idx_t                       set_d2;
+  set_idx_t                       set_d3;
+  set_idx_t                       set_d4;
 
   // Second pass of D2 on a corrected row, and its uncorrectable ways
-  logic                                corrected_d2;
-  logic            [     NUM_WAYS-1:0] bad_ways_d2;
-  logic                                corrected_d3;
-  logic            [     NUM_WAYS-1:0] bad_ways_d3;
+  logic                           corrected_d2;
+  logic            [NUM_WAYS-1:0] bad_ways_d2;
+  logic                           corrected_d3;
+  logic            [NUM_WAYS-1:0] bad_ways_d3;
 
   // Row registers: read row for D2 and D3, write row for a slow D3 and D4
-  dir_row_t                            read_row_d2;
-  dir_data_row_t                       write_row_d4;
+  dir_row_t                       read_row_d2;
+  dir_data_row_t                  write_row_d4;
 
   // D2 results
-  dir_match_t                          match_d2;
-  dir_match_t                          match_d3;
-  logic                                error_found_d2;
-  entry_t          [     NUM_WAYS-1:0] corrected_entries_d2;
-  logic            [     NUM_WAYS-1:0] uncorrectable_ways_d2;
+  dir_match_t                     match_d2;
+  dir_match_t                     match_d3;
+  logic                           error_found_d2;
+  entry_t          [NUM_WAYS-1:0] corrected_entries_d2;
+  logic            [NUM_WAYS-1:0] uncorrectable_ways_d2;
 
   // Way and entry masks, compared in D1 and used in D2
-  logic            [     NUM_WAYS-1:0] locked_ways_d1;
-  logic            [     NUM_WAYS-1:0] retired_ways_d1;
-  logic            [     NUM_WAYS-1:0] locked_ways_d2;
-  logic            [     NUM_WAYS-1:0] retired_ways_d2;
-  logic            [      NUM_VIC-1:0] locked_entries_d1;
-  logic            [      NUM_VIC-1:0] locked_entries_q;
-  logic            [      NUM_VIC-1:0] locked_entries_d2;
+  logic            [NUM_WAYS-1:0] locked_ways_d1;
+  logic            [NUM_WAYS-1:0] retired_ways_d1;
+  logic            [NUM_WAYS-1:0] locked_ways_d2;
+  logic            [NUM_WAYS-1:0] retired_ways_d2;
+  logic            [ NUM_VIC-1:0] locked_entries_d1;
+  logic            [ NUM_VIC-1:0] locked_entries_q;
+  logic            [ NUM_VIC-1:0] locked_entries_d2;
 
   // Victim entry claimed in D3, before its lock shows
-  logic                                claim_valid_q;
-  vic_idx_t                            claim_index_q;
+  logic                           claim_valid_q;
+  vic_idx_t                       claim_index_q;
 
   // Inputs sampled ahead of D3, so that no port reaches the response
   // through the decision
-  logic                                victim_enable_q;
-  logic            [     NUM_BINV-1:0] binv_busy_d3;
+  logic                           victim_enable_q;
+  logic            [NUM_BINV-1:0] binv_busy_d3;
 
   // Pins of the set in D2, and the masks that a purge uses in D3
-  logic            [     NUM_WAYS-1:0] pinned_ways_d2;
-  binv_idx_t                           pin_slots_d2          [NUM_WAYS];
-  logic            [     NUM_WAYS-1:0] locked_ways_d3;
-  logic            [     NUM_WAYS-1:0] pinned_ways_d3;
+  logic            [NUM_WAYS-1:0] pinned_ways_d2;
+  binv_idx_t                      pin_slots_d2          [NUM_WAYS];
+  logic            [NUM_WAYS-1:0] locked_ways_d3;
+  logic            [NUM_WAYS-1:0] pinned_ways_d3;
 
   // Victim directory results
-  logic                                vic_hit_d2;
-  state_t                              vic_state_d2;
-  vic_match_t                          vic_match_d3;
-  vic_entry_t                          binv_entry_d3;
-  vic_entry_t                          refill_entry_d3;
-  vic_commit_t                         vic_commit_d3;
-  vic_commit_t                         vic_commit;
-  vic_purge_t                          vic_purge_d3;
-  vic_purge_t                          vic_purge;
-  logic                                binv_start_d3;
-  dir_binv_start_t                     binv_start_data_d3;
-  logic                                count_vic_hit_d3;
-  logic                                count_binv_ovf_d3;
-  logic                                count_binv_other_d3;
+  logic                           vic_hit_d2;
+  state_t                         vic_state_d2;
+  vic_match_t                     vic_match_d3;
+  vic_entry_t                     binv_entry_d3;
+  vic_entry_t                     refill_entry_d3;
+  vic_commit_t                    vic_commit_d3;
+  vic_commit_t                    vic_commit;
+  vic_purge_t                     vic_purge_d3;
+  vic_purge_t                     vic_purge;
+  logic                           binv_start_d3;
+  dir_binv_start_t                binv_start_data_d3;
+  logic                           count_vic_hit_d3;
+  logic                           count_binv_ovf_d3;
+  logic                           count_binv_other_d3;
 
   // D3 results
-  dir_data_row_t                       row_d3;
-  dir_data_row_t                       new_row_d3;
-  dir_trk_rsp_t                        rsp_d3;
-  logic                                row_write_d3;
+  dir_data_row_t                  row_d3;
+  dir_data_row_t                  new_row_d3;
+  dir_trk_rsp_t                   rsp_d3;
+  logic                           row_write_d3;
 
   // Port
-  logic                                scrub_active;
-  set_idx_t                            scrub_set;
-  logic                                write_now_d4;
-  logic                                ram_enable;
-  logic                                ram_write;
-  set_idx_t                            ram_address;
-  dir_row_t                            ram_write_data;
-  dir_row_t                            ram_read_data;
-  dir_row_t                            scrub_row;
-  dir_row_t                            encoded_row_d4;
+  logic                           scrub_active;
+  set_idx_t                       scrub_set;
+  logic                           write_now_d4;
+  logic                           ram_enable;
+  logic                           ram_write;
+  set_idx_t                       ram_address;
+  dir_row_t                       ram_write_data;
+  dir_row_t                       ram_read_data;
+  dir_row_t                       scrub_row;
+  dir_row_t                       encoded_row_d4;
 
   // Control
-  logic                                accept;
-  logic                                trk_accept;
-  logic                                purge_accept;
-  logic                                port_open;
-  logic                                same_set_busy;
-  logic                                purge_set_busy;
-  logic                                purge_first;
-  logic            [PURGE_SHARE_W-1:0] share_count;
-  logic                                purge_d0;
-  logic                                purge_d3;
-  logic                                slow_busy;
-  logic                                report_busy;
-  logic                                advance_d2;
-  logic                                retry_d2;
-  logic                                hold_d2;
-  set_idx_t                            request_set;
+  logic                           accept;
+  logic                           trk_accept;
+  logic                           purge_accept;
+  logic                           port_open;
+  logic                           same_set_busy;
+  logic                           purge_set_busy;
+  logic                           purge_first;
+  share_count_t                   share_count;
+  logic                           purge_d0;
+  logic                           purge_d3;
+  logic                           slow_busy;
+  logic                           report_busy;
+  logic                           advance_d2;
+  logic                           retry_d2;
+  logic                           hold_d2;
+  set_idx_t                       request_set;
 
   // ==========================================================================
   // Request acceptance
@@ -193,7 +193,7 @@ module mhn_dir
   // A waiting purge takes the port when the trackers leave it, and in any
   // case after PURGE_SHARE - 1 tracker grants. Its turn holds the trackers
   // off even while its set is busy, which lasts at most three cycles.
-  assign purge_first = csr_dir_purge_valid && (share_count == PURGE_SHARE_W'(PURGE_SHARE - 1));
+  assign purge_first = csr_dir_purge_valid && (share_count == share_count_t'(PURGE_SHARE - 1));
 
   assign dir_trk_req_ready = port_open && !same_set_busy && !purge_first;
   assign trk_accept = trk_dir_req_valid && dir_trk_req_ready;

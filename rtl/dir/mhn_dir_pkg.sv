@@ -12,6 +12,8 @@ package mhn_dir_pkg;
   localparam int PURGE_SHARE = 4;
   localparam int PURGE_SHARE_W = $clog2(PURGE_SHARE);
 
+  typedef logic [PURGE_SHARE_W-1:0] share_count_t;
+
   // Operation carried down the pipeline
   typedef struct packed {
     dir_op_e   op;
