@@ -263,20 +263,24 @@ module mhn_dir
   // sample can only hold a released lock for one more cycle. Entry locks are
   // not tied to the set, and the claim register below covers the one added
   // by the operation in D3.
+  //
   // A lookup or a re-install leaves out the lock of its own client, a
   // tracker or a CompAck entry. Clears and purges have no lock of their own.
-  logic has_client_d1;
-  int   own_index_d1;
+  localparam int LockW = $clog2(NUM_LOCK);
+
+  logic             has_client_d1;
+  logic [LockW-1:0] own_index_d1;
 
   assign has_client_d1 = (op_d1.op == DIR_OP_LOOKUP) || (op_d1.op == DIR_OP_REINSTALL);
-  assign own_index_d1 = op_d1.client_ack ? (NUM_TRK + int'(op_d1.trk[ACK_W-1:0])) : int'(op_d1.trk);
+  assign own_index_d1 = op_d1.client_ack ? LockW'(NUM_TRK + int'(op_d1.trk[ACK_W-1:0])) :
+      LockW'(op_d1.trk);
 
   always_comb begin
     logic own_lock;
     locked_ways_d1    = '0;
     locked_entries_d1 = '0;
     for (int index = 0; index < NUM_LOCK; index++) begin
-      own_lock = has_client_d1 && (index == own_index_d1);
+      own_lock = has_client_d1 && (LockW'(index) == own_index_d1);
       if (trk_dir_lock[index].loc.valid && !own_lock) begin
         if (trk_dir_lock[index].loc.in_vic) begin
           locked_entries_d1[trk_dir_lock[index].loc.index[VIC_W-1:0]] = 1'b1;
