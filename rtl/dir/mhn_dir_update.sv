@@ -298,11 +298,9 @@ module mhn_dir_update
   // Purge
   // ==========================================================================
 
-  // A purge removes its core from every pointer entry of the set, except a
-  // way pinned by a back-invalidation in place, which removes every copy.
-  // The lowest way that it frees, unless locked, takes the refill entry as
-  // cleaned by the same purge, and an entry that the purge leaves free is
-  // not moved.
+  // A way pinned by a back-invalidation in place is left alone, because that
+  // back-invalidation removes every copy. The refill entry moves in its
+  // purged form, and only when the purge leaves it valid.
   state_t                purged_states    [NUM_WAYS];
   logic   [NUM_WAYS-1:0] freed_ways;
   logic   [   WAY_W-1:0] purge_refill_way;
