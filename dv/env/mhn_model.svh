@@ -195,6 +195,11 @@ class mhn_model_req;
   int            beat_dbid      [$];
   int            beats_checked;
 
+  // Served and not yet complete as seen at the ports, so the line is held
+  bit            holding;
+  bit            acked;
+  int            wb_flits;
+
   // I/O writes: DBIDResp and the memory write behind the Comp
   int            write_dbid;
   int unsigned   bresps_at_dbid;
@@ -208,10 +213,12 @@ endclass
 class mhn_model_line;
   line_addr_t   line;
   mhn_dir_entry state;
-  mhn_model_req queue      [$];
-  snoop_seen_t  snoops     [$];
+  mhn_model_req queue       [$];
+  snoop_seen_t  snoops      [$];
   int           binv_slot;
   mhn_dir_entry binv_prior;
+  mhn_model_req holders     [$];
+  int           binv_targets[$];
 
   function new(line_addr_t line);
     this.line = line;
@@ -236,11 +243,23 @@ class mhn_model;
   line_addr_t    snoop_line        [  TB_SLICES] [SNP_TXN_BINV_BASE];
   int            snoop_data_flits  [  TB_SLICES] [SNP_TXN_BINV_BASE];
 
+  // Back-invalidation slots: snoops without a response, their line, and the
+  // number of back-invalidations seen at the ports
+  int            binv_open         [  TB_SLICES] [         NUM_BINV];
+  line_addr_t    binv_line         [  TB_SLICES] [         NUM_BINV];
+  int            binv_data_flits   [  TB_SLICES] [         NUM_BINV];
+  mhn_model_req  trk_holder        [  TB_SLICES] [SNP_TXN_BINV_BASE];
+  int unsigned   binv_starts       [  TB_SLICES];
+  line_addr_t    last_binv_line    [  TB_SLICES];
+  line_addr_t    binv_history      [  TB_SLICES] [                $];
+  int unsigned   binv_start_cycle  [  TB_SLICES] [                $];
+
   // Credits
   int            owed              [  TB_SLICES] [          NUM_REQ];
   int            granted           [  TB_SLICES] [          NUM_REQ];
   int unsigned   owed_since        [  TB_SLICES] [          NUM_REQ];
   int unsigned   last_grant        [  TB_SLICES] [          NUM_REQ];
+  int unsigned   credits_full_until[  TB_SLICES] [          NUM_REQ];
   bit            ever_granted      [  TB_SLICES] [          NUM_REQ];
 
   // Statistics
@@ -260,16 +279,32 @@ class mhn_model;
     by_key.delete();
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       for (int source = 0; source < NUM_REQ; source++) begin
-        owed[slice][source]         = 0;
-        granted[slice][source]      = 0;
-        ever_granted[slice][source] = 1'b0;
+        owed[slice][source]               = 0;
+        granted[slice][source]            = 0;
+        ever_granted[slice][source]       = 1'b0;
+        credits_full_until[slice][source] = 0;
       end
       for (int core = 0; core < NUM_CORES; core++) offline[slice][core] = 1'b0;
       for (int trk = 0; trk < SNP_TXN_BINV_BASE; trk++) begin
         snoops_open[slice][trk]      = 0;
         snoop_data_flits[slice][trk] = 0;
+        trk_holder[slice][trk]       = null;
       end
+      for (int slot = 0; slot < NUM_BINV; slot++) begin
+        binv_open[slice][slot]       = 0;
+        binv_data_flits[slice][slot] = 0;
+      end
+      binv_starts[slice] = 0;
+      binv_history[slice].delete();
+      binv_start_cycle[slice].delete();
     end
+  endfunction
+
+  function int binv_in_flight(int slice);
+    int count;
+    count = 0;
+    for (int slot = 0; slot < NUM_BINV; slot++) if (binv_open[slice][slot] > 0) count++;
+    return count;
   endfunction
 
   function new();
@@ -357,14 +392,17 @@ class mhn_model;
           $sformatf(
           "model: requester %0d reused txn %0d while it was open", request.source, request.txn));
     end
+    // A TxnID is reused only after the last message of its transaction was
+    // sent, so a CompAck or write data still on the mesh has ended the hold
+    if (by_key.exists(key)) release_line(by_key[key]);
     by_key[key] = request;
     if (request.error_kind >= 0) begin
       // A credited request refused by a field check gives its reservation back
-      if (flit.credited && granted[slice][flit.src_id] > 0) granted[slice][flit.src_id]--;
+      if (flit.credited && granted[slice][flit.src_id] > 0) use_credit(slice, flit.src_id);
       request.status = MR_ERROR_DUE;
       return;
     end
-    if (flit.credited) granted[slice][flit.src_id]--;
+    if (flit.credited) use_credit(slice, flit.src_id);
     request.status = MR_QUEUED;
     line_rec(request.line).queue.push_back(request);
   endfunction
@@ -504,19 +542,65 @@ class mhn_model;
   function void resolve(mhn_model_req request, int trk, first_out_e seen, snp_op_e seen_snoop,
                         int seen_target);
     mhn_model_line record;
-    snoop_seen_t kept[$];
+    snoop_seen_t   kept       [$];
+    bit            once_taken;
     record              = line_rec(request.line);
+    once_taken          = 1'b0;
     request.status      = MR_SERVED;
     request.trk         = trk;
     request.seen_first  = seen;
     request.seen_snoop  = seen_snoop;
     request.seen_target = seen_target;
+    if (request.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE,
+                               REQ_WRITE_BACK_FULL}) begin
+      hold_line(record, request);
+      if (trk >= 0 && trk < SNP_TXN_BINV_BASE) trk_holder[request.slice][trk] = request;
+    end
     foreach (record.snoops[index]) begin
-      if (record.snoops[index].trk == trk) request.snoops.push_back(record.snoops[index]);
-      else kept.push_back(record.snoops[index]);
+      if (owns_snoop(request, trk, record.snoops[index], once_taken)) begin
+        request.snoops.push_back(record.snoops[index]);
+        if (record.snoops[index].opcode == SNP_ONCE) once_taken = 1'b1;
+      end else begin
+        kept.push_back(record.snoops[index]);
+      end
     end
     record.snoops = kept;
     advance(record);
+  endfunction
+
+  // Snoops of a line go to the request that the first home output names. A
+  // CompAck entry's DBID names no tracker, but the entry is claimed only when
+  // every snoop of the request is answered and the line is served in order,
+  // so the line's snoops are its own. A ReadOnce's tracker is free before its
+  // CompData leaves, so the next request of the line may reuse it first: a
+  // ReadOnce owns one SnpOnce, and no other request owns a SnpOnce.
+  static function bit owns_snoop(mhn_model_req request, int trk, snoop_seen_t snoop,
+                                 bit once_taken);
+    if (request.opcode == REQ_READ_ONCE)
+      return snoop.trk == trk && snoop.opcode == SNP_ONCE && !once_taken;
+    if (snoop.opcode == SNP_ONCE) return 1'b0;
+    return snoop.trk == trk || dbid_is_ack(dbid_t'(trk));
+  endfunction
+
+  // A request holds its line from its first response until the ports show
+  // its end: CompAck and every snoop answer in, both write data flits in, or
+  // the Comp of an I/O write. The tracker may hold it a little longer, until
+  // a memory write is entered.
+  function void hold_line(mhn_model_line record, mhn_model_req request);
+    request.holding = 1'b1;
+    record.holders.push_back(request);
+  endfunction
+
+  function void release_line(mhn_model_req request);
+    mhn_model_line record;
+    mhn_model_req kept[$];
+    if (!request.holding) return;
+    request.holding = 1'b0;
+    record          = line_rec(request.line);
+    foreach (record.holders[index]) begin
+      if (record.holders[index] != request) kept.push_back(record.holders[index]);
+    end
+    record.holders = kept;
   endfunction
 
   function void advance(mhn_model_line record);
@@ -537,8 +621,8 @@ class mhn_model;
     int observed[$];
     int expected[$];
     expect_flow(request, record.state);
-    request.checked  = 1'b1;
-    record.binv_slot = -1;
+    request.checked = 1'b1;
+    if (record.binv_slot >= 0) close_binv(record);
     served++;
     begin
       string combination;
@@ -736,7 +820,7 @@ class mhn_model;
     record = line_rec(line);
 
     if (flit.txn_id >= SNP_TXN_BINV_BASE) begin
-      on_binv_snoop(record, flit);
+      on_binv_snoop(slice, record, flit);
       return;
     end
 
@@ -783,14 +867,67 @@ class mhn_model;
     end
   endfunction
 
-  function void on_binv_snoop(mhn_model_line record, snp_flit_t flit);
+  // The first snoop of a slot on a line starts its back-invalidation, which
+  // leaves the line INV for every request served after it
+  function void on_binv_snoop(int slice, mhn_model_line record, snp_flit_t flit);
     int cores [$];
+    int slot;
     bit found;
     binv_snoops++;
+    slot = int'(flit.txn_id) - SNP_TXN_BINV_BASE;
+    if (slot >= NUM_BINV) begin
+      mhn_log::error($sformatf("model: slice %0d snoop TxnID %0d names no slot", slice, flit.txn_id
+                     ));
+      return;
+    end
+    if (binv_open[slice][slot] > 0 && binv_line[slice][slot] != record.line) begin
+      mhn_log::error($sformatf(
+                     "model: slice %0d slot %0d snoops %s while %0d snoops of %s are unanswered",
+                     slice,
+                     slot,
+                     mhn_addr::str(
+                         record.line
+                     ),
+                     binv_open[slice][slot],
+                     mhn_addr::str(
+                         binv_line[slice][slot]
+                     )
+                     ));
+    end
+    binv_open[slice][slot]++;
+    binv_line[slice][slot] = record.line;
     if (record.binv_slot != int'(flit.txn_id)) begin
+      if (record.binv_slot >= 0) close_binv(record);
+      if (record.holders.size() != 0) begin
+        mhn_log::error($sformatf(
+                       "model: slice %0d slot %0d back-invalidates %s while requester %0d txn %0d %s holds it",
+                       slice,
+                       slot,
+                       mhn_addr::str(
+                           record.line
+                       ),
+                       record.holders[0].source,
+                       record.holders[0].txn,
+                       record.holders[0].opcode.name()
+                       ));
+      end
       record.binv_slot  = flit.txn_id;
       record.binv_prior = record.state.copy();
+      record.binv_targets.delete();
       record.state.set_inv();
+      binv_starts[slice]++;
+      last_binv_line[slice] = record.line;
+      binv_history[slice].push_back(record.line);
+      binv_start_cycle[slice].push_back(mhn_log::cycle);
+      mhn_log::debug($sformatf(
+                     "model: slice %0d slot %0d back-invalidates %s %s",
+                     slice,
+                     slot,
+                     mhn_addr::str(
+                         record.line
+                     ),
+                     record.binv_prior.str()
+                     ));
     end
     if (record.binv_prior.fmt == FMT_INV) begin
       mhn_log::error(
@@ -811,6 +948,18 @@ class mhn_model;
                      record.binv_prior.str()
                      ));
     end
+    foreach (record.binv_targets[index]) begin
+      if (record.binv_targets[index] == flit.tgt_id) begin
+        mhn_log::error($sformatf(
+                       "model: back-invalidation of %s snoops core %0d twice",
+                       mhn_addr::str(
+                           record.line
+                       ),
+                       flit.tgt_id
+                       ));
+      end
+    end
+    record.binv_targets.push_back(flit.tgt_id);
     if (flit.opcode != (record.binv_prior.fmt == FMT_EX ? SNP_UNIQUE : SNP_INVALIDATE)) begin
       mhn_log::error($sformatf(
                      "model: back-invalidation of %s %s uses %s",
@@ -821,6 +970,34 @@ class mhn_model;
                      flit.opcode.name()
                      ));
     end
+  endfunction
+
+  // A back-invalidation is over once the line is served again or the test
+  // ends; by then it must have snooped every online holder
+  function void close_binv(mhn_model_line record);
+    int cores   [$];
+    int expected[$];
+    int seen    [$];
+    int slice;
+    slice = mhn_addr::slice_of_line(record.line);
+    record.binv_prior.holders(cores);
+    foreach (cores[index]) if (!offline[slice][cores[index]]) expected.push_back(cores[index]);
+    seen = record.binv_targets;
+    expected.sort();
+    seen.sort();
+    if (expected != seen) begin
+      mhn_log::error($sformatf(
+                     "model: back-invalidation of %s %s snooped %p, expected %p",
+                     mhn_addr::str(
+                         record.line
+                     ),
+                     record.binv_prior.str(),
+                     seen,
+                     expected
+                     ));
+    end
+    record.binv_slot = -1;
+    record.binv_targets.delete();
   endfunction
 
   function void on_rsp_out(int slice, rsp_flit_t flit);
@@ -922,7 +1099,10 @@ class mhn_model;
     case (flit.opcode)
       RSP_COMP: begin
         request.comp_resp = flit.resp;
-        if (is_io_write(request.opcode)) check_io_comp(slice, request, flit);
+        if (is_io_write(request.opcode)) begin
+          check_io_comp(slice, request, flit);
+          release_line(request);
+        end
         resolve(request, flit.dbid, FIRST_COMP, SNP_NONE, -1);
       end
       RSP_DBID: begin
@@ -942,6 +1122,7 @@ class mhn_model;
         end
         request.write_dbid     = flit.dbid;
         request.bresps_at_dbid = mems[slice].bresps_of(request.line);
+        hold_line(line_rec(request.line), request);
       end
       RSP_COMP_DBID: begin
         if (flit.resp != ST_I) begin
@@ -1090,7 +1271,19 @@ class mhn_model;
   // --------------------------------------------------------------------------
 
   function void snoop_answered(int slice, int txn, string what);
-    if (txn >= SNP_TXN_BINV_BASE) return;
+    if (txn >= SNP_TXN_BINV_BASE) begin
+      int slot;
+      slot = txn - SNP_TXN_BINV_BASE;
+      if (slot >= NUM_BINV || binv_open[slice][slot] <= 0) begin
+        mhn_log::error(
+            $sformatf(
+            "model: slice %0d got %s for snoop TxnID %0d, which has no snoop open", slice, what, txn
+            ));
+        return;
+      end
+      binv_open[slice][slot]--;
+      return;
+    end
     snoop_responses++;
     if (snoops_open[slice][txn] <= 0) begin
       mhn_log::error(
@@ -1099,18 +1292,52 @@ class mhn_model;
       return;
     end
     snoops_open[slice][txn]--;
+    if (snoops_open[slice][txn] == 0 && trk_holder[slice][txn] != null &&
+        trk_holder[slice][txn].acked) begin
+      release_line(trk_holder[slice][txn]);
+      trk_holder[slice][txn] = null;
+    end
   endfunction
 
   function void on_rsp_in(int slice, rsp_flit_t flit);
     if (flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) begin
       snoop_answered(slice, flit.txn_id, flit.opcode.name());
     end
+    // A read holds its line until its CompAck and every snoop answer are in
+    if (flit.opcode == RSP_COMP_ACK && by_key.exists(key_of(flit.src_id, flit.txn_id))) begin
+      mhn_model_req request;
+      request       = by_key[key_of(flit.src_id, flit.txn_id)];
+      request.acked = 1'b1;
+      if (request.trk < 0 || request.trk >= SNP_TXN_BINV_BASE ||
+          snoops_open[slice][request.trk] == 0) begin
+        release_line(request);
+      end
+    end
   endfunction
 
   // A data response counts when both of its flits are in
   function void on_dat_in(int slice, dat_flit_t flit);
+    if (flit.opcode == DAT_COPY_BACK_WR_DATA && by_key.exists(
+            key_of(flit.src_id, flit.txn_id)
+        )) begin
+      mhn_model_req request;
+      request = by_key[key_of(flit.src_id, flit.txn_id)];
+      request.wb_flits++;
+      if (request.wb_flits == 2) release_line(request);
+    end
     if (!(flit.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED})) return;
-    if (flit.txn_id >= SNP_TXN_BINV_BASE) return;
+    if (flit.txn_id >= SNP_TXN_BINV_BASE) begin
+      int slot;
+      slot = int'(flit.txn_id) - SNP_TXN_BINV_BASE;
+      if (slot >= NUM_BINV) begin
+        snoop_answered(slice, flit.txn_id, flit.opcode.name());
+        return;
+      end
+      binv_data_flits[slice][slot]++;
+      if (binv_data_flits[slice][slot] % 2 == 0)
+        snoop_answered(slice, flit.txn_id, flit.opcode.name());
+      return;
+    end
     snoop_data_flits[slice][flit.txn_id]++;
     if (snoop_data_flits[slice][flit.txn_id] % 2 == 0) begin
       snoop_answered(slice, flit.txn_id, flit.opcode.name());
@@ -1127,6 +1354,13 @@ class mhn_model;
   // only when it was owed for GrantSlack cycles before that previous grant.
   localparam int GrantSlack = 64;
 
+  // A requester that holds three unused granted credits is passed over, so
+  // the time its third credit was last used bounds the fairness check
+  function void use_credit(int slice, int source);
+    if (granted[slice][source] >= 3) credits_full_until[slice][source] = mhn_log::cycle;
+    granted[slice][source]--;
+  endfunction
+
   function void on_grant(int slice, int target);
     // A CreditGrant may overtake the RetryAck that it answers. One that was
     // issued just before its core went offline is returned by the slice.
@@ -1138,6 +1372,8 @@ class mhn_model;
       for (int other = 0; other < NUM_REQ; other++) begin
         if (other != target && owed[slice][other] > 0 &&
             owed_since[slice][other] + GrantSlack < last_grant[slice][target] &&
+            granted[slice][other] < 3 &&
+            credits_full_until[slice][other] + GrantSlack < last_grant[slice][target] &&
             (!ever_granted[slice][other] ||
              last_grant[slice][other] < last_grant[slice][target])) begin
           unfair_grants++;
@@ -1216,6 +1452,22 @@ class mhn_model;
                        ));
       end
       lines[line].snoops.delete();
+      if (lines[line].binv_slot >= 0) close_binv(lines[line]);
+    end
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      for (int slot = 0; slot < NUM_BINV; slot++) begin
+        if (binv_open[slice][slot] != 0) begin
+          mhn_log::error($sformatf(
+                         "model: slice %0d slot %0d ends with %0d snoops of %s unanswered",
+                         slice,
+                         slot,
+                         binv_open[slice][slot],
+                         mhn_addr::str(
+                             binv_line[slice][slot]
+                         )
+                         ));
+        end
+      end
     end
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       for (int source = 0; source < NUM_REQ; source++) begin

@@ -78,7 +78,10 @@ module mhn_trk
     input  dat_trk_evt_t                 dat_trk_evt,
     // verilator lint_on UNUSEDSIGNAL
     input  trk_idx_t                     dat_trk_rid,
+    input  logic                         dat_trk_rlast,
     output trk_dat_rhdr_t                trk_dat_rhdr,
+    output dbid_t                        trk_dat_rdbid,
+    input  logic                         dat_trk_rbeat_valid,
 
     // Memory master
     output logic        trk_axi_ar_valid,
@@ -157,6 +160,20 @@ module mhn_trk
   logic       [ NUM_TRK-1:0] haz_trk_woken;
   line_t                     haz_trk_line          [ NUM_TRK];
   line_t                     haz_binv_line         [NUM_BINV];
+  logic       [ NUM_TRK-1:0] haz_trk_tail;
+  trk_idx_t                  haz_trk_next          [ NUM_TRK];
+
+  // CompAck table
+  line_t                     ack_haz_line          [ NUM_ACK];
+  logic       [ NUM_ACK-1:0] ack_haz_tail;
+  logic       [ NUM_TRK-1:0] ack_haz_woken;
+  logic                      haz_ack_append_valid;
+  ack_idx_t                  haz_ack_append_entry;
+  trk_idx_t                  haz_ack_append_trk;
+  logic       [ NUM_TRK-1:0] entry_handover_ready;
+  logic       [ NUM_TRK-1:0] entry_stream_ready;
+  logic       [ NUM_TRK-1:0] handover_here;
+  ack_idx_t                  handover_entry;
 
   // Shared events
   logic                      alloc_lookup_accepted;
@@ -164,7 +181,6 @@ module mhn_trk
   logic                      ack_lock_dropped;
   logic                      wake_now;
   logic                      wake_q;
-  logic                      wake_recent;
   logic       [NUM_BINV-1:0] cleared_now;
   logic       [NUM_BINV-1:0] cleared_q;
   logic       [NUM_BINV-1:0] cleared_recent;
@@ -178,21 +194,31 @@ module mhn_trk
   // ==========================================================================
 
   mhn_haz u_haz (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .trk_haz_arrive_valid(req_trk_alloc.valid),
-      .trk_haz_arrive_trk  (req_trk_alloc.trk),
-      .trk_haz_arrive_line (req_trk_alloc.line),
-      .haz_trk_chained     (haz_trk_chained),
-      .binv_haz_start_valid(dir_binv_start_valid),
-      .binv_haz_start_slot (dir_binv_start.slot),
-      .binv_haz_start_line (dir_binv_start.line),
-      .binv_haz_clear_valid(dir_cleared),
-      .binv_haz_clear_slot (dir_trk_rsp.slot),
-      .trk_haz_release     (entry_release),
-      .haz_trk_woken       (haz_trk_woken),
-      .haz_trk_line        (haz_trk_line),
-      .haz_binv_line       (haz_binv_line)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .trk_haz_arrive_valid  (req_trk_alloc.valid),
+      .trk_haz_arrive_trk    (req_trk_alloc.trk),
+      .trk_haz_arrive_line   (req_trk_alloc.line),
+      .haz_trk_chained       (haz_trk_chained),
+      .binv_haz_start_valid  (dir_binv_start_valid),
+      .binv_haz_start_slot   (dir_binv_start.slot),
+      .binv_haz_start_line   (dir_binv_start.line),
+      .binv_haz_clear_valid  (dir_cleared),
+      .binv_haz_clear_slot   (dir_trk_rsp.slot),
+      .trk_haz_release       (entry_release),
+      .haz_trk_woken         (haz_trk_woken),
+      .trk_haz_handover      (handover_here),
+      .trk_haz_handover_entry(handover_entry),
+      .haz_trk_tail          (haz_trk_tail),
+      .haz_trk_next          (haz_trk_next),
+      .ack_haz_line          (ack_haz_line),
+      .ack_haz_tail          (ack_haz_tail),
+      .ack_haz_woken         (ack_haz_woken),
+      .haz_ack_append_valid  (haz_ack_append_valid),
+      .haz_ack_append_entry  (haz_ack_append_entry),
+      .haz_ack_append_trk    (haz_ack_append_trk),
+      .haz_trk_line          (haz_trk_line),
+      .haz_binv_line         (haz_binv_line)
   );
 
   // ==========================================================================
@@ -201,32 +227,35 @@ module mhn_trk
 
   localparam int WakeWindow = 3;
 
-  logic [WakeWindow-1:0] wake_history;
-  logic [  NUM_BINV-1:0] cleared_history[WakeWindow];
+  logic                dir_freed;
+  logic [NUM_BINV-1:0] cleared_history[WakeWindow];
 
   assign dir_cleared = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED);
-  assign wake_now = dir_cleared || (|entry_lock_dropped) || ack_lock_dropped;
+
+  // A DONE that leaves its line INV after a hit, or that moves a victim
+  // entry, frees a location without any lock drop, so it wakes as well
+  assign dir_freed = dir_done && ((dir_trk_rsp.hit && !dir_trk_rsp.loc.valid) ||
+      dir_trk_rsp.vic_hit);
+  assign wake_now = dir_cleared || dir_freed || (|entry_lock_dropped) || ack_lock_dropped;
 
   always_comb begin
     cleared_now = '0;
     cleared_now[dir_trk_rsp.slot] = dir_cleared;
   end
 
-  // D3 decides on locks that D1 read two cycles earlier, three with a
-  // corrected row, so a PARK or WAIT looks back over the registered event
-  // and the history behind it, four cycles in all
+  // Each tracker notes the wake events since its lookup was accepted. A WAIT
+  // names a slot that D1 saw pinned on the lookup's own set, whose clear is
+  // ordered with the lookup, so a short history of CLEARED slots suffices.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wake_q       <= 1'b0;
-      cleared_q    <= '0;
-      wake_history <= '0;
+      wake_q    <= 1'b0;
+      cleared_q <= '0;
       for (int age = 0; age < WakeWindow; age++) begin
         cleared_history[age] <= '0;
       end
     end else begin
       wake_q             <= wake_now;
       cleared_q          <= cleared_now;
-      wake_history       <= {wake_history[WakeWindow-2:0], wake_q};
       cleared_history[0] <= cleared_q;
       for (int age = 1; age < WakeWindow; age++) begin
         cleared_history[age] <= cleared_history[age-1];
@@ -235,7 +264,6 @@ module mhn_trk
   end
 
   always_comb begin
-    wake_recent    = |wake_history;
     cleared_recent = '0;
     for (int age = 0; age < WakeWindow; age++) begin
       cleared_recent = cleared_recent | cleared_history[age];
@@ -297,12 +325,60 @@ module mhn_trk
   // CompAck entries
   // ==========================================================================
 
-  // No CompAck table yet: its locks stay invalid and it drops no lock
-  for (genvar index = NUM_TRK; index < NUM_LOCK; index++) begin : gen_ack_lock
-    assign trk_dir_lock[index] = '0;
-  end
+  logic       ack_in;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker and monitor
+  logic       handover_valid;
+  trk_idx_t   handover_trk;
+  // verilator lint_on UNUSEDSIGNAL
+  trk_lock_t  ack_dir_lock    [NUM_ACK];
+  logic       ack_unexp_valid;
+  unexp_log_t ack_unexp;
+  dbid_t      entry_rsp_dbid  [NUM_TRK];
+  dbid_t      entry_send_dbid [NUM_TRK];
 
-  assign ack_lock_dropped = 1'b0;
+  mhn_trk_handover u_handover (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rsp_sent            (rsp_sent),
+      .send_accepted       (send_accepted),
+      .entry_handover_ready(entry_handover_ready),
+      .entry_stream_ready  (entry_stream_ready),
+      .entry_grant         (entry_grant),
+      .entry_src_id        (entry_src_id),
+      .entry_loc           (entry_loc),
+      .haz_trk_line        (haz_trk_line),
+      .haz_trk_tail        (haz_trk_tail),
+      .haz_trk_next        (haz_trk_next),
+      .haz_ack_append_valid(haz_ack_append_valid),
+      .haz_ack_append_entry(haz_ack_append_entry),
+      .haz_ack_append_trk  (haz_ack_append_trk),
+      .ack_haz_line        (ack_haz_line),
+      .ack_haz_tail        (ack_haz_tail),
+      .ack_haz_woken       (ack_haz_woken),
+      .handover_valid      (handover_valid),
+      .handover_trk        (handover_trk),
+      .handover_entry      (handover_entry),
+      .handover_here       (handover_here),
+      .entry_rsp_dbid      (entry_rsp_dbid),
+      .entry_send_dbid     (entry_send_dbid),
+      .dat_trk_rid         (dat_trk_rid),
+      .dat_trk_rlast       (dat_trk_rlast),
+      .dat_trk_rbeat_valid (dat_trk_rbeat_valid),
+      .trk_dat_rdbid       (trk_dat_rdbid),
+      .comp_ack_valid      (ack_in),
+      .comp_ack_dbid       (rsp_in_flit.dbid),
+      .comp_ack_src_id     (rsp_in_flit.src_id),
+      .comp_ack_txn_id     (rsp_in_flit.txn_id),
+      .ack_dir_lock        (ack_dir_lock),
+      .ack_lock_dropped    (ack_lock_dropped),
+      .ack_unexp_valid     (ack_unexp_valid),
+      .ack_unexp           (ack_unexp)
+  );
+
+  for (genvar index = 0; index < NUM_ACK; index++) begin : gen_ack_lock
+    assign trk_dir_lock[NUM_TRK+index] = ack_dir_lock[index];
+  end
 
   // ==========================================================================
   // Event decode
@@ -340,7 +416,6 @@ module mhn_trk
         .alloc_lookup_accepted(alloc_lookup_accepted),
         .haz_woken            (haz_trk_woken[index]),
         .wake_event           (wake_q),
-        .wake_recent          (wake_recent),
         .cleared_event        (cleared_q),
         .cleared_recent       (cleared_recent),
         .lookup_accepted      (lookup_accepted[index]),
@@ -372,6 +447,7 @@ module mhn_trk
         .bresp_err            (axi_trk_b.err),
         .rsp_sent             (rsp_sent[index]),
         .comp_ack             (comp_ack_here[index]),
+        .handed_over          (handover_here[index]),
         .phase                (entry_phase[index]),
         .idle                 (entry_idle[index]),
         .release_now          (entry_release[index]),
@@ -380,6 +456,8 @@ module mhn_trk
         .lookup_replay        (entry_lookup_replay[index]),
         .expects_ack          (entry_expects_ack[index]),
         .lock_dropped         (entry_lock_dropped[index]),
+        .handover_ready       (entry_handover_ready[index]),
+        .stream_ready         (entry_stream_ready[index]),
         .buf_want             (entry_buf_want[index]),
         .ar_want              (entry_ar_want[index]),
         .aw_want              (entry_aw_want[index]),
@@ -407,7 +485,7 @@ module mhn_trk
       entry_rsp_flit[index].src_id = strap_node_id;
       entry_rsp_flit[index].txn_id = entry_txn_id[index];
       entry_rsp_flit[index].opcode = entry_rsp_opcode[index];
-      entry_rsp_flit[index].dbid   = dbid_t'(index);
+      entry_rsp_flit[index].dbid   = entry_rsp_dbid[index];
       entry_rsp_flit[index].resp   = entry_grant[index];
       entry_rsp_flit[index].err    = entry_rsp_err[index];
     end
@@ -587,6 +665,7 @@ module mhn_trk
       .entry_ar_want      (entry_ar_want),
       .entry_aw_want      (entry_aw_want),
       .entry_buf_line     (entry_buf_line),
+      .entry_send_dbid    (entry_send_dbid),
       .entry_src_id       (entry_src_id),
       .entry_txn_id       (entry_txn_id),
       .entry_grant        (entry_grant),
@@ -655,7 +734,6 @@ module mhn_trk
 
   logic       rsp_in_ready_q;
   logic       rsp_in_fire;
-  logic       ack_in;
   logic       ack_in_range;
   trk_idx_t   ack_index;
   logic       ack_expected;
@@ -672,8 +750,9 @@ module mhn_trk
   assign ack_expected = ack_in_range && entry_expects_ack[ack_index];
   assign snoop_response = (rsp_in_flit.opcode == RSP_SNP_RESP) ||
       (rsp_in_flit.opcode == RSP_SNP_RESP_FWDED);
-  assign unexp_now      = (ack_in && !ack_expected) ||
-      (rsp_in_fire && (rsp_in_flit.opcode != RSP_COMP_ACK) && !snoop_response);
+  assign unexp_now = (ack_in && !ack_expected && !dbid_is_ack(
+      rsp_in_flit.dbid
+  )) || (rsp_in_fire && (rsp_in_flit.opcode != RSP_COMP_ACK) && !snoop_response);
 
   always_comb begin
     comp_ack_here = '0;
@@ -700,7 +779,9 @@ module mhn_trk
   end
 
   assign rsp_in_ready        = rsp_in_ready_q;
-  assign trk_csr_unexp_valid = unexp_valid_q;
-  assign trk_csr_unexp       = unexp_q;
+  // The table reports a CompAck of its range one cycle after it arrived, as
+  // the trackers report every other flit, so the two never coincide
+  assign trk_csr_unexp_valid = unexp_valid_q || ack_unexp_valid;
+  assign trk_csr_unexp       = unexp_valid_q ? unexp_q : ack_unexp;
 
 endmodule

@@ -18,9 +18,8 @@ module mhn_trk_entry
     input logic     alloc_lookup_accepted,
     input logic     haz_woken,
 
-    // Wake events, registered, and those of the last cycles
+    // Wake events, registered, and the CLEARED slots of the last cycles
     input logic                wake_event,
-    input logic                wake_recent,
     input logic [NUM_BINV-1:0] cleared_event,
     input logic [NUM_BINV-1:0] cleared_recent,
 
@@ -60,6 +59,7 @@ module mhn_trk_entry
     // Requester
     input logic rsp_sent,
     input logic comp_ack,
+    input logic handed_over,
 
     // State
     output trk_phase_e phase,
@@ -70,6 +70,8 @@ module mhn_trk_entry
     output logic       lookup_replay,
     output logic       expects_ack,
     output logic       lock_dropped,
+    output logic       handover_ready,
+    output logic       stream_ready,
 
     // Requests
     output logic      buf_want,
@@ -108,6 +110,7 @@ module mhn_trk_entry
   loc_t       loc_q;
   loc_t       loc_next;
   binv_idx_t  wait_slot_q;
+  logic       woken_in_dir_q;
   req_op_e    opcode_q;
   node_id_t   src_id_q;
   txn_id_t    txn_id_q;
@@ -205,6 +208,22 @@ module mhn_trk_entry
 
   assign expects_ack = in_flow && flow_q.wait_comp_ack && !prog_q.comp_ack;
 
+  // Nothing but the CompAck is left once the response that it acknowledges
+  // leaves: a Comp on RSP out, CompData from the buffer or CompData streamed
+  // from memory. Forwarded reads keep the tracker, whose index went out in
+  // the forwarding snoop.
+  logic ack_only_left;
+
+  assign ack_only_left = in_flow && flow_q.wait_comp_ack && !prog_q.comp_ack &&
+      (flow_q.first_rsp != RSP1_FWD) && !prog_q.snp_fwded && snoop_finished &&
+      !prog_q.buf_need && !prog_q.ar_need && prog_q.comp2_done;
+
+  assign handover_ready = ack_only_left &&
+      ((rsp1_want && (flow_q.first_rsp == RSP1_COMP) && !prog_q.buf_held) ||
+       (send_want && prog_q.rsp1_done));
+
+  assign stream_ready = ack_only_left && !prog_q.buf_held && prog_q.rsp1_done && !to_buffer;
+
   // Completion and a moved lock both free a location that a parked tracker
   // may be waiting for
   assign lock_dropped = loc_q.valid && (release_now || (dir_done && (dir_loc != loc_q)));
@@ -239,15 +258,15 @@ module mhn_trk_entry
           phase_next = PH_DIR;
         end
       end
-      // An event that fell between the decision in D3 and the lock or slot
-      // state that D3 saw may have been missed, so a recent one replays at once
+      // A wake event after the lookup was accepted, or a recent CLEARED of
+      // the named slot, may not have been seen by the decision
       PH_DIR: begin
         if (dir_done) begin
           phase_next = PH_FLOW;
         end else if (dir_park && dir_binv_owner) begin
           phase_next = PH_PARK_OWNER;
         end else if (dir_park) begin
-          phase_next = (wake_recent || wake_event) ? PH_LOOKUP_REPLAY : PH_PARK_RETRY;
+          phase_next = (woken_in_dir_q || wake_event) ? PH_LOOKUP_REPLAY : PH_PARK_RETRY;
         end else if (dir_wait) begin
           phase_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? PH_LOOKUP_REPLAY :
               PH_WAIT_SLOT;
@@ -269,7 +288,7 @@ module mhn_trk_entry
         end
       end
       PH_FLOW: begin
-        if (release_now) begin
+        if (release_now || handed_over) begin
           phase_next = PH_IDLE;
         end
       end
@@ -391,8 +410,9 @@ module mhn_trk_entry
       end
     end
 
-    // Release clears the lock in the next cycle
-    if (release_now) begin
+    // Release clears the lock in the next cycle, and so does a hand-over,
+    // whose CompAck entry holds the lock from that cycle
+    if (release_now || handed_over) begin
       prog_next = '0;
       loc_next  = '0;
     end
@@ -413,6 +433,18 @@ module mhn_trk_entry
       flow_q  <= flow_next;
       prog_q  <= prog_next;
       loc_q   <= loc_next;
+    end
+  end
+
+  // An event after the acceptance of the lookup may have come too late for
+  // the locks that D1 read, so a PARK after one replays at once
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      woken_in_dir_q <= 1'b0;
+    end else if (phase_next == PH_DIR && phase_q != PH_DIR) begin
+      woken_in_dir_q <= 1'b0;
+    end else if (phase_q == PH_DIR && wake_event) begin
+      woken_in_dir_q <= 1'b1;
     end
   end
 

@@ -225,6 +225,8 @@ module tb_mhn_dir;
   int                      toggle_count;
   bit                      trace;
   int                      fault_percent;
+  int                      random_lock_hold;
+  int                      random_ack_hold;
   int                      last_answer_cycle;
 
   function automatic void fail(string message);
@@ -503,7 +505,6 @@ module tb_mhn_dir;
   int                      trk_last_index   [NUM_TRK];
   int                      trk_responses    [NUM_TRK];
   int                      trk_wake_seen    [NUM_TRK];
-  bit                      trk_no_kill      [NUM_TRK];
   trk_lock_t               lock_drive       [NUM_LOCK];
   line_t                   ack_line         [NUM_ACK];
   int                      ack_timer        [NUM_ACK];
@@ -693,8 +694,7 @@ module tb_mhn_dir;
   endfunction
 
   // The decision works on copies of the row and the victim directory, so that
-  // it can be taken again with the other enable value when the enable changed
-  // while the operation was in flight
+  // it can be taken again with the other enable value
   function automatic void decide(op_t op, bit enable, bit [NUM_WAYS-1:0] way_locks,
                                  bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
                                  bit [63:0] inflight_locks, ref model_set_t row,
@@ -1463,7 +1463,7 @@ module tb_mhn_dir;
         if (first_accept_cycle < 0) first_accept_cycle = cycle_count;
         last_accept_cycle = cycle_count;
         if (!op.replay) last_progress = cycle_count;
-        kill_next = !op.replay && !trk_no_kill[presented_trk] && ($urandom_range(99) < kill_percent);
+        kill_next = !op.replay && ($urandom_range(99) < kill_percent);
       end
     end
 
@@ -1660,6 +1660,7 @@ module tb_mhn_dir;
 
   // A new job drops the lock of the previous one
   task automatic start_job(int trk, line_t line, req_op_e opcode, int source, bit hold);
+    if (trk >= NUM_TRK) $fatal(1, "tracker %0d does not exist in this build", trk);
     drop_lock(trk);
     trk_line[trk]         = line;
     trk_opcode[trk]       = opcode;
@@ -1757,7 +1758,7 @@ module tb_mhn_dir;
     ack_timer[entry]        = 0;
   endtask
 
-  task automatic drain(bit free_lines = 1'b0);
+  task automatic drain();
     int start;
     bit busy;
     start = cycle_count;
@@ -2137,8 +2138,8 @@ module tb_mhn_dir;
     check_rows(1'b1);
   endtask
 
-  // A corrected row keeps its operation one more cycle in D3, so the next
-  // operation reaches D3 in the following cycle and must see that commit
+  // A corrected row keeps its operation one more cycle in D3 while the next
+  // lookup is in D2, and that lookup must decide on the committed state
   task automatic test_stall();
     int first_set;
     int second_set;
@@ -2213,6 +2214,7 @@ module tb_mhn_dir;
     if (trk_last_in_vic[1] || trk_last_index[1] != way) fail("owner 1 did not get its way");
     drain();
     expect_event("cleared_way");
+    expect_event("promote_free");
 
     $display("disabled: existing entries leave by refill and invalidation");
     if (victim_line(set, line, entry)) run_op(5, line, REQ_WRITE_UNIQUE_FULL, 64, 1'b0, ResDone);
@@ -2236,29 +2238,34 @@ module tb_mhn_dir;
     check_rows(1'b1);
   endtask
 
-  // Layout build only: 8 entries drain in every slot and CompAck entries lock
-  // the other 8, so a miss that needs an entry parks with no back-invalidation
+  // Retires half of a set and locks the rest, then puts eight lines of it
+  // straight into victim entries whose locks go to CompAck entries
+  task automatic lock_half_of_victim(int set);
+    if (NUM_VIC != 16 || NUM_BINV != 8 || NUM_ACK < 8) begin
+      $fatal(1, "needs the layout build");
+    end
+    $display("retire half of set %0d and lock the rest", set);
+    for (int way = NUM_WAYS / 2; way < NUM_WAYS; way++) inject(set, way, FaultDouble);
+    for (int index = 0; index < NUM_WAYS / 2; index++) op(index, set, 300 + index, REQ_READ_SHARED, index, 1'b1);
+    if (retired_set.size() != NUM_RETIRE) fail("ways were not retired");
+    $display("eight lines go straight into entries and hand their locks over");
+    for (int index = 0; index < 8; index++) begin
+      op(8 + index, set, 310 + index, REQ_READ_SHARED, 8 + index, 1'b1);
+      expect_result(8 + index, ResDone, 1);
+      hand_to_ack(8 + index, index);
+    end
+  endtask
+
+  // Layout build only (16 entries, 8 slots). Eight entries drain, one in each
+  // slot, and CompAck entries lock the other eight. No build has as many slots
+  // as entries, so this is the nearest to every entry draining: a miss that
+  // needs an entry then parks with no back-invalidation.
   task automatic test_full_pnr();
     int set_a;
     int set_b;
     set_a = 40;
     set_b = 41;
-    if (NUM_VIC != 16 || NUM_BINV != 8 || NUM_ACK < 8) begin
-      $fatal(1, "full: needs the layout build");
-    end
-    $display("full: retire half of set %0d and lock the rest", set_a);
-    for (int way = NUM_WAYS / 2; way < NUM_WAYS; way++) inject(set_a, way, FaultDouble);
-    op(0, set_a, 300, REQ_READ_SHARED, 0, 1'b1);
-    for (int index = 1; index < NUM_WAYS / 2; index++) op(index, set_a, 300 + index, REQ_READ_SHARED, index, 1'b1);
-    if (retired_set.size() != NUM_RETIRE) fail("ways were not retired");
-
-    $display("full: eight lines go straight into entries and hand their locks over");
-    for (int index = 0; index < 8; index++) begin
-      op(8 + index, set_a, 310 + index, REQ_READ_SHARED, 8 + index, 1'b1);
-      expect_result(8 + index, ResDone, 1);
-      hand_to_ack(8 + index, index);
-    end
-
+    lock_half_of_victim(set_a);
     $display("full: the other eight entries take lines of set %0d", set_b);
     fill(8, set_b, 400, NUM_WAYS + 8);
     if (free_entries() != 0) fail("the victim directory is not full");
@@ -2270,6 +2277,46 @@ module tb_mhn_dir;
     repeat (4) cycle();
     op(0, set_a, 320, REQ_READ_SHARED, 40, 1'b0, ResPark);
     expect_event("park_no_entry");
+    release_all();
+    for (int index = 0; index < 8; index++) release_ack(index);
+    drain();
+    check_rows(1'b1);
+  endtask
+
+  // Layout build only. One valid entry is left that is neither locked nor
+  // draining. A miss parks because the lookup behind it is for that entry's
+  // line, and that lookup then frees the entry. The testbench trackers wake
+  // only on the events that the specification names (a lock drop or a
+  // CLEARED), none comes, and the cycle watchdog ends the run.
+  task automatic test_wake_pnr();
+    int    set_a;
+    int    set_b;
+    int    set_c;
+    line_t line;
+    int    entry;
+    set_a = 42;
+    set_b = 43;
+    set_c = 44;
+    lock_half_of_victim(set_a);
+    fill(8, set_b, 400, NUM_WAYS + 8);
+    fill(8, set_c, 500, NUM_WAYS);
+    hold_clears = 1'b1;
+    for (int index = 0; index < 7; index++) op(8 + index, set_b, 430 + index, REQ_READ_SHARED, 20 + index, 1'b0, ResParkOwner);
+    if (!victim_line(set_b, line, entry)) fail("no victim line left");
+    release_lock(0);
+    repeat (4) cycle();
+
+    $display("wake: a miss, then an I/O write of the last candidate's line");
+    start(0, set_c, 540, REQ_READ_SHARED, 40);
+    while (trk_state[0] != TrkInflight) cycle();
+    start_job(15, line, REQ_WRITE_UNIQUE_FULL, 64, 1'b0);
+    wait_tracker(0);
+    wait_tracker(15);
+    expect_result(0, ResPark);
+    expect_result(15, ResDone);
+    expect_event("park_no_entry");
+    $display("wake: the entry is free, the parked miss must repeat its lookup");
+    await_answer(0, ResDone);
     release_all();
     for (int index = 0; index < 8; index++) release_ack(index);
     drain();
@@ -2398,9 +2445,9 @@ module tb_mhn_dir;
     tags_per_set  = NUM_WAYS + 2 * NUM_VIC / hot_sets;
     issued        = 0;
     kill_percent  = 5;
-    lock_hold_max = 200;
+    lock_hold_max = random_lock_hold;
     ack_percent   = 40;
-    ack_hold_max  = 60;
+    ack_hold_max  = random_ack_hold;
     clear_delay_min = 4;
     clear_delay_max = 80;
     next_toggle   = cycle_count + 500 + $urandom_range(1500);
@@ -2539,7 +2586,6 @@ module tb_mhn_dir;
       trk_responses[index]    = 0;
       trk_replay[index]       = 1'b0;
       trk_last_result[index]  = ResNone;
-      trk_no_kill[index]      = 1'b0;
     end
     for (int index = 0; index < NUM_LOCK; index++) begin
       lock_drive[index]   = '0;
@@ -2591,6 +2637,11 @@ module tb_mhn_dir;
   // Main
   // ==========================================================================
 
+  // Directed tests that use more trackers than the layout build has
+  task automatic needs_full_build(string name);
+    if (NUM_TRK < 32) $fatal(1, "test %s needs the full build", name);
+  endtask
+
   initial begin
     string test_name;
     int    operations;
@@ -2601,6 +2652,8 @@ module tb_mhn_dir;
     if (!$value$plusargs("hot_sets=%d", hot_sets)) hot_sets = 1 + $urandom_range(3);
     trace = $test$plusargs("trace");
     if (!$value$plusargs("fault_percent=%d", fault_percent)) fault_percent = 1;
+    if (!$value$plusargs("lock_hold=%d", random_lock_hold)) random_lock_hold = 200;
+    if (!$value$plusargs("ack_hold=%d", random_ack_hold)) random_ack_hold = 60;
 
     rst_n                 = 1'b0;
     trk_dir_req_valid     = 1'b0;
@@ -2622,7 +2675,10 @@ module tb_mhn_dir;
         test_back_to_back();
         test_stream();
       end
-      "ecc": test_ecc();
+      "ecc": begin
+        needs_full_build(test_name);
+        test_ecc();
+      end
       "random": test_random(operations, hot_sets, 1'b0, 1'b1);
       "reset": begin
         test_random(operations / 4, hot_sets, 1'b1, 1'b0);
@@ -2631,11 +2687,18 @@ module tb_mhn_dir;
         test_flows();
         test_random(operations / 2, hot_sets, 1'b1, 1'b1);
       end
-      "vic_replace": test_replace();
-      "vic_binv": test_binv();
+      "vic_replace": begin
+        needs_full_build(test_name);
+        test_replace();
+      end
+      "vic_binv": begin
+        needs_full_build(test_name);
+        test_binv();
+      end
       "vic_locks": test_locks();
       "vic_disabled": test_disabled();
       "vic_full": test_full_pnr();
+      "vic_wake": test_wake_pnr();
       "vic_stall": test_stall();
       "vic_random": test_random(operations, hot_sets, 1'b1, 1'b1);
       default: $fatal(1, "unknown test %s", test_name);
