@@ -60,6 +60,7 @@ class mhn_env;
     rule_check       = new();
     xbar             = new(cfg, rule_check);
     model            = new();
+    model.atomics_refused = $test$plusargs("atomics_refused");
     sb               = new();
     sb.model         = model;
     for (int slice = 0; slice < TB_SLICES; slice++) begin
@@ -203,6 +204,7 @@ class mhn_env;
         model.on_rsp_out(slice, vif.rsp_out_flit);
         if (is_io_node(vif.rsp_out_flit.tgt_id) && vif.rsp_out_flit.opcode == RSP_COMP) begin
           io_write_done(vif.rsp_out_flit);
+          io_atomic_final(vif.rsp_out_flit.tgt_id, vif.rsp_out_flit.txn_id, vif.rsp_out_flit.err);
         end
         xbar.from_slice_rsp(vif.rsp_out_flit);
         if (vif.rsp_out_flit.opcode == RSP_RETRY_ACK) retry_acks[slice]++;
@@ -214,6 +216,9 @@ class mhn_env;
       end
       if (vif.dat_out_valid && vif.dat_out_ready) begin
         model.on_dat_out(slice, vif.dat_out_flit);
+        if (is_io_node(vif.dat_out_flit.tgt_id)) begin
+          io_atomic_final(vif.dat_out_flit.tgt_id, vif.dat_out_flit.txn_id, vif.dat_out_flit.err);
+        end
         xbar.from_slice_dat(vif.dat_out_flit);
         progress();
       end
@@ -254,6 +259,17 @@ class mhn_env;
       // A failed write may have dropped dirty data taken from a core
       sb.lost_lines[request.line] = 1'b1;
     end
+  endfunction
+
+  // The final response of an I/O atomic at the home port fixes its old value
+  function void io_atomic_final(int node, int txn, resp_err_e err);
+    mhn_io     requester;
+    mhn_io_req request;
+    requester = ios[node-NUM_CORES];
+    if (!requester.by_txn.exists(txn)) return;
+    request = requester.by_txn[txn];
+    if (!request.atomic || request.raw || request.dbid < 0) return;
+    requester.home_final(request, err);
   endfunction
 
   // Flits whose mesh delay has passed reach their requesters

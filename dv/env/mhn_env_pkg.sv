@@ -13,6 +13,7 @@ package mhn_env_pkg;
   `include "mhn_log.svh"
   `include "mhn_req_check.svh"
   `include "mhn_xbar.svh"
+  `include "mhn_amo_ref.svh"
   `include "mhn_model.svh"
   `include "mhn_core.svh"
   `include "mhn_io.svh"

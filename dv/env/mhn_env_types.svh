@@ -148,6 +148,7 @@ class mhn_cfg;
   // I/O requesters: percent of the random requests that they send
   int io_share_pct       = 0;
   int io_outstanding     = 4;
+  int atomic_pct         = 0;
 
   // Open-loop traffic on uniformly random lines
   bit open_loop          = 1'b0;
@@ -180,6 +181,7 @@ class mhn_cfg;
     void'($value$plusargs("silent_drop=%d", silent_drop_pct));
     void'($value$plusargs("io_share=%d", io_share_pct));
     void'($value$plusargs("io_outstanding=%d", io_outstanding));
+    void'($value$plusargs("atomic_pct=%d", atomic_pct));
     void'($value$plusargs("issue10k=%d", issue_per_10k));
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("verbose=%d", verbose));

@@ -30,6 +30,14 @@ class mhn_io_req;
   cstate_e            data_resp;
   int                 data_dbid;
 
+  // Atomics: the old value expected when the home sends the final response
+  bit                 atomic;
+  amo_desc_t          amo;
+  bit                 final_seen;
+  amo_value_t         expected_old;
+  amo_value_t         old_value;
+  bit          [63:0] data_be;
+
   function new();
     err       = ERR_OK;
     dbid      = -1;
@@ -62,6 +70,7 @@ class mhn_io;
   int unsigned   retry_acks;
   int unsigned   credit_grants;
   int unsigned   error_responses;
+  int unsigned   atomics_done;
   int unsigned   op_count        [ req_op_e];
 
   function new(int id, mhn_cfg cfg, mhn_xbar xbar, mhn_scoreboard sb);
@@ -152,6 +161,11 @@ class mhn_io;
     flit.opcode   = request.opcode;
     flit.addr     = mhn_addr::pa_of(request.line);
     flit.credited = request.credited;
+    if (request.atomic) begin
+      flit.addr[5:0] = 6'(request.amo.offset);
+      flit.size      = 3'(request.amo.size);
+      flit.amo_op    = request.amo.amo_op;
+    end
     xbar.send_req(flit);
     mhn_log::debug($sformatf(
                    "io %0d %s txn %0d %s%s",
@@ -184,6 +198,40 @@ class mhn_io;
     return request;
   endfunction
 
+  function mhn_io_req make_atomic(amo_desc_t amo, line_addr_t line);
+    mhn_io_req request;
+    request         = new();
+    request.opcode  = amo.opcode;
+    request.line    = line;
+    request.atomic  = 1'b1;
+    request.amo     = amo;
+    request.wr_data = mhn_amo_ref::operand_line(amo);
+    request.wr_be   = mhn_amo_ref::operand_be(amo);
+    return request;
+  endfunction
+
+  function mhn_io_req queue_atomic(amo_desc_t amo, line_addr_t line);
+    mhn_io_req request;
+    request = make_atomic(amo, line);
+    directed.push_back(request);
+    return request;
+  endfunction
+
+  // Random atomic of a random kind, size and aligned offset
+  static function amo_desc_t random_atomic();
+    amo_desc_t amo;
+    int        pick;
+    pick = $urandom_range(3, 0);
+    amo.opcode = pick == 0 ? REQ_ATOMIC_STORE : pick == 1 ? REQ_ATOMIC_LOAD :
+        pick == 2 ? REQ_ATOMIC_SWAP : REQ_ATOMIC_COMPARE;
+    amo.amo_op = amo_op_e'(3'($urandom_range(7, 0)));
+    amo.size = amo.opcode == REQ_ATOMIC_COMPARE ? $urandom_range(4, 1) : $urandom_range(3, 0);
+    amo.offset = $urandom_range(63, 0) & ~(mhn_amo_ref::bytes_of(amo.size) - 1);
+    amo.operand = {$urandom(), $urandom(), $urandom(), $urandom()};
+    amo.swap = {$urandom(), $urandom(), $urandom(), $urandom()};
+    return amo;
+  endfunction
+
   function mhn_io_req queue_request(req_op_e opcode, line_addr_t line);
     mhn_io_req request;
     request = make_request(opcode, line);
@@ -212,10 +260,15 @@ class mhn_io;
       req_op_e    opcode;
       line_addr_t line;
       pick = $urandom_range(99, 0);
+      line = pool[$urandom_range(pool.size()-1, 0)];
+      if ($urandom_range(99, 0) < cfg.atomic_pct) begin
+        void'(issue_request(make_atomic(random_atomic(), line)));
+        requests_left--;
+        return;
+      end
       if (pick < 40) opcode = REQ_READ_ONCE;
       else if (pick < 70) opcode = REQ_WRITE_UNIQUE_FULL;
       else opcode = REQ_WRITE_UNIQUE_PTL;
-      line = pool[$urandom_range(pool.size()-1, 0)];
       void'(issue_request(make_request(opcode, line)));
       requests_left--;
     end
@@ -294,8 +347,8 @@ class mhn_io;
       end
 
       RSP_DBID: begin
-        if (!(request.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL}) ||
-            request.raw || request.dbid >= 0) begin
+        if (!(request.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL} ||
+              request.atomic) || request.raw || request.dbid >= 0) begin
           mhn_log::error($sformatf(
                          "io %0d: DBIDResp for %s txn %0d%s",
                          id,
@@ -317,7 +370,8 @@ class mhn_io;
           finish(request);
           return;
         end
-        if (!(request.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})) begin
+        if (!(request.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
+                                     REQ_ATOMIC_STORE})) begin
           mhn_log::error($sformatf(
                          "io %0d: Comp for %s txn %0d", id, request.opcode.name(), request.txn));
           finish(request);
@@ -368,6 +422,10 @@ class mhn_io;
       return;
     end
     request = by_txn[flit.txn_id];
+    if (request.atomic && request.opcode != REQ_ATOMIC_STORE && !request.raw) begin
+      on_atomic_data(request, flit);
+      return;
+    end
     if (request.opcode != REQ_READ_ONCE || request.raw) begin
       mhn_log::error($sformatf(
                      "io %0d: CompData for %s txn %0d", id, request.opcode.name(), request.txn));
@@ -399,6 +457,86 @@ class mhn_io;
 
     if (request.err == ERR_OK) sb.check_once(id, request.line, request.data, request.issue_cycle);
     else error_responses++;
+    finish(request);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Atomics
+  // --------------------------------------------------------------------------
+
+  // Called when the home sends the final response, while the line is still
+  // held, so the scoreboard value is the old line
+  function void home_final(mhn_io_req request, resp_err_e err);
+    line_data_t old_line;
+    if (request.final_seen) return;
+    request.final_seen   = 1'b1;
+    old_line             = sb.latest(request.line);
+    request.expected_old = mhn_amo_ref::extract(
+        old_line, request.amo.offset, mhn_amo_ref::bytes_of(request.amo.size)
+    );
+    if (err == ERR_OK) begin
+      sb.on_store(id, request.line, mhn_amo_ref::new_line(request.amo, old_line));
+      atomics_done++;
+    end else begin
+      // A read error writes nothing and a write error leaves memory unknown
+      sb.lost_lines[request.line] = 1'b1;
+    end
+  endfunction
+
+  function void on_atomic_data(mhn_io_req request, dat_flit_t flit);
+    bit [63:0] expected_be;
+    if (!mhn_xbar::is_home(flit.src_id) || flit.resp != ST_I) begin
+      mhn_log::error($sformatf(
+                     "io %0d: CompData of %s txn %0d from node %0d with Resp %s",
+                     id,
+                     request.opcode.name(),
+                     request.txn,
+                     flit.src_id,
+                     flit.resp.name()
+                     ));
+    end
+    if (request.beats[flit.data_id]) begin
+      mhn_log::error($sformatf("io %0d: beat %0d of txn %0d twice", id, flit.data_id, request.txn));
+      return;
+    end
+    request.beats[flit.data_id]            = 1'b1;
+    request.data[flit.data_id*256+:256]    = flit.data;
+    request.data_be[flit.data_id*32+:32]   = flit.be;
+    if (flit.err != ERR_OK) request.err = flit.err;
+    if (request.beats != 2'b11) return;
+
+    expected_be = mhn_amo_ref::result_be(request.amo);
+    if (request.data_be != expected_be) begin
+      mhn_log::error($sformatf(
+                     "io %0d: %s txn %0d CompData BE %h, expected %h",
+                     id,
+                     mhn_amo_ref::str(
+                         request.amo
+                     ),
+                     request.txn,
+                     request.data_be,
+                     expected_be
+                     ));
+    end
+    request.old_value = mhn_amo_ref::extract(
+        request.data, request.amo.offset, mhn_amo_ref::bytes_of(request.amo.size)
+    );
+    if (request.err == ERR_OK && request.old_value != request.expected_old) begin
+      mhn_log::error($sformatf(
+                     "io %0d: %s txn %0d on %s returned old value %h, expected %h",
+                     id,
+                     mhn_amo_ref::str(
+                         request.amo
+                     ),
+                     request.txn,
+                     mhn_addr::str(
+                         request.line
+                     ),
+                     request.old_value,
+                     request.expected_old
+                     ));
+    end
+    if (request.err != ERR_OK) error_responses++;
     finish(request);
   endfunction
 

@@ -203,7 +203,12 @@ class mhn_model_req;
   // I/O writes: DBIDResp and the memory write behind the Comp
   int            write_dbid;
   int unsigned   bresps_at_dbid;
+  int unsigned   writes_at_dbid;
   resp_err_e     comp_err;
+
+  // Atomics: the addressed bytes
+  int            amo_offset;
+  int            amo_size;
 
   function new();
     write_dbid = -1;
@@ -272,6 +277,8 @@ class mhn_model;
   int unsigned   grants;
   int unsigned   flow_seen[string];
   int unsigned   io_writes_checked;
+  int unsigned   atomics_checked;
+  bit            atomics_refused;
   int unsigned   snoop_responses;
 
   function void clear();
@@ -357,8 +364,8 @@ class mhn_model;
     if (mhn_addr::slice_of(flit.addr) != slice) return FIELD_ADDRESS;
     if (opcode >= int'(REQ_ATOMIC_STORE) && !atomic_legal(flit)) return FIELD_ATOMIC;
     if (flit.credited && granted[slice][flit.src_id] <= 0) return FIELD_CREDIT;
-    // Atomics are not built, so one that passes every check is refused as an opcode
-    if (opcode >= int'(REQ_ATOMIC_STORE)) return FIELD_OPCODE;
+    // A build that refuses atomics reports a legal one as an opcode error
+    if (atomics_refused && opcode >= int'(REQ_ATOMIC_STORE)) return FIELD_OPCODE;
     return -1;
   endfunction
 
@@ -383,6 +390,8 @@ class mhn_model;
     request.opcode     = flit.opcode;
     request.line       = flit.addr[47:6];
     request.credited   = flit.credited;
+    request.amo_offset = int'(flit.addr[5:0]);
+    request.amo_size   = int'(flit.size);
     request.arrival    = mhn_log::cycle;
     request.trk        = -1;
     request.error_kind = field_error(slice, flit);
@@ -509,6 +518,19 @@ class mhn_model;
         end else if (prior.fmt != FMT_INV) begin
           request.snp_op = SNP_INVALIDATE;
           all_but(request, prior, requester);
+        end
+      end
+
+      // Every copy goes, the requester's included
+      REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: begin
+        request.first = request.opcode == REQ_ATOMIC_STORE ? FIRST_COMP : FIRST_COMP_DATA;
+        request.next.set_inv();
+        if (prior.fmt == FMT_EX) begin
+          request.snp_op = SNP_UNIQUE;
+          all_but(request, prior, -1);
+        end else if (prior.fmt != FMT_INV) begin
+          request.snp_op = SNP_INVALIDATE;
+          all_but(request, prior, -1);
         end
       end
 
@@ -758,6 +780,8 @@ class mhn_model;
                        request.trk
                        ));
       end
+      // The final response of an atomic is checked against memory on arrival
+      if (mhn_amo_ref::is_atomic(request.opcode)) continue;
       expected_err = ERR_OK;
       if (read_error.exists(request.line)) begin
         expected_err = read_error[request.line] == AXI_RESP_SLVERR ? ERR_DERR : ERR_NDERR;
@@ -1019,8 +1043,8 @@ class mhn_model;
     request = find(flit.tgt_id, flit.txn_id, flit.opcode.name());
     if (request == null) return;
 
-    // A RetryAck or refusal names no tracker; the Comp of an I/O write does
-    if ((flit.opcode == RSP_RETRY_ACK || (flit.err == ERR_NDERR && !(is_io_write(
+    // A RetryAck or refusal names no tracker; the Comp of an I/O write or atomic does
+    if ((flit.opcode == RSP_RETRY_ACK || (flit.err == ERR_NDERR && !(takes_data(
             request.opcode
         ) && request.status == MR_QUEUED))) && (flit.dbid != 0 || flit.resp != ST_I)) begin
       mhn_log::error($sformatf(
@@ -1087,7 +1111,7 @@ class mhn_model;
       return;
     end
     check_tracker_free(slice, flit.dbid, request, flit.opcode.name());
-    if (flit.err != ERR_OK && !(flit.opcode == RSP_COMP && is_io_write(request.opcode))) begin
+    if (flit.err != ERR_OK && !(flit.opcode == RSP_COMP && takes_data(request.opcode))) begin
       mhn_log::error($sformatf(
                      "model: %s txn %0d from %0d got err %s",
                      flit.opcode.name(),
@@ -1102,11 +1126,14 @@ class mhn_model;
         if (is_io_write(request.opcode)) begin
           check_io_comp(slice, request, flit);
           release_line(request);
+        end else if (mhn_amo_ref::is_atomic(request.opcode)) begin
+          check_atomic_final(slice, request, flit.dbid, flit.err, "Comp");
+          release_line(request);
         end
         resolve(request, flit.dbid, FIRST_COMP, SNP_NONE, -1);
       end
       RSP_DBID: begin
-        if (!is_io_write(request.opcode) || request.write_dbid >= 0) begin
+        if (!takes_data(request.opcode) || request.write_dbid >= 0) begin
           mhn_log::error($sformatf(
                          "model: DBIDResp to requester %0d txn %0d %s%s",
                          request.source,
@@ -1122,6 +1149,7 @@ class mhn_model;
         end
         request.write_dbid     = flit.dbid;
         request.bresps_at_dbid = mems[slice].bresps_of(request.line);
+        request.writes_at_dbid = mems[slice].writes_of(request.line);
         hold_line(line_rec(request.line), request);
       end
       RSP_COMP_DBID: begin
@@ -1147,7 +1175,9 @@ class mhn_model;
       mhn_log::error($sformatf("model: DAT out %s to %0d", flit.opcode.name(), flit.tgt_id));
       return;
     end
-    if (flit.pass_dirty || flit.be != '1) begin
+    request = find(flit.tgt_id, flit.txn_id, "CompData");
+    if (request == null) return;
+    if (flit.pass_dirty || flit.be != expected_be(request, flit.data_id)) begin
       mhn_log::error($sformatf(
                      "model: CompData to %0d txn %0d PassDirty %0b BE %h",
                      flit.tgt_id,
@@ -1156,8 +1186,6 @@ class mhn_model;
                      flit.be
                      ));
     end
-    request = find(flit.tgt_id, flit.txn_id, "CompData");
-    if (request == null) return;
     if (!(request.status inside {MR_QUEUED, MR_SERVED})) begin
       mhn_log::error($sformatf(
                      "model: CompData to requester %0d txn %0d in state %s",
@@ -1173,12 +1201,20 @@ class mhn_model;
     request.beat_resp.push_back(flit.resp);
     request.beat_err.push_back(flit.err);
     request.beat_dbid.push_back(flit.dbid);
+    if (mhn_amo_ref::is_atomic(request.opcode)) begin
+      check_atomic_final(slice, request, flit.dbid, flit.err, "CompData");
+      if (request.beat_resp.size() == 2) release_line(request);
+    end
     if (request.status == MR_QUEUED) resolve(request, flit.dbid, FIRST_COMP_DATA, SNP_NONE, -1);
     else if (request.checked) check_home_data(request);
   endfunction
 
   static function bit is_io_write(req_op_e opcode);
     return opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL};
+  endfunction
+
+  static function bit takes_data(req_op_e opcode);
+    return is_io_write(opcode) || mhn_amo_ref::is_atomic(opcode);
   endfunction
 
   static function resp_err_e map_resp(bit [1:0] resp);
@@ -1263,6 +1299,67 @@ class mhn_model;
           $sformatf(
           "model: Comp of %s err %s, BRESP gave %s", name, flit.err.name(), request.comp_err.name()
           ));
+    end
+  endfunction
+
+  // CompData of an atomic carries only the addressed bytes
+  static function bit [BE_W-1:0] expected_be(mhn_model_req request, bit data_id);
+    amo_desc_t amo;
+    bit [63:0] be;
+    if (!mhn_amo_ref::is_atomic(request.opcode)) return '1;
+    amo.opcode = request.opcode;
+    amo.size   = request.amo_size;
+    amo.offset = request.amo_offset;
+    be         = mhn_amo_ref::result_be(amo);
+    return be[data_id*32+:32];
+  endfunction
+
+  // The final response of an atomic follows the BRESP of its memory write,
+  // or carries the read error of an aborted atomic that wrote nothing
+  function void check_atomic_final(int slice, mhn_model_req request, int dbid, resp_err_e err,
+                                   string what);
+    string     name;
+    resp_err_e expected;
+    name = $sformatf(
+        "%s of %s txn %0d from %0d on %s",
+        what,
+        request.opcode.name(),
+        request.txn,
+        request.source,
+        mhn_addr::str(
+            request.line
+        )
+    );
+    atomics_checked++;
+    if (request.write_dbid < 0) begin
+      mhn_log::error($sformatf("model: %s before its DBIDResp", name));
+      return;
+    end
+    if (dbid != request.write_dbid) begin
+      mhn_log::error(
+          $sformatf("model: %s DBID %0d, DBIDResp gave %0d", name, dbid, request.write_dbid));
+    end
+    if (snoops_open[slice][request.write_dbid] > 0) begin
+      mhn_log::error($sformatf("model: %s while %0d snoop responses are missing", name,
+                               snoops_open[slice][request.write_dbid]));
+    end
+    if (read_error.exists(request.line)) begin
+      expected = map_resp(read_error[request.line]);
+      if (mems[slice].writes_of(request.line) != request.writes_at_dbid) begin
+        mhn_log::error($sformatf("model: %s wrote memory after a read error", name));
+      end
+    end else begin
+      if (mems[slice].bresps_of(request.line) <= request.bresps_at_dbid) begin
+        mhn_log::error($sformatf("model: %s before the BRESP of its write", name));
+        return;
+      end
+      if (mems[slice].writes_of(request.line) != mems[slice].bresps_of(request.line)) begin
+        mhn_log::error($sformatf("model: %s with writes of the line still without BRESP", name));
+      end
+      expected = map_resp(mems[slice].last_bresp[request.line]);
+    end
+    if (err != expected) begin
+      mhn_log::error($sformatf("model: %s err %s, expected %s", name, err.name(), expected.name()));
     end
   endfunction
 

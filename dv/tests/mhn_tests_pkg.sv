@@ -14,6 +14,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_io.svh"
   `include "mhn_tests_victim.svh"
   `include "mhn_tests_ack.svh"
+  `include "mhn_tests_amo.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -54,6 +55,11 @@ package mhn_tests_pkg;
     test_vic_backpressure    vic_backpressure_test;
     test_vic_reset_mid       vic_reset_mid_test;
     test_ovf_ratio           ovf_ratio_test;
+    test_amo_all_ops         amo_all_ops_test;
+    test_amo_illegal         amo_illegal_test;
+    test_amo_mem_err         amo_mem_err_test;
+    test_reg_map             reg_map_test;
+    test_purge_regs          purge_regs_test;
     case (name)
       "ex_fwd": begin
         ex_fwd = new(env);
@@ -142,6 +148,26 @@ package mhn_tests_pkg;
       "readonce_wb_race": begin
         readonce_wb_race_test = new(env);
         return readonce_wb_race_test;
+      end
+      "amo_all_ops": begin
+        amo_all_ops_test = new(env);
+        return amo_all_ops_test;
+      end
+      "amo_illegal": begin
+        amo_illegal_test = new(env);
+        return amo_illegal_test;
+      end
+      "amo_mem_err": begin
+        amo_mem_err_test = new(env);
+        return amo_mem_err_test;
+      end
+      "reg_map": begin
+        reg_map_test = new(env);
+        return reg_map_test;
+      end
+      "purge_regs": begin
+        purge_regs_test = new(env);
+        return purge_regs_test;
       end
       "atomic_refused": begin
         atomic_refused_test = new(env);

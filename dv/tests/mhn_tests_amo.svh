@@ -1,0 +1,491 @@
+// ============================================================================
+// mhn_tests_amo.svh  Atomics and the register map at the top level
+// ============================================================================
+
+localparam bit [11:0] REG_ECC_LOG = 12'h050;
+localparam bit [11:0] REG_RETIRE_FREE = 12'h054;
+localparam bit [11:0] REG_RETIRE0 = 12'h080;
+
+localparam int IRQ_ECC_UNCORR = 3;
+localparam int IRQ_RETIRE_OVF = 4;
+
+// ----------------------------------------------------------------------------
+// Common steps of the atomic tests
+// ----------------------------------------------------------------------------
+
+class mhn_amo_test extends mhn_test;
+
+  int atomics;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  static function amo_value_t edge_value(int kind, int bytes);
+    amo_value_t mask;
+    mask = mhn_amo_ref::mask_of(bytes);
+    case (kind)
+      0: return '0;
+      1: return 1;
+      2: return mask >> 1;
+      3: return (mask >> 1) + 1;
+      4: return mask;
+      default: return {$urandom(), $urandom(), $urandom(), $urandom()} & mask;
+    endcase
+  endfunction
+
+  // One atomic from an I/O requester, waited for
+  task io_atomic(int index, amo_desc_t amo, line_addr_t line, output mhn_io_req handle);
+    handle = env.ios[index].queue_atomic(amo, line);
+    env.wait_io_done(handle);
+    atomics++;
+    if (handle.err != ERR_OK) begin
+      mhn_log::error($sformatf(
+                     "%s on %s ended with %s",
+                     mhn_amo_ref::str(
+                         amo
+                     ),
+                     mhn_addr::str(
+                         line
+                     ),
+                     handle.err.name()
+                     ));
+    end
+  endtask
+
+  // Sets the addressed bytes with a Swap, then runs the atomic
+  task atomic_from(int index, amo_desc_t amo, line_addr_t line, amo_value_t old);
+    amo_desc_t   swap;
+    mhn_io_req   handle;
+    swap         = amo;
+    swap.opcode  = REQ_ATOMIC_SWAP;
+    swap.operand = old;
+    io_atomic(index, swap, line, handle);
+    io_atomic(index, amo, line, handle);
+  endtask
+
+  static function amo_desc_t describe(req_op_e opcode, amo_op_e amo_op, int size, int offset,
+                                      amo_value_t operand, amo_value_t swap = '0);
+    amo_desc_t amo;
+    amo.opcode  = opcode;
+    amo.amo_op  = amo_op;
+    amo.size    = size;
+    amo.offset  = offset;
+    amo.operand = operand;
+    amo.swap    = swap;
+    return amo;
+  endfunction
+
+endclass
+
+// ----------------------------------------------------------------------------
+// Every operation, size and alignment, with edges and both line sources
+// ----------------------------------------------------------------------------
+
+class test_amo_all_ops extends mhn_amo_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    int         edge_pairs[5][2] = '{'{2, 3}, '{3, 2}, '{4, 1}, '{1, 4}, '{0, 4}};
+    line_addr_t line;
+    int         step;
+    boot();
+    step = 0;
+
+    // Load and Store with every operation, at every size and several offsets
+    foreach (edge_pairs[pair]) begin
+      for (int size = 0; size <= 3; size++) begin
+        for (int op = 0; op < 8; op++) begin
+          for (int kind = 0; kind < 2; kind++) begin
+            req_op_e   opcode;
+            amo_desc_t amo;
+            int        bytes;
+            int        offset;
+            opcode = kind == 0 ? REQ_ATOMIC_LOAD : REQ_ATOMIC_STORE;
+            bytes  = mhn_amo_ref::bytes_of(size);
+            offset = (step * 7 * bytes) % 64 & ~(bytes - 1);
+            step++;
+            // A fresh line for every fourth atomic keeps memory as the source
+            if (step % 4 == 1) line = fresh_line($urandom_range(1, 0));
+            amo = describe(opcode, amo_op_e'(op), size, offset,
+                           edge_value(edge_pairs[pair][1], bytes));
+            atomic_from(step % 8, amo, line, edge_value(edge_pairs[pair][0], bytes));
+          end
+        end
+      end
+    end
+
+    // Swap and CompareSwap, match and mismatch, at every size
+    for (int size = 0; size <= 4; size++) begin
+      int bytes;
+      bytes = mhn_amo_ref::bytes_of(size);
+      for (int offset = 0; offset < 64; offset += bytes * (size < 2 ? 5 : 1)) begin
+        amo_value_t old;
+        amo_value_t other;
+        line  = fresh_line($urandom_range(1, 0));
+        old   = edge_value(5, bytes);
+        other = old ^ (amo_value_t'(1) << $urandom_range(bytes * 8 - 1, 0));
+        if (size <= 3) atomic_from(1, describe(REQ_ATOMIC_SWAP, AMO_ADD, size, offset,
+                                               edge_value(5, bytes)), line, old);
+        if (size >= 1) begin
+          atomic_from(2, describe(REQ_ATOMIC_COMPARE, AMO_ADD, size, offset, old,
+                                  edge_value(5, bytes)), line, old);
+          atomic_from(3, describe(REQ_ATOMIC_COMPARE, AMO_ADD, size, offset, other,
+                                  edge_value(5, bytes)), line, old);
+        end
+      end
+    end
+
+    // The old line from a dirty owner, a clean owner and sharers
+    for (int size = 0; size <= 4; size++) begin
+      amo_desc_t   amo;
+      mhn_io_req   handle;
+      int          bytes;
+      bytes = mhn_amo_ref::bytes_of(size);
+      amo = size == 4 ? describe(REQ_ATOMIC_COMPARE, AMO_ADD, 4, 16, edge_value(5, 16)) :
+          describe(REQ_ATOMIC_LOAD, amo_op_e'(size * 2), size, 64 - bytes, edge_value(5, bytes));
+
+      line = fresh_line(0);
+      make_owned(10 + size, line, 1'b1);
+      io_atomic(0, amo, line, handle);
+      expect_state(line, "INV");
+
+      line = fresh_line(1);
+      make_owned(20 + size, line, 1'b0);
+      io_atomic(1, amo, line, handle);
+      expect_state(line, "INV");
+
+      line = fresh_line(0);
+      make_shared(line, '{30, 31 + size});
+      io_atomic(2, amo, line, handle);
+      expect_state(line, "INV");
+    end
+
+    checkpoint();
+    env.finish($sformatf("%0d atomics, %0d checked by the model", atomics,
+                         env.model.atomics_checked));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Illegal sizes and misaligned addresses of every atomic opcode
+// ----------------------------------------------------------------------------
+
+class test_amo_illegal extends mhn_amo_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    req_op_e opcodes[4];
+    int      cases;
+    boot();
+    opcodes = '{REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+    foreach (opcodes[index]) begin
+      for (int size = 0; size < 8; size++) begin
+        for (int offset = 0; offset < 64; offset++) begin
+          req_flit_t  flit;
+          mhn_io_req  handle;
+          line_addr_t line;
+          bit [31:0]  seen;
+          if (mhn_amo_ref::legal(opcodes[index], size, offset)) continue;
+          // Each illegal size twice, and the misalignments of a legal size below 16
+          if (size > 4 ? offset > 1 : offset >= 16) continue;
+          line           = fresh_line(0);
+          flit           = '0;
+          flit.tgt_id    = node_id_t'(HOME_NODE_BASE);
+          flit.opcode    = opcodes[index];
+          flit.addr      = mhn_addr::pa_of(line) | 48'(offset);
+          flit.size      = 3'(size);
+          flit.amo_op    = amo_op_e'(3'(offset));
+          handle         = env.ios[index].issue_raw(flit);
+          env.wait_io_done(handle);
+          cases++;
+          if (handle.err != ERR_NDERR) begin
+            mhn_log::error($sformatf(
+                           "%s size %0d offset %0d answered with %s, expected NDERR",
+                           opcodes[index].name(),
+                           size,
+                           offset,
+                           handle.err.name()
+                           ));
+          end
+          read_reg(0, REG_REQERR_SEEN, seen);
+          if (seen != 32'(1 << FIELD_ATOMIC)) begin
+            mhn_log::error($sformatf(
+                           "%s size %0d offset %0d: REQERR_SEEN %08h, expected only the atomic kind",
+                           opcodes[index].name(),
+                           size,
+                           offset,
+                           seen
+                           ));
+          end
+          write_reg(0, REG_REQERR_SEEN, '1);
+          write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_REQ_ERR));
+        end
+      end
+    end
+    expect_reg(0, REG_CNT_REQ, '1, 0, "CNT_REQ after refused atomics");
+    env.finish($sformatf("%0d illegal atomics refused", cases));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Memory read and write errors on atomics
+// ----------------------------------------------------------------------------
+
+class test_amo_mem_err extends mhn_amo_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    req_op_e   opcodes[4];
+    bit [1:0]  kinds  [2];
+    boot();
+    opcodes = '{REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+    kinds   = '{AXI_RESP_SLVERR, AXI_RESP_DECERR};
+    foreach (opcodes[index]) begin
+      foreach (kinds[kind]) begin
+        amo_desc_t  amo;
+        mhn_io_req  handle;
+        line_addr_t line;
+        resp_err_e  expected;
+        expected = kinds[kind] == AXI_RESP_SLVERR ? ERR_DERR : ERR_NDERR;
+        amo = describe(opcodes[index], AMO_ADD, opcodes[index] == REQ_ATOMIC_COMPARE ? 2 : 3,
+                       8 * kind, edge_value(5, 8));
+
+        // Read error: aborted, memory not written
+        line = fresh_line(0);
+        env.mems[0].read_error[line] = kinds[kind];
+        env.model.read_error[line]   = kinds[kind];
+        handle = env.ios[index].queue_atomic(amo, line);
+        env.wait_io_done(handle);
+        if (handle.err != expected) begin
+          mhn_log::error($sformatf(
+                         "%s with a read %s ended with %s",
+                         mhn_amo_ref::str(
+                             amo
+                         ),
+                         expected.name(),
+                         handle.err.name()
+                         ));
+        end
+        if (env.mems[0].writes_of(line) != 0) begin
+          mhn_log::error($sformatf("%s wrote memory after a read error", mhn_amo_ref::str(amo)));
+        end
+        expect_state(line, "INV");
+
+        // Write error: in the final response
+        line = fresh_line(1);
+        env.mems[1].write_error[line] = kinds[kind];
+        handle = env.ios[4 + index].queue_atomic(amo, line);
+        env.wait_io_done(handle);
+        if (handle.err != expected) begin
+          mhn_log::error($sformatf(
+                         "%s with a write %s ended with %s",
+                         mhn_amo_ref::str(
+                             amo
+                         ),
+                         expected.name(),
+                         handle.err.name()
+                         ));
+        end
+      end
+    end
+    checkpoint();
+    env.finish($sformatf("%0d atomics with memory errors", env.model.atomics_checked));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Register map: reset values, access kinds and strobes through APB
+// ----------------------------------------------------------------------------
+
+typedef struct {
+  bit [11:0] offset;
+  string     name;
+  bit [31:0] reset;
+  bit [31:0] writable;
+} reg_desc_t;
+
+class test_reg_map extends mhn_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  function void describe_map(int slice, ref reg_desc_t map[$]);
+    bit [31:0] straps;
+    straps = {17'h0, 7'(HOME_NODE_BASE + slice), 3'h0, 5'(slice)};
+    map = '{
+        '{REG_ID, "ID", ID_VALUE, 32'h0},
+        '{REG_STRAPS, "STRAPS", straps, 32'h0},
+        '{REG_CTRL, "CTRL", 32'h1, 32'h1},
+        '{REG_STATUS, "STATUS", 32'h1, 32'h0},
+        '{REG_IRQ_STATUS, "IRQ_STATUS", 32'h0, 32'h0},
+        '{REG_IRQ_ENABLE, "IRQ_ENABLE", 32'h0, 32'h3f},
+        '{REG_OFFLINE_LO, "OFFLINE_LO", 32'h0, 32'hffff_ffff},
+        '{REG_OFFLINE_HI, "OFFLINE_HI", 32'h0, 32'hffff_ffff},
+        '{REG_PURGE_TARGET, "PURGE_TARGET", 32'h0, 32'h3f},
+        '{REG_REQERR_SEEN, "REQERR_SEEN", 32'h0, 32'h0},
+        '{REG_REQERR_INFO, "REQERR_INFO", 32'h0, 32'h0},
+        '{REG_REQERR_ADDR_LO, "REQERR_ADDR_LO", 32'h0, 32'h0},
+        '{REG_REQERR_ADDR_HI, "REQERR_ADDR_HI", 32'h0, 32'h0},
+        '{REG_UNEXP_INFO, "UNEXP_INFO", 32'h0, 32'h0},
+        '{REG_UNEXP_COUNT, "UNEXP_COUNT", 32'h0, 32'h0},
+        '{REG_WERR_ADDR_LO, "WERR_ADDR_LO", 32'h0, 32'h0},
+        '{REG_WERR_ADDR_HI, "WERR_ADDR_HI", 32'h0, 32'h0},
+        '{REG_ECC_LOG, "ECC_LOG", 32'h0, 32'h0},
+        '{REG_RETIRE_FREE, "RETIRE_FREE", 32'h0, 32'h0},
+        '{REG_CNT_REQ, "CNT_REQ", 32'h0, 32'h0},
+        '{REG_CNT_RETRY, "CNT_RETRY", 32'h0, 32'h0},
+        '{REG_CNT_BINV_OVF, "CNT_BINV_OVF", 32'h0, 32'h0},
+        '{REG_CNT_BINV_OTHER, "CNT_BINV_OTHER", 32'h0, 32'h0},
+        '{REG_CNT_VIC_HIT, "CNT_VIC_HIT", 32'h0, 32'h0},
+        '{REG_TRK_HWM, "TRK_HWM", 32'h0, 32'h0}
+    };
+    for (int entry = 0; entry < 8; entry++) begin
+      map.push_back('{REG_RETIRE0 + 12'(4 * entry), $sformatf("RETIRE%0d", entry), 32'h0, 32'h0});
+    end
+  endfunction
+
+  task run();
+    reg_desc_t map     [$];
+    bit [11:0] unmapped[5] = '{12'h024, 12'h058, 12'h078, 12'h0a0, 12'hffc};
+    bit [31:0] value;
+    bit        slverr;
+    int        checks;
+
+    // First cycle after reset: the ID reads with no wait state
+    env.reset();
+    @(negedge env.vifs[0].clk);
+    read_reg(0, REG_ID, value);
+    if (value != ID_VALUE) mhn_log::error($sformatf("ID in the first access reads %08h", value));
+    env.wait_scrub();
+
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      describe_map(slice, map);
+
+      // Reset values, then writes of all ones with every strobe
+      foreach (map[index]) begin
+        expect_reg(slice, map[index].offset, '1, map[index].reset,
+                   {map[index].name, " at reset"});
+        checks++;
+      end
+      foreach (map[index]) begin
+        bit [31:0] expected;
+        if (map[index].offset inside {REG_IRQ_STATUS, REG_REQERR_SEEN, REG_CTRL}) continue;
+        write_reg(slice, map[index].offset, '1);
+        expected = map[index].writable != 0 ? map[index].writable : map[index].reset;
+        // A write clears the counters, UNEXP_COUNT and TRK_HWM
+        if (map[index].offset inside {[REG_CNT_REQ:REG_CNT_VIC_HIT], REG_UNEXP_COUNT}) expected = 0;
+        if (map[index].offset == REG_TRK_HWM) continue;
+        expect_reg(slice, map[index].offset, '1, expected, {map[index].name, " after a write"});
+        if (map[index].writable != 0) write_reg(slice, map[index].offset, map[index].reset);
+        checks++;
+      end
+
+      // Byte strobes of a RW register
+      for (int lane = 0; lane < 4; lane++) begin
+        strobed_write(slice, REG_OFFLINE_LO, 32'hffff_ffff, 4'(1 << lane));
+        expect_reg(slice, REG_OFFLINE_LO, '1, 32'hff << (8 * lane), "OFFLINE_LO after one lane");
+        write_reg(slice, REG_OFFLINE_LO, 0);
+        checks++;
+      end
+
+      // PURGE_START reads 0 and VIC_EN holds
+      write_reg(slice, REG_CTRL, 32'h0);
+      expect_reg(slice, REG_CTRL, '1, 32'h0, "CTRL with VIC_EN cleared");
+      write_reg(slice, REG_CTRL, 32'h1);
+      expect_reg(slice, REG_CTRL, '1, 32'h1, "CTRL with VIC_EN set");
+
+      // Unmapped offsets read 0
+      foreach (unmapped[index]) begin
+        bit [11:0] offset;
+        offset = unmapped[index];
+        write_reg(slice, offset, '1);
+        env.apbs[slice].transfer(1'b0, offset, '0, value, slverr);
+        if (value != 0 || slverr) begin
+          mhn_log::error($sformatf("slice %0d unmapped %03h reads %08h", slice, offset, value));
+        end
+        checks++;
+      end
+    end
+
+    // TRK_HWM follows a request and clears on a write
+    begin
+      mhn_core_req handle;
+      line_addr_t  line;
+      line = fresh_line(0);
+      request(3, REQ_READ_UNIQUE, line, handle);
+      env.wait_quiet();
+      expect_reg(0, REG_TRK_HWM, 32'h7f, 32'h1, "TRK_HWM after one request");
+      expect_reg(0, REG_CNT_REQ, '1, 32'h1, "CNT_REQ after one request");
+      write_reg(0, REG_TRK_HWM, 0);
+      expect_reg(0, REG_TRK_HWM, 32'h7f, 32'h0, "TRK_HWM after a write");
+    end
+    env.finish($sformatf("%0d register checks", checks));
+  endtask
+
+  task strobed_write(int slice, bit [11:0] addr, bit [31:0] data, bit [3:0] strobe);
+    virtual mhn_port_if vif;
+    vif = env.apbs[slice].vif;
+    @(negedge vif.clk);
+    vif.psel    = 1'b1;
+    vif.penable = 1'b0;
+    vif.pwrite  = 1'b1;
+    vif.paddr   = addr;
+    vif.pwdata  = data;
+    vif.pstrb   = strobe;
+    @(negedge vif.clk);
+    vif.penable = 1'b1;
+    do @(posedge vif.clk); while (!vif.pready);
+    @(negedge vif.clk);
+    env.apbs[slice].idle();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Purge start refused before the scrub and while busy, busy and done
+// ----------------------------------------------------------------------------
+
+class test_purge_regs extends mhn_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    bit [31:0]   status;
+    int unsigned start;
+
+    // A start in the scrub is refused and logged
+    env.reset();
+    @(negedge env.vifs[0].clk);
+    write_reg(0, REG_PURGE_TARGET, 32'd5);
+    write_reg(0, REG_CTRL, 32'h3);
+    expect_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_PURGE_REFUSED), 32'(1 << IRQ_PURGE_REFUSED),
+               "PURGE_REFUSED after a start in the scrub");
+    expect_reg(0, REG_STATUS, 32'h6, 32'h0, "STATUS after a refused start");
+    env.wait_scrub();
+    expect_reg(0, REG_STATUS, 32'h7, 32'h1, "STATUS after the scrub");
+    write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_PURGE_REFUSED));
+
+    // An accepted start, then a start while busy
+    write_reg(0, REG_CTRL, 32'h3);
+    expect_reg(0, REG_STATUS, 32'h6, 32'h2, "STATUS after a start");
+    write_reg(0, REG_PURGE_TARGET, 32'd9);
+    write_reg(0, REG_CTRL, 32'h3);
+    expect_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_PURGE_REFUSED), 32'(1 << IRQ_PURGE_REFUSED),
+               "PURGE_REFUSED after a start while busy");
+    start = mhn_log::cycle;
+    do begin
+      read_reg(0, REG_STATUS, status);
+      if (mhn_log::cycle - start > 40000) mhn_log::fatal("purge still busy after 40000 cycles");
+    end while (status[1]);
+    if (!status[2]) mhn_log::error($sformatf("STATUS %08h after the purge: PURGE_DONE clear", status));
+    expect_reg(0, REG_PURGE_TARGET, 32'h3f, 32'd9, "PURGE_TARGET written during the purge");
+    env.finish($sformatf("purge of %0d sets in %0d cycles", NUM_SETS, mhn_log::cycle - start));
+  endtask
+endclass
