@@ -57,6 +57,8 @@ lint:
 	  slang -Werror --quiet $$dash $(filter-out %.vlt,$(LINT_SOURCES)) $(SLANG_TOP) \
 	    || status=1; \
 	done; \
+	echo "lint: generated register files"; \
+	python3 scripts/gen_regs.py --check || status=1; \
 	if [ $$status -ne 0 ]; then echo "lint: FAIL"; exit 1; fi; \
 	echo "lint: PASS"
 

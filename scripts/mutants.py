@@ -244,7 +244,7 @@ def prepare_copy(folder, row=None):
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
-    for tree in ("rtl", "dv"):
+    for tree in ("rtl", "dv", "sw"):
         shutil.copytree(tree, folder / tree)
     if row is None:
         return None
