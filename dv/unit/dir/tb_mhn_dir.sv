@@ -1234,6 +1234,8 @@ module tb_mhn_dir;
         end else begin
           drop_lock(trk);
           trk_state[trk] = TrkIdle;
+          // A line found and left INV frees its way or entry, which is a wake event too
+          if (result.hit) wake_parked();
         end
       end
       DIR_RES_PARK: begin
@@ -2285,9 +2287,8 @@ module tb_mhn_dir;
 
   // Layout build only. One valid entry is left that is neither locked nor
   // draining. A miss parks because the lookup behind it is for that entry's
-  // line, and that lookup then frees the entry. The testbench trackers wake
-  // only on the events that the specification names (a lock drop or a
-  // CLEARED), none comes, and the cycle watchdog ends the run.
+  // line, and that lookup then frees the entry. That DONE is the wake event
+  // that lets the parked miss repeat its lookup.
   task automatic test_wake_pnr();
     int    set_a;
     int    set_b;
