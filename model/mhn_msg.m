@@ -14,6 +14,7 @@ const
   TRACKER_COUNT : 2;
   NET_SIZE      : 8;   -- messages in flight, all channels together
   REQUEST_LIMIT : 3;   -- requests outstanding across all requesters
+  ACK_COUNT     : 1;   -- CompAck table entries
 
   -- request mix of this configuration
   CORE_UPGRADES : true;   -- CleanUnique and MakeUnique
@@ -22,6 +23,7 @@ const
   IO_REQUESTS   : true;
   VICTIM_TOGGLE : true;   -- software may clear and set the victim enable bit
   VICTIM_RESET  : true;   -- victim enable value after reset
+  ACK_TABLE     : true;   -- reads hand over to the CompAck table
 
 type
   Core      : 0 .. CORE_COUNT - 1;
@@ -30,6 +32,8 @@ type
   Line      : 0 .. LINE_COUNT - 1;
   Tracker   : 0 .. TRACKER_COUNT - 1;
   TrackerOr : 0 .. TRACKER_COUNT;        -- TRACKER_COUNT means none
+  AckIndex  : 0 .. ACK_COUNT - 1;
+  AckOr     : 0 .. ACK_COUNT;            -- ACK_COUNT means none
   Group     : 0 .. 1;                    -- coarse groups {0, 1} and {2}
   NetIndex  : 0 .. NET_SIZE - 1;
   NetCount  : 0 .. NET_SIZE;
@@ -70,6 +74,8 @@ type
     opcode   : Opcode;
     slot     : Slot;
     tracker  : Tracker;     -- DBID, or snoop transaction of a tracker
+    toAck    : boolean;     -- DBID names CompAck entry ackEntry instead
+    ackEntry : AckIndex;
     fromBinv : boolean;     -- snoop transaction of the back-invalidation slot
     credit   : boolean;
     forward  : Core;        -- requester of a forwarding snoop
@@ -145,7 +151,7 @@ type
     TrkFree, TrkChained, TrkLookup, TrkWaitBinv, TrkParked, TrkParkedBinv, TrkActive
   };
 
-  Predecessor : enum { PredNone, PredTracker, PredBinv };
+  Predecessor : enum { PredNone, PredTracker, PredAck, PredBinv };
 
   TrackerState : record
     phase        : TrackerPhase;
@@ -155,8 +161,11 @@ type
     line         : Line;
     predKind     : Predecessor;
     predTracker  : Tracker;
+    predAck      : AckIndex;
+    woken        : boolean;     -- a wake event came while parked
     location     : Location;
     snoopKind    : MsgType;
+    forwarded    : boolean;     -- a forwarding snoop carried the tracker index
     snoopWait    : array [Core] of boolean;
     memoryData   : boolean;     -- CompData from memory due after the snoops
     grant        : CacheState;
@@ -165,6 +174,13 @@ type
     dataWait     : boolean;
     baseKnown    : boolean;     -- partial or atomic base line came from the owner
     baseFresh    : boolean;
+  end;
+
+  AckEntry : record
+    busy      : boolean;
+    line      : Line;
+    requester : Core;
+    location  : Location;
   end;
 
   BinvState : record
@@ -184,6 +200,7 @@ var
   credits      : array [Requester] of Count;
 
   tracker      : array [Tracker] of TrackerState;
+  ack          : array [AckIndex] of AckEntry;
   owed         : array [Requester] of Count;
   reservedTrk  : 0 .. TRACKER_COUNT;
   grantPointer : Requester;
@@ -247,6 +264,8 @@ begin
   if a.source != b.source then return a.source < b.source; end;
   if a.line != b.line then return a.line < b.line; end;
   if a.tracker != b.tracker then return a.tracker < b.tracker; end;
+  if a.toAck != b.toAck then return b.toAck; end;
+  if a.ackEntry != b.ackEntry then return a.ackEntry < b.ackEntry; end;
   if a.slot != b.slot then return b.slot = SlotEviction; end;
   if a.opcode != b.opcode then return OpcodeOrder(a.opcode) < OpcodeOrder(b.opcode); end;
   if a.fromBinv != b.fromBinv then return b.fromBinv; end;
@@ -395,15 +414,35 @@ begin
   return false;
 end;
 
--- A line held by a tracker is never chained behind the back-invalidation slot.
-function TrackerHoldsLine(l: Line): boolean;
+-- A line held by a tracker or CompAck entry is never chained behind the
+-- back-invalidation slot.
+function LineHeld(l: Line): boolean;
 begin
-  return exists t: Tracker do tracker[t].phase != TrkFree & tracker[t].line = l end;
+  return exists t: Tracker do tracker[t].phase != TrkFree & tracker[t].line = l end
+         | exists a: AckIndex do ack[a].busy & ack[a].line = l end;
 end;
 
 function JoinBinvChain(l: Line): boolean;
 begin
-  return !TrackerHoldsLine(l);
+  return !LineHeld(l);
+end;
+
+-- A CompAck entry keeps the line's chain position until CompAck.
+function EntryKeepsChain(): boolean;
+begin
+  return true;
+end;
+
+-- A CompAck entry keeps the way or victim-entry lock of its tracker.
+function EntryKeepsLock(): boolean;
+begin
+  return true;
+end;
+
+-- The lock drop of a freed CompAck entry wakes parked trackers.
+function AckDropWakes(): boolean;
+begin
+  return true;
 end;
 
 -- No other request for a line until its Evict or WriteBackFull has completed.
@@ -442,8 +481,9 @@ end;
 function Locked(loc: Location; self: TrackerOr): boolean;
 begin
   return exists t: Tracker do
-    t != self & tracker[t].phase = TrkActive & tracker[t].location = loc
-  end;
+           t != self & tracker[t].phase = TrkActive & tracker[t].location = loc
+         end
+         | exists a: AckIndex do ack[a].busy & ack[a].location = loc end;
 end;
 
 function WayFreeFor(t: Tracker): boolean;
@@ -472,23 +512,50 @@ begin
   tracker[t].phase := TrkFree;
 end;
 
-procedure SendToRequester(t: Tracker; kind: MsgType);
+procedure WakeParked();
+begin
+  for t: Tracker do
+    if tracker[t].phase = TrkParked then
+      tracker[t].woken := true;
+    end;
+  end;
+end;
+
+function FreeAckEntry(): AckOr;
+begin
+  for a: AckIndex do
+    if !ack[a].busy then return a; end;
+  end;
+  return ACK_COUNT;
+end;
+
+-- Set the DBID of a response, a CompAck entry when a is one.
+procedure SetDbid(var m: Message; t: Tracker; a: AckOr);
+begin
+  m.tracker := t;
+  if a != ACK_COUNT then
+    m.toAck := true;
+    m.ackEntry := a;
+  end;
+end;
+
+procedure SendToRequester(t: Tracker; kind: MsgType; a: AckOr);
 var
   m : Message;
 begin
   m := NewMessage(kind, HOME_NODE, tracker[t].requester, tracker[t].line);
   m.slot := tracker[t].slot;
-  m.tracker := t;
+  SetDbid(m, t, a);
   Send(m);
 end;
 
-procedure SendMemoryData(t: Tracker);
+procedure SendMemoryData(t: Tracker; a: AckOr);
 var
   m : Message;
 begin
   m := NewMessage(CompData, HOME_NODE, tracker[t].requester, tracker[t].line);
   m.slot := tracker[t].slot;
-  m.tracker := t;
+  SetDbid(m, t, a);
   m.state := tracker[t].grant;
   m.fresh := memoryFresh[tracker[t].line];
   if tracker[t].opcode = ReadOnce then
@@ -521,6 +588,11 @@ begin
   end;
 end;
 
+function SnoopsIn(t: Tracker): boolean;
+begin
+  return !exists c: Core do tracker[t].snoopWait[c] end;
+end;
+
 procedure CompleteTracker(t: Tracker);
 begin
   for s: Tracker do
@@ -530,17 +602,79 @@ begin
       undefine tracker[s].predTracker;
     end;
   end;
+  if tracker[t].location != LocNone then
+    WakeParked();
+  end;
   ClearTracker(t);
   GrantCredit();
 end;
 
-function SnoopsIn(t: Tracker): boolean;
+-- =============================================================================
+-- CompAck table
+-- =============================================================================
+
+function IsRead(op: Opcode): boolean;
 begin
-  return !exists c: Core do tracker[t].snoopWait[c] end;
+  return op = ReadShared | op = ReadUnique | op = CleanUnique | op = MakeUnique;
+end;
+
+-- Entry for the response about to be sent, if it is the last thing the
+-- tracker owes apart from CompAck. Forwarded reads keep the tracker index.
+function AckCandidate(t: Tracker): AckOr;
+begin
+  if ACK_TABLE & IsRead(tracker[t].opcode) & !tracker[t].forwarded
+     & SnoopsIn(t) & !tracker[t].dataWait & tracker[t].ackWait
+     & tracker[t].memoryData != tracker[t].completion then
+    return FreeAckEntry();
+  end;
+  return ACK_COUNT;
+end;
+
+-- The line, lock and chain position move to the entry, and the tracker frees.
+procedure HandOver(t: Tracker; a: AckIndex);
+begin
+  ack[a].busy := true;
+  ack[a].line := tracker[t].line;
+  ack[a].requester := tracker[t].requester;
+  if EntryKeepsLock() then
+    ack[a].location := tracker[t].location;
+  else
+    ack[a].location := LocNone;
+  end;
+  for s: Tracker do
+    if tracker[s].phase = TrkChained & tracker[s].predKind = PredTracker & tracker[s].predTracker = t then
+      undefine tracker[s].predTracker;
+      if EntryKeepsChain() then
+        tracker[s].predKind := PredAck;
+        tracker[s].predAck := a;
+      else
+        tracker[s].phase := TrkLookup;
+        tracker[s].predKind := PredNone;
+      end;
+    end;
+  end;
+  ClearTracker(t);
+  GrantCredit();
+end;
+
+procedure ReleaseAckEntry(a: AckIndex);
+begin
+  for s: Tracker do
+    if tracker[s].phase = TrkChained & tracker[s].predKind = PredAck & tracker[s].predAck = a then
+      tracker[s].phase := TrkLookup;
+      tracker[s].predKind := PredNone;
+      undefine tracker[s].predAck;
+    end;
+  end;
+  if AckDropWakes() & ack[a].location != LocNone then
+    WakeParked();
+  end;
+  undefine ack[a];
+  ack[a].busy := false;
 end;
 
 -- Write completion of an I/O write or an atomic, once operand and snoops are in.
-procedure CommitWrite(t: Tracker);
+procedure CommitWrite(t: Tracker; a: AckOr);
 var
   l    : Line;
   base : boolean;
@@ -556,11 +690,11 @@ begin
     case WriteUniqueFull:
       StaleOthers(l);
       memoryFresh[l] := true;
-      SendToRequester(t, Comp);
+      SendToRequester(t, Comp, ACK_COUNT);
     case WriteUniquePtl:
       StaleOthers(l);
       memoryFresh[l] := base;
-      SendToRequester(t, Comp);
+      SendToRequester(t, Comp, ACK_COUNT);
     case AtomicLoad:
       assert base "atomic operated on a stale line";
       m := NewMessage(CompData, HOME_NODE, tracker[t].requester, l);
@@ -572,22 +706,28 @@ begin
       memoryFresh[l] := true;
       Send(m);
   else
-    SendToRequester(t, Comp);
+    SendToRequester(t, Comp, a);
   end;
 end;
 
 procedure Progress(t: Tracker);
 var
   done : boolean;
+  a    : AckOr;
 begin
+  a := AckCandidate(t);
   if tracker[t].memoryData & SnoopsIn(t) then
-    SendMemoryData(t);
+    SendMemoryData(t, a);
     tracker[t].memoryData := false;
   end;
   if tracker[t].completion & !tracker[t].dataWait
      & (SnoopsIn(t) | EarlyWriteCompletion(tracker[t].opcode)) then
-    CommitWrite(t);
+    CommitWrite(t, a);
     tracker[t].completion := false;
+  end;
+  if a != ACK_COUNT then
+    HandOver(t, a);
+    return;
   end;
   done := !tracker[t].memoryData & !tracker[t].completion & !tracker[t].ackWait
           & !tracker[t].dataWait
@@ -625,6 +765,9 @@ var
   m : Message;
 begin
   tracker[t].snoopKind := kind;
+  if kind = SnpSharedFwd | kind = SnpUniqueFwd then
+    tracker[t].forwarded := true;
+  end;
   for c: Core do
     tracker[t].snoopWait[c] := targets[c];
     if targets[c] then
@@ -657,6 +800,7 @@ begin
   tracker[t].ackWait := false;
   tracker[t].dataWait := false;
   tracker[t].baseKnown := false;
+  tracker[t].forwarded := false;
 
   switch op
     case ReadShared:
@@ -697,11 +841,11 @@ begin
       Snoop(t, SnpInvalidate, targets);
 
     case Evict:
-      SendToRequester(t, Comp);
+      SendToRequester(t, Comp, ACK_COUNT);
 
     case WriteBackFull:
       tracker[t].dataWait := true;
-      SendToRequester(t, CompDBIDResp);
+      SendToRequester(t, CompDBIDResp, ACK_COUNT);
 
     case ReadOnce:
       tracker[t].grant := CacheI;
@@ -714,7 +858,7 @@ begin
     case WriteUniqueFull, WriteUniquePtl, AtomicLoad:
       tracker[t].dataWait := true;
       tracker[t].completion := true;
-      SendToRequester(t, DBIDResp);
+      SendToRequester(t, DBIDResp, ACK_COUNT);
       if e.format = FmtEx & op != WriteUniqueFull then
         targets[e.pointer] := true;
         Snoop(t, SnpUnique, targets);
@@ -780,8 +924,7 @@ begin
   way.reserved := TRACKER_COUNT;
 end;
 
--- With apply false only the outcome is computed, and nothing changes.
-procedure Placement(t: Tracker; hitWay: boolean; hitVictim: boolean; n: Entry; apply: boolean;
+procedure Placement(t: Tracker; hitWay: boolean; hitVictim: boolean; n: Entry;
                     var outcome: Outcome);
 var
   l : Line;
@@ -790,115 +933,99 @@ begin
   outcome := Placed;
 
   if n.format = FmtInv then
-    if apply then
-      if hitWay then
-        FreeWay();
-        Refill(t);
-      elsif hitVictim then
-        FreeVictim();
-      end;
-      tracker[t].location := LocNone;
+    if hitWay then
+      FreeWay();
+      Refill(t);
+    elsif hitVictim then
+      FreeVictim();
     end;
+    tracker[t].location := LocNone;
     return;
   end;
 
   if hitWay then
-    if apply then
-      way.entry := n;
-      tracker[t].location := LocWay;
-    end;
+    way.entry := n;
+    tracker[t].location := LocWay;
     return;
   end;
 
   if hitVictim then
-    if apply then
-      if WayFreeFor(t) then
-        way.entry := n;
-        way.line := l;
-        way.reserved := TRACKER_COUNT;
-        FreeVictim();
-        tracker[t].location := LocWay;
-      elsif WayEligible(t) then
-        -- promotion swaps the way's entry into this victim slot
-        victim.entry := way.entry;
-        victim.line := way.line;
-        way.entry := n;
-        way.line := l;
-        tracker[t].location := LocWay;
-      else
-        victim.entry := n;
-        tracker[t].location := LocVictim;
-      end;
+    if WayFreeFor(t) then
+      way.entry := n;
+      way.line := l;
+      way.reserved := TRACKER_COUNT;
+      FreeVictim();
+      tracker[t].location := LocWay;
+    elsif WayEligible(t) then
+      -- promotion swaps the way's entry into this victim slot
+      victim.entry := way.entry;
+      victim.line := way.line;
+      way.entry := n;
+      way.line := l;
+      tracker[t].location := LocWay;
+    else
+      victim.entry := n;
+      tracker[t].location := LocVictim;
     end;
     return;
   end;
 
   -- miss with a valid new state
   if WayFreeFor(t) then
-    if apply then
-      way.entry := n;
-      way.line := l;
-      way.reserved := TRACKER_COUNT;
-      tracker[t].location := LocWay;
-    end;
+    way.entry := n;
+    way.line := l;
+    way.reserved := TRACKER_COUNT;
+    tracker[t].location := LocWay;
     return;
   end;
 
   if WayEligible(t) then
     if victimEnable & VictimFreeFor(t) then
-      if apply then
-        victim.state := VicValid;
-        victim.entry := way.entry;
-        victim.line := way.line;
-        victim.reserved := TRACKER_COUNT;
-        way.entry := n;
-        way.line := l;
-        tracker[t].location := LocWay;
-      end;
+      victim.state := VicValid;
+      victim.entry := way.entry;
+      victim.line := way.line;
+      victim.reserved := TRACKER_COUNT;
+      way.entry := n;
+      way.line := l;
+      tracker[t].location := LocWay;
       return;
     end;
     if !binv.active & victimEnable & VictimEligible(t) then
       outcome := StartsBinv;
-      if apply then
-        victim.state := VicDraining;
-        StartBinv(victim.line, LocVictim, victim.entry, t);
-      end;
+      victim.state := VicDraining;
+      StartBinv(victim.line, LocVictim, victim.entry, t);
       return;
     end;
     if !binv.active & !victimEnable then
       outcome := StartsBinv;
-      if apply then
-        way.pinned := true;
-        StartBinv(way.line, LocWay, way.entry, t);
-      end;
+      way.pinned := true;
+      StartBinv(way.line, LocWay, way.entry, t);
       return;
     end;
     outcome := Parks;
-    if apply then tracker[t].phase := TrkParked; end;
+    tracker[t].phase := TrkParked;
+    tracker[t].woken := false;
     return;
   end;
 
   -- no eligible way
   if victimEnable & VictimFreeFor(t) then
-    if apply then
-      victim.state := VicValid;
-      victim.entry := n;
-      victim.line := l;
-      victim.reserved := TRACKER_COUNT;
-      tracker[t].location := LocVictim;
-    end;
+    victim.state := VicValid;
+    victim.entry := n;
+    victim.line := l;
+    victim.reserved := TRACKER_COUNT;
+    tracker[t].location := LocVictim;
     return;
   end;
   if !binv.active & victimEnable & VictimEligible(t) then
     outcome := StartsBinv;
-    if apply then
-      victim.state := VicDraining;
-      StartBinv(victim.line, LocVictim, victim.entry, t);
-    end;
+    victim.state := VicDraining;
+    StartBinv(victim.line, LocVictim, victim.entry, t);
     return;
   end;
   outcome := Parks;
-  if apply then tracker[t].phase := TrkParked; end;
+  tracker[t].phase := TrkParked;
+  tracker[t].woken := false;
 end;
 
 function HitWay(l: Line): boolean;
@@ -923,19 +1050,6 @@ begin
   return InvalidEntry();
 end;
 
--- A parked tracker replays only when its lookup would no longer park unchanged.
-function CanProceed(t: Tracker): boolean;
-var
-  l       : Line;
-  outcome : Outcome;
-begin
-  l := tracker[t].line;
-  if HitPinned(l) then return false; end;
-  Placement(t, HitWay(l), HitVictim(l),
-            NewEntry(tracker[t].opcode, OldEntry(l), tracker[t].requester), false, outcome);
-  return outcome != Parks;
-end;
-
 procedure Lookup(t: Tracker);
 var
   l       : Line;
@@ -951,11 +1065,15 @@ begin
   assert !(hw & hv) "line held in both directories";
   if HitPinned(l) then
     tracker[t].phase := TrkWaitBinv;
+    undefine tracker[t].woken;
     return;
   end;
   e := OldEntry(l);
   n := NewEntry(tracker[t].opcode, e, tracker[t].requester);
-  Placement(t, hw, hv, n, true, outcome);
+  Placement(t, hw, hv, n, outcome);
+  if outcome != Parks then
+    undefine tracker[t].woken;
+  end;
   if outcome = Placed then
     if victim.reserved = t then victim.reserved := TRACKER_COUNT; end;
     if way.reserved = t then way.reserved := TRACKER_COUNT; end;
@@ -990,6 +1108,7 @@ begin
   end;
   undefine binv;
   binv.active := false;
+  WakeParked();
 end;
 
 -- =============================================================================
@@ -1001,6 +1120,7 @@ var
   free     : 0 .. TRACKER_COUNT;
   chosen   : TrackerOr;
   tail     : TrackerOr;
+  tailAck  : AckOr;
   behind   : boolean;
   r        : Requester;
   reply    : Message;
@@ -1028,12 +1148,22 @@ begin
 
   -- tail of the line chain in arrival order
   tail := TRACKER_COUNT;
+  tailAck := ACK_COUNT;
   for t: Tracker do
     if tracker[t].phase != TrkFree & tracker[t].line = m.line then
       if !exists s: Tracker do
            tracker[s].phase = TrkChained & tracker[s].predKind = PredTracker & tracker[s].predTracker = t
          end then
         tail := t;
+      end;
+    end;
+  end;
+  for a: AckIndex do
+    if EntryKeepsChain() & ack[a].busy & ack[a].line = m.line then
+      if !exists s: Tracker do
+           tracker[s].phase = TrkChained & tracker[s].predKind = PredAck & tracker[s].predAck = a
+         end then
+        tailAck := a;
       end;
     end;
   end;
@@ -1054,6 +1184,10 @@ begin
     tracker[chosen].phase := TrkChained;
     tracker[chosen].predKind := PredTracker;
     tracker[chosen].predTracker := tail;
+  elsif tailAck != ACK_COUNT then
+    tracker[chosen].phase := TrkChained;
+    tracker[chosen].predKind := PredAck;
+    tracker[chosen].predAck := tailAck;
   else
     tracker[chosen].phase := TrkLookup;
     tracker[chosen].predKind := PredNone;
@@ -1135,7 +1269,16 @@ end;
 procedure HomeData(m: Message);
 var
   t : Tracker;
+  a : AckIndex;
 begin
+  if m.toAck then
+    a := m.ackEntry;
+    if m.kind != CompAck | !ack[a].busy | ack[a].line != m.line | ack[a].requester != m.source then
+      error "message to a free CompAck entry";
+    end;
+    ReleaseAckEntry(a);
+    return;
+  end;
   t := m.tracker;
   if tracker[t].phase != TrkActive | tracker[t].line != m.line | tracker[t].requester != m.source then
     error "message to a reused tracker";
@@ -1287,6 +1430,8 @@ var
 begin
   a := NewMessage(CompAck, c, HOME_NODE, m.line);
   a.tracker := m.tracker;
+  a.toAck := m.toAck;
+  a.ackEntry := m.ackEntry;
   Send(a);
 end;
 
@@ -1597,7 +1742,7 @@ ruleset t: Tracker do
   end;
 
   rule "replay parked lookup"
-    tracker[t].phase = TrkParked & CanProceed(t)
+    tracker[t].phase = TrkParked & tracker[t].woken
   ==>
   begin
     Lookup(t);
@@ -1636,6 +1781,10 @@ begin
   for t: Tracker do
     ClearTracker(t);
   end;
+  for a: AckIndex do
+    undefine ack[a];
+    ack[a].busy := false;
+  end;
   reservedTrk := 0;
   grantPointer := 0;
   FreeWay();
@@ -1651,6 +1800,21 @@ end;
 -- =============================================================================
 -- Invariants
 -- =============================================================================
+
+function OperationsOn(l: Line): 0 .. TRACKER_COUNT + ACK_COUNT + 1;
+var
+  n : 0 .. TRACKER_COUNT + ACK_COUNT + 1;
+begin
+  n := 0;
+  for t: Tracker do
+    if tracker[t].phase = TrkActive & tracker[t].line = l then n := n + 1; end;
+  end;
+  for a: AckIndex do
+    if ack[a].busy & ack[a].line = l then n := n + 1; end;
+  end;
+  if binv.active & binv.line = l then n := n + 1; end;
+  return n;
+end;
 
 invariant "exclusive ownership"
   forall l: Line do
@@ -1681,6 +1845,10 @@ invariant "the last write is never lost"
             & net[i].mark = WbDirty
             | net[i].kind = CompData & net[i].state = CacheM)
        end)
+    | (exists i: NetIndex do
+         i < netCount & net[i].line = l & net[i].kind = Comp & net[i].target < CORE_COUNT
+         & net[i].slot = SlotRequest & cache[net[i].target][l].request.opcode = MakeUnique
+       end)
     | (exists t: Tracker do
          tracker[t].phase = TrkActive & tracker[t].line = l
          & (tracker[t].opcode = MakeUnique | tracker[t].opcode = WriteUniqueFull
@@ -1704,22 +1872,35 @@ invariant "directory superset"
 invariant "one directory per line"
   forall l: Line do !(HitWay(l) & HitVictim(l)) end;
 
-invariant "tracker locations hold their lines"
+invariant "lock locations hold their lines"
   forall t: Tracker do
     tracker[t].phase = TrkActive
     -> (tracker[t].location = LocWay -> HitWay(tracker[t].line))
        & (tracker[t].location = LocVictim -> HitVictim(tracker[t].line))
-  end;
+  end
+  & forall a: AckIndex do
+      ack[a].busy
+      -> (ack[a].location = LocWay -> HitWay(ack[a].line))
+         & (ack[a].location = LocVictim -> HitVictim(ack[a].line))
+    end;
 
 invariant "one operation per line"
   forall l: Line do
-    forall a: Tracker do
-      tracker[a].phase = TrkActive & tracker[a].line = l
-      -> !(binv.active & binv.line = l)
-         & forall b: Tracker do
-             b = a | !(tracker[b].phase = TrkActive & tracker[b].line = l)
-           end
-    end
+    OperationsOn(l) <= 1
+  end;
+
+-- Something that will raise a wake event exists for every parked tracker.
+invariant "parked trackers are woken"
+  forall t: Tracker do
+    tracker[t].phase = TrkParked & !tracker[t].woken
+    -> binv.active
+       | exists u: Tracker do
+           u != t
+           & (tracker[u].phase = TrkActive & tracker[u].location != LocNone
+              | tracker[u].phase = TrkLookup
+              | tracker[u].phase = TrkParked & tracker[u].woken)
+         end
+       | exists a: AckIndex do ack[a].busy & ack[a].location != LocNone end
   end;
 
 invariant "reserved trackers are free"
@@ -1735,4 +1916,5 @@ invariant "requester waits for its own eviction"
 
 liveness "every request completes"
   netCount = 0 & Outstanding() = 0 & !binv.active
-  & forall t: Tracker do tracker[t].phase = TrkFree end;
+  & forall t: Tracker do tracker[t].phase = TrkFree end
+  & forall a: AckIndex do !ack[a].busy end;

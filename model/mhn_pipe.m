@@ -9,7 +9,10 @@
 const
   SET_COUNT  : 2;     -- one way per set
   LINE_COUNT : 4;     -- lines 0 and 1 in set 0, lines 2 and 3 in set 1
-  OP_COUNT   : 3;     -- operations in flight, a back-invalidation clear included
+  LOOKUP_COUNT : 2;   -- lookups in flight or parked
+  OP_COUNT   : LOOKUP_COUNT + 1;   -- the last one is the back-invalidation clear
+  ACK_COUNT  : 1;     -- CompAck table entries
+  ACK_TABLE  : true;  -- finished lookups may hand over to the CompAck table
   NO_LINE    : LINE_COUNT;
 
 type
@@ -18,6 +21,7 @@ type
   LineOr   : 0 .. LINE_COUNT;
   OpIndex  : 0 .. OP_COUNT - 1;
   OpOr     : 0 .. OP_COUNT;
+  AckIndex : 0 .. ACK_COUNT - 1;
 
   -- Wait is a request for the port, Hold a finished lookup that still locks
   Stage : enum { Idle, Wait, D0, D1, D2, D3, D4, Hold, Parked };
@@ -31,6 +35,7 @@ type
   Victim : record
     state : VictimState;
     line  : LineOr;
+    kept  : OpOr;           -- a freed entry kept for this parked operation
   end;
 
   Operation : record
@@ -45,16 +50,28 @@ type
     vicEdit  : boolean;
     parks    : boolean;
     location : Location;
+    lockWay  : boolean;     -- lock mask registered in D1
+    lockVic  : boolean;
+    owner    : boolean;     -- started a back-invalidation, until it decides again
+    woken    : boolean;     -- a wake event came since the lookup was requested
+    keptFor  : OpOr;        -- owner of a clear
+  end;
+
+  AckEntry : record
+    busy     : boolean;
+    line     : Line;
+    location : Location;
   end;
 
 var
   ram     : array [SetIndex] of LineOr;
   victim  : Victim;
   op      : array [OpIndex] of Operation;
+  ack     : array [AckIndex] of AckEntry;
   tracked : array [Line] of boolean;   -- sequential result of every committed operation
 
 -- =============================================================================
--- Helpers
+-- Lines and stages
 -- =============================================================================
 
 function SetOf(l: Line): SetIndex;
@@ -84,6 +101,40 @@ begin
   return true;
 end;
 
+-- The clear keeps the freed entry for the operation that started the back-invalidation.
+function ClearKeepsEntry(): boolean;
+begin
+  return true;
+end;
+
+-- A CompAck entry locks the way or victim entry that its tracker held.
+function EntryKeepsLock(): boolean;
+begin
+  return true;
+end;
+
+-- The lock drop of a freed CompAck entry wakes parked operations.
+function AckDropWakes(): boolean;
+begin
+  return true;
+end;
+
+-- A wake event that comes while a lookup is in the pipeline counts for it.
+function WakeReachesLookups(): boolean;
+begin
+  return true;
+end;
+
+-- An operation that frees a way or victim entry wakes parked operations.
+function FreeingWakes(): boolean;
+begin
+  return true;
+end;
+
+-- =============================================================================
+-- Helpers
+-- =============================================================================
+
 function SetStalled(i: OpIndex): boolean;
 begin
   return SameSetStall() & exists j: OpIndex do
@@ -105,12 +156,24 @@ begin
   return v;
 end;
 
+-- Locks of finished lookups, of decisions due to write and of CompAck entries
 function WayLocked(s: SetIndex; self: OpIndex): boolean;
 begin
   return exists j: OpIndex do
-    j != self & (op[j].stage = D4 | op[j].stage = Hold)
-    & op[j].location = LocWay & SetOf(op[j].line) = s
-  end;
+           j != self & (op[j].stage = D4 | op[j].stage = Hold)
+           & op[j].location = LocWay & SetOf(op[j].line) = s
+         end
+         | EntryKeepsLock() & exists a: AckIndex do
+             ack[a].busy & ack[a].location = LocWay & SetOf(ack[a].line) = s
+           end;
+end;
+
+function VictimHeld(self: OpIndex): boolean;
+begin
+  return exists j: OpIndex do
+           j != self & (op[j].stage = D4 | op[j].stage = Hold) & op[j].location = LocVictim
+         end
+         | EntryKeepsLock() & exists a: AckIndex do ack[a].busy & ack[a].location = LocVictim end;
 end;
 
 -- An entry matched by an operation in D1 to D3 counts as locked.
@@ -119,12 +182,10 @@ begin
   return s = D1 | s = D2 | s = D3;
 end;
 
-function VictimLocked(self: OpIndex): boolean;
+function VictimMatched(self: OpIndex): boolean;
 begin
   return exists j: OpIndex do
-    j != self
-    & ((op[j].stage = D4 | op[j].stage = Hold) & op[j].location = LocVictim
-       | MatchLocks(op[j].stage) & op[j].match != VicFree)
+    j != self & MatchLocks(op[j].stage) & op[j].match != VicFree
   end;
 end;
 
@@ -134,6 +195,7 @@ var
 begin
   v.state := VicFree;
   v.line := NO_LINE;
+  v.kept := OP_COUNT;
   return v;
 end;
 
@@ -143,7 +205,13 @@ var
 begin
   v.state := s;
   v.line := l;
+  v.kept := OP_COUNT;
   return v;
+end;
+
+function VictimFreeFor(v: Victim; i: OpIndex): boolean;
+begin
+  return v.state = VicFree & (v.kept = OP_COUNT | v.kept = i);
 end;
 
 procedure AssertNoPendingClaim(i: OpIndex);
@@ -153,42 +221,36 @@ begin
   end "two operations claim one victim entry";
 end;
 
+function Looking(s: Stage): boolean;
+begin
+  return s = Wait | InFlight(s);
+end;
+
+procedure WakeParked();
+begin
+  for j: OpIndex do
+    if op[j].stage = Parked & !op[j].owner
+       | WakeReachesLookups() & Looking(op[j].stage) & op[j].kind = Lookup then
+      op[j].woken := true;
+    end;
+  end;
+end;
+
 -- =============================================================================
 -- D3 decision
 -- =============================================================================
 
-procedure Decide(i: OpIndex);
+procedure Choose(i: OpIndex; v: Victim; row: LineOr; hitV: boolean);
 var
-  l    : Line;
-  s    : SetIndex;
-  v    : Victim;
-  row  : LineOr;
-  hitV : boolean;
+  l         : Line;
+  s         : SetIndex;
+  wayLocked : boolean;
+  vicLocked : boolean;
 begin
   l := op[i].line;
   s := SetOf(l);
-  v := VictimView();
-  row := op[i].row;
-
-  assert row = ram[s] "decision on a stale row";
-  assert !exists j: OpIndex do j != i & op[j].stage = D4 & SetOf(op[j].line) = s end
-    "decision with a write of its own set still pending";
-
-  hitV := v.state != VicFree & v.line = l;
-  assert hitV = (op[i].match != VicFree) | op[i].kind = BinvClear "decision on a stale victim match";
-
-  op[i].newRow := row;
-  op[i].newVic := v;
-  op[i].vicEdit := false;
-  op[i].parks := false;
-  op[i].location := LocNone;
-
-  if op[i].kind = BinvClear then
-    assert v.state = VicDraining & v.line = l "clear of an entry that is not draining";
-    op[i].newVic := FreeVictim();
-    op[i].vicEdit := true;
-    return;
-  end;
+  wayLocked := op[i].lockWay | WayLocked(s, i);
+  vicLocked := op[i].lockVic | VictimHeld(i) | VictimMatched(i);
 
   if hitV & v.state = VicDraining then
     op[i].parks := true;
@@ -199,7 +261,7 @@ begin
     if row = l then
       op[i].newRow := NO_LINE;
       -- refill from the victim directory
-      if v.state = VicValid & SetOf(v.line) = s & !VictimLocked(i) then
+      if v.state = VicValid & SetOf(v.line) = s & !vicLocked then
         op[i].newRow := v.line;
         op[i].newVic := FreeVictim();
         op[i].vicEdit := true;
@@ -219,7 +281,7 @@ begin
       op[i].newVic := FreeVictim();
       op[i].vicEdit := true;
       op[i].location := LocWay;
-    elsif !WayLocked(s, i) then
+    elsif !wayLocked then
       op[i].newRow := l;
       op[i].newVic := ValidVictim(row, VicValid);
       op[i].vicEdit := true;
@@ -230,23 +292,73 @@ begin
   elsif row = NO_LINE then
     op[i].newRow := l;
     op[i].location := LocWay;
-  elsif !WayLocked(s, i) & v.state = VicFree then
+  elsif !wayLocked & VictimFreeFor(v, i) then
     AssertNoPendingClaim(i);
     op[i].newRow := l;
     op[i].newVic := ValidVictim(row, VicValid);
     op[i].vicEdit := true;
     op[i].location := LocWay;
-  elsif WayLocked(s, i) & v.state = VicFree then
+  elsif wayLocked & VictimFreeFor(v, i) then
     AssertNoPendingClaim(i);
     op[i].newVic := ValidVictim(l, VicValid);
     op[i].vicEdit := true;
     op[i].location := LocVictim;
-  elsif v.state = VicValid & !VictimLocked(i) then
+  elsif v.state = VicValid & !vicLocked then
     op[i].newVic := ValidVictim(v.line, VicDraining);
     op[i].vicEdit := true;
     op[i].parks := true;
+    op[i].owner := true;
   else
     op[i].parks := true;
+  end;
+end;
+
+procedure Decide(i: OpIndex);
+var
+  l    : Line;
+  s    : SetIndex;
+  v    : Victim;
+  row  : LineOr;
+  hitV : boolean;
+  kept : boolean;
+begin
+  l := op[i].line;
+  s := SetOf(l);
+  v := VictimView();
+  kept := op[i].owner;
+  row := op[i].row;
+
+  assert row = ram[s] "decision on a stale row";
+  assert !exists j: OpIndex do j != i & op[j].stage = D4 & SetOf(op[j].line) = s end
+    "decision with a write of its own set still pending";
+
+  hitV := v.state != VicFree & v.line = l;
+  assert hitV = (op[i].match != VicFree) | op[i].kind = BinvClear "decision on a stale victim match";
+
+  op[i].newRow := row;
+  op[i].newVic := v;
+  op[i].vicEdit := false;
+  op[i].parks := false;
+  op[i].owner := false;
+  op[i].location := LocNone;
+
+  if op[i].kind = BinvClear then
+    assert v.state = VicDraining & v.line = l "clear of an entry that is not draining";
+    op[i].newVic := FreeVictim();
+    if ClearKeepsEntry() then
+      op[i].newVic.kept := op[i].keptFor;
+    end;
+    op[i].vicEdit := true;
+    return;
+  end;
+
+  Choose(i, v, row, hitV);
+  assert !(kept & op[i].parks) "owner parked again after its back-invalidation";
+
+  -- an owner gives up the kept entry once it has decided
+  if op[i].newVic.state = VicFree & op[i].newVic.kept = i then
+    op[i].newVic.kept := OP_COUNT;
+    op[i].vicEdit := true;
   end;
 end;
 
@@ -255,18 +367,29 @@ procedure Retire(i: OpIndex);
 var
   parks    : boolean;
   location : Location;
+  owner    : boolean;
+  woken    : boolean;
 begin
   parks := op[i].parks;
   location := op[i].location;
+  owner := op[i].owner;
+  woken := op[i].woken;
   undefine op[i].row;
   undefine op[i].match;
   undefine op[i].newRow;
   undefine op[i].newVic;
   undefine op[i].vicEdit;
   undefine op[i].parks;
+  undefine op[i].lockWay;
+  undefine op[i].lockVic;
+  undefine op[i].owner;
+  undefine op[i].woken;
   if parks then
     op[i].stage := Parked;
     op[i].location := LocNone;
+    op[i].owner := owner;
+    -- an owner waits for its own clear
+    op[i].woken := woken & !owner;
   else
     op[i].stage := Hold;
     op[i].location := location;
@@ -284,22 +407,36 @@ end;
 
 procedure Commit(i: OpIndex);
 var
-  l : Line;
+  l     : Line;
+  s     : SetIndex;
+  frees : boolean;
+  owner : OpOr;
 begin
   l := op[i].line;
-  ram[SetOf(l)] := op[i].newRow;
+  s := SetOf(l);
+  frees := ram[s] != NO_LINE & op[i].newRow = NO_LINE
+           | op[i].vicEdit & victim.state = VicValid & op[i].newVic.state = VicFree;
+  ram[s] := op[i].newRow;
   if op[i].vicEdit then
     victim := op[i].newVic;
   end;
   if op[i].kind = BinvClear then
     tracked[l] := false;
+    owner := op[i].keptFor;
     undefine op[i];
     op[i].stage := Idle;
+    if owner != OP_COUNT then
+      op[owner].woken := true;
+    end;
+    WakeParked();
   else
     if !op[i].parks then
       tracked[l] := op[i].install;
     end;
     Retire(i);
+    if FreeingWakes() & frees then
+      WakeParked();
+    end;
   end;
 end;
 
@@ -327,7 +464,7 @@ ruleset r: OpOr do
       end;
     end;
 
-    -- D1 victim compare and D3 decision
+    -- D1 victim compare and lock masks
     for j: OpIndex do
       if before[j] = D0 then
         if victim.line = op[j].line then
@@ -335,9 +472,13 @@ ruleset r: OpOr do
         else
           op[j].match := VicFree;
         end;
+        op[j].lockWay := WayLocked(SetOf(op[j].line), j);
+        op[j].lockVic := VictimHeld(j);
         op[j].stage := D1;
       end;
     end;
+
+    -- D3 decision
     for j: OpIndex do
       if before[j] = D3 then
         Decide(j);
@@ -371,34 +512,47 @@ end;
 -- Environment
 -- =============================================================================
 
+function LineBusy(l: Line): boolean;
+begin
+  return exists j: OpIndex do op[j].stage != Idle & op[j].line = l end
+         | exists a: AckIndex do ack[a].busy & ack[a].line = l end
+         | victim.state = VicDraining & victim.line = l;
+end;
+
+procedure NewOperation(i: OpIndex; k: Kind; l: Line; b: boolean);
+begin
+  undefine op[i];
+  op[i].stage := Wait;
+  op[i].kind := k;
+  op[i].line := l;
+  op[i].install := b;
+  op[i].location := LocNone;
+  op[i].owner := false;
+  op[i].woken := false;
+end;
+
 ruleset i: OpIndex; l: Line; b: boolean do
   rule "issue lookup"
-    op[i].stage = Idle
-    & !exists j: OpIndex do op[j].stage != Idle & op[j].line = l end
-    & !(victim.state = VicDraining & victim.line = l)
+    i < LOOKUP_COUNT & op[i].stage = Idle & !LineBusy(l)
   ==>
   begin
-    undefine op[i];
-    op[i].stage := Wait;
-    op[i].kind := Lookup;
-    op[i].line := l;
-    op[i].install := b;
-    op[i].location := LocNone;
+    NewOperation(i, Lookup, l, b);
   end;
 end;
 
 ruleset i: OpIndex do
   rule "back-invalidation done"
-    op[i].stage = Idle & victim.state = VicDraining
-    & !exists j: OpIndex do op[j].stage != Idle & op[j].kind = BinvClear end
+    i = LOOKUP_COUNT & op[i].stage = Idle & victim.state = VicDraining
   ==>
+  var
+    owner : OpOr;
   begin
-    undefine op[i];
-    op[i].stage := Wait;
-    op[i].kind := BinvClear;
-    op[i].line := victim.line;
-    op[i].install := false;
-    op[i].location := LocNone;
+    owner := OP_COUNT;
+    for j: OpIndex do
+      if op[j].stage = Parked & op[j].owner then owner := j; end;
+    end;
+    NewOperation(i, BinvClear, victim.line, false);
+    op[i].keptFor := owner;
   end;
 
   rule "tracker releases its line"
@@ -407,14 +561,42 @@ ruleset i: OpIndex do
   begin
     undefine op[i];
     op[i].stage := Idle;
+    WakeParked();
   end;
 
   rule "parked lookup replays"
-    op[i].stage = Parked
+    op[i].stage = Parked & op[i].woken
   ==>
   begin
     op[i].stage := Wait;
     op[i].location := LocNone;
+    op[i].woken := false;
+  end;
+end;
+
+ruleset i: OpIndex; a: AckIndex do
+  rule "tracker hands over to a CompAck entry"
+    ACK_TABLE & op[i].stage = Hold & !ack[a].busy
+  ==>
+  begin
+    ack[a].busy := true;
+    ack[a].line := op[i].line;
+    ack[a].location := op[i].location;
+    undefine op[i];
+    op[i].stage := Idle;
+  end;
+end;
+
+ruleset a: AckIndex do
+  rule "CompAck received"
+    ack[a].busy
+  ==>
+  begin
+    undefine ack[a];
+    ack[a].busy := false;
+    if AckDropWakes() then
+      WakeParked();
+    end;
   end;
 end;
 
@@ -425,6 +607,10 @@ begin
   for i: OpIndex do
     undefine op[i];
     op[i].stage := Idle;
+  end;
+  for a: AckIndex do
+    undefine ack[a];
+    ack[a].busy := false;
   end;
   for l: Line do tracked[l] := false; end;
 end;
@@ -444,4 +630,31 @@ invariant "victim entries hold lines"
 invariant "no line lost or duplicated"
   forall l: Line do
     tracked[l] = (ram[SetOf(l)] = l | victim.state != VicFree & victim.line = l)
+  end;
+
+invariant "lock locations hold their lines"
+  forall i: OpIndex do
+    op[i].stage = Hold
+    -> (op[i].location = LocWay -> ram[SetOf(op[i].line)] = op[i].line)
+       & (op[i].location = LocVictim -> victim.state = VicValid & victim.line = op[i].line)
+  end
+  & forall a: AckIndex do
+      ack[a].busy
+      -> (ack[a].location = LocWay -> ram[SetOf(ack[a].line)] = ack[a].line)
+         & (ack[a].location = LocVictim -> victim.state = VicValid & victim.line = ack[a].line)
+    end;
+
+-- Something that will raise a wake event exists for every parked operation.
+invariant "parked operations are woken"
+  forall i: OpIndex do
+    op[i].stage = Parked & !op[i].woken
+    -> victim.state = VicDraining
+       | exists j: OpIndex do op[j].stage != Idle & op[j].kind = BinvClear end
+       | !op[i].owner
+         & (exists j: OpIndex do
+              j != i
+              & (op[j].stage = Hold | Looking(op[j].stage)
+                 | op[j].stage = Parked & op[j].woken)
+            end
+            | exists a: AckIndex do ack[a].busy end)
   end;

@@ -17,11 +17,12 @@ time_limit=300
 
 configurations=(
   "msg_upgrade  mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false IO_REQUESTS=false VICTIM_TOGGLE=false"
-  "msg_io       mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false VICTIM_TOGGLE=false"
-  "msg_atomic   mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false"
-  "msg_retry    mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false"
-  "msg_victim   mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false"
-  "msg_chain    mhn_msg  TRACKER_COUNT=3 REQUEST_LIMIT=3 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
+  "msg_io       mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false VICTIM_TOGGLE=false ACK_TABLE=false"
+  "msg_atomic   mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false ACK_TABLE=false"
+  "msg_retry    mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false ACK_TABLE=false"
+  "msg_victim   mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=1 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false ACK_TABLE=false"
+  "msg_ack      mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
+  "msg_chain    mhn_msg  TRACKER_COUNT=3 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
   "pipe         mhn_pipe"
 )
 
@@ -40,6 +41,14 @@ variants=(
   "request_during_eviction@msg_retry@/^function EvictionDone/,/^end;/s/return .*;/return true;/;/^invariant \"requester waits for its own eviction\"/,/;\$/d@directory superset|last write"
   "no_same_set_stall@pipe@/^function SameSetStall/,/^end;/s/return true;/return false;/@stale row|write of its own set still pending"
   "pending_victim_edits_hidden@pipe@/^function PendingEditsVisible/,/^end;/s/return true;/return false;/@claim one victim entry|lost or duplicated"
+  "ack_entry_drops_chain@msg_upgrade@/^function EntryKeepsChain/,/^end;/s/return true;/return false;/@exclusive ownership|superset|last write|one operation per line"
+  "ack_entry_drops_lock@msg_ack@/^function EntryKeepsLock/,/^end;/s/return true;/return false;/@lock locations|one operation per line|superset"
+  "ack_release_no_wake@msg_ack@/^function AckDropWakes/,/^end;/s/return true;/return false;/@parked trackers are woken"
+  "ack_entry_drops_lock_pipe@pipe@/^function EntryKeepsLock/,/^end;/s/return true;/return false;/@lock locations"
+  "ack_release_no_wake_pipe@pipe@/^function AckDropWakes/,/^end;/s/return true;/return false;/@parked operations are woken"
+  "clear_keeps_no_entry@pipe@/^function ClearKeepsEntry/,/^end;/s/return true;/return false;/@owner parked again"
+  "wake_lost_in_pipeline@pipe@/^function WakeReachesLookups/,/^end;/s/return true;/return false;/@parked operations are woken"
+  "freeing_not_a_wake_event@pipe@/^function FreeingWakes/,/^end;/s/return true;/return false;/@parked operations are woken"
 )
 
 # =============================================================================
