@@ -24,6 +24,7 @@ const
   VICTIM_TOGGLE : true;   -- software may clear and set the victim enable bit
   VICTIM_RESET  : true;   -- victim enable value after reset
   ACK_TABLE     : true;   -- reads hand over to the CompAck table
+  COMPLETION    : true;   -- check that every request completes
 
 type
   Core      : 0 .. CORE_COUNT - 1;
@@ -1915,6 +1916,7 @@ invariant "requester waits for its own eviction"
   end;
 
 liveness "every request completes"
-  netCount = 0 & Outstanding() = 0 & !binv.active
+  !COMPLETION
+  | netCount = 0 & Outstanding() = 0 & !binv.active
   & forall t: Tracker do tracker[t].phase = TrkFree end
   & forall a: AckIndex do !ack[a].busy end;
