@@ -150,28 +150,28 @@ promotion, refill and back-invalidation of line 0. Every configuration has
 one way and one victim entry, and those with the CompAck table have one
 entry in it.
 
-============ ===== ======== ======== ======= ======== ==================================
-Name         Lines Trackers Requests CompAck Liveness Request mix and victim enable
-============ ===== ======== ======== ======= ======== ==================================
-msg_upgrade  1     2        2        yes     no       ReadShared, ReadUnique,
-                                                      CleanUnique, MakeUnique, Evict,
-                                                      WriteBackFull, store
-msg_io       1     2        2        no      no       core reads, Evict, WriteBackFull,
-                                                      store, ReadOnce, WriteUniqueFull,
-                                                      WriteUniquePtl
-msg_atomic   1     2        2        no      no       core reads, Evict, WriteBackFull,
-                                                      store, AtomicLoad
-msg_retry    2     1        2        no      no       core reads, Evict, WriteBackFull,
-                                                      store
-msg_victim   2     1        1        no      no       core reads, Evict, WriteBackFull,
-                                                      store, victim enable toggled
-msg_ack      2     1        2        yes     yes      core reads, store, victim
-                                                      disabled from reset
-msg_chain    2     3        3        no      no       ReadShared, ReadUnique, store,
-                                                      victim disabled from reset
-msg_ack_     2     3        2        yes     yes      ReadShared, ReadUnique, store,
-chain                                                 victim disabled from reset
-============ ===== ======== ======== ======= ======== ==================================
+============= ===== ======== ======== ======= ======== ==================================
+Name          Lines Trackers Requests CompAck Liveness Request mix and victim enable
+============= ===== ======== ======== ======= ======== ==================================
+msg_upgrade   1     2        2        yes     no       ReadShared, ReadUnique,
+                                                       CleanUnique, MakeUnique, Evict,
+                                                       WriteBackFull, store
+msg_io        1     2        2        no      no       core reads, Evict, WriteBackFull,
+                                                       store, ReadOnce, WriteUniqueFull,
+                                                       WriteUniquePtl
+msg_atomic    1     2        2        no      no       core reads, Evict, WriteBackFull,
+                                                       store, AtomicLoad
+msg_retry     2     1        2        no      no       core reads, Evict, WriteBackFull,
+                                                       store
+msg_victim    2     1        1        no      no       core reads, Evict, WriteBackFull,
+                                                       store, victim enable toggled
+msg_ack       2     1        2        yes     yes      core reads, store, victim
+                                                       disabled from reset
+msg_chain     2     3        3        no      no       ReadShared, ReadUnique, store,
+                                                       victim disabled from reset
+msg_ack_chain 2     3        2        yes     yes      ReadShared, ReadUnique, store,
+                                                       victim disabled from reset
+============= ===== ======== ======== ======= ======== ==================================
 
 "Requests" is the limit on requests outstanding across all requesters. A
 tracker or CompAck entry can outlive the request that its requester sees
