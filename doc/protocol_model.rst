@@ -378,7 +378,7 @@ that the models describe.
 Each counterexample below was found by running the model with one rule
 taken out. The script applies the change to a copy and requires the
 named check to fail. Each becomes a directed test, as the table below
-shows. Tests marked "(proposed)" are not in this repository yet.
+shows.
 
 ====================================== ==========================================
 Counterexample                         Directed test
@@ -386,21 +386,21 @@ Counterexample                         Directed test
 6.1 CleanUnique on a COARSE entry      ``top_cu_lost``
 6.2 ReadOnce crossing a writeback      ``top_readonce_wb_race``
 6.3 I/O write completing early         ``top_io_write_snoop_wait``
-6.4 Two chain heads                    ``top_chain_behind_binv`` (proposed)
+6.4 Two chain heads                    ``top_chain_behind_binv``
 6.5 Eviction overtaken by a re-read    ``top_evict_retry_order`` and the
                                        testbench's requester checker
 6.6 Same-set stall removed             ``dir_directed`` (same-set requests back
                                        to back)
-6.7 Victim edits hidden from D3        ``top_victim_claims`` (proposed)
-6.8 CompAck entry outside the chain    ``top_ack_chain`` (proposed)
-6.9 CompAck entry without the lock     ``top_ack_lock_binv`` and
-                                       ``dir_ack_lock_demote`` (proposed)
+6.7 Victim edits hidden from D3        ``top_victim_claims``
+6.8 CompAck entry outside the chain    ``top_ack_chain``
+6.9 CompAck entry without the lock     ``dir_vic_locks`` (CompAck-entry locks
+                                       on ways and victim entries)
 6.10 CompAck release wakes nothing     ``top_a1_prompt`` and ``top_a1_delayed``
-                                       (proposed)
-6.11 Freed entry not kept for its      ``dir_clear_kept_entry`` (proposed)
-     owner
-6.12 Wake event lost during a lookup   ``top_wake_during_lookup`` (proposed)
-6.13 Freed entry wakes nothing         ``top_vic_match_free_wake`` (proposed)
+6.11 Freed entry not kept for its      ``dir_vic_binv`` (CLEARED keeps the
+     owner                             location and the owner's replay uses it)
+6.12 Wake event lost during a lookup   ``trk_flows`` (wake event between the
+                                       acceptance and a PARK)
+6.13 Freed entry wakes nothing         ``dir_vic_wake_pnr``
 ====================================== ==========================================
 
 6.1 CleanUnique on a COARSE entry (``no_coarse_cleanunique_rule``,
