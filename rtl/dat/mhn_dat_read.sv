@@ -98,6 +98,9 @@ module mhn_dat_read
   // A line is one burst of two beats, so RLAST is the beat index
   assign dat_trk_rid         = trk_idx_t'(m_axi_rid);
   assign dat_trk_rlast       = m_axi_rlast;
+
+  // The pulse marks a beat taken from R, not its departure on DAT out, so a
+  // tracker can hand over while its last beat still waits in the register
   assign dat_trk_rbeat_valid = take && !trk_dat_rhdr.to_buffer;
 
   assign r_hdr               = hdr_q;
