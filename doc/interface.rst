@@ -838,8 +838,8 @@ way lock and its place in the order of section 8.1 until the CompAck arrives, so
 the line waits for the CompAck exactly as it would behind the tracker. If no entry is free, the
 response carries the tracker index and the tracker completes as the table gives. Forwarded reads
 (section 6.2, 6.3) always carry the tracker index, because it goes out in the forwarding snoop.
-CompData streamed from memory to the requester also carries the tracker index in this release
-(section 14). Reset empties every entry.
+CompData streamed from memory claims its entry at its first beat, and both flits carry the entry's
+DBID. Reset empties every entry.
 
 A snoop response therefore never arrives for a tracker that has been reused. The CompData flits of
 a ReadOnce can leave after its tracker has been reused, so their ``dbid`` may name a tracker that
@@ -1604,8 +1604,6 @@ uncorrectable error while a tracker or a
 CompAck entry holds it (the directory accepts
 the re-install, the trackers do not make it
 yet)
-CompAck entry for CompData streamed from     6.9
-memory (the tracker keeps the CompAck)
 Atomics (refused with Comp NDERR)            6.7, 8.6, 9.1, 9.2, 9.3
 ============================================ ===================================================
 

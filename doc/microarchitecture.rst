@@ -376,9 +376,9 @@ Net                   Direction Meaning
                                 was taken from AXI R to stream to DAT out.
 ===================== ========= ==================================================================
 
-``mhn_dat`` does not drive ``dat_trk_rlast`` and ``dat_trk_rbeat_valid`` or read ``trk_dat_rdbid``
-yet. ``mhn_top`` ties the two inputs of ``mhn_trk`` low, and a streamed CompData carries the ARID as
-DBID, the tracker index.
+A streamed read hands over to its CompAck entry when its last beat is taken from AXI R into the R
+register, not when the beat leaves on DAT out. The beat keeps its header and DBID in the register,
+so the tracker may be reused while DAT out holds it.
 
 DAT in flits find their line by agent: a line is owned by the agent that reserved it, and DAT in
 carries the tracker index as DBID (write data) or the agent's snoop TxnID (snoop data). R beats find
