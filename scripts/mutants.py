@@ -225,6 +225,38 @@ def draw(arguments):
 
 
 # ----------------------------------------------------------------------------
+# renumber
+# ----------------------------------------------------------------------------
+
+
+def write_table(path, rows):
+    Path(path).write_text("")
+    append_rows(path, rows)
+
+
+def renumber(arguments):
+    """Follow rows whose line moved; drop rows whose line is gone."""
+    rows = read_table(arguments.table)
+    kept = []
+    for row in rows:
+        target = Path(row["file"])
+        lines = target.read_text().split("\n") if target.is_file() else []
+        if row["line"] <= len(lines) and lines[row["line"] - 1] == row["old"]:
+            kept.append(row)
+            continue
+        found = [number for number, text in enumerate(lines, 1) if text == row["old"]]
+        if not found:
+            print(f"{row['id']} {row['file']}:{row['line']} line is gone, row dropped")
+            continue
+        nearest = min(found, key=lambda number: abs(number - row["line"]))
+        print(f"{row['id']} {row['file']}:{row['line']} moved to line {nearest}")
+        row["line"] = nearest
+        kept.append(row)
+    write_table(arguments.table, kept)
+    return 0
+
+
+# ----------------------------------------------------------------------------
 # run
 # ----------------------------------------------------------------------------
 
@@ -374,6 +406,9 @@ def main():
     draw_parser.add_argument("--table", default="dv/mutants.tsv")
     draw_parser.add_argument("--count", type=int, required=True)
 
+    renumber_parser = commands.add_parser("renumber", help="follow moved lines, drop gone ones")
+    renumber_parser.add_argument("--table", default="dv/mutants.tsv")
+
     run_parser = commands.add_parser("run", help="apply rows to copies and run their tests")
     run_parser.add_argument("units", nargs="*", help="units whose rows run")
     run_parser.add_argument("--units-file", help="file with one unit a line")
@@ -388,6 +423,8 @@ def main():
     arguments = parser.parse_args()
     if arguments.command == "draw":
         return draw(arguments)
+    if arguments.command == "renumber":
+        return renumber(arguments)
     if not arguments.units and not arguments.units_file:
         parser.error("run needs units or --units-file")
     return run(arguments)
