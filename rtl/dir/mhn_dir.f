@@ -1,6 +1,5 @@
-rtl/dir/mhn_dir_pkg.sv
+-f rtl/vic/mhn_vic.f
 rtl/dir/mhn_dir_lookup.sv
 rtl/dir/mhn_dir_update.sv
 rtl/dir/mhn_dir_retire.sv
-rtl/vic/mhn_vic.sv
 rtl/dir/mhn_dir.sv

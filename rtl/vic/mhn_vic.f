@@ -1,0 +1,2 @@
+rtl/dir/mhn_dir_pkg.sv
+rtl/vic/mhn_vic.sv
