@@ -44,8 +44,10 @@ number of reserved trackers.
 
 ``trk_dir_req`` is a valid/ready request for one directory operation. Ready is combinational in the
 same cycle and is low while the port is taken by a write, a scrub or a higher-priority operation, or
-while an earlier operation on the same set is between its read and its write. An operation accepted
-in cycle t is in D0 in cycle t+1, D1 in t+2, D2 in t+3 and D3 in t+4.
+while an earlier operation on the same set is between its read and its write. The set compare is
+made only while ``trk_dir_req_valid`` is high, so ready never depends on the fields of an idle port,
+which may be unknown. An operation accepted in cycle t is in D0 in cycle t+1, D1 in t+2, D2 in t+3
+and D3 in t+4.
 
 ``trk_dir_kill`` in cycle t+1 cancels the operation accepted in cycle t. A cancelled operation writes
 nothing and returns no response. Trackers use it when the hazard search in the acceptance cycle finds

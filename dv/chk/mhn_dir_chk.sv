@@ -70,7 +70,21 @@ module mhn_dir_chk
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
-      {dir_trk_req_ready, dir_trk_rsp_valid, dir_csr_ecc_valid, dir_csr_scrub_done}
+      {
+        dir_trk_req_ready,
+        dir_trk_rsp_valid,
+        dir_csr_ecc_valid,
+        dir_csr_scrub_done,
+        dir_binv_start_valid,
+        dir_csr_vic_hit,
+        dir_csr_binv_ovf,
+        dir_csr_binv_other,
+        dir_csr_purge_ready,
+        dir_csr_purge_done,
+        dir_trk_lost_valid,
+        dir_csr_retire_valid,
+        dir_csr_retire_ovf
+      }
   ));
 
   a_ready_after_scrub :

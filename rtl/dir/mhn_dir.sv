@@ -195,7 +195,9 @@ module mhn_dir
   // off even while its set is busy, which lasts at most three cycles.
   assign purge_first = csr_dir_purge_valid && (share_count == share_count_t'(PURGE_SHARE - 1));
 
-  assign dir_trk_req_ready = port_open && !same_set_busy && !purge_first;
+  // Only a valid request is compared with the sets in flight, because the
+  // line of an idle tracker port may be unknown
+  assign dir_trk_req_ready = port_open && !(trk_dir_req_valid && same_set_busy) && !purge_first;
   assign trk_accept = trk_dir_req_valid && dir_trk_req_ready;
   assign dir_csr_purge_ready = port_open && !purge_set_busy && !trk_accept;
   assign purge_accept = csr_dir_purge_valid && dir_csr_purge_ready;
