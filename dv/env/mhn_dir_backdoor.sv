@@ -1,5 +1,5 @@
 // ============================================================================
-// mhn_dir_backdoor.sv  Testbench read access to both slice directories
+// mhn_dir_backdoor.sv  Testbench access to both slice directories
 // ============================================================================
 
 // The row RAM, the victim entries and the busy slots are reached by
@@ -27,6 +27,12 @@ module mhn_dir_backdoor;
       if (slice == 0) tb_mhn.u_slice0.`MHN_DIR_ROW_RAM.backdoor_read(SET_W'(set), raw);
       else tb_mhn.u_slice1.`MHN_DIR_ROW_RAM.backdoor_read(SET_W'(set), raw);
       row = dir_row_t'(raw);
+    endtask
+
+    // Never in a cycle with a port access to the same set
+    task write_row(int slice, int set, dir_row_t row);
+      if (slice == 0) tb_mhn.u_slice0.`MHN_DIR_ROW_RAM.backdoor_write(SET_W'(set), ROW_W'(row));
+      else tb_mhn.u_slice1.`MHN_DIR_ROW_RAM.backdoor_write(SET_W'(set), ROW_W'(row));
     endtask
 
     task read_victim(int slice, int index, output vic_entry_t entry);

@@ -5,6 +5,7 @@
 // Directory contents as the slices hold them, filled by the backdoor module
 virtual class mhn_dir_access;
   pure virtual task read_row(int slice, int set, output dir_row_t row);
+  pure virtual task write_row(int slice, int set, dir_row_t row);
   pure virtual task read_victim(int slice, int index, output vic_entry_t entry);
   pure virtual function int binv_busy_count(int slice);
 endclass

@@ -53,14 +53,19 @@ class mhn_amo_test extends mhn_test;
     end
   endtask
 
-  // Sets the addressed bytes with a Swap, then runs the atomic
+  // Sets the addressed bytes with Swaps, then runs the atomic. A Swap has at
+  // most 8 bytes, so 16 bytes take two.
   task atomic_from(int index, amo_desc_t amo, line_addr_t line, amo_value_t old);
-    amo_desc_t   swap;
-    mhn_io_req   handle;
-    swap         = amo;
-    swap.opcode  = REQ_ATOMIC_SWAP;
-    swap.operand = old;
-    io_atomic(index, swap, line, handle);
+    amo_desc_t swap;
+    mhn_io_req handle;
+    swap        = amo;
+    swap.opcode = REQ_ATOMIC_SWAP;
+    swap.size   = amo.size > 3 ? 3 : amo.size;
+    for (int part = 0; part < (amo.size > 3 ? 2 : 1); part++) begin
+      swap.offset  = amo.offset + 8 * part;
+      swap.operand = old >> (64 * part);
+      io_atomic(index, swap, line, handle);
+    end
     io_atomic(index, amo, line, handle);
   endtask
 
@@ -487,5 +492,69 @@ class test_purge_regs extends mhn_test;
     if (!status[2]) mhn_log::error($sformatf("STATUS %08h after the purge: PURGE_DONE clear", status));
     expect_reg(0, REG_PURGE_TARGET, 32'h3f, 32'd9, "PURGE_TARGET written during the purge");
     env.finish($sformatf("purge of %0d sets in %0d cycles", NUM_SETS, mhn_log::cycle - start));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Directory check code: a corrected bit, an uncorrectable way and its retire
+// ----------------------------------------------------------------------------
+
+class test_ecc_inject extends mhn_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    logic       [ROW_W-1:0] row;
+    logic       [ROW_W-1:0] original_row;
+    dir_row_t               raw;
+    line_addr_t             line;
+    mhn_core_req            handle;
+    int                     set;
+    boot();
+    write_reg(0, REG_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
+
+    // Single bit in way 14 of a set, then a request to that set
+    set = 100;
+    dir_access.read_row(0, set, raw);
+    original_row = ROW_W'(raw);
+    row = original_row;
+    row[14*ENTRY_W+3] = ~row[14*ENTRY_W+3];
+    dir_access.write_row(0, set, dir_row_t'(row));
+    line = fresh_line(0, set);
+    read_unique(4, line);
+    env.wait_quiet();
+    dir_access.read_row(0, set, raw);
+    row = ROW_W'(raw);
+    if (row[14*ENTRY_W+:ENTRY_W] != original_row[14*ENTRY_W+:ENTRY_W]) begin
+      mhn_log::error("way 14 of set 100 not rewritten after a single-bit error");
+    end
+    expect_reg(0, REG_ECC_LOG, '1, 0, "ECC_LOG after a single-bit error");
+
+    // Two bits in way 15 of another set
+    set = 200;
+    dir_access.read_row(0, set, raw);
+    row = ROW_W'(raw);
+    row[15*ENTRY_W+1] = ~row[15*ENTRY_W+1];
+    row[15*ENTRY_W+9] = ~row[15*ENTRY_W+9];
+    dir_access.write_row(0, set, dir_row_t'(row));
+    line = fresh_line(0, set);
+    read_unique(5, line);
+    env.wait_quiet();
+    expect_reg(0, REG_ECC_LOG, 32'h87ff_000f, {1'b1, 4'h0, 11'(set), 12'h0, 4'd15},
+               "ECC_LOG after a double-bit error");
+    expect_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR), 32'(1 << IRQ_ECC_UNCORR),
+               "ECC_UNCORR after a double-bit error");
+    if (env.vifs[0].irq_err !== 1'b1) mhn_log::error("irq_err low with ECC_UNCORR enabled");
+    expect_reg(0, REG_RETIRE0, 32'h87ff_000f, {1'b1, 4'h0, 11'(set), 12'h0, 4'd15},
+               "RETIRE0 after a double-bit error");
+
+    // Clearing the status clears the log, and freeing the entry empties it
+    write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+    expect_reg(0, REG_ECC_LOG, 32'h8000_0000, 0, "ECC_LOG valid after the status is cleared");
+    write_reg(0, REG_RETIRE_FREE, 32'h1);
+    expect_reg(0, REG_RETIRE0, 32'h8000_0000, 0, "RETIRE0 valid after it is freed");
+    checkpoint();
+    env.finish("one corrected and one uncorrectable directory entry");
   endtask
 endclass

@@ -60,6 +60,7 @@ package mhn_tests_pkg;
     test_amo_mem_err         amo_mem_err_test;
     test_reg_map             reg_map_test;
     test_purge_regs          purge_regs_test;
+    test_ecc_inject          ecc_inject_test;
     case (name)
       "ex_fwd": begin
         ex_fwd = new(env);
@@ -164,6 +165,10 @@ package mhn_tests_pkg;
       "reg_map": begin
         reg_map_test = new(env);
         return reg_map_test;
+      end
+      "ecc_inject": begin
+        ecc_inject_test = new(env);
+        return ecc_inject_test;
       end
       "purge_regs": begin
         purge_regs_test = new(env);
