@@ -52,24 +52,27 @@ R8   ReadUnique on a COARSE entry with all 16     medium   Such a read reserves 
      groups sends 63 snoops. Memory data returns           its AR and its data waits there. Snoop
      first, RREADY drops, and every other read             jobs are served round-robin.
      stalls.
-R9   Core 5 in a marked COARSE group holds SC     high     The requester is skipped only in the flows  ``amo_from_sharer`` (planned)
-     and sends AtomicStore. The fan-out skips              marked "all but r". Atomics snoop it.
-     the requester, which keeps a stale,
-     untracked copy.
+R9   Core 5 in a marked COARSE group holds SC     high     The requester is skipped only in the flows  ``amo_from_sharer`` (planned, core
+     and sends AtomicStore. The fan-out skips              marked "all but r". Atomics snoop it.       atomics are not yet in the
+     the requester, which keeps a stale,                                                               testbench). ``top_amo_all_ops``
+     untracked copy.                                                                                   checks the snoops of I/O atomics
 R10  Core 12 is owed a credit and goes offline.   high     Offline cancels owed credits and returns    ``top_r10_offline_credit`` with the
      Its reserved tracker is never used, and               reservations, and a credited request that   cycle watchdog
      once all 64 are reserved every request is             fails a field check returns its
      retried.                                              reservation
-R11  AtomicLoad add of 8 bytes. Operand and old   high     Operand and old line are held apart, both   ``amo_all_ops`` (planned) against the
+R11  AtomicLoad add of 8 bytes. Operand and old   high     Operand and old line are held apart, both   ``top_amo_all_ops`` against the
      line share one buffer line at the same                reserved before DBIDResp                    reference model, with the line from
-     offset, and one overwrites the other.                                                             memory and from a dirty owner
+     offset, and one overwrites the other.                                                             memory and from a dirty owner (I/O
+                                                                                                       requesters only)
 R12  AtomicLoad sends CompData and frees its      high     Every flow that writes memory releases its  ``write_then_read_wid_full``
      line while its write waits for a write ID.            line only after the write is entered in     (planned)
      A chained ReadShared reads the old value.             the memory master
 R13  With a full victim directory each demotion   medium   A slot completes once responses are in and  ``top_ovf_ratio``, which
      parks through a whole back-invalidation,              its write is entered, and every parked      reports the slot high-water mark
      BRESP included, and only two run at once.             demotion starts its own, up to 8
-R14  A purge is started by APB in the first       medium   A purge start before the scrub is done is   ``csr_unit`` (refusal), purge not built
+R14  A purge is started by APB in the first       medium   A purge start before the scrub is done is   ``csr_unit`` (refusal) and
+                                                                                                       ``top_purge_regs`` (known issue
+                                                                                                       until the purge is in the top)
      cycle after reset and reads rows that still           refused and logged, and the scrub owns
      hold power-up contents, retiring ways and             the directory port alone
      raising false interrupts.
