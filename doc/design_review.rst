@@ -71,10 +71,8 @@ R13  With a full victim directory each demotion   medium   A slot completes once
      parks through a whole back-invalidation,              its write is entered, and every parked      reports the slot high-water mark
      BRESP included, and only two run at once.             demotion starts its own, up to 8
 R14  A purge is started by APB in the first       medium   A purge start before the scrub is done is   ``csr_unit`` (refusal) and
-                                                                                                       ``top_purge_regs`` (known issue
-                                                                                                       until the purge is in the top)
-     cycle after reset and reads rows that still           refused and logged, and the scrub owns
-     hold power-up contents, retiring ways and             the directory port alone
+     cycle after reset and reads rows that still           refused and logged, and the scrub owns      ``top_purge_regs`` (known issue
+     hold power-up contents, retiring ways and             the directory port alone                    until the purge is in the top)
      raising false interrupts.
 ==== ============================================ ======== =========================================== ===================================
 
