@@ -37,6 +37,14 @@ class mhn_core_req;
 
   // Writeback
   line_data_t        wb_data;
+
+  // Atomics: operand, and the old value expected at the home's final response
+  bit                atomic;
+  amo_desc_t         amo;
+  bit                final_seen;
+  amo_value_t        expected_old;
+  amo_value_t        old_value;
+  bit         [63:0] data_be;
   cstate_e           wb_resp;
   bit                wb_dirty;
 
@@ -268,6 +276,11 @@ class mhn_core;
     flit.addr     = mhn_addr::pa_of(request.line);
     flit.size     = 3'd6;
     flit.credited = request.credited;
+    if (request.atomic) begin
+      flit.addr[5:0] = 6'(request.amo.offset);
+      flit.size      = 3'(request.amo.size);
+      flit.amo_op    = request.amo.amo_op;
+    end
     xbar.send_req(flit);
     mhn_log::debug($sformatf(
                    "core %0d %s txn %0d %s%s",
@@ -323,6 +336,17 @@ class mhn_core;
     request        = new();
     request.opcode = opcode;
     request.line   = line;
+    directed.push_back(request);
+    return request;
+  endfunction
+
+  function mhn_core_req queue_atomic(amo_desc_t amo, line_addr_t line);
+    mhn_core_req request;
+    request        = new();
+    request.opcode = amo.opcode;
+    request.line   = line;
+    request.atomic = 1'b1;
+    request.amo    = amo;
     directed.push_back(request);
     return request;
   endfunction
@@ -551,6 +575,13 @@ class mhn_core;
         end
         case (request.opcode)
           REQ_EVICT: finish(request);
+          REQ_ATOMIC_STORE: begin
+            if (int'(flit.dbid) != request.dbid) begin
+              mhn_log::error($sformatf("core %0d: Comp of AtomicStore txn %0d DBID %0d, expected %0d",
+                                       id, request.txn, flit.dbid, request.dbid));
+            end
+            finish(request);
+          end
           REQ_CLEAN_UNIQUE: begin
             if (state_of(request.line) != CS_S) begin
               mhn_log::error($sformatf(
@@ -584,6 +615,16 @@ class mhn_core;
           mhn_log::error($sformatf(
                          "core %0d: Comp for %s txn %0d", id, request.opcode.name(), request.txn));
         endcase
+      end
+
+      RSP_DBID: begin
+        if (!request.atomic || request.dbid >= 0) begin
+          mhn_log::error($sformatf(
+                         "core %0d: DBIDResp for %s txn %0d", id, request.opcode.name(), request.txn));
+          return;
+        end
+        request.dbid = flit.dbid;
+        send_operand(request);
       end
 
       RSP_COMP_DBID: begin
@@ -627,6 +668,10 @@ class mhn_core;
       return;
     end
     request = by_txn[flit.txn_id];
+    if (request.atomic && request.opcode != REQ_ATOMIC_STORE) begin
+      on_atomic_data(request, flit);
+      return;
+    end
     if (!(request.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})) begin
       mhn_log::error($sformatf(
                      "core %0d: CompData for %s txn %0d", id, request.opcode.name(), request.txn));
@@ -705,6 +750,80 @@ class mhn_core;
       drop_line(request.line);
     end
     send_rsp(HOME_NODE_BASE + request.slice, request.txn, RSP_COMP_ACK, ST_I, 1'b0, request.dbid);
+    finish(request);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Atomics
+  // --------------------------------------------------------------------------
+
+  function void send_operand(mhn_core_req request);
+    dat_flit_t  flit;
+    line_data_t operand;
+    bit [63:0]  be;
+    operand = mhn_amo_ref::operand_line(request.amo);
+    be      = mhn_amo_ref::operand_be(request.amo);
+    for (int beat = 0; beat < 2; beat++) begin
+      flit         = '0;
+      flit.tgt_id  = node_id_t'(HOME_NODE_BASE + request.slice);
+      flit.src_id  = node_id_t'(id);
+      flit.txn_id  = txn_id_t'(request.txn);
+      flit.opcode  = DAT_NON_COPY_BACK_WR_DATA;
+      flit.dbid    = dbid_t'(request.dbid);
+      flit.resp    = ST_I;
+      flit.data_id = beat[0];
+      flit.be      = be[beat*32+:32];
+      flit.data    = operand[beat*256+:256];
+      xbar.send_dat(flit);
+    end
+  endfunction
+
+  // Called at the home port while the line is still held
+  function void home_final(mhn_core_req request, resp_err_e err);
+    line_data_t old_line;
+    if (request.final_seen) return;
+    request.final_seen   = 1'b1;
+    old_line             = sb.latest(request.line);
+    request.expected_old = mhn_amo_ref::extract(
+        old_line, request.amo.offset, mhn_amo_ref::bytes_of(request.amo.size)
+    );
+    if (err == ERR_OK) sb.on_store(id, request.line, mhn_amo_ref::new_line(request.amo, old_line));
+    else sb.lost_lines[request.line] = 1'b1;
+  endfunction
+
+  function void on_atomic_data(mhn_core_req request, dat_flit_t flit);
+    bit [63:0] expected_be;
+    if (request.beats[flit.data_id]) begin
+      mhn_log::error($sformatf("core %0d: beat %0d of txn %0d twice", id, flit.data_id, request.txn
+                     ));
+      return;
+    end
+    if (!mhn_xbar::is_home(flit.src_id) || flit.resp != ST_I) begin
+      mhn_log::error($sformatf("core %0d: CompData of %s txn %0d from node %0d with Resp %s", id,
+                               request.opcode.name(), request.txn, flit.src_id, flit.resp.name()));
+    end
+    request.beats[flit.data_id]          = 1'b1;
+    request.data[flit.data_id*256+:256]  = flit.data;
+    request.data_be[flit.data_id*32+:32] = flit.be;
+    if (flit.err != ERR_OK) request.err = flit.err;
+    if (request.beats != 2'b11) return;
+
+    expected_be = mhn_amo_ref::result_be(request.amo);
+    if (request.data_be != expected_be) begin
+      mhn_log::error($sformatf("core %0d: %s txn %0d CompData BE %h, expected %h", id,
+                               mhn_amo_ref::str(request.amo), request.txn, request.data_be,
+                               expected_be));
+    end
+    request.old_value = mhn_amo_ref::extract(
+        request.data, request.amo.offset, mhn_amo_ref::bytes_of(request.amo.size)
+    );
+    if (request.err == ERR_OK && request.old_value != request.expected_old) begin
+      mhn_log::error($sformatf("core %0d: %s txn %0d on %s returned old value %h, expected %h",
+                               id, mhn_amo_ref::str(request.amo), request.txn,
+                               mhn_addr::str(request.line), request.old_value,
+                               request.expected_old));
+    end
+    if (request.err != ERR_OK) error_responses++;
     finish(request);
   endfunction
 

@@ -204,7 +204,9 @@ class mhn_env;
         model.on_rsp_out(slice, vif.rsp_out_flit);
         if (is_io_node(vif.rsp_out_flit.tgt_id) && vif.rsp_out_flit.opcode == RSP_COMP) begin
           io_write_done(vif.rsp_out_flit);
-          io_atomic_final(vif.rsp_out_flit.tgt_id, vif.rsp_out_flit.txn_id, vif.rsp_out_flit.err);
+        end
+        if (vif.rsp_out_flit.opcode == RSP_COMP && vif.rsp_out_flit.tgt_id < NUM_REQ) begin
+          atomic_final(vif.rsp_out_flit.tgt_id, vif.rsp_out_flit.txn_id, vif.rsp_out_flit.err);
         end
         xbar.from_slice_rsp(vif.rsp_out_flit);
         if (vif.rsp_out_flit.opcode == RSP_RETRY_ACK) retry_acks[slice]++;
@@ -216,8 +218,8 @@ class mhn_env;
       end
       if (vif.dat_out_valid && vif.dat_out_ready) begin
         model.on_dat_out(slice, vif.dat_out_flit);
-        if (is_io_node(vif.dat_out_flit.tgt_id)) begin
-          io_atomic_final(vif.dat_out_flit.tgt_id, vif.dat_out_flit.txn_id, vif.dat_out_flit.err);
+        if (vif.dat_out_flit.tgt_id < NUM_REQ && mhn_xbar::is_home(vif.dat_out_flit.src_id)) begin
+          atomic_final(vif.dat_out_flit.tgt_id, vif.dat_out_flit.txn_id, vif.dat_out_flit.err);
         end
         xbar.from_slice_dat(vif.dat_out_flit);
         progress();
@@ -261,10 +263,22 @@ class mhn_env;
     end
   endfunction
 
-  // The final response of an I/O atomic at the home port fixes its old value
-  function void io_atomic_final(int node, int txn, resp_err_e err);
+  function void core_atomic_final(int node, int txn, resp_err_e err);
+    mhn_core_req request;
+    if (!cores[node].by_txn.exists(txn)) return;
+    request = cores[node].by_txn[txn];
+    if (!request.atomic || request.dbid < 0) return;
+    cores[node].home_final(request, err);
+  endfunction
+
+  // The final response of an atomic at the home port fixes its old value
+  function void atomic_final(int node, int txn, resp_err_e err);
     mhn_io     requester;
     mhn_io_req request;
+    if (node < NUM_CORES) begin
+      core_atomic_final(node, txn, err);
+      return;
+    end
     requester = ios[node-NUM_CORES];
     if (!requester.by_txn.exists(txn)) return;
     request = requester.by_txn[txn];

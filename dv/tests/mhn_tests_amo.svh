@@ -608,3 +608,73 @@ class test_write_then_read_wid_full extends mhn_amo_test;
     env.finish($sformatf("%0d atomics and 2 partial writes each followed by a read", atomics));
   endtask
 endclass
+
+// ----------------------------------------------------------------------------
+// Atomics from a core that holds the line, then a read by the same core
+// ----------------------------------------------------------------------------
+
+class test_amo_from_sharer extends mhn_amo_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task core_atomic(int core, amo_desc_t amo, line_addr_t line);
+    mhn_core_req handle;
+    handle = env.cores[core].queue_atomic(amo, line);
+    env.wait_done(handle);
+    atomics++;
+    if (handle.err != ERR_OK) begin
+      mhn_log::error($sformatf(
+                     "core %0d %s on %s ended with %s",
+                     core,
+                     mhn_amo_ref::str(
+                         amo
+                     ),
+                     mhn_addr::str(
+                         line
+                     ),
+                     handle.err.name()
+                     ));
+    end
+    if (env.cores[core].state_of(line) != CS_I) begin
+      mhn_log::error($sformatf("core %0d still holds %s after its atomic", core,
+                               mhn_addr::str(line)));
+    end
+  endtask
+
+  task run();
+    int         groups[$];
+    line_addr_t line;
+    boot();
+
+    for (int round = 0; round < 4; round++) begin
+      amo_desc_t amo;
+      amo = describe(round[0] ? REQ_ATOMIC_STORE : REQ_ATOMIC_LOAD, amo_op_e'(round), 3,
+                     8 * round, edge_value(5, 8));
+
+      // Pointer format: SH2 with the requester listed
+      line = fresh_line(round % 2);
+      make_shared(line, '{5, 6 + round});
+      expect_state(line, $sformatf("SH2(5,%0d)", 6 + round));
+      core_atomic(5, amo, line);
+      expect_state(line, "INV");
+      read_shared(5, line);
+
+      // COARSE with the requester in a marked group
+      line = fresh_line(round % 2);
+      make_shared(line, '{5, 12, 21, 34, 47 + round});
+      core_atomic(5, amo, line);
+      expect_state(line, "INV");
+      read_shared(5, line);
+
+      // The requester owns the line dirty
+      line = fresh_line(round % 2);
+      make_owned(5, line, 1'b1);
+      core_atomic(5, amo, line);
+      expect_state(line, "INV");
+      read_shared(5, line);
+    end
+    checkpoint();
+    env.finish($sformatf("%0d atomics from sharers and owners", atomics));
+  endtask
+endclass

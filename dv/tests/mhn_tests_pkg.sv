@@ -61,6 +61,7 @@ package mhn_tests_pkg;
     test_reg_map             reg_map_test;
     test_purge_regs          purge_regs_test;
     test_ecc_inject          ecc_inject_test;
+    test_amo_from_sharer     amo_from_sharer_test;
     test_write_then_read_wid_full wid_full_test;
     case (name)
       "ex_fwd": begin
@@ -170,6 +171,10 @@ package mhn_tests_pkg;
       "write_then_read_wid_full": begin
         wid_full_test = new(env);
         return wid_full_test;
+      end
+      "amo_from_sharer": begin
+        amo_from_sharer_test = new(env);
+        return amo_from_sharer_test;
       end
       "ecc_inject": begin
         ecc_inject_test = new(env);
