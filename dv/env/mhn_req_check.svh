@@ -184,9 +184,8 @@ class mhn_req_check;
         end
       end
       RSP_COMP: begin
-        if (flit.err == ERR_NDERR || open_by_txn[key].opcode == REQ_EVICT || is_io(
-                flit.tgt_id
-            )) begin
+        if (flit.err == ERR_NDERR || open_by_txn[key].opcode inside {REQ_EVICT, REQ_ATOMIC_STORE} ||
+            is_io(flit.tgt_id)) begin
           close(key);
         end else begin
           open_by_txn[key].completed_by_home = 1'b1;
@@ -205,8 +204,8 @@ class mhn_req_check;
     if (!open_by_txn.exists(key)) return;
     open_by_txn[key].beats++;
     if (open_by_txn[key].beats == 2) begin
-      // A ReadOnce is over with its data, and no CompAck follows
-      if (is_io(flit.tgt_id)) close(key);
+      // A ReadOnce or atomic is over with its data, and no CompAck follows
+      if (is_io(flit.tgt_id) || mhn_amo_ref::is_atomic(open_by_txn[key].opcode)) close(key);
       else open_by_txn[key].completed_by_home = 1'b1;
     end
   endfunction
@@ -281,6 +280,10 @@ class mhn_req_check;
       end
       return;
     end
+    if (flit.opcode == DAT_NON_COPY_BACK_WR_DATA) begin
+      io_data_sent(flit);
+      return;
+    end
     if (flit.opcode != DAT_COPY_BACK_WR_DATA) begin
       violation($sformatf("core %0d sent DAT %s to a home", flit.src_id, flit.opcode.name()));
       return;
@@ -309,8 +312,8 @@ class mhn_req_check;
     if (open_by_txn[key].beats == 2) close(key);
   endfunction
 
-  // Rule 4 for I/O writes: NonCopyBackWrData after DBIDResp, with its DBID,
-  // sent once as two flits
+  // Rule 4 for I/O writes and atomics: NonCopyBackWrData after DBIDResp, with
+  // its DBID, sent once as two flits
   function void io_data_sent(dat_flit_t flit);
     int key;
     key = flit.src_id * 256 + flit.txn_id;
@@ -321,7 +324,7 @@ class mhn_req_check;
     end
     if (!open_by_txn.exists(key) || open_by_txn[key].dbid < 0) begin
       violation($sformatf(
-                "I/O requester %0d sent NonCopyBackWrData txn %0d without DBIDResp",
+                "requester %0d sent NonCopyBackWrData txn %0d without DBIDResp",
                 flit.src_id,
                 flit.txn_id
                 ));
@@ -329,7 +332,7 @@ class mhn_req_check;
     end
     if (open_by_txn[key].dbid != int'(flit.dbid)) begin
       violation($sformatf(
-                "I/O requester %0d sent NonCopyBackWrData txn %0d with DBID %0d, not %0d",
+                "requester %0d sent NonCopyBackWrData txn %0d with DBID %0d, not %0d",
                 flit.src_id,
                 flit.txn_id,
                 flit.dbid,
@@ -340,7 +343,7 @@ class mhn_req_check;
     if (open_by_txn[key].data_beats > 2) begin
       violation(
           $sformatf(
-          "I/O requester %0d sent write data of txn %0d more than once", flit.src_id, flit.txn_id));
+          "requester %0d sent write data of txn %0d more than once", flit.src_id, flit.txn_id));
     end
   endfunction
 
