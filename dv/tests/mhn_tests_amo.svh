@@ -678,3 +678,85 @@ class test_amo_from_sharer extends mhn_amo_test;
     env.finish($sformatf("%0d atomics from sharers and owners", atomics));
   endtask
 endclass
+
+// ----------------------------------------------------------------------------
+// A core taken offline under traffic: flush, stop, mark offline, purge
+// ----------------------------------------------------------------------------
+
+class test_purge_offline extends mhn_test;
+  localparam int Target = 7;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task purge_both();
+    bit [31:0]   status;
+    int unsigned start;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      write_reg(slice, REG_OFFLINE_LO, 32'(1 << Target));
+      write_reg(slice, REG_PURGE_TARGET, Target);
+      write_reg(slice, REG_CTRL, 32'h3);
+    end
+    start = mhn_log::cycle;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      do begin
+        read_reg(slice, REG_STATUS, status);
+        if (mhn_log::cycle - start > 60000) mhn_log::fatal("purge busy after 60000 cycles");
+      end while (status[1]);
+      if (!status[2]) mhn_log::error($sformatf("slice %0d: PURGE_DONE clear after the purge", slice));
+    end
+    mhn_log::info($sformatf("purge of core %0d took %0d cycles under traffic", Target,
+                            mhn_log::cycle - start));
+  endtask
+
+  task run();
+    mhn_core      core;
+    line_addr_t   held[$];
+    dir_row_t     row;
+    boot();
+    env.build_pool(4, 8);
+    env.start_random(60);
+    env.wait_cycles(3000);
+
+    // Stop the core and flush its cache
+    core           = env.cores[Target];
+    core.random_on = 1'b0;
+    while (core.outstanding() != 0) env.wait_cycles(1);
+    foreach (core.lines[line]) held.push_back(line);
+    foreach (held[index]) begin
+      mhn_core_req handle;
+      if (!core.lines.exists(held[index])) continue;
+      handle = core.queue_request(core.lines[held[index]].state == CS_M ? REQ_WRITE_BACK_FULL :
+                                  REQ_EVICT, held[index]);
+      env.wait_done(handle);
+    end
+
+    // Mark it offline and purge it in both slices while the others run
+    core.go_offline();
+    env.rule_check.offline[Target] = 1'b1;
+    for (int slice = 0; slice < TB_SLICES; slice++) env.model.set_offline(slice, Target, 1'b1);
+    purge_both();
+    for (int slice = 0; slice < TB_SLICES; slice++) env.model.apply_purge(slice, Target);
+
+    // No pointer entry lists the core once traffic has drained
+    env.wait_quiet();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      bit sets[int];
+      foreach (env.pool[index]) sets[mhn_addr::set_of(env.pool[index])] = 1'b1;
+      foreach (sets[set]) begin
+        dir_access.read_row(slice, set, row);
+        for (int way = 0; way < NUM_WAYS; way++) begin
+          mhn_dir_entry entry;
+          if (row.ways[way].entry.fmt inside {FMT_INV, FMT_COARSE}) continue;
+          entry = mhn_scoreboard::decode(row.ways[way].entry.fmt, row.ways[way].entry.sharers);
+          if (entry.lists(Target)) begin
+            mhn_log::error($sformatf("slice %0d set %0d way %0d %s lists the purged core", slice,
+                                     set, way, entry.str()));
+          end
+        end
+      end
+    end
+    env.finish($sformatf("core %0d purged under traffic", Target));
+  endtask
+endclass

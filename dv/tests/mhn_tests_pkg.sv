@@ -62,6 +62,7 @@ package mhn_tests_pkg;
     test_purge_regs          purge_regs_test;
     test_ecc_inject          ecc_inject_test;
     test_amo_from_sharer     amo_from_sharer_test;
+    test_purge_offline       purge_offline_test;
     test_write_then_read_wid_full wid_full_test;
     case (name)
       "ex_fwd": begin
@@ -175,6 +176,10 @@ package mhn_tests_pkg;
       "amo_from_sharer": begin
         amo_from_sharer_test = new(env);
         return amo_from_sharer_test;
+      end
+      "purge_offline": begin
+        purge_offline_test = new(env);
+        return purge_offline_test;
       end
       "ecc_inject": begin
         ecc_inject_test = new(env);
