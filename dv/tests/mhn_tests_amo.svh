@@ -694,7 +694,6 @@ class test_purge_offline extends mhn_test;
     bit [31:0]   status;
     int unsigned start;
     for (int slice = 0; slice < TB_SLICES; slice++) begin
-      write_reg(slice, REG_OFFLINE_LO, 32'(1 << Target));
       write_reg(slice, REG_PURGE_TARGET, Target);
       write_reg(slice, REG_CTRL, 32'h3);
     end
@@ -712,14 +711,29 @@ class test_purge_offline extends mhn_test;
 
   task run();
     mhn_core      core;
-    line_addr_t   held[$];
+    line_addr_t   held   [$];
     dir_row_t     row;
+    int           dropped;
+    bit           running[NUM_CORES];
+    line_addr_t   kept   [$];
     boot();
     env.build_pool(4, 8);
     env.start_random(60);
     env.wait_cycles(3000);
 
-    // Stop the core and flush its cache
+    // Lines outside the random pool keep entries that list the core
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      line_addr_t line;
+      line = fresh_line(slice);
+      make_shared(line, '{Target, 3 + slice});
+      kept.push_back(line);
+      line = fresh_line(slice);
+      read_unique(Target, line);
+      kept.push_back(line);
+    end
+
+    // Stop the core and flush its cache. Clean lines are dropped without an
+    // Evict, so their entries still list the core until the purge.
     core           = env.cores[Target];
     core.random_on = 1'b0;
     while (core.outstanding() != 0) env.wait_cycles(1);
@@ -727,15 +741,30 @@ class test_purge_offline extends mhn_test;
     foreach (held[index]) begin
       mhn_core_req handle;
       if (!core.lines.exists(held[index])) continue;
-      handle = core.queue_request(core.lines[held[index]].state == CS_M ? REQ_WRITE_BACK_FULL :
-                                  REQ_EVICT, held[index]);
-      env.wait_done(handle);
+      if (core.lines[held[index]].state == CS_M) begin
+        handle = core.queue_request(REQ_WRITE_BACK_FULL, held[index]);
+        env.wait_done(handle);
+      end else begin
+        core.drop_line(held[index]);
+        dropped++;
+      end
     end
 
-    // Mark it offline and purge it in both slices while the others run
+    // Traffic pauses while the bit is set, because the model cannot tell
+    // which requests in flight saw the write
+    foreach (env.cores[index]) running[index] = env.cores[index].random_on;
+    foreach (env.cores[index]) env.cores[index].random_on = 1'b0;
+    env.wait_quiet();
     core.go_offline();
     env.rule_check.offline[Target] = 1'b1;
-    for (int slice = 0; slice < TB_SLICES; slice++) env.model.set_offline(slice, Target, 1'b1);
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      write_reg(slice, REG_OFFLINE_LO, 32'(1 << Target));
+      env.model.set_offline(slice, Target, 1'b1);
+    end
+    foreach (env.cores[index]) env.cores[index].random_on = running[index] && index != Target;
+
+    // Purge both slices while the others run
+    env.wait_cycles(200);
     purge_both();
     for (int slice = 0; slice < TB_SLICES; slice++) env.model.apply_purge(slice, Target);
 
@@ -744,6 +773,7 @@ class test_purge_offline extends mhn_test;
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       bit sets[int];
       foreach (env.pool[index]) sets[mhn_addr::set_of(env.pool[index])] = 1'b1;
+      foreach (kept[index]) sets[mhn_addr::set_of(kept[index])] = 1'b1;
       foreach (sets[set]) begin
         dir_access.read_row(slice, set, row);
         for (int way = 0; way < NUM_WAYS; way++) begin
@@ -757,6 +787,7 @@ class test_purge_offline extends mhn_test;
         end
       end
     end
-    env.finish($sformatf("core %0d purged under traffic", Target));
+    env.finish($sformatf("core %0d purged under traffic, %0d clean lines dropped before", Target,
+                         dropped));
   endtask
 endclass
