@@ -356,7 +356,50 @@ class test_reg_map extends mhn_test;
     end
   endfunction
 
+  // Offsets and reset values of the C header against the map
+  function void check_header(string path, reg_desc_t map[$]);
+    int          file;
+    string       text;
+    string       name;
+    bit   [31:0] value;
+    bit   [31:0] offsets[string];
+    bit   [31:0] resets [string];
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      mhn_log::error($sformatf("header %s cannot be opened", path));
+      return;
+    end
+    while ($fgets(text, file) > 0) begin
+      string symbol;
+      if ($sscanf(text, "#define %s 0x%hu", symbol, value) != 2) continue;
+      if (symbol.len() > 11 && symbol.substr(symbol.len() - 7, symbol.len() - 1) == "_OFFSET") begin
+        offsets[symbol.substr(4, symbol.len() - 8)] = value;
+      end else if (symbol.len() > 10 && symbol.substr(symbol.len() - 6, symbol.len() - 1) == "_RESET") begin
+        resets[symbol.substr(4, symbol.len() - 7)] = value;
+      end
+    end
+    $fclose(file);
+    foreach (map[index]) begin
+      name = map[index].name;
+      if (!offsets.exists(name)) mhn_log::error($sformatf("header: no offset of %s", name));
+      else if (offsets[name] != 32'(map[index].offset)) begin
+        mhn_log::error($sformatf("header: %s at %03h, map %03h", name, offsets[name],
+                                 map[index].offset));
+      end
+      if (name == "STRAPS") continue;
+      // STATUS resets to 0 and reads SCRUB_DONE once the scrub is over
+      value = name == "STATUS" ? 32'h0 : map[index].reset;
+      if (!resets.exists(name)) mhn_log::error($sformatf("header: no reset value of %s", name));
+      else if (resets[name] != value) begin
+        mhn_log::error($sformatf("header: %s resets to %08h, map %08h", name, resets[name], value));
+      end
+    end
+    mhn_log::info($sformatf("header: %0d offsets and %0d reset values read", offsets.size(),
+                            resets.size()));
+  endfunction
+
   task run();
+    string     header;
     reg_desc_t map     [$];
     bit [11:0] unmapped[5] = '{12'h024, 12'h058, 12'h078, 12'h0a0, 12'hffc};
     bit [31:0] value;
@@ -369,6 +412,11 @@ class test_reg_map extends mhn_test;
     read_reg(0, REG_ID, value);
     if (value != ID_VALUE) mhn_log::error($sformatf("ID in the first access reads %08h", value));
     env.wait_scrub();
+
+    if ($value$plusargs("header=%s", header)) begin
+      describe_map(0, map);
+      check_header(header, map);
+    end
 
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       describe_map(slice, map);
