@@ -839,3 +839,61 @@ class test_purge_offline extends mhn_test;
                          dropped));
   endtask
 endclass
+
+// ----------------------------------------------------------------------------
+// Retire table full: nine uncorrectable ways, then software frees an entry
+// ----------------------------------------------------------------------------
+
+class test_ecc_retire_full extends mhn_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task corrupt_way(int set, int way);
+    logic     [ROW_W-1:0] row;
+    dir_row_t             raw;
+    dir_access.read_row(0, set, raw);
+    row = ROW_W'(raw);
+    row[way*ENTRY_W+2] = ~row[way*ENTRY_W+2];
+    row[way*ENTRY_W+5] = ~row[way*ENTRY_W+5];
+    dir_access.write_row(0, set, dir_row_t'(row));
+    read_shared(6, fresh_line(0, set));
+    env.wait_quiet();
+  endtask
+
+  task run();
+    bit [31:0] value;
+    boot();
+
+    // Eight errors fill the table in order
+    for (int entry = 0; entry < 8; entry++) begin
+      corrupt_way(300 + entry, 15);
+      expect_reg(0, REG_RETIRE0 + 12'(4 * entry), 32'h87ff_000f,
+                 {1'b1, 4'h0, 11'(300 + entry), 12'h0, 4'd15},
+                 $sformatf("RETIRE%0d after error %0d", entry, entry));
+      write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+    end
+    expect_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_RETIRE_OVF), 0, "RETIRE_OVF with the table full");
+
+    // The ninth is logged but not entered
+    corrupt_way(400, 15);
+    expect_reg(0, REG_IRQ_STATUS, 32'h18, 32'h18, "ECC_UNCORR and RETIRE_OVF after the ninth");
+    expect_reg(0, REG_ECC_LOG, 32'h87ff_000f, {1'b1, 4'h0, 11'd400, 12'h0, 4'd15},
+               "ECC_LOG of the ninth");
+    for (int entry = 0; entry < 8; entry++) begin
+      read_reg(0, REG_RETIRE0 + 12'(4 * entry), value);
+      if (value[26:16] == 11'd400) mhn_log::error("the ninth way was entered in a full table");
+    end
+
+    // Software frees entry 3, and the next error takes it
+    write_reg(0, REG_IRQ_STATUS, 32'h18);
+    write_reg(0, REG_RETIRE_FREE, 32'h8);
+    expect_reg(0, REG_RETIRE0 + 12'hc, 32'h8000_0000, 0, "RETIRE3 after it is freed");
+    corrupt_way(500, 14);
+    expect_reg(0, REG_RETIRE0 + 12'hc, 32'h87ff_000f, {1'b1, 4'h0, 11'd500, 12'h0, 4'd14},
+               "RETIRE3 after the next error");
+    expect_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_RETIRE_OVF), 0, "RETIRE_OVF after a free entry");
+    checkpoint();
+    env.finish("retire table filled, overflowed and freed");
+  endtask
+endclass
