@@ -897,3 +897,79 @@ class test_ecc_retire_full extends mhn_test;
     env.finish("retire table filled, overflowed and freed");
   endtask
 endclass
+
+// ----------------------------------------------------------------------------
+// Uncorrectable entry of a line held by a tracker or by a held-back CompAck
+// ----------------------------------------------------------------------------
+
+class test_ecc_inflight extends mhn_test;
+  localparam int Owner = 10;
+  localparam int Reader = 11;
+  localparam int Later = 12;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  // Two bits of the way that holds the line; the way number, or -1
+  task corrupt_line(line_addr_t line, output int found);
+    logic     [ROW_W-1:0] row;
+    dir_row_t             raw;
+    int                   set;
+    set   = mhn_addr::set_of(line);
+    found = -1;
+    dir_access.read_row(0, set, raw);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (raw.ways[way].entry.fmt == FMT_INV) continue;
+      if (mhn_scoreboard::victim_line({raw.ways[way].entry.tag, set_idx_t'(set)}, 0) == line) begin
+        found = way;
+      end
+    end
+    if (found < 0) begin
+      mhn_log::error($sformatf("%s not found in set %0d", mhn_addr::str(line), set));
+      return;
+    end
+    row = ROW_W'(raw);
+    row[found*ENTRY_W+4] = ~row[found*ENTRY_W+4];
+    row[found*ENTRY_W+7] = ~row[found*ENTRY_W+7];
+    dir_access.write_row(0, set, dir_row_t'(row));
+  endtask
+
+  task run();
+    mhn_core_req read;
+    mhn_core_req handle;
+    line_addr_t  line;
+    int          set;
+    int          way;
+    bit          held_ack;
+    held_ack = $test$plusargs("held_ack");
+    boot();
+    no_backpressure();
+    write_reg(0, REG_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
+    set  = 700;
+    line = fresh_line(0, set);
+    make_owned(Owner, line, 1'b0);
+
+    // The ReadShared holds the line: its snoop response, or its CompAck, is late
+    if (held_ack) env.xbar.add_rule(1'b0, Reader, HOME_NODE_BASE, int'(RSP_COMP_ACK), 1500, 1);
+    else env.xbar.add_rule(1'b0, Owner, HOME_NODE_BASE, int'(RSP_SNP_RESP_FWDED), 1500, 1);
+    read = env.cores[Reader].queue_request(REQ_READ_SHARED, line);
+    env.wait_cycles(300);
+    if (held_ack && !read.done) mhn_log::error("ReadShared not complete before its CompAck");
+
+    // The loss is reported when another request reads the row
+    corrupt_line(line, way);
+    request(Later, REQ_READ_SHARED, fresh_line(0, set), handle);
+    expect_reg(0, REG_ECC_LOG, 32'h87ff_000f, {1'b1, 4'h0, 11'(set), 12'h0, 4'(way)},
+               "ECC_LOG of the held line");
+    env.wait_done(read, 5000);
+
+    // Every copy is still tracked: a ReadUnique snoops both holders
+    env.wait_quiet();
+    expect_state(line, $sformatf("SH2(%0d,%0d)", Owner, Reader));
+    request(Later + 1, REQ_READ_UNIQUE, line, handle);
+    checkpoint();
+    env.finish($sformatf("uncorrectable way %0d of a line held by %s", way,
+                         held_ack ? "a CompAck entry" : "a tracker"));
+  endtask
+endclass

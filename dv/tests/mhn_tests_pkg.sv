@@ -64,6 +64,7 @@ package mhn_tests_pkg;
     test_amo_from_sharer     amo_from_sharer_test;
     test_purge_offline       purge_offline_test;
     test_ecc_retire_full     ecc_retire_full_test;
+    test_ecc_inflight        ecc_inflight_test;
     test_write_then_read_wid_full wid_full_test;
     case (name)
       "ex_fwd": begin
@@ -185,6 +186,10 @@ package mhn_tests_pkg;
       "ecc_retire_full": begin
         ecc_retire_full_test = new(env);
         return ecc_retire_full_test;
+      end
+      "ecc_inflight": begin
+        ecc_inflight_test = new(env);
+        return ecc_inflight_test;
       end
       "ecc_inject": begin
         ecc_inject_test = new(env);
