@@ -119,7 +119,7 @@ C5   A core sends ReadShared for a line while     high     A requester rule: no 
 =====================================================================================================
 
 The requirements name corner cases that the tests must reach. The table below gives the tests for
-those of the victim directory and back-invalidation.
+those of the victim directory, back-invalidation, directory errors and the purge.
 
 ============================================ ==========================================================
 Case                                         Covered by
@@ -133,6 +133,15 @@ A full victim directory with every entry     ``top_vic_full_draining`` in the la
 pinned by back-invalidation                  entries, 8 slots): all 8 slots drain while further
                                              demotions and a hit on a draining entry wait. At most 8
                                              entries can drain at once, so the other 8 stay valid.
+An uncorrectable entry in a set with a       ``top_ecc_inflight``: two bits of the way of a line held
+transaction in flight                        by a tracker (its snoop response held back 1,500 cycles)
+                                             are flipped, and a request to another line of the set
+                                             reads the row. A later ReadUnique must snoop both
+                                             holders. Known issue until the tracker re-install is in
+                                             the top level.
+A purge crossing a promotion                 No top-level test yet. ``top_purge_offline`` purges under
+                                             random traffic with the victim directory enabled, but
+                                             does not force a promotion in the purged set.
 ============================================ ==========================================================
 
 =====================================================================================================
@@ -140,8 +149,7 @@ pinned by back-invalidation                  entries, 8 slots): all 8 slots drai
 =====================================================================================================
 
 The CompAck table (Malkoha-HN Slice Architecture, section 7.1) was reviewed from the requirements
-and the changed plan. Its findings are listed in the table below. A2 has no test yet, because the
-re-install of a lost entry is not built (Malkoha-HN Interface Specification, section 14).
+and the changed plan. Its findings are listed in the table below.
 
 ==== ============================================ ======== =========================================== ===================================
 ID   Failing case                                 Severity Fix                                         Covered by
@@ -152,11 +160,11 @@ A1   Victim insertion off, 16 reads lock every    high     Every lock drop, by a
      and free, the CompAcks arrive, and no
      tracker ever drops a lock, so the parked
      miss never replays.
-A2   SH2(3,9), ReadShared from 17 writes          medium   The entry keeps the state that the lookup   none yet (planned: an uncorrectable
-     SH3(3,9,17) and hands over. A later lookup            wrote and re-installs it before its         error on the way of an entry whose
-     finds the way uncorrectable and retires it.           successor wakes                             CompAck is held back, then a
-     Nothing re-installs the line, and a later                                                         same-line ReadUnique)
-     ReadUnique gets E while 3, 9 and 17 still
+A2   SH2(3,9), ReadShared from 17 writes          medium   The entry keeps the state that the lookup   ``top_a2_ecc_held_ack``: an
+     SH3(3,9,17) and hands over. A later lookup            wrote and re-installs it before its         uncorrectable error on the way of
+     finds the way uncorrectable and retires it.           successor wakes                             a line whose CompAck is held back,
+     Nothing re-installs the line, and a later                                                         then a same-line ReadUnique (known
+     ReadUnique gets E while 3, 9 and 17 still                                                         issue until re-install is merged)
      hold the old data.
 A3   The table saves about 4 trackers of the      medium   The throughput test reports the tracker     ``top_throughput``,
      measured 43, not down to 38, and the                  and table high-water marks and the cycles   ``top_throughput_s2``,
