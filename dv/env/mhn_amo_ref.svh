@@ -144,6 +144,21 @@ class mhn_amo_ref;
     return be;
   endfunction
 
+  // Random atomic of a random kind, size and aligned offset
+  static function amo_desc_t random_desc();
+    amo_desc_t amo;
+    int        pick;
+    pick = $urandom_range(3, 0);
+    amo.opcode = pick == 0 ? REQ_ATOMIC_STORE : pick == 1 ? REQ_ATOMIC_LOAD :
+        pick == 2 ? REQ_ATOMIC_SWAP : REQ_ATOMIC_COMPARE;
+    amo.amo_op = amo_op_e'(3'($urandom_range(7, 0)));
+    amo.size = amo.opcode == REQ_ATOMIC_COMPARE ? $urandom_range(4, 1) : $urandom_range(3, 0);
+    amo.offset = $urandom_range(63, 0) & ~(mhn_amo_ref::bytes_of(amo.size) - 1);
+    amo.operand = {$urandom(), $urandom(), $urandom(), $urandom()};
+    amo.swap = {$urandom(), $urandom(), $urandom(), $urandom()};
+    return amo;
+  endfunction
+
   static function string str(amo_desc_t amo);
     string name;
     name = amo.opcode == REQ_ATOMIC_STORE || amo.opcode == REQ_ATOMIC_LOAD ?

@@ -424,6 +424,19 @@ class mhn_core;
     end
     line = pool[item.line_index];
     if (by_line.exists(line)) return;
+
+    // An atomic from any state; the slice snoops the core's own copy
+    if (cfg.atomic_pct > 0 && cfg.chance(cfg.atomic_pct)) begin
+      mhn_core_req request;
+      request        = new();
+      request.amo    = mhn_amo_ref::random_desc();
+      request.opcode = request.amo.opcode;
+      request.line   = line;
+      request.atomic = 1'b1;
+      void'(issue_request(request));
+      requests_left--;
+      return;
+    end
     state = state_of(line);
     case (state)
       CS_I: begin

@@ -713,7 +713,7 @@ class mhn_env;
     rule_check.final_check();
     io_final_check();
     mhn_log::info($sformatf(
-                  "summary: %s | requests %0d/%0d retries %0d/%0d snoops %0d/%0d reads checked %0d (ReadOnce %0d) I/O writes %0d directory lines compared %0d errors %0d",
+                  "summary: %s | requests %0d/%0d retries %0d/%0d snoops %0d/%0d reads checked %0d (ReadOnce %0d) I/O writes %0d atomics %0d directory lines compared %0d errors %0d",
                   summary,
                   req_accepted[0],
                   req_accepted[1],
@@ -724,6 +724,7 @@ class mhn_env;
                   sb.reads_checked,
                   sb.once_checked,
                   model.io_writes_checked,
+                  model.atomics_checked,
                   sb.lines_compared,
                   mhn_log::errors
                   ));

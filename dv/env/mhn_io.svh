@@ -217,20 +217,6 @@ class mhn_io;
     return request;
   endfunction
 
-  // Random atomic of a random kind, size and aligned offset
-  static function amo_desc_t random_atomic();
-    amo_desc_t amo;
-    int        pick;
-    pick = $urandom_range(3, 0);
-    amo.opcode = pick == 0 ? REQ_ATOMIC_STORE : pick == 1 ? REQ_ATOMIC_LOAD :
-        pick == 2 ? REQ_ATOMIC_SWAP : REQ_ATOMIC_COMPARE;
-    amo.amo_op = amo_op_e'(3'($urandom_range(7, 0)));
-    amo.size = amo.opcode == REQ_ATOMIC_COMPARE ? $urandom_range(4, 1) : $urandom_range(3, 0);
-    amo.offset = $urandom_range(63, 0) & ~(mhn_amo_ref::bytes_of(amo.size) - 1);
-    amo.operand = {$urandom(), $urandom(), $urandom(), $urandom()};
-    amo.swap = {$urandom(), $urandom(), $urandom(), $urandom()};
-    return amo;
-  endfunction
 
   function mhn_io_req queue_request(req_op_e opcode, line_addr_t line);
     mhn_io_req request;
@@ -262,7 +248,7 @@ class mhn_io;
       pick = $urandom_range(99, 0);
       line = pool[$urandom_range(pool.size()-1, 0)];
       if ($urandom_range(99, 0) < cfg.atomic_pct) begin
-        void'(issue_request(make_atomic(random_atomic(), line)));
+        void'(issue_request(make_atomic(mhn_amo_ref::random_desc(), line)));
         requests_left--;
         return;
       end
