@@ -1330,7 +1330,7 @@ class mhn_model;
             request.line
         )
     );
-    atomics_checked++;
+    if (what == "Comp" || request.beat_resp.size() == 1) atomics_checked++;
     if (request.write_dbid < 0) begin
       mhn_log::error($sformatf("model: %s before its DBIDResp", name));
       return;

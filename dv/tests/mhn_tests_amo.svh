@@ -619,10 +619,15 @@ class test_write_then_read_wid_full extends mhn_amo_test;
   // Sixteen WriteUniqueFull to other lines of the slice take every AWID while
   // their BRESPs are held back
   task fill_write_ids();
+    bit busy[int];
     for (int index = 0; index < 16; index++) begin
       void'(env.ios[index % NUM_IO].queue_request(REQ_WRITE_UNIQUE_FULL, fresh_line(0)));
     end
     env.wait_cycles(200);
+    foreach (env.mems[0].bresps[index]) busy[env.mems[0].bresps[index].id] = 1'b1;
+    if (busy.size() != 16) begin
+      mhn_log::error($sformatf("%0d write IDs wait for BRESP, expected all 16", busy.size()));
+    end
   endtask
 
   task run();
