@@ -978,3 +978,88 @@ class test_ecc_inflight extends mhn_test;
                          held_ack ? "a CompAck entry" : "a tracker"));
   endtask
 endclass
+
+// ----------------------------------------------------------------------------
+// A purge crossing a promotion into the purged set
+// ----------------------------------------------------------------------------
+
+class test_purge_promotion extends mhn_test;
+  localparam int Target = 9;
+  localparam int Set = 0;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    line_addr_t  lines[$];
+    mhn_io_req   write;
+    bit   [31:0] status;
+    dir_row_t    row;
+    vic_entry_t  victim;
+    int unsigned start;
+    int          demoted;
+    boot();
+    no_backpressure();
+
+    // Seventeen lines listing the core in set 0, so one is demoted
+    for (int index = 0; index < NUM_WAYS + 1; index++) begin
+      lines.push_back(fresh_line(0, Set));
+      make_shared(lines[index], '{Target, 20 + index % 4});
+    end
+    env.wait_quiet();
+    for (int index = 0; index < NUM_VIC; index++) begin
+      dir_access.read_victim(0, index, victim);
+      demoted += victim.vstate == VIC_VALID;
+    end
+    if (demoted != 1) mhn_log::error($sformatf("%0d victim entries after 17 lines in a set", demoted));
+
+    // The core drops its copies silently and goes offline
+    foreach (lines[index]) env.cores[Target].drop_line(lines[index]);
+    env.cores[Target].go_offline();
+    env.rule_check.offline[Target] = 1'b1;
+    env.model.set_offline(0, Target, 1'b1);
+    write_reg(0, REG_OFFLINE_LO, 32'(1 << Target));
+
+    // Set 0 is purged first, while a write frees a way and the victim entry
+    // is promoted into it
+    write_reg(0, REG_PURGE_TARGET, Target);
+    write = env.ios[0].queue_request(REQ_WRITE_UNIQUE_FULL, lines[1]);
+    write_reg(0, REG_CTRL, 32'h3);
+    env.wait_io_done(write);
+    start = mhn_log::cycle;
+    do begin
+      read_reg(0, REG_STATUS, status);
+      if (mhn_log::cycle - start > 40000) mhn_log::fatal("purge busy after 40000 cycles");
+    end while (status[1]);
+    if (!status[2]) mhn_log::error("PURGE_DONE clear after the purge");
+    env.model.apply_purge(0, Target);
+    env.wait_quiet();
+
+    // Neither the ways nor the victim entries list the core
+    dir_access.read_row(0, Set, row);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      mhn_dir_entry entry;
+      if (row.ways[way].entry.fmt inside {FMT_INV, FMT_COARSE}) continue;
+      entry = mhn_scoreboard::decode(row.ways[way].entry.fmt, row.ways[way].entry.sharers);
+      if (entry.lists(Target)) begin
+        mhn_log::error($sformatf("set %0d way %0d %s lists the purged core", Set, way, entry.str()));
+      end
+    end
+    for (int index = 0; index < NUM_VIC; index++) begin
+      mhn_dir_entry entry;
+      dir_access.read_victim(0, index, victim);
+      // The freed way takes the demoted entry back
+      if (victim.vstate != VIC_FREE) begin
+        mhn_log::error($sformatf("victim entry %0d still in use after a way of set %0d was freed",
+                                 index, Set));
+      end
+      if (victim.vstate != VIC_VALID || victim.fmt == FMT_COARSE) continue;
+      entry = mhn_scoreboard::decode(victim.fmt, victim.sharers);
+      if (entry.lists(Target)) begin
+        mhn_log::error($sformatf("victim entry %0d %s lists the purged core", index, entry.str()));
+      end
+    end
+    env.finish("purge of set 0 crossing a promotion");
+  endtask
+endclass

@@ -65,6 +65,7 @@ package mhn_tests_pkg;
     test_purge_offline       purge_offline_test;
     test_ecc_retire_full     ecc_retire_full_test;
     test_ecc_inflight        ecc_inflight_test;
+    test_purge_promotion     purge_promotion_test;
     test_write_then_read_wid_full wid_full_test;
     case (name)
       "ex_fwd": begin
@@ -190,6 +191,10 @@ package mhn_tests_pkg;
       "ecc_inflight": begin
         ecc_inflight_test = new(env);
         return ecc_inflight_test;
+      end
+      "purge_promotion": begin
+        purge_promotion_test = new(env);
+        return purge_promotion_test;
       end
       "ecc_inject": begin
         ecc_inject_test = new(env);
