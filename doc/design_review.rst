@@ -139,9 +139,12 @@ transaction in flight                        by a tracker (its snoop response he
                                              reads the row. A later ReadUnique must snoop both
                                              holders. Known issue until the tracker re-install is in
                                              the top level.
-A purge crossing a promotion                 No top-level test yet. ``top_purge_offline`` purges under
-                                             random traffic with the victim directory enabled, but
-                                             does not force a promotion in the purged set.
+A purge crossing a promotion                 ``top_purge_promotion``: 17 lines listing core 9 fill set
+                                             0 and demote one, the core goes offline, and a
+                                             WriteUniqueFull frees a way while the purge starts at
+                                             set 0. No way or victim entry may list the core after.
+                                             The test does not show at the ports that the two met in
+                                             the pipeline.
 ============================================ ==========================================================
 
 =====================================================================================================
