@@ -69,6 +69,16 @@ class mhn_amo_test extends mhn_test;
     io_atomic(index, amo, line, handle);
   endtask
 
+  // Seventeen shared lines in one set, so one of them is in the victim
+  // directory
+  task fill_set(int slice, int set, int first_core, output line_addr_t lines[$]);
+    lines.delete();
+    for (int index = 0; index < NUM_WAYS + 1; index++) begin
+      lines.push_back(fresh_line(slice, set));
+      make_shared(lines[index], '{first_core, first_core + 1});
+    end
+  endtask
+
   static function amo_desc_t describe(req_op_e opcode, amo_op_e amo_op, int size, int offset,
                                       amo_value_t operand, amo_value_t swap = '0);
     amo_desc_t amo;
@@ -166,6 +176,18 @@ class test_amo_all_ops extends mhn_amo_test;
       make_shared(line, '{30, 31 + size});
       io_atomic(2, amo, line, handle);
       expect_state(line, "INV");
+    end
+
+    // Lines in the set and in the victim directory
+    begin
+      line_addr_t filled[$];
+      mhn_io_req  handle;
+      fill_set(1, 900, 50, filled);
+      foreach (filled[index]) begin
+        io_atomic(index % NUM_IO, describe(REQ_ATOMIC_LOAD, AMO_UMAX, 2, (4 * index) % 64,
+                                           edge_value(5, 4)), filled[index], handle);
+        expect_state(filled[index], "INV");
+      end
     end
 
     checkpoint();
@@ -727,6 +749,17 @@ class test_amo_from_sharer extends mhn_amo_test;
       expect_state(line, "INV");
       read_shared(5, line);
     end
+    // Lines in the set and in the victim directory, from a listed core
+    begin
+      line_addr_t filled[$];
+      fill_set(0, 901, 44, filled);
+      foreach (filled[index]) begin
+        core_atomic(44, describe(REQ_ATOMIC_COMPARE, AMO_ADD, 1, 2 * index, edge_value(5, 2),
+                                 edge_value(5, 2)), filled[index]);
+        expect_state(filled[index], "INV");
+      end
+    end
+
     checkpoint();
     env.finish($sformatf("%0d atomics from sharers and owners", atomics));
   endtask
