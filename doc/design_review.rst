@@ -52,26 +52,27 @@ R8   ReadUnique on a COARSE entry with all 16     medium   Such a read reserves 
      groups sends 63 snoops. Memory data returns           its AR and its data waits there. Snoop
      first, RREADY drops, and every other read             jobs are served round-robin.
      stalls.
-R9   Core 5 in a marked COARSE group holds SC     high     The requester is skipped only in the flows  ``amo_from_sharer`` (planned)
-     and sends AtomicStore. The fan-out skips              marked "all but r". Atomics snoop it.
-     the requester, which keeps a stale,
-     untracked copy.
+R9   Core 5 in a marked COARSE group holds SC     high     The requester is skipped only in the flows  ``amo_from_sharer`` (planned, core
+     and sends AtomicStore. The fan-out skips              marked "all but r". Atomics snoop it.       atomics are not yet in the
+     the requester, which keeps a stale,                                                               testbench). ``top_amo_all_ops``
+     untracked copy.                                                                                   checks the snoops of I/O atomics
 R10  Core 12 is owed a credit and goes offline.   high     Offline cancels owed credits and returns    ``top_r10_offline_credit`` with the
      Its reserved tracker is never used, and               reservations, and a credited request that   cycle watchdog
      once all 64 are reserved every request is             fails a field check returns its
      retried.                                              reservation
-R11  AtomicLoad add of 8 bytes. Operand and old   high     Operand and old line are held apart, both   ``amo_all_ops`` (planned) against the
+R11  AtomicLoad add of 8 bytes. Operand and old   high     Operand and old line are held apart, both   ``top_amo_all_ops`` against the
      line share one buffer line at the same                reserved before DBIDResp                    reference model, with the line from
-     offset, and one overwrites the other.                                                             memory and from a dirty owner
+     offset, and one overwrites the other.                                                             memory and from a dirty owner (I/O
+                                                                                                       requesters only)
 R12  AtomicLoad sends CompData and frees its      high     Every flow that writes memory releases its  ``write_then_read_wid_full``
      line while its write waits for a write ID.            line only after the write is entered in     (planned)
      A chained ReadShared reads the old value.             the memory master
 R13  With a full victim directory each demotion   medium   A slot completes once responses are in and  ``top_ovf_ratio``, which
      parks through a whole back-invalidation,              its write is entered, and every parked      reports the slot high-water mark
      BRESP included, and only two run at once.             demotion starts its own, up to 8
-R14  A purge is started by APB in the first       medium   A purge start before the scrub is done is   ``csr_unit`` (refusal), purge not built
-     cycle after reset and reads rows that still           refused and logged, and the scrub owns
-     hold power-up contents, retiring ways and             the directory port alone
+R14  A purge is started by APB in the first       medium   A purge start before the scrub is done is   ``csr_unit`` (refusal) and
+     cycle after reset and reads rows that still           refused and logged, and the scrub owns      ``top_purge_regs`` (known issue
+     hold power-up contents, retiring ways and             the directory port alone                    until the purge is in the top)
      raising false interrupts.
 ==== ============================================ ======== =========================================== ===================================
 
@@ -118,7 +119,7 @@ C5   A core sends ReadShared for a line while     high     A requester rule: no 
 =====================================================================================================
 
 The requirements name corner cases that the tests must reach. The table below gives the tests for
-those of the victim directory and back-invalidation.
+those of the victim directory, back-invalidation, directory errors and the purge.
 
 ============================================ ==========================================================
 Case                                         Covered by
@@ -132,6 +133,18 @@ A full victim directory with every entry     ``top_vic_full_draining`` in the la
 pinned by back-invalidation                  entries, 8 slots): all 8 slots drain while further
                                              demotions and a hit on a draining entry wait. At most 8
                                              entries can drain at once, so the other 8 stay valid.
+An uncorrectable entry in a set with a       ``top_ecc_inflight``: two bits of the way of a line held
+transaction in flight                        by a tracker (its snoop response held back 1,500 cycles)
+                                             are flipped, and a request to another line of the set
+                                             reads the row. A later ReadUnique must snoop both
+                                             holders. Known issue until the tracker re-install is in
+                                             the top level.
+A purge crossing a promotion                 ``top_purge_promotion``: 17 lines listing core 9 fill set
+                                             0 and demote one, the core goes offline, and a
+                                             WriteUniqueFull frees a way while the purge starts at
+                                             set 0. No way or victim entry may list the core after.
+                                             The test does not show at the ports that the two met in
+                                             the pipeline.
 ============================================ ==========================================================
 
 =====================================================================================================
@@ -139,8 +152,7 @@ pinned by back-invalidation                  entries, 8 slots): all 8 slots drai
 =====================================================================================================
 
 The CompAck table (Malkoha-HN Slice Architecture, section 7.1) was reviewed from the requirements
-and the changed plan. Its findings are listed in the table below. A2 has no test yet, because the
-re-install of a lost entry is not built (Malkoha-HN Interface Specification, section 14).
+and the changed plan. Its findings are listed in the table below.
 
 ==== ============================================ ======== =========================================== ===================================
 ID   Failing case                                 Severity Fix                                         Covered by
@@ -151,11 +163,11 @@ A1   Victim insertion off, 16 reads lock every    high     Every lock drop, by a
      and free, the CompAcks arrive, and no
      tracker ever drops a lock, so the parked
      miss never replays.
-A2   SH2(3,9), ReadShared from 17 writes          medium   The entry keeps the state that the lookup   none yet (planned: an uncorrectable
-     SH3(3,9,17) and hands over. A later lookup            wrote and re-installs it before its         error on the way of an entry whose
-     finds the way uncorrectable and retires it.           successor wakes                             CompAck is held back, then a
-     Nothing re-installs the line, and a later                                                         same-line ReadUnique)
-     ReadUnique gets E while 3, 9 and 17 still
+A2   SH2(3,9), ReadShared from 17 writes          medium   The entry keeps the state that the lookup   ``top_a2_ecc_held_ack``: an
+     SH3(3,9,17) and hands over. A later lookup            wrote and re-installs it before its         uncorrectable error on the way of
+     finds the way uncorrectable and retires it.           successor wakes                             a line whose CompAck is held back,
+     Nothing re-installs the line, and a later                                                         then a same-line ReadUnique (known
+     ReadUnique gets E while 3, 9 and 17 still                                                         issue until re-install is merged)
      hold the old data.
 A3   The table saves about 4 trackers of the      medium   The throughput test reports the tracker     ``top_throughput``,
      measured 43, not down to 38, and the                  and table high-water marks and the cycles   ``top_throughput_s2``,

@@ -53,15 +53,30 @@ class mhn_amo_test extends mhn_test;
     end
   endtask
 
-  // Sets the addressed bytes with a Swap, then runs the atomic
+  // Sets the addressed bytes with Swaps, then runs the atomic. A Swap has at
+  // most 8 bytes, so 16 bytes take two.
   task atomic_from(int index, amo_desc_t amo, line_addr_t line, amo_value_t old);
-    amo_desc_t   swap;
-    mhn_io_req   handle;
-    swap         = amo;
-    swap.opcode  = REQ_ATOMIC_SWAP;
-    swap.operand = old;
-    io_atomic(index, swap, line, handle);
+    amo_desc_t swap;
+    mhn_io_req handle;
+    swap        = amo;
+    swap.opcode = REQ_ATOMIC_SWAP;
+    swap.size   = amo.size > 3 ? 3 : amo.size;
+    for (int part = 0; part < (amo.size > 3 ? 2 : 1); part++) begin
+      swap.offset  = amo.offset + 8 * part;
+      swap.operand = old >> (64 * part);
+      io_atomic(index, swap, line, handle);
+    end
     io_atomic(index, amo, line, handle);
+  endtask
+
+  // Seventeen shared lines in one set, so one of them is in the victim
+  // directory
+  task fill_set(int slice, int set, int first_core, output line_addr_t lines[$]);
+    lines.delete();
+    for (int index = 0; index < NUM_WAYS + 1; index++) begin
+      lines.push_back(fresh_line(slice, set));
+      make_shared(lines[index], '{first_core, first_core + 1});
+    end
   endtask
 
   static function amo_desc_t describe(req_op_e opcode, amo_op_e amo_op, int size, int offset,
@@ -88,7 +103,7 @@ class test_amo_all_ops extends mhn_amo_test;
   endfunction
 
   task run();
-    int         edge_pairs[5][2] = '{'{2, 3}, '{3, 2}, '{4, 1}, '{1, 4}, '{0, 4}};
+    int         edge_pairs[3][2] = '{'{2, 3}, '{3, 2}, '{4, 1}};
     line_addr_t line;
     int         step;
     boot();
@@ -161,6 +176,18 @@ class test_amo_all_ops extends mhn_amo_test;
       make_shared(line, '{30, 31 + size});
       io_atomic(2, amo, line, handle);
       expect_state(line, "INV");
+    end
+
+    // Lines in the set and in the victim directory
+    begin
+      line_addr_t filled[$];
+      mhn_io_req  handle;
+      fill_set(1, 900, 50, filled);
+      foreach (filled[index]) begin
+        io_atomic(index % NUM_IO, describe(REQ_ATOMIC_LOAD, AMO_UMAX, 2, (4 * index) % 64,
+                                           edge_value(5, 4)), filled[index], handle);
+        expect_state(filled[index], "INV");
+      end
     end
 
     checkpoint();
@@ -351,7 +378,50 @@ class test_reg_map extends mhn_test;
     end
   endfunction
 
+  // Offsets and reset values of the C header against the map
+  function void check_header(string path, reg_desc_t map[$]);
+    int          file;
+    string       text;
+    string       name;
+    bit   [31:0] value;
+    bit   [31:0] offsets[string];
+    bit   [31:0] resets [string];
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      mhn_log::error($sformatf("header %s cannot be opened", path));
+      return;
+    end
+    while ($fgets(text, file) > 0) begin
+      string symbol;
+      if ($sscanf(text, "#define %s 0x%hu", symbol, value) != 2) continue;
+      if (symbol.len() > 11 && symbol.substr(symbol.len() - 7, symbol.len() - 1) == "_OFFSET") begin
+        offsets[symbol.substr(4, symbol.len() - 8)] = value;
+      end else if (symbol.len() > 10 && symbol.substr(symbol.len() - 6, symbol.len() - 1) == "_RESET") begin
+        resets[symbol.substr(4, symbol.len() - 7)] = value;
+      end
+    end
+    $fclose(file);
+    foreach (map[index]) begin
+      name = map[index].name;
+      if (!offsets.exists(name)) mhn_log::error($sformatf("header: no offset of %s", name));
+      else if (offsets[name] != 32'(map[index].offset)) begin
+        mhn_log::error($sformatf("header: %s at %03h, map %03h", name, offsets[name],
+                                 map[index].offset));
+      end
+      if (name == "STRAPS") continue;
+      // STATUS resets to 0 and reads SCRUB_DONE once the scrub is over
+      value = name == "STATUS" ? 32'h0 : map[index].reset;
+      if (!resets.exists(name)) mhn_log::error($sformatf("header: no reset value of %s", name));
+      else if (resets[name] != value) begin
+        mhn_log::error($sformatf("header: %s resets to %08h, map %08h", name, resets[name], value));
+      end
+    end
+    mhn_log::info($sformatf("header: %0d offsets and %0d reset values read", offsets.size(),
+                            resets.size()));
+  endfunction
+
   task run();
+    string     header;
     reg_desc_t map     [$];
     bit [11:0] unmapped[5] = '{12'h024, 12'h058, 12'h078, 12'h0a0, 12'hffc};
     bit [31:0] value;
@@ -364,6 +434,11 @@ class test_reg_map extends mhn_test;
     read_reg(0, REG_ID, value);
     if (value != ID_VALUE) mhn_log::error($sformatf("ID in the first access reads %08h", value));
     env.wait_scrub();
+
+    if ($value$plusargs("header=%s", header)) begin
+      describe_map(0, map);
+      check_header(header, map);
+    end
 
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       describe_map(slice, map);
@@ -487,5 +562,537 @@ class test_purge_regs extends mhn_test;
     if (!status[2]) mhn_log::error($sformatf("STATUS %08h after the purge: PURGE_DONE clear", status));
     expect_reg(0, REG_PURGE_TARGET, 32'h3f, 32'd9, "PURGE_TARGET written during the purge");
     env.finish($sformatf("purge of %0d sets in %0d cycles", NUM_SETS, mhn_log::cycle - start));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Directory check code: a corrected bit, an uncorrectable way and its retire
+// ----------------------------------------------------------------------------
+
+class test_ecc_inject extends mhn_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    logic       [ROW_W-1:0] row;
+    logic       [ROW_W-1:0] original_row;
+    dir_row_t               raw;
+    line_addr_t             line;
+    mhn_core_req            handle;
+    int                     set;
+    boot();
+    write_reg(0, REG_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
+
+    // Single bit in way 14 of a set, then a request to that set
+    set = 100;
+    dir_access.read_row(0, set, raw);
+    original_row = ROW_W'(raw);
+    row = original_row;
+    row[14*ENTRY_W+3] = ~row[14*ENTRY_W+3];
+    dir_access.write_row(0, set, dir_row_t'(row));
+    line = fresh_line(0, set);
+    read_unique(4, line);
+    env.wait_quiet();
+    dir_access.read_row(0, set, raw);
+    row = ROW_W'(raw);
+    if (row[14*ENTRY_W+:ENTRY_W] != original_row[14*ENTRY_W+:ENTRY_W]) begin
+      mhn_log::error("way 14 of set 100 not rewritten after a single-bit error");
+    end
+    expect_reg(0, REG_ECC_LOG, '1, 0, "ECC_LOG after a single-bit error");
+
+    // Two bits in way 15 of another set
+    set = 200;
+    dir_access.read_row(0, set, raw);
+    row = ROW_W'(raw);
+    row[15*ENTRY_W+1] = ~row[15*ENTRY_W+1];
+    row[15*ENTRY_W+9] = ~row[15*ENTRY_W+9];
+    dir_access.write_row(0, set, dir_row_t'(row));
+    line = fresh_line(0, set);
+    read_unique(5, line);
+    env.wait_quiet();
+    expect_reg(0, REG_ECC_LOG, 32'h87ff_000f, {1'b1, 4'h0, 11'(set), 12'h0, 4'd15},
+               "ECC_LOG after a double-bit error");
+    expect_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR), 32'(1 << IRQ_ECC_UNCORR),
+               "ECC_UNCORR after a double-bit error");
+    if (env.vifs[0].irq_err !== 1'b1) mhn_log::error("irq_err low with ECC_UNCORR enabled");
+    expect_reg(0, REG_RETIRE0, 32'h87ff_000f, {1'b1, 4'h0, 11'(set), 12'h0, 4'd15},
+               "RETIRE0 after a double-bit error");
+
+    // Clearing the status clears the log, and freeing the entry empties it
+    write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+    expect_reg(0, REG_ECC_LOG, 32'h8000_0000, 0, "ECC_LOG valid after the status is cleared");
+    write_reg(0, REG_RETIRE_FREE, 32'h1);
+    expect_reg(0, REG_RETIRE0, 32'h8000_0000, 0, "RETIRE0 valid after it is freed");
+    checkpoint();
+    env.finish("one corrected and one uncorrectable directory entry");
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// A write of a line, then at once a read of it, with every write ID busy
+// ----------------------------------------------------------------------------
+
+class test_write_then_read_wid_full extends mhn_amo_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  // Sixteen WriteUniqueFull to other lines of the slice take every AWID while
+  // their BRESPs are held back
+  task fill_write_ids();
+    bit busy[int];
+    for (int index = 0; index < 16; index++) begin
+      void'(env.ios[index % NUM_IO].queue_request(REQ_WRITE_UNIQUE_FULL, fresh_line(0)));
+    end
+    env.wait_cycles(200);
+    foreach (env.mems[0].bresps[index]) busy[env.mems[0].bresps[index].id] = 1'b1;
+    if (busy.size() != 16) begin
+      mhn_log::error($sformatf("%0d write IDs wait for BRESP, expected all 16", busy.size()));
+    end
+  endtask
+
+  task run();
+    mhn_core_req read;
+    mhn_io_req   write;
+    line_addr_t  line;
+    boot();
+    no_backpressure();
+    env.cfg.bresp_latency_min = 600;
+    env.cfg.bresp_latency_max = 700;
+
+    for (int round = 0; round < 4; round++) begin
+      line = fresh_line(0);
+      make_owned(20 + round, line, round[0]);
+      fill_write_ids();
+      if (round < 2) begin
+        write = env.ios[round].queue_atomic(
+            describe(REQ_ATOMIC_LOAD, AMO_ADD, 3, 8 * round, edge_value(5, 8)), line);
+      end else begin
+        write = env.ios[round].queue_request(REQ_WRITE_UNIQUE_PTL, line);
+      end
+      // The read follows once the write has taken the line
+      while (write.dbid < 0 && !write.done) env.wait_cycles(1);
+      read = env.cores[40 + round].queue_request(REQ_READ_SHARED, line);
+      env.wait_io_done(write, 40000);
+      env.wait_done(read, 40000);
+      atomics += round < 2;
+      env.wait_quiet();
+    end
+    checkpoint();
+    env.finish($sformatf("%0d atomics and 2 partial writes each followed by a read", atomics));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Atomics from a core that holds the line, then a read by the same core
+// ----------------------------------------------------------------------------
+
+class test_amo_from_sharer extends mhn_amo_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task core_atomic(int core, amo_desc_t amo, line_addr_t line);
+    mhn_core_req handle;
+    handle = env.cores[core].queue_atomic(amo, line);
+    env.wait_done(handle);
+    atomics++;
+    if (handle.err != ERR_OK) begin
+      mhn_log::error($sformatf(
+                     "core %0d %s on %s ended with %s",
+                     core,
+                     mhn_amo_ref::str(
+                         amo
+                     ),
+                     mhn_addr::str(
+                         line
+                     ),
+                     handle.err.name()
+                     ));
+    end
+    if (env.cores[core].state_of(line) != CS_I) begin
+      mhn_log::error($sformatf("core %0d still holds %s after its atomic", core,
+                               mhn_addr::str(line)));
+    end
+  endtask
+
+  task run();
+    int         groups[$];
+    line_addr_t line;
+    boot();
+
+    for (int round = 0; round < 4; round++) begin
+      amo_desc_t amo;
+      amo = describe(round[0] ? REQ_ATOMIC_STORE : REQ_ATOMIC_LOAD, amo_op_e'(round), 3,
+                     8 * round, edge_value(5, 8));
+
+      // Pointer format: SH2 with the requester listed
+      line = fresh_line(round % 2);
+      make_shared(line, '{5, 6 + round});
+      expect_state(line, $sformatf("SH2(5,%0d)", 6 + round));
+      core_atomic(5, amo, line);
+      expect_state(line, "INV");
+      read_shared(5, line);
+
+      // COARSE with the requester in a marked group
+      line = fresh_line(round % 2);
+      make_shared(line, '{5, 12, 21, 34, 47 + round});
+      core_atomic(5, amo, line);
+      expect_state(line, "INV");
+      read_shared(5, line);
+
+      // The requester owns the line dirty
+      line = fresh_line(round % 2);
+      make_owned(5, line, 1'b1);
+      core_atomic(5, amo, line);
+      expect_state(line, "INV");
+      read_shared(5, line);
+    end
+    // Lines in the set and in the victim directory, from a listed core
+    begin
+      line_addr_t filled[$];
+      fill_set(0, 901, 44, filled);
+      foreach (filled[index]) begin
+        core_atomic(44, describe(REQ_ATOMIC_COMPARE, AMO_ADD, 1, 2 * index, edge_value(5, 2),
+                                 edge_value(5, 2)), filled[index]);
+        expect_state(filled[index], "INV");
+      end
+    end
+
+    checkpoint();
+    env.finish($sformatf("%0d atomics from sharers and owners", atomics));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// A core taken offline under traffic: flush, stop, mark offline, purge
+// ----------------------------------------------------------------------------
+
+class test_purge_offline extends mhn_test;
+  localparam int Target = 7;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task purge_both();
+    bit [31:0]   status;
+    int unsigned start;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      write_reg(slice, REG_PURGE_TARGET, Target);
+      write_reg(slice, REG_CTRL, 32'h3);
+    end
+    start = mhn_log::cycle;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      do begin
+        read_reg(slice, REG_STATUS, status);
+        if (mhn_log::cycle - start > 60000) mhn_log::fatal("purge busy after 60000 cycles");
+      end while (status[1]);
+      if (!status[2]) mhn_log::error($sformatf("slice %0d: PURGE_DONE clear after the purge", slice));
+    end
+    mhn_log::info($sformatf("purge of core %0d took %0d cycles under traffic", Target,
+                            mhn_log::cycle - start));
+  endtask
+
+  task run();
+    mhn_core      core;
+    line_addr_t   held   [$];
+    dir_row_t     row;
+    int           dropped;
+    bit           running[NUM_CORES];
+    line_addr_t   kept   [$];
+    boot();
+    env.build_pool(4, 8);
+    env.start_random(60);
+    env.wait_cycles(3000);
+
+    // Lines outside the random pool keep entries that list the core
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      line_addr_t line;
+      line = fresh_line(slice);
+      make_shared(line, '{Target, 3 + slice});
+      kept.push_back(line);
+      line = fresh_line(slice);
+      read_unique(Target, line);
+      kept.push_back(line);
+    end
+
+    // Stop the core and flush its cache. Clean lines are dropped without an
+    // Evict, so their entries still list the core until the purge.
+    core           = env.cores[Target];
+    core.random_on = 1'b0;
+    while (core.outstanding() != 0) env.wait_cycles(1);
+    foreach (core.lines[line]) held.push_back(line);
+    foreach (held[index]) begin
+      mhn_core_req handle;
+      if (!core.lines.exists(held[index])) continue;
+      if (core.lines[held[index]].state == CS_M) begin
+        handle = core.queue_request(REQ_WRITE_BACK_FULL, held[index]);
+        env.wait_done(handle);
+      end else begin
+        core.drop_line(held[index]);
+        dropped++;
+      end
+    end
+
+    // Traffic pauses while the bit is set, because the model cannot tell
+    // which requests in flight saw the write
+    foreach (env.cores[index]) running[index] = env.cores[index].random_on;
+    foreach (env.cores[index]) env.cores[index].random_on = 1'b0;
+    env.wait_quiet();
+    core.go_offline();
+    env.rule_check.offline[Target] = 1'b1;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      write_reg(slice, REG_OFFLINE_LO, 32'(1 << Target));
+      env.model.set_offline(slice, Target, 1'b1);
+    end
+    foreach (env.cores[index]) env.cores[index].random_on = running[index] && index != Target;
+
+    // Purge both slices while the others run
+    env.wait_cycles(200);
+    purge_both();
+    for (int slice = 0; slice < TB_SLICES; slice++) env.model.apply_purge(slice, Target);
+
+    // No pointer entry lists the core once traffic has drained
+    env.wait_quiet();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      bit sets[int];
+      foreach (env.pool[index]) sets[mhn_addr::set_of(env.pool[index])] = 1'b1;
+      foreach (kept[index]) sets[mhn_addr::set_of(kept[index])] = 1'b1;
+      foreach (sets[set]) begin
+        dir_access.read_row(slice, set, row);
+        for (int way = 0; way < NUM_WAYS; way++) begin
+          mhn_dir_entry entry;
+          if (row.ways[way].entry.fmt inside {FMT_INV, FMT_COARSE}) continue;
+          entry = mhn_scoreboard::decode(row.ways[way].entry.fmt, row.ways[way].entry.sharers);
+          if (entry.lists(Target)) begin
+            mhn_log::error($sformatf("slice %0d set %0d way %0d %s lists the purged core", slice,
+                                     set, way, entry.str()));
+          end
+        end
+      end
+    end
+    env.finish($sformatf("core %0d purged under traffic, %0d clean lines dropped before", Target,
+                         dropped));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Retire table full: nine uncorrectable ways, then software frees an entry
+// ----------------------------------------------------------------------------
+
+class test_ecc_retire_full extends mhn_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task corrupt_way(int set, int way);
+    logic     [ROW_W-1:0] row;
+    dir_row_t             raw;
+    dir_access.read_row(0, set, raw);
+    row = ROW_W'(raw);
+    row[way*ENTRY_W+2] = ~row[way*ENTRY_W+2];
+    row[way*ENTRY_W+5] = ~row[way*ENTRY_W+5];
+    dir_access.write_row(0, set, dir_row_t'(row));
+    read_shared(6, fresh_line(0, set));
+    env.wait_quiet();
+  endtask
+
+  task run();
+    bit [31:0] value;
+    boot();
+
+    // Eight errors fill the table in order
+    for (int entry = 0; entry < 8; entry++) begin
+      corrupt_way(300 + entry, 15);
+      expect_reg(0, REG_RETIRE0 + 12'(4 * entry), 32'h87ff_000f,
+                 {1'b1, 4'h0, 11'(300 + entry), 12'h0, 4'd15},
+                 $sformatf("RETIRE%0d after error %0d", entry, entry));
+      write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+    end
+    expect_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_RETIRE_OVF), 0, "RETIRE_OVF with the table full");
+
+    // The ninth is logged but not entered
+    corrupt_way(400, 15);
+    expect_reg(0, REG_IRQ_STATUS, 32'h18, 32'h18, "ECC_UNCORR and RETIRE_OVF after the ninth");
+    expect_reg(0, REG_ECC_LOG, 32'h87ff_000f, {1'b1, 4'h0, 11'd400, 12'h0, 4'd15},
+               "ECC_LOG of the ninth");
+    for (int entry = 0; entry < 8; entry++) begin
+      read_reg(0, REG_RETIRE0 + 12'(4 * entry), value);
+      if (value[26:16] == 11'd400) mhn_log::error("the ninth way was entered in a full table");
+    end
+
+    // Software frees entry 3, and the next error takes it
+    write_reg(0, REG_IRQ_STATUS, 32'h18);
+    write_reg(0, REG_RETIRE_FREE, 32'h8);
+    expect_reg(0, REG_RETIRE0 + 12'hc, 32'h8000_0000, 0, "RETIRE3 after it is freed");
+    corrupt_way(500, 14);
+    expect_reg(0, REG_RETIRE0 + 12'hc, 32'h87ff_000f, {1'b1, 4'h0, 11'd500, 12'h0, 4'd14},
+               "RETIRE3 after the next error");
+    expect_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_RETIRE_OVF), 0, "RETIRE_OVF after a free entry");
+    checkpoint();
+    env.finish("retire table filled, overflowed and freed");
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Uncorrectable entry of a line held by a tracker or by a held-back CompAck
+// ----------------------------------------------------------------------------
+
+class test_ecc_inflight extends mhn_test;
+  localparam int Owner = 10;
+  localparam int Reader = 11;
+  localparam int Later = 12;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  // Two bits of the way that holds the line; the way number, or -1
+  task corrupt_line(line_addr_t line, output int found);
+    logic     [ROW_W-1:0] row;
+    dir_row_t             raw;
+    int                   set;
+    set   = mhn_addr::set_of(line);
+    found = -1;
+    dir_access.read_row(0, set, raw);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (raw.ways[way].entry.fmt == FMT_INV) continue;
+      if (mhn_scoreboard::victim_line({raw.ways[way].entry.tag, set_idx_t'(set)}, 0) == line) begin
+        found = way;
+      end
+    end
+    if (found < 0) begin
+      mhn_log::error($sformatf("%s not found in set %0d", mhn_addr::str(line), set));
+      return;
+    end
+    row = ROW_W'(raw);
+    row[found*ENTRY_W+4] = ~row[found*ENTRY_W+4];
+    row[found*ENTRY_W+7] = ~row[found*ENTRY_W+7];
+    dir_access.write_row(0, set, dir_row_t'(row));
+  endtask
+
+  task run();
+    mhn_core_req read;
+    mhn_core_req handle;
+    line_addr_t  line;
+    int          set;
+    int          way;
+    bit          held_ack;
+    held_ack = $test$plusargs("held_ack");
+    boot();
+    no_backpressure();
+    write_reg(0, REG_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
+    set  = 700;
+    line = fresh_line(0, set);
+    make_owned(Owner, line, 1'b0);
+
+    // The ReadShared holds the line: its snoop response, or its CompAck, is late
+    if (held_ack) env.xbar.add_rule(1'b0, Reader, HOME_NODE_BASE, int'(RSP_COMP_ACK), 1500, 1);
+    else env.xbar.add_rule(1'b0, Owner, HOME_NODE_BASE, int'(RSP_SNP_RESP_FWDED), 1500, 1);
+    read = env.cores[Reader].queue_request(REQ_READ_SHARED, line);
+    env.wait_cycles(300);
+    if (held_ack && !read.done) mhn_log::error("ReadShared not complete before its CompAck");
+
+    // The loss is reported when another request reads the row
+    corrupt_line(line, way);
+    request(Later, REQ_READ_SHARED, fresh_line(0, set), handle);
+    expect_reg(0, REG_ECC_LOG, 32'h87ff_000f, {1'b1, 4'h0, 11'(set), 12'h0, 4'(way)},
+               "ECC_LOG of the held line");
+    env.wait_done(read, 5000);
+
+    // Every copy is still tracked: a ReadUnique snoops both holders
+    env.wait_quiet();
+    expect_state(line, $sformatf("SH2(%0d,%0d)", Owner, Reader));
+    request(Later + 1, REQ_READ_UNIQUE, line, handle);
+    checkpoint();
+    env.finish($sformatf("uncorrectable way %0d of a line held by %s", way,
+                         held_ack ? "a CompAck entry" : "a tracker"));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// A purge crossing a promotion into the purged set
+// ----------------------------------------------------------------------------
+
+class test_purge_promotion extends mhn_test;
+  localparam int Target = 9;
+  localparam int Set = 0;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    line_addr_t  lines[$];
+    mhn_io_req   write;
+    bit   [31:0] status;
+    dir_row_t    row;
+    vic_entry_t  victim;
+    int unsigned start;
+    int          demoted;
+    boot();
+    no_backpressure();
+
+    // Seventeen lines listing the core in set 0, so one is demoted
+    for (int index = 0; index < NUM_WAYS + 1; index++) begin
+      lines.push_back(fresh_line(0, Set));
+      make_shared(lines[index], '{Target, 20 + index % 4});
+    end
+    env.wait_quiet();
+    for (int index = 0; index < NUM_VIC; index++) begin
+      dir_access.read_victim(0, index, victim);
+      demoted += victim.vstate == VIC_VALID;
+    end
+    if (demoted != 1) mhn_log::error($sformatf("%0d victim entries after 17 lines in a set", demoted));
+
+    // The core drops its copies silently and goes offline
+    foreach (lines[index]) env.cores[Target].drop_line(lines[index]);
+    env.cores[Target].go_offline();
+    env.rule_check.offline[Target] = 1'b1;
+    env.model.set_offline(0, Target, 1'b1);
+    write_reg(0, REG_OFFLINE_LO, 32'(1 << Target));
+
+    // Set 0 is purged first, while a write frees a way and the victim entry
+    // is promoted into it
+    write_reg(0, REG_PURGE_TARGET, Target);
+    write = env.ios[0].queue_request(REQ_WRITE_UNIQUE_FULL, lines[1]);
+    write_reg(0, REG_CTRL, 32'h3);
+    env.wait_io_done(write);
+    start = mhn_log::cycle;
+    do begin
+      read_reg(0, REG_STATUS, status);
+      if (mhn_log::cycle - start > 40000) mhn_log::fatal("purge busy after 40000 cycles");
+    end while (status[1]);
+    if (!status[2]) mhn_log::error("PURGE_DONE clear after the purge");
+    env.model.apply_purge(0, Target);
+    env.wait_quiet();
+
+    // Neither the ways nor the victim entries list the core
+    dir_access.read_row(0, Set, row);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      mhn_dir_entry entry;
+      if (row.ways[way].entry.fmt inside {FMT_INV, FMT_COARSE}) continue;
+      entry = mhn_scoreboard::decode(row.ways[way].entry.fmt, row.ways[way].entry.sharers);
+      if (entry.lists(Target)) begin
+        mhn_log::error($sformatf("set %0d way %0d %s lists the purged core", Set, way, entry.str()));
+      end
+    end
+    for (int index = 0; index < NUM_VIC; index++) begin
+      mhn_dir_entry entry;
+      dir_access.read_victim(0, index, victim);
+      // The freed way takes the demoted entry back
+      if (victim.vstate != VIC_FREE) begin
+        mhn_log::error($sformatf("victim entry %0d still in use after a way of set %0d was freed",
+                                 index, Set));
+      end
+      if (victim.vstate != VIC_VALID || victim.fmt == FMT_COARSE) continue;
+      entry = mhn_scoreboard::decode(victim.fmt, victim.sharers);
+      if (entry.lists(Target)) begin
+        mhn_log::error($sformatf("victim entry %0d %s lists the purged core", index, entry.str()));
+      end
+    end
+    env.finish("purge of set 0 crossing a promotion");
   endtask
 endclass

@@ -60,6 +60,13 @@ package mhn_tests_pkg;
     test_amo_mem_err         amo_mem_err_test;
     test_reg_map             reg_map_test;
     test_purge_regs          purge_regs_test;
+    test_ecc_inject          ecc_inject_test;
+    test_amo_from_sharer     amo_from_sharer_test;
+    test_purge_offline       purge_offline_test;
+    test_ecc_retire_full     ecc_retire_full_test;
+    test_ecc_inflight        ecc_inflight_test;
+    test_purge_promotion     purge_promotion_test;
+    test_write_then_read_wid_full wid_full_test;
     case (name)
       "ex_fwd": begin
         ex_fwd = new(env);
@@ -164,6 +171,34 @@ package mhn_tests_pkg;
       "reg_map": begin
         reg_map_test = new(env);
         return reg_map_test;
+      end
+      "write_then_read_wid_full": begin
+        wid_full_test = new(env);
+        return wid_full_test;
+      end
+      "amo_from_sharer": begin
+        amo_from_sharer_test = new(env);
+        return amo_from_sharer_test;
+      end
+      "purge_offline": begin
+        purge_offline_test = new(env);
+        return purge_offline_test;
+      end
+      "ecc_retire_full": begin
+        ecc_retire_full_test = new(env);
+        return ecc_retire_full_test;
+      end
+      "ecc_inflight": begin
+        ecc_inflight_test = new(env);
+        return ecc_inflight_test;
+      end
+      "purge_promotion": begin
+        purge_promotion_test = new(env);
+        return purge_promotion_test;
+      end
+      "ecc_inject": begin
+        ecc_inject_test = new(env);
+        return ecc_inject_test;
       end
       "purge_regs": begin
         purge_regs_test = new(env);
