@@ -225,8 +225,8 @@ module mhn_top_chk
   end
 
   function automatic logic offset_mapped(logic [APB_ADDR_W-1:0] offset);
-    return (offset <= 12'h020) || ((offset >= 12'h030) && (offset <= 12'h050)) ||
-        ((offset >= 12'h060) && (offset <= 12'h074));
+    return (offset <= 12'h020) || ((offset >= 12'h030) && (offset <= 12'h054)) ||
+        ((offset >= 12'h060) && (offset <= 12'h074)) || ((offset >= 12'h080) && (offset <= 12'h09C));
   endfunction
 
   // ==========================================================================
