@@ -1,5 +1,5 @@
 // ============================================================================
-// mhn_tests_amo.svh  Atomics and the register map at the top level
+// mhn_tests_amo.svh  Atomics, directory errors, purge and registers
 // ============================================================================
 
 localparam bit [11:0] REG_ECC_LOG = 12'h050;
@@ -40,16 +40,9 @@ class mhn_amo_test extends mhn_test;
     env.wait_io_done(handle);
     atomics++;
     if (handle.err != ERR_OK) begin
-      mhn_log::error($sformatf(
-                     "%s on %s ended with %s",
-                     mhn_amo_ref::str(
-                         amo
-                     ),
-                     mhn_addr::str(
-                         line
-                     ),
-                     handle.err.name()
-                     ));
+      mhn_log::error(
+          $sformatf(
+          "%s on %s ended with %s", mhn_amo_ref::str(amo), mhn_addr::str(line), handle.err.name()));
     end
   endtask
 
@@ -142,22 +135,25 @@ class test_amo_all_ops extends mhn_amo_test;
         line  = fresh_line($urandom_range(1, 0));
         old   = edge_value(5, bytes);
         other = old ^ (amo_value_t'(1) << $urandom_range(bytes * 8 - 1, 0));
-        if (size <= 3) atomic_from(1, describe(REQ_ATOMIC_SWAP, AMO_ADD, size, offset,
-                                               edge_value(5, bytes)), line, old);
+        if (size <= 3)
+          atomic_from(1, describe(REQ_ATOMIC_SWAP, AMO_ADD, size, offset, edge_value(5, bytes)),
+                      line, old);
         if (size >= 1) begin
-          atomic_from(2, describe(REQ_ATOMIC_COMPARE, AMO_ADD, size, offset, old,
-                                  edge_value(5, bytes)), line, old);
-          atomic_from(3, describe(REQ_ATOMIC_COMPARE, AMO_ADD, size, offset, other,
-                                  edge_value(5, bytes)), line, old);
+          atomic_from(2, describe(
+                      REQ_ATOMIC_COMPARE, AMO_ADD, size, offset, old, edge_value(5, bytes)), line,
+                      old);
+          atomic_from(3, describe(
+                      REQ_ATOMIC_COMPARE, AMO_ADD, size, offset, other, edge_value(5, bytes)), line,
+                      old);
         end
       end
     end
 
     // The old line from a dirty owner, a clean owner and sharers
     for (int size = 0; size <= 4; size++) begin
-      amo_desc_t   amo;
-      mhn_io_req   handle;
-      int          bytes;
+      amo_desc_t amo;
+      mhn_io_req handle;
+      int        bytes;
       bytes = mhn_amo_ref::bytes_of(size);
       amo = size == 4 ? describe(REQ_ATOMIC_COMPARE, AMO_ADD, 4, 16, edge_value(5, 16)) :
           describe(REQ_ATOMIC_LOAD, amo_op_e'(size * 2), size, 64 - bytes, edge_value(5, bytes));
@@ -180,19 +176,20 @@ class test_amo_all_ops extends mhn_amo_test;
 
     // Lines in the set and in the victim directory
     begin
-      line_addr_t filled[$];
+      line_addr_t filled [$];
       mhn_io_req  handle;
       fill_set(1, 900, 50, filled);
       foreach (filled[index]) begin
-        io_atomic(index % NUM_IO, describe(REQ_ATOMIC_LOAD, AMO_UMAX, 2, (4 * index) % 64,
-                                           edge_value(5, 4)), filled[index], handle);
+        io_atomic(index % NUM_IO, describe(
+                  REQ_ATOMIC_LOAD, AMO_UMAX, 2, (4 * index) % 64, edge_value(5, 4)), filled[index],
+                  handle);
         expect_state(filled[index], "INV");
       end
     end
 
     checkpoint();
-    env.finish($sformatf("%0d atomics, %0d checked by the model", atomics,
-                         env.model.atomics_checked));
+    env.finish($sformatf("%0d atomics, %0d checked by the model", atomics, env.model.atomics_checked
+               ));
   endtask
 endclass
 
@@ -213,21 +210,21 @@ class test_amo_illegal extends mhn_amo_test;
     foreach (opcodes[index]) begin
       for (int size = 0; size < 8; size++) begin
         for (int offset = 0; offset < 64; offset++) begin
-          req_flit_t  flit;
-          mhn_io_req  handle;
+          req_flit_t flit;
+          mhn_io_req handle;
           line_addr_t line;
-          bit [31:0]  seen;
+          bit [31:0] seen;
           if (mhn_amo_ref::legal(opcodes[index], size, offset)) continue;
           // Each illegal size twice, and the misalignments of a legal size below 16
           if (size > 4 ? offset > 1 : offset >= 16) continue;
-          line           = fresh_line(0);
-          flit           = '0;
-          flit.tgt_id    = node_id_t'(HOME_NODE_BASE);
-          flit.opcode    = opcodes[index];
-          flit.addr      = mhn_addr::pa_of(line) | 48'(offset);
-          flit.size      = 3'(size);
-          flit.amo_op    = amo_op_e'(3'(offset));
-          handle         = env.ios[index].issue_raw(flit);
+          line        = fresh_line(0);
+          flit        = '0;
+          flit.tgt_id = node_id_t'(HOME_NODE_BASE);
+          flit.opcode = opcodes[index];
+          flit.addr   = mhn_addr::pa_of(line) | 48'(offset);
+          flit.size   = 3'(size);
+          flit.amo_op = amo_op_e'(3'(offset));
+          handle      = env.ios[index].issue_raw(flit);
           env.wait_io_done(handle);
           cases++;
           if (handle.err != ERR_NDERR) begin
@@ -269,8 +266,8 @@ class test_amo_mem_err extends mhn_amo_test;
   endfunction
 
   task run();
-    req_op_e   opcodes[4];
-    bit [1:0]  kinds  [2];
+    req_op_e opcodes[4];
+    bit [1:0] kinds[2];
     boot();
     opcodes = '{REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
     kinds   = '{AXI_RESP_SLVERR, AXI_RESP_DECERR};
@@ -281,13 +278,19 @@ class test_amo_mem_err extends mhn_amo_test;
         line_addr_t line;
         resp_err_e  expected;
         expected = kinds[kind] == AXI_RESP_SLVERR ? ERR_DERR : ERR_NDERR;
-        amo = describe(opcodes[index], AMO_ADD, opcodes[index] == REQ_ATOMIC_COMPARE ? 2 : 3,
-                       8 * kind, edge_value(5, 8));
+        amo = describe(
+            opcodes[index],
+            AMO_ADD,
+            opcodes[index] == REQ_ATOMIC_COMPARE ? 2 : 3,
+            8 * kind,
+            edge_value(
+                5, 8)
+        );
 
         // Read error: aborted, memory not written
         line = fresh_line(0);
         env.mems[0].read_error[line] = kinds[kind];
-        env.model.read_error[line]   = kinds[kind];
+        env.model.read_error[line] = kinds[kind];
         handle = env.ios[index].queue_atomic(amo, line);
         env.wait_io_done(handle);
         if (handle.err != expected) begin
@@ -308,7 +311,7 @@ class test_amo_mem_err extends mhn_amo_test;
         // Write error: in the final response
         line = fresh_line(1);
         env.mems[1].write_error[line] = kinds[kind];
-        handle = env.ios[4 + index].queue_atomic(amo, line);
+        handle = env.ios[4+index].queue_atomic(amo, line);
         env.wait_io_done(handle);
         if (handle.err != expected) begin
           mhn_log::error($sformatf(
@@ -380,24 +383,28 @@ class test_reg_map extends mhn_test;
 
   // Offsets and reset values of the C header against the map
   function void check_header(string path, reg_desc_t map[$]);
-    int          file;
-    string       text;
-    string       name;
-    bit   [31:0] value;
-    bit   [31:0] offsets[string];
-    bit   [31:0] resets [string];
+    int           file;
+    string        text;
+    string        name;
+    bit    [31:0] value;
+    bit    [31:0] offsets[string];
+    bit    [31:0] resets [string];
     file = $fopen(path, "r");
     if (file == 0) begin
       mhn_log::error($sformatf("header %s cannot be opened", path));
       return;
     end
-    while ($fgets(text, file) > 0) begin
+    while ($fgets(
+        text, file
+    ) > 0) begin
       string symbol;
       if ($sscanf(text, "#define %s 0x%hu", symbol, value) != 2) continue;
       if (symbol.len() > 11 && symbol.substr(symbol.len() - 7, symbol.len() - 1) == "_OFFSET") begin
-        offsets[symbol.substr(4, symbol.len() - 8)] = value;
-      end else if (symbol.len() > 10 && symbol.substr(symbol.len() - 6, symbol.len() - 1) == "_RESET") begin
-        resets[symbol.substr(4, symbol.len() - 7)] = value;
+        offsets[symbol.substr(4, symbol.len()-8)] = value;
+      end else if (symbol.len() > 10 && symbol.substr(
+              symbol.len() - 6, symbol.len() - 1
+          ) == "_RESET") begin
+        resets[symbol.substr(4, symbol.len()-7)] = value;
       end
     end
     $fclose(file);
@@ -405,8 +412,8 @@ class test_reg_map extends mhn_test;
       name = map[index].name;
       if (!offsets.exists(name)) mhn_log::error($sformatf("header: no offset of %s", name));
       else if (offsets[name] != 32'(map[index].offset)) begin
-        mhn_log::error($sformatf("header: %s at %03h, map %03h", name, offsets[name],
-                                 map[index].offset));
+        mhn_log::error($sformatf(
+                       "header: %s at %03h, map %03h", name, offsets[name], map[index].offset));
       end
       if (name == "STRAPS") continue;
       // STATUS resets to 0 and reads SCRUB_DONE once the scrub is over
@@ -416,17 +423,17 @@ class test_reg_map extends mhn_test;
         mhn_log::error($sformatf("header: %s resets to %08h, map %08h", name, resets[name], value));
       end
     end
-    mhn_log::info($sformatf("header: %0d offsets and %0d reset values read", offsets.size(),
-                            resets.size()));
+    mhn_log::info($sformatf(
+                  "header: %0d offsets and %0d reset values read", offsets.size(), resets.size()));
   endfunction
 
   task run();
-    string     header;
-    reg_desc_t map     [$];
-    bit [11:0] unmapped[5] = '{12'h024, 12'h058, 12'h078, 12'h0a0, 12'hffc};
-    bit [31:0] value;
-    bit        slverr;
-    int        checks;
+    string            header;
+    reg_desc_t        map     [$];
+    bit        [11:0] unmapped[5] = '{12'h024, 12'h058, 12'h078, 12'h0a0, 12'hffc};
+    bit        [31:0] value;
+    bit               slverr;
+    int               checks;
 
     // First cycle after reset: the ID reads with no wait state
     env.reset();
@@ -445,8 +452,7 @@ class test_reg_map extends mhn_test;
 
       // Reset values, then writes of all ones with every strobe
       foreach (map[index]) begin
-        expect_reg(slice, map[index].offset, '1, map[index].reset,
-                   {map[index].name, " at reset"});
+        expect_reg(slice, map[index].offset, '1, map[index].reset, {map[index].name, " at reset"});
         checks++;
       end
       foreach (map[index]) begin
@@ -455,7 +461,8 @@ class test_reg_map extends mhn_test;
         write_reg(slice, map[index].offset, '1);
         expected = map[index].writable != 0 ? map[index].writable : map[index].reset;
         // A write clears the counters, UNEXP_COUNT and TRK_HWM
-        if (map[index].offset inside {[REG_CNT_REQ:REG_CNT_VIC_HIT], REG_UNEXP_COUNT}) expected = 0;
+        if (map[index].offset inside {[REG_CNT_REQ : REG_CNT_VIC_HIT], REG_UNEXP_COUNT})
+          expected = 0;
         if (map[index].offset == REG_TRK_HWM) continue;
         expect_reg(slice, map[index].offset, '1, expected, {map[index].name, " after a write"});
         if (map[index].writable != 0) write_reg(slice, map[index].offset, map[index].reset);
@@ -532,7 +539,7 @@ class test_purge_regs extends mhn_test;
   endfunction
 
   task run();
-    bit [31:0]   status;
+    bit [31:0] status;
     int unsigned start;
 
     // A start in the scrub is refused and logged
@@ -559,7 +566,8 @@ class test_purge_regs extends mhn_test;
       read_reg(0, REG_STATUS, status);
       if (mhn_log::cycle - start > 40000) mhn_log::fatal("purge still busy after 40000 cycles");
     end while (status[1]);
-    if (!status[2]) mhn_log::error($sformatf("STATUS %08h after the purge: PURGE_DONE clear", status));
+    if (!status[2])
+      mhn_log::error($sformatf("STATUS %08h after the purge: PURGE_DONE clear", status));
     expect_reg(0, REG_PURGE_TARGET, 32'h3f, 32'd9, "PURGE_TARGET written during the purge");
     env.finish($sformatf("purge of %0d sets in %0d cycles", NUM_SETS, mhn_log::cycle - start));
   endtask
@@ -575,12 +583,12 @@ class test_ecc_inject extends mhn_test;
   endfunction
 
   task run();
-    logic       [ROW_W-1:0] row;
-    logic       [ROW_W-1:0] original_row;
-    dir_row_t               raw;
-    line_addr_t             line;
-    mhn_core_req            handle;
-    int                     set;
+    logic        [ROW_W-1:0] row;
+    logic        [ROW_W-1:0] original_row;
+    dir_row_t                raw;
+    line_addr_t              line;
+    mhn_core_req             handle;
+    int                      set;
     boot();
     write_reg(0, REG_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
 
@@ -643,7 +651,7 @@ class test_write_then_read_wid_full extends mhn_amo_test;
   task fill_write_ids();
     bit busy[int];
     for (int index = 0; index < 16; index++) begin
-      void'(env.ios[index % NUM_IO].queue_request(REQ_WRITE_UNIQUE_FULL, fresh_line(0)));
+      void'(env.ios[index%NUM_IO].queue_request(REQ_WRITE_UNIQUE_FULL, fresh_line(0)));
     end
     env.wait_cycles(200);
     foreach (env.mems[0].bresps[index]) busy[env.mems[0].bresps[index].id] = 1'b1;
@@ -673,7 +681,7 @@ class test_write_then_read_wid_full extends mhn_amo_test;
       end
       // The read follows once the write has taken the line
       while (write.dbid < 0 && !write.done) env.wait_cycles(1);
-      read = env.cores[40 + round].queue_request(REQ_READ_SHARED, line);
+      read = env.cores[40+round].queue_request(REQ_READ_SHARED, line);
       env.wait_io_done(write, 40000);
       env.wait_done(read, 40000);
       atomics += round < 2;
@@ -712,8 +720,8 @@ class test_amo_from_sharer extends mhn_amo_test;
                      ));
     end
     if (env.cores[core].state_of(line) != CS_I) begin
-      mhn_log::error($sformatf("core %0d still holds %s after its atomic", core,
-                               mhn_addr::str(line)));
+      mhn_log::error($sformatf("core %0d still holds %s after its atomic", core, mhn_addr::str(line)
+                     ));
     end
   endtask
 
@@ -724,8 +732,14 @@ class test_amo_from_sharer extends mhn_amo_test;
 
     for (int round = 0; round < 4; round++) begin
       amo_desc_t amo;
-      amo = describe(round[0] ? REQ_ATOMIC_STORE : REQ_ATOMIC_LOAD, amo_op_e'(round), 3,
-                     8 * round, edge_value(5, 8));
+      amo = describe(
+          round[0] ? REQ_ATOMIC_STORE : REQ_ATOMIC_LOAD,
+          amo_op_e'(round),
+          3,
+          8 * round,
+          edge_value(
+              5, 8)
+      );
 
       // Pointer format: SH2 with the requester listed
       line = fresh_line(round % 2);
@@ -754,8 +768,9 @@ class test_amo_from_sharer extends mhn_amo_test;
       line_addr_t filled[$];
       fill_set(0, 901, 44, filled);
       foreach (filled[index]) begin
-        core_atomic(44, describe(REQ_ATOMIC_COMPARE, AMO_ADD, 1, 2 * index, edge_value(5, 2),
-                                 edge_value(5, 2)), filled[index]);
+        core_atomic(44, describe(
+                    REQ_ATOMIC_COMPARE, AMO_ADD, 1, 2 * index, edge_value(5, 2), edge_value(5, 2)),
+                    filled[index]);
         expect_state(filled[index], "INV");
       end
     end
@@ -777,7 +792,7 @@ class test_purge_offline extends mhn_test;
   endfunction
 
   task purge_both();
-    bit [31:0]   status;
+    bit [31:0] status;
     int unsigned start;
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       write_reg(slice, REG_PURGE_TARGET, Target);
@@ -789,19 +804,21 @@ class test_purge_offline extends mhn_test;
         read_reg(slice, REG_STATUS, status);
         if (mhn_log::cycle - start > 60000) mhn_log::fatal("purge busy after 60000 cycles");
       end while (status[1]);
-      if (!status[2]) mhn_log::error($sformatf("slice %0d: PURGE_DONE clear after the purge", slice));
+      if (!status[2])
+        mhn_log::error($sformatf("slice %0d: PURGE_DONE clear after the purge", slice));
     end
-    mhn_log::info($sformatf("purge of core %0d took %0d cycles under traffic", Target,
-                            mhn_log::cycle - start));
+    mhn_log::info($sformatf(
+                  "purge of core %0d took %0d cycles under traffic", Target, mhn_log::cycle - start
+                  ));
   endtask
 
   task run();
-    mhn_core      core;
-    line_addr_t   held   [$];
-    dir_row_t     row;
-    int           dropped;
-    bit           running[NUM_CORES];
-    line_addr_t   kept   [$];
+    mhn_core    core;
+    line_addr_t held    [        $];
+    dir_row_t   row;
+    int         dropped;
+    bit         running [NUM_CORES];
+    line_addr_t kept    [        $];
     boot();
     env.build_pool(4, 8);
     env.start_random(60);
@@ -867,14 +884,16 @@ class test_purge_offline extends mhn_test;
           if (row.ways[way].entry.fmt inside {FMT_INV, FMT_COARSE}) continue;
           entry = mhn_scoreboard::decode(row.ways[way].entry.fmt, row.ways[way].entry.sharers);
           if (entry.lists(Target)) begin
-            mhn_log::error($sformatf("slice %0d set %0d way %0d %s lists the purged core", slice,
-                                     set, way, entry.str()));
+            mhn_log::error(
+                $sformatf(
+                "slice %0d set %0d way %0d %s lists the purged core", slice, set, way, entry.str()
+                ));
           end
         end
       end
     end
-    env.finish($sformatf("core %0d purged under traffic, %0d clean lines dropped before", Target,
-                         dropped));
+    env.finish($sformatf(
+               "core %0d purged under traffic, %0d clean lines dropped before", Target, dropped));
   endtask
 endclass
 
@@ -906,9 +925,9 @@ class test_ecc_retire_full extends mhn_test;
     // Eight errors fill the table in order
     for (int entry = 0; entry < 8; entry++) begin
       corrupt_way(300 + entry, 15);
-      expect_reg(0, REG_RETIRE0 + 12'(4 * entry), 32'h87ff_000f,
-                 {1'b1, 4'h0, 11'(300 + entry), 12'h0, 4'd15},
-                 $sformatf("RETIRE%0d after error %0d", entry, entry));
+      expect_reg(0, REG_RETIRE0 + 12'(4 * entry), 32'h87ff_000f, {
+                 1'b1, 4'h0, 11'(300 + entry), 12'h0, 4'd15}, $sformatf(
+                 "RETIRE%0d after error %0d", entry, entry));
       write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
     end
     expect_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_RETIRE_OVF), 0, "RETIRE_OVF with the table full");
@@ -1007,8 +1026,11 @@ class test_ecc_inflight extends mhn_test;
     expect_state(line, $sformatf("SH2(%0d,%0d)", Owner, Reader));
     request(Later + 1, REQ_READ_UNIQUE, line, handle);
     checkpoint();
-    env.finish($sformatf("uncorrectable way %0d of a line held by %s", way,
-                         held_ack ? "a CompAck entry" : "a tracker"));
+    env.finish($sformatf(
+               "uncorrectable way %0d of a line held by %s",
+               way,
+               held_ack ? "a CompAck entry" : "a tracker"
+               ));
   endtask
 endclass
 
@@ -1025,13 +1047,13 @@ class test_purge_promotion extends mhn_test;
   endfunction
 
   task run();
-    line_addr_t  lines[$];
-    mhn_io_req   write;
-    bit   [31:0] status;
-    dir_row_t    row;
-    vic_entry_t  victim;
-    int unsigned start;
-    int          demoted;
+    line_addr_t         lines   [$];
+    mhn_io_req          write;
+    bit          [31:0] status;
+    dir_row_t           row;
+    vic_entry_t         victim;
+    int unsigned        start;
+    int                 demoted;
     boot();
     no_backpressure();
 
@@ -1045,7 +1067,8 @@ class test_purge_promotion extends mhn_test;
       dir_access.read_victim(0, index, victim);
       demoted += victim.vstate == VIC_VALID;
     end
-    if (demoted != 1) mhn_log::error($sformatf("%0d victim entries after 17 lines in a set", demoted));
+    if (demoted != 1)
+      mhn_log::error($sformatf("%0d victim entries after 17 lines in a set", demoted));
 
     // The core drops its copies silently and goes offline
     foreach (lines[index]) env.cores[Target].drop_line(lines[index]);
@@ -1076,7 +1099,8 @@ class test_purge_promotion extends mhn_test;
       if (row.ways[way].entry.fmt inside {FMT_INV, FMT_COARSE}) continue;
       entry = mhn_scoreboard::decode(row.ways[way].entry.fmt, row.ways[way].entry.sharers);
       if (entry.lists(Target)) begin
-        mhn_log::error($sformatf("set %0d way %0d %s lists the purged core", Set, way, entry.str()));
+        mhn_log::error($sformatf("set %0d way %0d %s lists the purged core", Set, way, entry.str()
+                       ));
       end
     end
     for (int index = 0; index < NUM_VIC; index++) begin
@@ -1084,8 +1108,9 @@ class test_purge_promotion extends mhn_test;
       dir_access.read_victim(0, index, victim);
       // The freed way takes the demoted entry back
       if (victim.vstate != VIC_FREE) begin
-        mhn_log::error($sformatf("victim entry %0d still in use after a way of set %0d was freed",
-                                 index, Set));
+        mhn_log::error($sformatf(
+                       "victim entry %0d still in use after a way of set %0d was freed", index, Set
+                       ));
       end
       if (victim.vstate != VIC_VALID || victim.fmt == FMT_COARSE) continue;
       entry = mhn_scoreboard::decode(victim.fmt, victim.sharers);
