@@ -965,4 +965,17 @@ package mhn_pkg;
   typedef logic [AMO_SIZE_W-1:0] amo_size_t;
   typedef logic [BEAT_OFS_W-1:0] beat_ofs_t;
 
+  // Atomic run in the data buffer: the old line takes the new value and the
+  // operand line the old value of the addressed bytes
+  typedef struct packed {
+    trk_idx_t            trk;
+    logic [DATBUF_W-1:0] old_line;
+    logic [DATBUF_W-1:0] operand_line;
+    req_op_e             opcode;
+    amo_size_t           size;
+    amo_op_e             amo_op;
+    logic                data_id;
+    beat_ofs_t           offset;
+  } trk_dat_amo_t;
+
 endpackage

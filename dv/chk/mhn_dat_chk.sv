@@ -23,6 +23,8 @@ module mhn_dat_chk
     input logic          [ AXI_STRB_W-1:0]               m_axi_wstrb,
     input logic                                          m_axi_wlast,
     input logic                                          trk_dat_alloc_valid,
+    input agent_t                                        trk_dat_alloc_agent,
+    input logic                                          trk_dat_alloc_operand,
     input logic                                          dat_trk_alloc_ready,
     input logic          [   DATBUF_W-1:0]               dat_trk_alloc_line,
     input logic                                          trk_dat_send_valid,
@@ -35,9 +37,9 @@ module mhn_dat_chk
     input logic                                          axi_dat_wq_valid,
     input logic          [   DATBUF_W-1:0]               axi_dat_wq_line,
     input logic          [   NumLines-1:0]               line_owned,
-    input agent_t                                        line_owner         [NumLines],
-    input logic          [ SendCountW-1:0]               line_sends         [NumLines],
-    input logic          [WriteCountW-1:0]               line_writes        [NumLines],
+    input agent_t                                        line_owner            [NumLines],
+    input logic          [ SendCountW-1:0]               line_sends            [NumLines],
+    input logic          [WriteCountW-1:0]               line_writes           [NumLines],
     input logic          [   NumLines-1:0][NumKinds-1:0] line_event,
     input logic                                          wq_push_ready,
     input logic          [WriteCountW-1:0]               wq_count,
@@ -50,7 +52,11 @@ module mhn_dat_chk
     input logic          [   DATBUF_W-1:0]               r_line,
     input logic                                          out_fire,
     input logic                                          out_sel_r,
-    input logic                                          send_valid
+    input logic                                          send_valid,
+    input logic                                          trk_dat_amo_valid,
+    input trk_dat_amo_t                                  trk_dat_amo,
+    input logic                                          dat_trk_amo_done_valid,
+    input logic          [   NumLines-1:0]               line_operand
 );
 
   localparam int KindMemory = 2;
@@ -160,6 +166,40 @@ module mhn_dat_chk
       line_owner[r_line]
   ));
 
+  // An atomic runs on two owned lines of its tracker, the operand line marked
+  a_amo_lines :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_amo_valid |->
+      line_owned[trk_dat_amo.old_line] && line_owned[trk_dat_amo.operand_line] &&
+      line_operand[trk_dat_amo.operand_line] && !line_operand[trk_dat_amo.old_line] &&
+      line_owner[trk_dat_amo.old_line] == agent_of_trk(
+      trk_dat_amo.trk
+  ) && line_owner[trk_dat_amo.operand_line] == agent_of_trk(
+      trk_dat_amo.trk
+  ));
+  a_amo_lines_still :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_amo_valid |->
+      line_sends[trk_dat_amo.old_line] == '0 && line_writes[trk_dat_amo.old_line] == '0 &&
+      line_sends[trk_dat_amo.operand_line] == '0 &&
+      line_writes[trk_dat_amo.operand_line] == '0);
+
+  // Done three cycles after the run, and only then
+  a_amo_done :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_amo_valid |-> ##3 dat_trk_amo_done_valid);
+  a_amo_done_only :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dat_trk_amo_done_valid |-> $past(
+      trk_dat_amo_valid, 3
+  ));
+
+  // Slots never reserve an operand line
+  a_slot_no_operand :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_alloc_valid && dat_trk_alloc_ready && agent_is_binv(
+      trk_dat_alloc_agent
+  ) |-> !trk_dat_alloc_operand);
+
   a_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {
@@ -170,7 +210,8 @@ module mhn_dat_chk
         dat_trk_alloc_ready,
         dat_trk_send_ready,
         dat_trk_evt_valid,
-        dat_csr_unexp_valid
+        dat_csr_unexp_valid,
+        dat_trk_amo_done_valid
       }
   ));
 

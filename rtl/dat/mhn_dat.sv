@@ -37,6 +37,7 @@ module mhn_dat
     // Trackers
     input  logic                         trk_dat_alloc_valid,
     input  agent_t                       trk_dat_alloc_agent,
+    input  logic                         trk_dat_alloc_operand,
     output logic                         dat_trk_alloc_ready,
     output logic          [DATBUF_W-1:0] dat_trk_alloc_line,
     input  logic                         trk_dat_send_valid,
@@ -48,6 +49,10 @@ module mhn_dat
     output dat_trk_evt_t                 dat_trk_evt,
     output trk_idx_t                     dat_trk_rid,
     input  trk_dat_rhdr_t                trk_dat_rhdr,
+    input  logic                         trk_dat_amo_valid,
+    input  trk_dat_amo_t                 trk_dat_amo,
+    output logic                         dat_trk_amo_done_valid,
+    output trk_idx_t                     dat_trk_amo_done_trk,
 
     // Memory master
     input logic                axi_dat_wq_valid,
@@ -71,7 +76,8 @@ module mhn_dat
   // Line state
   logic                                          alloc_fire;
   logic          [ NUM_DATBUF-1:0]               line_owned;
-  agent_t                                        line_owner         [NUM_DATBUF];
+  agent_t                                        line_owner             [NUM_DATBUF];
+  logic          [ NUM_DATBUF-1:0]               line_operand;
   logic          [ NUM_DATBUF-1:0]               line_still;
   logic          [ NUM_DATBUF-1:0]               event_pending_next;
   logic          [ NUM_DATBUF-1:0][         1:0] seen_write;
@@ -100,6 +106,7 @@ module mhn_dat
   // Sends and writes
   logic          [      SlotW-1:0]               send_slot;
   logic          [     DATA_W-1:0]               send_data;
+  logic          [       BE_W-1:0]               send_be;
   logic                                          send_push;
   logic                                          send_pop;
   logic          [   DATBUF_W-1:0]               send_pop_line;
@@ -109,11 +116,24 @@ module mhn_dat
   logic                                          wq_pop;
   logic          [   DATBUF_W-1:0]               wq_head;
 
+  // Atomic run
+  logic          [      SlotW-1:0]               amo_old_slot;
+  logic          [     DATA_W-1:0]               amo_old_data;
+  logic          [      SlotW-1:0]               amo_operand_slot;
+  logic          [     DATA_W-1:0]               amo_operand_data;
+  logic          [       BE_W-1:0]               amo_operand_be;
+  logic                                          amo_write_valid;
+  logic          [      SlotW-1:0]               amo_write_old_slot;
+  logic          [      SlotW-1:0]               amo_write_operand_slot;
+  logic          [     DATA_W-1:0]               amo_write_new_data;
+  logic          [     DATA_W-1:0]               amo_write_old_data;
+  logic          [       BE_W-1:0]               amo_write_be;
+
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [ SendCountW-1:0]               line_sends         [NUM_DATBUF];
-  logic          [WriteCountW-1:0]               line_writes        [NUM_DATBUF];
+  logic          [ SendCountW-1:0]               line_sends             [NUM_DATBUF];
+  logic          [WriteCountW-1:0]               line_writes            [NUM_DATBUF];
   logic          [ NUM_DATBUF-1:0][NumKinds-1:0] line_event;
   logic          [            1:0]               in_kind;
   logic                                          send_valid;
@@ -133,30 +153,32 @@ module mhn_dat
       .SEND_COUNT_W (SendCountW),
       .WRITE_COUNT_W(WriteCountW)
   ) u_lines (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .trk_dat_alloc_valid(trk_dat_alloc_valid),
-      .trk_dat_alloc_agent(trk_dat_alloc_agent),
-      .dat_trk_alloc_ready(dat_trk_alloc_ready),
-      .dat_trk_alloc_line (dat_trk_alloc_line),
-      .trk_dat_free_valid (trk_dat_free_valid),
-      .trk_dat_free_line  (trk_dat_free_line),
-      .send_push          (send_push),
-      .send_push_line     (trk_dat_send.line),
-      .send_push_free     (trk_dat_send.free_line),
-      .send_pop           (send_pop),
-      .send_pop_line      (send_pop_line),
-      .wq_push            (axi_dat_wq_valid),
-      .wq_push_line       (axi_dat_wq_line),
-      .wq_pop             (wq_pop),
-      .wq_pop_line        (wq_head),
-      .event_pending_next (event_pending_next),
-      .alloc_fire         (alloc_fire),
-      .line_owned         (line_owned),
-      .line_owner         (line_owner),
-      .line_sends         (line_sends),
-      .line_writes        (line_writes),
-      .line_still         (line_still)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .trk_dat_alloc_valid  (trk_dat_alloc_valid),
+      .trk_dat_alloc_agent  (trk_dat_alloc_agent),
+      .trk_dat_alloc_operand(trk_dat_alloc_operand),
+      .dat_trk_alloc_ready  (dat_trk_alloc_ready),
+      .dat_trk_alloc_line   (dat_trk_alloc_line),
+      .trk_dat_free_valid   (trk_dat_free_valid),
+      .trk_dat_free_line    (trk_dat_free_line),
+      .send_push            (send_push),
+      .send_push_line       (trk_dat_send.line),
+      .send_push_free       (trk_dat_send.free_line),
+      .send_pop             (send_pop),
+      .send_pop_line        (send_pop_line),
+      .wq_push              (axi_dat_wq_valid),
+      .wq_push_line         (axi_dat_wq_line),
+      .wq_pop               (wq_pop),
+      .wq_pop_line          (wq_head),
+      .event_pending_next   (event_pending_next),
+      .alloc_fire           (alloc_fire),
+      .line_owned           (line_owned),
+      .line_owner           (line_owner),
+      .line_operand         (line_operand),
+      .line_sends           (line_sends),
+      .line_writes          (line_writes),
+      .line_still           (line_still)
   );
 
   // ==========================================================================
@@ -171,6 +193,7 @@ module mhn_dat
       .dat_in_flit        (dat_in_flit),
       .line_owned         (line_owned),
       .line_owner         (line_owner),
+      .line_operand       (line_operand),
       .line_still         (line_still),
       .seen_write         (seen_write),
       .seen_snoop         (seen_snoop),
@@ -248,25 +271,63 @@ module mhn_dat
   mhn_dat_store #(
       .SLOT_W(SlotW)
   ) u_store (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_fire (alloc_fire),
-      .alloc_line (dat_trk_alloc_line),
-      .in_accept  (in_accept),
-      .in_line    (in_line),
-      .in_data_id (dat_in_flit.data_id),
-      .in_write   (!in_snoop),
-      .in_be      (dat_in_flit.be),
-      .in_data    (dat_in_flit.data),
-      .r_to_buffer(r_to_buffer),
-      .r_line     (r_line),
-      .r_data_id  (r_data_id),
-      .r_data     (r_data),
-      .send_slot  (send_slot),
-      .send_data  (send_data),
-      .w_slot     (w_slot),
-      .w_data     (w_data),
-      .w_strb     (w_strb)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .alloc_fire            (alloc_fire),
+      .alloc_line            (dat_trk_alloc_line),
+      .in_accept             (in_accept),
+      .in_line               (in_line),
+      .in_data_id            (dat_in_flit.data_id),
+      .in_write              (!in_snoop),
+      .in_be                 (dat_in_flit.be),
+      .in_data               (dat_in_flit.data),
+      .r_to_buffer           (r_to_buffer),
+      .r_line                (r_line),
+      .r_data_id             (r_data_id),
+      .r_data                (r_data),
+      .amo_write_valid       (amo_write_valid),
+      .amo_write_old_slot    (amo_write_old_slot),
+      .amo_write_operand_slot(amo_write_operand_slot),
+      .amo_write_new_data    (amo_write_new_data),
+      .amo_write_old_data    (amo_write_old_data),
+      .amo_write_be          (amo_write_be),
+      .send_slot             (send_slot),
+      .send_data             (send_data),
+      .send_be               (send_be),
+      .amo_old_slot          (amo_old_slot),
+      .amo_old_data          (amo_old_data),
+      .amo_operand_slot      (amo_operand_slot),
+      .amo_operand_data      (amo_operand_data),
+      .amo_operand_be        (amo_operand_be),
+      .w_slot                (w_slot),
+      .w_data                (w_data),
+      .w_strb                (w_strb)
+  );
+
+  // ==========================================================================
+  // Atomics
+  // ==========================================================================
+
+  mhn_dat_amo #(
+      .SLOT_W(SlotW)
+  ) u_amo (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .trk_dat_amo_valid     (trk_dat_amo_valid),
+      .trk_dat_amo           (trk_dat_amo),
+      .dat_trk_amo_done_valid(dat_trk_amo_done_valid),
+      .dat_trk_amo_done_trk  (dat_trk_amo_done_trk),
+      .amo_old_slot          (amo_old_slot),
+      .amo_old_data          (amo_old_data),
+      .amo_operand_slot      (amo_operand_slot),
+      .amo_operand_data      (amo_operand_data),
+      .amo_operand_be        (amo_operand_be),
+      .amo_write_valid       (amo_write_valid),
+      .amo_write_old_slot    (amo_write_old_slot),
+      .amo_write_operand_slot(amo_write_operand_slot),
+      .amo_write_new_data    (amo_write_new_data),
+      .amo_write_old_data    (amo_write_old_data),
+      .amo_write_be          (amo_write_be)
   );
 
   // ==========================================================================
@@ -292,6 +353,7 @@ module mhn_dat
       .r_out_taken       (r_out_taken),
       .send_slot         (send_slot),
       .send_data         (send_data),
+      .send_be           (send_be),
       .send_push         (send_push),
       .send_pop          (send_pop),
       .send_pop_line     (send_pop_line),

@@ -18,7 +18,8 @@ module mhn_dat_intake
 
     // Line state
     input logic   [NUM_DATBUF-1:0]      line_owned,
-    input agent_t                       line_owner[NUM_DATBUF],
+    input agent_t                       line_owner  [NUM_DATBUF],
+    input logic   [NUM_DATBUF-1:0]      line_operand,
     input logic   [NUM_DATBUF-1:0]      line_still,
     input logic   [NUM_DATBUF-1:0][1:0] seen_write,
     input logic   [NUM_DATBUF-1:0][1:0] seen_snoop,
@@ -43,6 +44,7 @@ module mhn_dat_intake
   agent_t                      write_agent;
   logic                        write_named;
   logic       [NUM_DATBUF-1:0] write_match;
+  logic       [NUM_DATBUF-1:0] write_pick;
   line_idx_t                   write_line;
   agent_t                      snoop_agent;
   logic                        snoop_named;
@@ -102,16 +104,20 @@ module mhn_dat_intake
       write_match[line] = line_owned[line] && line_still[line] && write_named &&
           (write_agent == line_owner[line]);
       snoop_match[line] = line_owned[line] && line_still[line] && snoop_named &&
-          (snoop_agent == line_owner[line]);
+          (snoop_agent == line_owner[line]) && !line_operand[line];
     end
   end
 
-  // An agent with two lines receives DAT in data in the lower one
+  // The operand of an atomic goes to its operand line, and the old line from
+  // the owner to the other one
+  assign write_pick = (|(write_match & line_operand)) ? (write_match & line_operand) : write_match;
+
+  // Otherwise an agent with two lines receives DAT in data in the lower one
   always_comb begin
     write_line = '0;
     snoop_line = '0;
     for (int line = NUM_DATBUF - 1; line >= 0; line--) begin
-      if (write_match[line]) begin
+      if (write_pick[line]) begin
         write_line = line_idx_t'(line);
       end
       if (snoop_match[line]) begin

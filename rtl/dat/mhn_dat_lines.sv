@@ -14,6 +14,7 @@ module mhn_dat_lines
     // Trackers
     input  logic                  trk_dat_alloc_valid,
     input  agent_t                trk_dat_alloc_agent,
+    input  logic                  trk_dat_alloc_operand,
     output logic                  dat_trk_alloc_ready,
     output logic   [DATBUF_W-1:0] dat_trk_alloc_line,
     input  logic                  trk_dat_free_valid,
@@ -34,9 +35,10 @@ module mhn_dat_lines
     // Line state
     output logic                       alloc_fire,
     output logic   [   NUM_DATBUF-1:0] line_owned,
-    output agent_t                     line_owner [NUM_DATBUF],
-    output logic   [ SEND_COUNT_W-1:0] line_sends [NUM_DATBUF],
-    output logic   [WRITE_COUNT_W-1:0] line_writes[NUM_DATBUF],
+    output agent_t                     line_owner  [NUM_DATBUF],
+    output logic   [   NUM_DATBUF-1:0] line_operand,
+    output logic   [ SEND_COUNT_W-1:0] line_sends  [NUM_DATBUF],
+    output logic   [WRITE_COUNT_W-1:0] line_writes [NUM_DATBUF],
     output logic   [   NUM_DATBUF-1:0] line_still
 );
 
@@ -122,6 +124,7 @@ module mhn_dat_lines
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_owned    <= '0;
+      line_operand  <= '0;
       alloc_ready_q <= 1'b0;
       alloc_line_q  <= '0;
       for (int line = 0; line < NUM_DATBUF; line++) begin
@@ -137,7 +140,8 @@ module mhn_dat_lines
         line_sends[line]  <= line_sends_next[line];
         line_writes[line] <= line_writes_next[line];
         if (alloc_fire && alloc_line_q == line_idx_t'(line)) begin
-          line_owner[line] <= trk_dat_alloc_agent;
+          line_owner[line]   <= trk_dat_alloc_agent;
+          line_operand[line] <= trk_dat_alloc_operand;
         end
       end
     end

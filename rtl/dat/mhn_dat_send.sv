@@ -31,6 +31,7 @@ module mhn_dat_send
     // Line store
     output logic [SLOT_W-1:0] send_slot,
     input  logic [DATA_W-1:0] send_data,
+    input  logic [  BE_W-1:0] send_be,
 
     // Line use
     output logic                send_push,
@@ -122,7 +123,6 @@ module mhn_dat_send
     dat_out_flit.src_id     = strap_node_id;
     dat_out_flit.opcode     = DAT_COMP_DATA;
     dat_out_flit.pass_dirty = 1'b0;
-    dat_out_flit.be         = '1;
     if (out_sel_r) begin
       dat_out_flit.tgt_id  = r_hdr.tgt_id;
       dat_out_flit.txn_id  = r_hdr.txn_id;
@@ -130,6 +130,7 @@ module mhn_dat_send
       dat_out_flit.resp    = r_hdr.resp;
       dat_out_flit.err     = r_err;
       dat_out_flit.data_id = r_data_id;
+      dat_out_flit.be      = '1;
       dat_out_flit.data    = r_data;
     end else begin
       dat_out_flit.tgt_id  = send_head.tgt_id;
@@ -138,6 +139,7 @@ module mhn_dat_send
       dat_out_flit.resp    = send_head.resp;
       dat_out_flit.err     = send_head.err;
       dat_out_flit.data_id = send_beat_q;
+      dat_out_flit.be      = send_be;
       dat_out_flit.data    = send_data;
     end
   end

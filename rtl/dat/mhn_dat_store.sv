@@ -28,9 +28,23 @@ module mhn_dat_store
     input logic                  r_data_id,
     input logic [AXI_DATA_W-1:0] r_data,
 
+    // Atomic results
+    input logic              amo_write_valid,
+    input logic [SLOT_W-1:0] amo_write_old_slot,
+    input logic [SLOT_W-1:0] amo_write_operand_slot,
+    input logic [DATA_W-1:0] amo_write_new_data,
+    input logic [DATA_W-1:0] amo_write_old_data,
+    input logic [  BE_W-1:0] amo_write_be,
+
     // Read ports, a beat each
     input  logic [SLOT_W-1:0] send_slot,
     output logic [DATA_W-1:0] send_data,
+    output logic [  BE_W-1:0] send_be,
+    input  logic [SLOT_W-1:0] amo_old_slot,
+    output logic [DATA_W-1:0] amo_old_data,
+    input  logic [SLOT_W-1:0] amo_operand_slot,
+    output logic [DATA_W-1:0] amo_operand_data,
+    output logic [  BE_W-1:0] amo_operand_be,
     input  logic [SLOT_W-1:0] w_slot,
     output logic [DATA_W-1:0] w_data,
     output logic [  BE_W-1:0] w_strb
@@ -54,11 +68,17 @@ module mhn_dat_store
 
     logic            in_hit;
     logic            r_hit;
+    logic            new_hit;
+    logic            old_hit;
+    logic            operand_hit;
     logic [BE_W-1:0] in_bytes;
     logic [BE_W-1:0] r_bytes;
 
-    assign in_hit = in_accept && in_line == SlotLine && in_data_id == SlotBeat;
-    assign r_hit  = r_to_buffer && r_line == SlotLine && r_data_id == SlotBeat;
+    assign in_hit      = in_accept && in_line == SlotLine && in_data_id == SlotBeat;
+    assign r_hit       = r_to_buffer && r_line == SlotLine && r_data_id == SlotBeat;
+    assign new_hit     = amo_write_valid && amo_write_old_slot == SLOT_W'(slot);
+    assign old_hit     = amo_write_valid && amo_write_operand_slot == SLOT_W'(slot);
+    assign operand_hit = amo_write_valid && amo_write_operand_slot[SLOT_W-1:1] == SlotLine;
 
     always_comb begin
       if (in_write) begin
@@ -76,6 +96,11 @@ module mhn_dat_store
       end else if (alloc_fire && alloc_line == SlotLine) begin
         slot_full[slot]    <= 1'b0;
         slot_written[slot] <= '0;
+      end else if (operand_hit) begin
+        // The operand line now holds the old value for CompData, marked by its
+        // byte valids alone, so its other beat is sent with be all zero.
+        slot_full[slot]    <= 1'b0;
+        slot_written[slot] <= old_hit ? amo_write_be : '0;
       end else begin
         if ((in_hit && !in_write) || r_hit) begin
           slot_full[slot] <= 1'b1;
@@ -89,7 +114,11 @@ module mhn_dat_store
     // Line data is not reset, because the full bits and byte valids say what it holds
     for (genvar byte_index = 0; byte_index < BE_W; byte_index++) begin : gen_byte
       always_ff @(posedge clk) begin
-        if (in_bytes[byte_index]) begin
+        if (new_hit && amo_write_be[byte_index]) begin
+          slot_data[slot][byte_index*8+:8] <= amo_write_new_data[byte_index*8+:8];
+        end else if (old_hit && amo_write_be[byte_index]) begin
+          slot_data[slot][byte_index*8+:8] <= amo_write_old_data[byte_index*8+:8];
+        end else if (in_bytes[byte_index]) begin
           slot_data[slot][byte_index*8+:8] <= in_data[byte_index*8+:8];
         end else if (r_bytes[byte_index]) begin
           slot_data[slot][byte_index*8+:8] <= r_data[byte_index*8+:8];
@@ -98,8 +127,13 @@ module mhn_dat_store
     end
   end
 
-  assign send_data = slot_data[send_slot];
-  assign w_data    = slot_data[w_slot];
-  assign w_strb    = slot_full[w_slot] ? '1 : slot_written[w_slot];
+  // A sent line is full, except the operand line of an atomic after its run
+  assign send_data        = slot_data[send_slot];
+  assign send_be          = slot_full[send_slot] ? '1 : slot_written[send_slot];
+  assign amo_old_data     = slot_data[amo_old_slot];
+  assign amo_operand_data = slot_data[amo_operand_slot];
+  assign amo_operand_be   = slot_written[amo_operand_slot];
+  assign w_data           = slot_data[w_slot];
+  assign w_strb           = slot_full[w_slot] ? '1 : slot_written[w_slot];
 
 endmodule

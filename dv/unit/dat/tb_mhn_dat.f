@@ -5,4 +5,5 @@ dv/chk/mhn_fifo_chk.sv
 dv/chk/mhn_rr_arb_chk.sv
 dv/chk/mhn_skid_chk.sv
 dv/chk/mhn_dat_chk.sv
+dv/chk/mhn_amo_chk.sv
 dv/unit/dat/tb_mhn_dat.sv

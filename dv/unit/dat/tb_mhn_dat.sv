@@ -21,7 +21,8 @@ module tb_mhn_dat;
   localparam int JobStream = 5;
   localparam int JobMergeMemory = 6;
   localparam int JobSlotWrite = 7;
-  localparam int NumJobKinds = 8;
+  localparam int JobAtomic = 8;
+  localparam int NumJobKinds = 9;
 
   // Agent numbering: trackers from 0, back-invalidation slots from SlotBase
   localparam int SlotBase = 1 << (AGENT_W - 1);
@@ -67,6 +68,7 @@ module tb_mhn_dat;
   logic                           m_axi_wlast;
   logic                           trk_dat_alloc_valid;
   agent_t                         trk_dat_alloc_agent;
+  logic                           trk_dat_alloc_operand;
   logic                           dat_trk_alloc_ready;
   logic          [  DATBUF_W-1:0] dat_trk_alloc_line;
   logic                           trk_dat_send_valid;
@@ -78,49 +80,58 @@ module tb_mhn_dat;
   dat_trk_evt_t                   dat_trk_evt;
   trk_idx_t                       dat_trk_rid;
   trk_dat_rhdr_t                  trk_dat_rhdr;
+  logic                           trk_dat_amo_valid;
+  trk_dat_amo_t                   trk_dat_amo;
+  logic                           dat_trk_amo_done_valid;
+  trk_idx_t                       dat_trk_amo_done_trk;
   logic                           axi_dat_wq_valid;
   logic          [  DATBUF_W-1:0] axi_dat_wq_line;
   logic                           dat_csr_unexp_valid;
   unexp_log_t                     dat_csr_unexp;
 
   mhn_dat u_dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .strap_node_id      (NodeId),
-      .dat_in_valid       (dat_in_valid),
-      .dat_in_ready       (dat_in_ready),
-      .dat_in_flit        (dat_in_flit),
-      .dat_out_valid      (dat_out_valid),
-      .dat_out_ready      (dat_out_ready),
-      .dat_out_flit       (dat_out_flit),
-      .m_axi_rvalid       (m_axi_rvalid),
-      .m_axi_rready       (m_axi_rready),
-      .m_axi_rid          (m_axi_rid),
-      .m_axi_rdata        (m_axi_rdata),
-      .m_axi_rresp        (m_axi_rresp),
-      .m_axi_rlast        (m_axi_rlast),
-      .m_axi_wvalid       (m_axi_wvalid),
-      .m_axi_wready       (m_axi_wready),
-      .m_axi_wdata        (m_axi_wdata),
-      .m_axi_wstrb        (m_axi_wstrb),
-      .m_axi_wlast        (m_axi_wlast),
-      .trk_dat_alloc_valid(trk_dat_alloc_valid),
-      .trk_dat_alloc_agent(trk_dat_alloc_agent),
-      .dat_trk_alloc_ready(dat_trk_alloc_ready),
-      .dat_trk_alloc_line (dat_trk_alloc_line),
-      .trk_dat_send_valid (trk_dat_send_valid),
-      .trk_dat_send       (trk_dat_send),
-      .dat_trk_send_ready (dat_trk_send_ready),
-      .trk_dat_free_valid (trk_dat_free_valid),
-      .trk_dat_free_line  (trk_dat_free_line),
-      .dat_trk_evt_valid  (dat_trk_evt_valid),
-      .dat_trk_evt        (dat_trk_evt),
-      .dat_trk_rid        (dat_trk_rid),
-      .trk_dat_rhdr       (trk_dat_rhdr),
-      .axi_dat_wq_valid   (axi_dat_wq_valid),
-      .axi_dat_wq_line    (axi_dat_wq_line),
-      .dat_csr_unexp_valid(dat_csr_unexp_valid),
-      .dat_csr_unexp      (dat_csr_unexp)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .strap_node_id         (NodeId),
+      .dat_in_valid          (dat_in_valid),
+      .dat_in_ready          (dat_in_ready),
+      .dat_in_flit           (dat_in_flit),
+      .dat_out_valid         (dat_out_valid),
+      .dat_out_ready         (dat_out_ready),
+      .dat_out_flit          (dat_out_flit),
+      .m_axi_rvalid          (m_axi_rvalid),
+      .m_axi_rready          (m_axi_rready),
+      .m_axi_rid             (m_axi_rid),
+      .m_axi_rdata           (m_axi_rdata),
+      .m_axi_rresp           (m_axi_rresp),
+      .m_axi_rlast           (m_axi_rlast),
+      .m_axi_wvalid          (m_axi_wvalid),
+      .m_axi_wready          (m_axi_wready),
+      .m_axi_wdata           (m_axi_wdata),
+      .m_axi_wstrb           (m_axi_wstrb),
+      .m_axi_wlast           (m_axi_wlast),
+      .trk_dat_alloc_valid   (trk_dat_alloc_valid),
+      .trk_dat_alloc_agent   (trk_dat_alloc_agent),
+      .trk_dat_alloc_operand (trk_dat_alloc_operand),
+      .dat_trk_alloc_ready   (dat_trk_alloc_ready),
+      .dat_trk_alloc_line    (dat_trk_alloc_line),
+      .trk_dat_send_valid    (trk_dat_send_valid),
+      .trk_dat_send          (trk_dat_send),
+      .dat_trk_send_ready    (dat_trk_send_ready),
+      .trk_dat_free_valid    (trk_dat_free_valid),
+      .trk_dat_free_line     (trk_dat_free_line),
+      .dat_trk_evt_valid     (dat_trk_evt_valid),
+      .dat_trk_evt           (dat_trk_evt),
+      .dat_trk_rid           (dat_trk_rid),
+      .trk_dat_rhdr          (trk_dat_rhdr),
+      .trk_dat_amo_valid     (trk_dat_amo_valid),
+      .trk_dat_amo           (trk_dat_amo),
+      .dat_trk_amo_done_valid(dat_trk_amo_done_valid),
+      .dat_trk_amo_done_trk  (dat_trk_amo_done_trk),
+      .axi_dat_wq_valid      (axi_dat_wq_valid),
+      .axi_dat_wq_line       (axi_dat_wq_line),
+      .dat_csr_unexp_valid   (dat_csr_unexp_valid),
+      .dat_csr_unexp         (dat_csr_unexp)
   );
 
   initial clk = 1'b0;
@@ -144,37 +155,42 @@ module tb_mhn_dat;
   int                           send_beats;
   int                           w_beats;
   int                           unexp_count;
+  int                           atomic_count;
+  bit                           atomic_allocating;
 
   // Line model: final contents, which do not depend on arrival order
-  logic          [         7:0] model_data    [NumLines] [2] [BE_W];
-  bit                           model_written [NumLines] [2] [BE_W];
-  bit                           model_full    [NumLines] [2];
-  bit                           model_owned   [NumLines];
-  int                           model_writes  [NumLines];
+  logic          [         7:0] model_data        [NumLines] [2] [BE_W];
+  bit                           model_written     [NumLines] [2] [BE_W];
+  bit                           model_full        [NumLines] [2];
+  bit                           model_owned       [NumLines];
+  int                           model_writes      [NumLines];
 
   // Tracker side
-  bit                           trk_busy      [ NUM_TRK];
-  bit                           slot_busy     [NUM_BINV];
-  bit                           txn_busy      [     256];
-  trk_dat_rhdr_t                rhdr_table    [ NUM_TRK];
-  agent_t                       alloc_requests[       $];
-  int                           alloc_result  [int];
-  trk_dat_send_t                send_queue    [       $];
-  int                           send_done     [int];
-  logic          [DATBUF_W-1:0] free_queue    [       $];
-  logic          [DATBUF_W-1:0] wq_queue      [       $];
-  int                           wq_done       [int];
+  bit                           trk_busy          [ NUM_TRK];
+  bit                           slot_busy         [NUM_BINV];
+  bit                           txn_busy          [     256];
+  trk_dat_rhdr_t                rhdr_table        [ NUM_TRK];
+  agent_t                       alloc_requests    [       $];
+  bit                           alloc_operand     [       $];
+  int                           alloc_result      [int];
+  trk_dat_send_t                send_queue        [       $];
+  int                           send_done         [int];
+  logic          [DATBUF_W-1:0] free_queue        [       $];
+  logic          [DATBUF_W-1:0] wq_queue          [       $];
+  trk_dat_amo_t                 amo_queue         [       $];
+  bit                           amo_busy          [ NUM_TRK];
+  int                           wq_done           [int];
 
   // Channel pools
-  dat_flit_t                    in_pool       [       $];
-  r_burst_t                     r_pool        [       $];
+  dat_flit_t                    in_pool           [       $];
+  r_burst_t                     r_pool            [       $];
 
   // Expectations
-  dat_trk_evt_t                 event_expected[int];
-  bit                           event_seen    [int];
-  dat_flit_t                    out_expected  [int];
-  w_beat_t                      w_expected    [       $];
-  unexp_log_t                   unexp_expected[       $];
+  dat_trk_evt_t                 event_expected    [int];
+  bit                           event_seen        [int];
+  dat_flit_t                    out_expected      [int];
+  w_beat_t                      w_expected        [       $];
+  unexp_log_t                   unexp_expected    [       $];
 
   assign trk_dat_rhdr = rhdr_table[dat_trk_rid];
 
@@ -218,6 +234,115 @@ module tb_mhn_dat;
 
   function automatic int out_key(txn_id_t txn, logic data_id);
     return int'(txn) * 2 + int'(data_id);
+  endfunction
+
+  // Bytes without be carry no defined data
+  function automatic bit flit_differs(dat_flit_t seen, dat_flit_t expected);
+    dat_flit_t masked;
+    masked = seen;
+    for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+      if (!expected.be[byte_index]) begin
+        masked.data[byte_index*8+:8] = expected.data[byte_index*8+:8];
+      end
+    end
+    return masked !== expected;
+  endfunction
+
+  // ==========================================================================
+  // Atomic reference
+  // ==========================================================================
+
+  function automatic trk_dat_amo_t random_atomic(trk_idx_t trk);
+    trk_dat_amo_t amo;
+    logic [5:0] address;
+    amo.trk    = trk;
+    amo.opcode = req_op_e'(int'(REQ_ATOMIC_STORE) + $urandom_range(3));
+    if (amo.opcode == REQ_ATOMIC_COMPARE) begin
+      amo.size = amo_size_t'($urandom_range(4, 1));
+    end else begin
+      amo.size = amo_size_t'($urandom_range(3));
+    end
+    amo.amo_op       = amo_op_e'($urandom_range(7));
+    address          = 6'($urandom_range(63)) & ~6'((1 << amo.size) - 1);
+    amo.data_id      = address[5];
+    amo.offset       = address[4:0];
+    amo.old_line     = '0;
+    amo.operand_line = '0;
+    return amo;
+  endfunction
+
+  // Bytes of the operand flit: the operand, or the compare and swap values
+  function automatic logic [BE_W-1:0] operand_mask(trk_dat_amo_t amo);
+    int bytes;
+    int first;
+    bytes = 1 << amo.size;
+    first = int'(amo.offset);
+    if (amo.opcode == REQ_ATOMIC_COMPARE) begin
+      bytes = bytes * 2;
+      first = first & ~(bytes - 1);
+    end
+    return BE_W'(((64'd1 << bytes) - 1) << first);
+  endfunction
+
+  // New beat from the values of the specification, and the addressed bytes
+  function automatic void atomic_reference(trk_dat_amo_t amo, beat_data_t old_beat,
+                                           beat_data_t operand_beat, output beat_data_t new_beat,
+                                           output logic [BE_W-1:0] mask);
+    int bytes;
+    int width;
+    int swap_first;
+    logic [127:0] old_value;
+    logic [127:0] operand_value;
+    logic [127:0] swap_value;
+    logic [127:0] result;
+    logic [127:0] keep;
+    logic signed [127:0] old_signed;
+    logic signed [127:0] operand_signed;
+    bit old_less;
+
+    bytes         = 1 << amo.size;
+    width         = bytes * 8;
+    swap_first    = int'(amo.offset) ^ bytes;
+    old_value     = '0;
+    operand_value = '0;
+    swap_value    = '0;
+    for (int index = 0; index < bytes; index++) begin
+      old_value[index*8+:8]     = old_beat[(int'(amo.offset)+index)*8+:8];
+      operand_value[index*8+:8] = operand_beat[(int'(amo.offset)+index)*8+:8];
+      if (amo.opcode == REQ_ATOMIC_COMPARE) begin
+        swap_value[index*8+:8] = operand_beat[(swap_first+index)*8+:8];
+      end
+    end
+    keep           = (width == 128) ? '1 : ((128'd1 << width) - 1);
+    old_signed     = $signed(old_value << (128 - width)) >>> (128 - width);
+    operand_signed = $signed(operand_value << (128 - width)) >>> (128 - width);
+
+    case (amo.opcode)
+      REQ_ATOMIC_SWAP:    result = operand_value;
+      REQ_ATOMIC_COMPARE: result = (old_value == operand_value) ? swap_value : old_value;
+      default: begin
+        case (amo.amo_op)
+          AMO_ADD: result = (old_value + operand_value) & keep;
+          AMO_CLR: result = old_value & ~operand_value;
+          AMO_SET: result = old_value | operand_value;
+          AMO_EOR: result = old_value ^ operand_value;
+          AMO_SMAX, AMO_SMIN: begin
+            old_less = old_signed < operand_signed;
+            result   = ((amo.amo_op == AMO_SMAX) == old_less) ? operand_value : old_value;
+          end
+          default: begin
+            old_less = old_value < operand_value;
+            result   = ((amo.amo_op == AMO_UMAX) == old_less) ? operand_value : old_value;
+          end
+        endcase
+      end
+    endcase
+
+    new_beat = old_beat;
+    for (int index = 0; index < bytes; index++) begin
+      new_beat[(int'(amo.offset)+index)*8+:8] = result[index*8+:8];
+    end
+    mask = BE_W'(((64'd1 << bytes) - 1) << amo.offset);
   endfunction
 
   // ==========================================================================
@@ -311,8 +436,9 @@ module tb_mhn_dat;
     end
   endtask
 
-  task automatic alloc_line(agent_t agent, output int line);
+  task automatic alloc_line(agent_t agent, output int line, input bit operand = 1'b0);
     alloc_requests.push_back(agent);
+    alloc_operand.push_back(operand);
     while (!alloc_result.exists(int'(agent))) @(posedge clk);
     line = alloc_result[int'(agent)];
     alloc_result.delete(int'(agent));
@@ -436,7 +562,7 @@ module tb_mhn_dat;
       flit.pass_dirty                     = 1'b0;
       flit.err                            = send.err;
       flit.data_id                        = beat[0];
-      flit.be                             = '1;
+      flit.be                             = model_strb(line, beat);
       flit.data                           = model_beat(line, beat);
       out_expected[out_key(txn, beat[0])] = flit;
     end
@@ -500,6 +626,110 @@ module tb_mhn_dat;
     slot_busy[slot] = 1'b0;
   endtask
 
+  // Operand and old line in two lines, the ALU run, CompData of the old value
+  // from the operand line, and the old line written unless its read failed
+  task automatic run_atomic_job(trk_idx_t trk);
+    trk_dat_amo_t            amo;
+    int                      old_line;
+    int                      operand_line;
+    beat_data_t              operand      [2];
+    beat_data_t              old_data     [2];
+    logic         [BE_W-1:0] operand_be   [2];
+    logic         [BE_W-1:0] full_be      [2];
+    beat_data_t              new_beat;
+    beat_data_t              old_beat;
+    logic         [BE_W-1:0] mask;
+    resp_err_e               err;
+    txn_id_t                 txn;
+    logic                    from_snoop;
+
+    amo     = random_atomic(trk);
+    full_be = '{'1, '1};
+    for (int beat = 0; beat < 2; beat++) begin
+      operand[beat]    = random_data();
+      old_data[beat]   = random_data();
+      operand_be[beat] = (beat[0] == amo.data_id) ? operand_mask(amo) : '0;
+    end
+    // Edge values often, so that carries, signs and equal compares occur
+    if ($urandom_range(2) == 0) begin
+      for (int index = 0; index < BE_W; index++) begin
+        operand[amo.data_id][index*8+:8]  = 8'($urandom_range(1) ? 8'hff : 8'h00);
+        old_data[amo.data_id][index*8+:8] = 8'($urandom_range(1) ? 8'h80 : 8'h7f);
+      end
+    end
+    if (amo.opcode == REQ_ATOMIC_COMPARE && $urandom_range(1) == 0) begin
+      operand[amo.data_id] = old_data[amo.data_id];
+    end
+
+    // One atomic at a time holds a part of its two lines, to avoid a deadlock
+    // of atomics that each hold one line
+    while (atomic_allocating) @(posedge clk);
+    atomic_allocating = 1'b1;
+    if ($urandom_range(1) == 0) begin
+      alloc_line(trk, operand_line, 1'b1);
+      alloc_line(trk, old_line);
+    end else begin
+      alloc_line(trk, old_line);
+      alloc_line(trk, operand_line, 1'b1);
+    end
+    atomic_allocating = 1'b0;
+    amo.old_line      = DATBUF_W'(old_line);
+    amo.operand_line  = DATBUF_W'(operand_line);
+
+    err               = ERR_OK;
+    from_snoop        = 1'($urandom_range(1));
+    expect_event(trk, DEV_WRITE_DATA, ST_I, 1'b0, 1'b0, ERR_OK);
+    if (from_snoop) begin
+      expect_event(trk, DEV_SNOOP_DATA, ST_I, 1'b1, 1'b0, ERR_OK);
+      send_in(DAT_SNP_RESP_DATA, trk, old_line, old_data, full_be, ST_I, 1'b1);
+      wait_cycles(0, 6);
+      send_in(DAT_NON_COPY_BACK_WR_DATA, trk, operand_line, operand, operand_be, ST_I, 1'b0);
+      wait_event(trk, DEV_SNOOP_DATA);
+    end else begin
+      send_in(DAT_NON_COPY_BACK_WR_DATA, trk, operand_line, operand, operand_be, ST_I, 1'b0);
+      rhdr_table[trk]           = '0;
+      rhdr_table[trk].to_buffer = 1'b1;
+      rhdr_table[trk].line      = DATBUF_W'(old_line);
+      send_memory(trk, old_line, 1'b1, err);
+      expect_event(trk, DEV_MEM_DATA, ST_I, 1'b0, 1'b0, err);
+      wait_event(trk, DEV_MEM_DATA);
+    end
+    wait_event(trk, DEV_WRITE_DATA);
+
+    // Model: new value into the old line, old value alone in the operand line
+    old_beat = model_beat(old_line, amo.data_id);
+    atomic_reference(amo, old_beat, model_beat(operand_line, amo.data_id), new_beat, mask);
+    for (int index = 0; index < BE_W; index++) begin
+      if (mask[index]) begin
+        model_data[old_line][amo.data_id][index]     = new_beat[index*8+:8];
+        model_data[operand_line][amo.data_id][index] = old_beat[index*8+:8];
+      end
+      model_written[operand_line][amo.data_id][index]  = mask[index];
+      model_written[operand_line][!amo.data_id][index] = 1'b0;
+    end
+    model_full[operand_line] = '{1'b0, 1'b0};
+    amo_busy[trk]            = 1'b1;
+    amo_queue.push_back(amo);
+    while (amo_busy[trk]) @(posedge clk);
+    atomic_count++;
+
+    if (amo.opcode != REQ_ATOMIC_STORE) begin
+      get_txn(txn);
+      send_line(trk, operand_line, 1'b1, txn);
+      model_owned[operand_line] = 1'b0;
+      wait_out_done(txn);
+      txn_busy[txn] = 1'b0;
+    end else begin
+      free_line(operand_line);
+    end
+    if (err == ERR_OK) begin
+      write_line(old_line);
+    end
+    wait_cycles(0, 3);
+    free_line(old_line);
+    trk_busy[trk] = 1'b0;
+  endtask
+
   task automatic run_job(int kind);
     trk_idx_t              trk;
     txn_id_t               txn;
@@ -524,6 +754,11 @@ module tb_mhn_dat;
       data[beat]  = random_data();
       other[beat] = random_data();
       be[beat]    = random_be();
+    end
+
+    if (kind == JobAtomic) begin
+      run_atomic_job(trk);
+      return;
     end
 
     if (kind == JobStream) begin
@@ -641,11 +876,13 @@ module tb_mhn_dat;
   // Reservation
   always @(posedge clk) begin
     if (!rst_n) begin
-      trk_dat_alloc_valid <= 1'b0;
-      trk_dat_alloc_agent <= '0;
+      trk_dat_alloc_valid   <= 1'b0;
+      trk_dat_alloc_agent   <= '0;
+      trk_dat_alloc_operand <= 1'b0;
     end else begin
       if (trk_dat_alloc_valid && dat_trk_alloc_ready) begin
         void'(alloc_requests.pop_front());
+        void'(alloc_operand.pop_front());
         if (model_owned[dat_trk_alloc_line] || model_writes[dat_trk_alloc_line] != 0) begin
           $error("line %0d reserved while in use", dat_trk_alloc_line);
           error_count++;
@@ -655,8 +892,9 @@ module tb_mhn_dat;
         alloc_result[int'(trk_dat_alloc_agent)] = int'(dat_trk_alloc_line);
       end
       if (alloc_requests.size() != 0 && $urandom_range(3) != 0) begin
-        trk_dat_alloc_valid <= 1'b1;
-        trk_dat_alloc_agent <= alloc_requests[0];
+        trk_dat_alloc_valid   <= 1'b1;
+        trk_dat_alloc_agent   <= alloc_requests[0];
+        trk_dat_alloc_operand <= alloc_operand[0];
       end else begin
         trk_dat_alloc_valid <= 1'b0;
       end
@@ -719,6 +957,20 @@ module tb_mhn_dat;
       if (wq_queue.size() != 0 && $urandom_range(1) == 0) begin
         axi_dat_wq_valid <= 1'b1;
         axi_dat_wq_line  <= wq_queue.pop_front();
+      end
+    end
+  end
+
+  // Atomic runs, back to back at times
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_dat_amo_valid <= 1'b0;
+      trk_dat_amo       <= '0;
+    end else begin
+      trk_dat_amo_valid <= 1'b0;
+      if (amo_queue.size() != 0 && $urandom_range(1) == 0) begin
+        trk_dat_amo_valid <= 1'b1;
+        trk_dat_amo       <= amo_queue.pop_front();
       end
     end
   end
@@ -824,7 +1076,7 @@ module tb_mhn_dat;
                  dat_out_flit.data_id);
           error_count++;
         end else begin
-          if (dat_out_flit !== out_expected[key]) begin
+          if (flit_differs(dat_out_flit, out_expected[key])) begin
             $error("DAT out txn %0h data_id %0d: got %p, expected %p", dat_out_flit.txn_id,
                    dat_out_flit.data_id, dat_out_flit, out_expected[key]);
             error_count++;
@@ -861,6 +1113,15 @@ module tb_mhn_dat;
         end
       end
 
+      if (dat_trk_amo_done_valid) begin
+        idle_cycles = 0;
+        if (!amo_busy[dat_trk_amo_done_trk]) begin
+          $error("atomic done for tracker %0d with no run", dat_trk_amo_done_trk);
+          error_count++;
+        end
+        amo_busy[dat_trk_amo_done_trk] = 1'b0;
+      end
+
       if (dat_csr_unexp_valid) begin
         idle_cycles = 0;
         unexp_count++;
@@ -895,7 +1156,8 @@ module tb_mhn_dat;
     if (!rst_n) begin
       if (dat_in_ready !== 1'b0 || dat_out_valid !== 1'b0 || m_axi_rready !== 1'b0 ||
           m_axi_wvalid !== 1'b0 || dat_trk_alloc_ready !== 1'b0 || dat_trk_send_ready !== 1'b0 ||
-          dat_trk_evt_valid !== 1'b0 || dat_csr_unexp_valid !== 1'b0) begin
+          dat_trk_evt_valid !== 1'b0 || dat_csr_unexp_valid !== 1'b0 ||
+          dat_trk_amo_done_valid !== 1'b0) begin
         $error("valid or ready output high in reset");
         error_count++;
       end
@@ -910,6 +1172,9 @@ module tb_mhn_dat;
     in_pool.delete();
     r_pool.delete();
     alloc_requests.delete();
+    alloc_operand.delete();
+    atomic_allocating = 1'b0;
+    amo_queue.delete();
     alloc_result.delete();
     send_queue.delete();
     send_done.delete();
@@ -927,6 +1192,7 @@ module tb_mhn_dat;
     end
     for (int trk = 0; trk < NUM_TRK; trk++) begin
       trk_busy[trk]   = 1'b0;
+      amo_busy[trk]   = 1'b0;
       rhdr_table[trk] = '0;
     end
     for (int slot = 0; slot < NUM_BINV; slot++) begin
@@ -1153,6 +1419,7 @@ module tb_mhn_dat;
     event_count   = 0;
     w_beats       = 0;
     unexp_count   = 0;
+    atomic_count  = 0;
     out_percent   = 100;
     w_percent     = 100;
     in_percent    = 100;
@@ -1196,8 +1463,12 @@ module tb_mhn_dat;
     launch_jobs(ResetJobs, 0, NumJobKinds - 1);
     drain("after reset");
 
-    $display("jobs %0d, events %0d, W beats %0d, unexpected logs %0d", finished_jobs, event_count,
-             w_beats, unexp_count);
+    $display("jobs %0d, events %0d, W beats %0d, unexpected logs %0d, atomics %0d", finished_jobs,
+             event_count, w_beats, unexp_count, atomic_count);
+    if (atomic_count == 0) begin
+      $error("no atomic ran");
+      error_count++;
+    end
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
