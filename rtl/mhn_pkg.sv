@@ -965,6 +965,10 @@ package mhn_pkg;
   typedef logic [AMO_SIZE_W-1:0] amo_size_t;
   typedef logic [BEAT_OFS_W-1:0] beat_ofs_t;
 
+  // The ALU sees the aligned 16 bytes of the old line that hold the addressed bytes
+  localparam int AMO_WINDOW_BYTES = 16;
+  localparam int AMO_WINDOW_W = AMO_WINDOW_BYTES * 8;
+
   // Atomic run in the data buffer: the old line takes the new value and the
   // operand line the old value of the addressed bytes
   typedef struct packed {

@@ -5,20 +5,20 @@
 module mhn_amo_chk
   import mhn_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   in_valid,
-    input req_op_e                in_opcode,
-    input amo_size_t              in_size,
-    input amo_op_e                in_amo_op,
-    input beat_ofs_t              in_offset,
-    input logic      [DATA_W-1:0] in_old_data,
-    input logic      [  BE_W-1:0] in_operand_be,
-    input logic                   out_valid,
-    input logic      [DATA_W-1:0] out_new_data,
-    input logic      [DATA_W-1:0] out_old_data,
-    input logic      [  BE_W-1:0] out_old_be,
-    input logic                   out_match
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             in_valid,
+    input req_op_e                          in_opcode,
+    input amo_size_t                        in_size,
+    input amo_op_e                          in_amo_op,
+    input beat_ofs_t                        in_offset,
+    input logic      [    AMO_WINDOW_W-1:0] in_old_data,
+    input logic      [            BE_W-1:0] in_operand_be,
+    input logic                             out_valid,
+    input logic      [    AMO_WINDOW_W-1:0] out_new_data,
+    input logic      [    AMO_WINDOW_W-1:0] out_old_data,
+    input logic      [AMO_WINDOW_BYTES-1:0] out_old_be,
+    input logic                             out_match
 );
 
   localparam int Latency = 2;
@@ -37,33 +37,35 @@ module mhn_amo_chk
     return (offset & low_bits) == '0;
   endfunction
 
-  // Byte enables of 2^size bytes at the offset, and their bit mask
-  function automatic logic [BE_W-1:0] addressed(amo_size_t size, beat_ofs_t offset);
-    logic [BE_W-1:0] bytes;
-    for (int b = 0; b < BE_W; b++) begin
-      bytes[b] = (b >= int'(offset)) && (b < int'(offset) + (1 << size));
+  // Byte enables of 2^size bytes at the offset within the window, and their bit mask
+  function automatic logic [AMO_WINDOW_BYTES-1:0] addressed(amo_size_t size, beat_ofs_t offset);
+    logic [AMO_WINDOW_BYTES-1:0] bytes;
+    int                          first;
+    first = int'(offset) & (AMO_WINDOW_BYTES - 1);
+    for (int b = 0; b < AMO_WINDOW_BYTES; b++) begin
+      bytes[b] = (b >= first) && (b < first + (1 << size));
     end
     return bytes;
   endfunction
 
-  function automatic logic [DATA_W-1:0] bit_mask(logic [BE_W-1:0] bytes);
-    logic [DATA_W-1:0] bits;
-    for (int b = 0; b < BE_W; b++) begin
+  function automatic logic [AMO_WINDOW_W-1:0] bit_mask(logic [AMO_WINDOW_BYTES-1:0] bytes);
+    logic [AMO_WINDOW_W-1:0] bits;
+    for (int b = 0; b < AMO_WINDOW_BYTES; b++) begin
       bits[b*8+:8] = {8{bytes[b]}};
     end
     return bits;
   endfunction
 
   // Inputs of the operation now at the outputs
-  req_op_e                stage_opcode;
-  amo_size_t              stage_size;
-  beat_ofs_t              stage_offset;
-  logic      [DATA_W-1:0] stage_old_data;
-  req_op_e                past_opcode;
-  amo_size_t              past_size;
-  beat_ofs_t              past_offset;
-  logic      [DATA_W-1:0] past_old_data;
-  logic      [DATA_W-1:0] out_bits;
+  req_op_e                      stage_opcode;
+  amo_size_t                    stage_size;
+  beat_ofs_t                    stage_offset;
+  logic      [AMO_WINDOW_W-1:0] stage_old_data;
+  req_op_e                      past_opcode;
+  amo_size_t                    past_size;
+  beat_ofs_t                    past_offset;
+  logic      [AMO_WINDOW_W-1:0] past_old_data;
+  logic      [AMO_WINDOW_W-1:0] out_bits;
 
   always_ff @(posedge clk) begin
     stage_opcode   <= in_opcode;

@@ -1,5 +1,5 @@
 // ============================================================================
-// mhn_amo.sv : Two-stage atomic ALU on one data beat
+// mhn_amo.sv : Two-stage atomic ALU on a 16-byte window
 // ============================================================================
 
 module mhn_amo
@@ -8,22 +8,22 @@ module mhn_amo
     input logic clk,
     input logic rst_n,
 
-    // Operation and beats
-    input logic                   in_valid,
-    input req_op_e                in_opcode,
-    input amo_size_t              in_size,
-    input amo_op_e                in_amo_op,
-    input beat_ofs_t              in_offset,
-    input logic      [DATA_W-1:0] in_old_data,
-    input logic      [DATA_W-1:0] in_operand_data,
-    input logic      [  BE_W-1:0] in_operand_be,
+    // Operation, old window and operand beat
+    input logic                         in_valid,
+    input req_op_e                      in_opcode,
+    input amo_size_t                    in_size,
+    input amo_op_e                      in_amo_op,
+    input beat_ofs_t                    in_offset,
+    input logic      [AMO_WINDOW_W-1:0] in_old_data,
+    input logic      [      DATA_W-1:0] in_operand_data,
+    input logic      [        BE_W-1:0] in_operand_be,
 
     // Results
-    output logic              out_valid,
-    output logic [DATA_W-1:0] out_new_data,
-    output logic [DATA_W-1:0] out_old_data,
-    output logic [  BE_W-1:0] out_old_be,
-    output logic              out_match
+    output logic                        out_valid,
+    output logic [    AMO_WINDOW_W-1:0] out_new_data,
+    output logic [    AMO_WINDOW_W-1:0] out_old_data,
+    output logic [AMO_WINDOW_BYTES-1:0] out_old_be,
+    output logic                        out_match
 );
 
   // ==========================================================================
@@ -31,6 +31,8 @@ module mhn_amo
   // ==========================================================================
 
   localparam int ByteW = 8;
+  localparam int WindowBytes = AMO_WINDOW_BYTES;
+  localparam int WindowOfsW = $clog2(WindowBytes);
   localparam int ArithW = 64;
   localparam int ValueW = 128;
   localparam int HighW = ValueW - ArithW;
@@ -42,6 +44,9 @@ module mhn_amo
   localparam amo_size_t Size16 = 3'd4;
 
   typedef logic [BE_W-1:0][ByteW-1:0] beat_t;
+  typedef logic [WindowBytes-1:0][ByteW-1:0] window_t;
+  typedef logic [WindowBytes-1:0] window_mask_t;
+  typedef logic [WindowOfsW-1:0] window_ofs_t;
   typedef logic [ArithW-1:0] arith_t;
   typedef logic [ValueW-1:0] value_t;
 
@@ -67,8 +72,8 @@ module mhn_amo
     arith_op_e        arith_op;
     logic             is_signed;
     logic             match;
-    logic [BE_W-1:0]  mask;
-    beat_t            merged;
+    window_mask_t     mask;
+    window_t          merged;
     logic [HighW-1:0] old_high;
     arith_t           old_value;
     arith_t           operand_value;
@@ -76,10 +81,10 @@ module mhn_amo
 
   // Second stage: the output registers
   typedef struct packed {
-    logic            match;
-    logic [BE_W-1:0] old_be;
-    beat_t           new_data;
-    beat_t           old_data;
+    logic         match;
+    window_mask_t old_be;
+    window_t      new_data;
+    window_t      old_data;
   } result_stage_t;
 
   // Sign or zero extension of a value of 2^size bytes held at byte 0
@@ -94,10 +99,10 @@ module mhn_amo
     return extended;
   endfunction
 
-  // A naturally aligned value copied into every aligned slot of the beat
-  function automatic beat_t replicate(value_t value, amo_size_t size);
-    beat_t beat;
-    for (int b = 0; b < BE_W; b++) begin
+  // A naturally aligned value copied into every aligned slot of the window
+  function automatic window_t replicate(value_t value, amo_size_t size);
+    window_t beat;
+    for (int b = 0; b < WindowBytes; b++) begin
       unique case (size)
         Size1:   beat[b] = value[0+:ByteW];
         Size2:   beat[b] = value[(b&1)*ByteW+:ByteW];
@@ -113,22 +118,25 @@ module mhn_amo
   // Stage 1: decode, byte mask, bytewise operations, alignment
   // ==========================================================================
 
-  byte_op_e                byte_op;
-  arith_op_e               arith_op;
-  logic                    is_signed;
-  logic         [BE_W-1:0] size_mask;
-  logic         [BE_W-1:0] addr_mask;
-  beat_t                   old_bytes;
-  beat_t                   operand_bytes;
-  beat_t                   swap_bytes;
-  beat_t                   merged_bytes;
-  logic                    compare_equal;
-  value_t                  old_aligned;
-  arith_t                  operand_aligned;
-  align_stage_t            align_next;
-  align_stage_t            align_q;
-  logic                    align_valid_q;
-  logic                    align_enable;
+  byte_op_e     byte_op;
+  arith_op_e    arith_op;
+  logic         is_signed;
+  logic         window_select;
+  window_ofs_t  window_offset;
+  window_mask_t size_mask;
+  window_mask_t addr_mask;
+  window_t      old_bytes;
+  beat_t        operand_beat;
+  window_t      operand_bytes;
+  window_t      swap_bytes;
+  window_t      merged_bytes;
+  logic         compare_equal;
+  value_t       old_aligned;
+  arith_t       operand_aligned;
+  align_stage_t align_next;
+  align_stage_t align_q;
+  logic         align_valid_q;
+  logic         align_enable;
 
   // Operation decode
   always_comb begin
@@ -159,36 +167,43 @@ module mhn_amo
     endcase
   end
 
-  // Addressed bytes
+  // Addressed bytes within the window
+  assign window_select = in_offset[BEAT_OFS_W-1];
+  assign window_offset = in_offset[WindowOfsW-1:0];
+
   always_comb begin
     unique case (in_size)
-      Size1:   size_mask = BE_W'(16'h0001);
-      Size2:   size_mask = BE_W'(16'h0003);
-      Size4:   size_mask = BE_W'(16'h000f);
-      Size8:   size_mask = BE_W'(16'h00ff);
-      Size16:  size_mask = BE_W'(16'hffff);
+      Size1:   size_mask = WindowBytes'(16'h0001);
+      Size2:   size_mask = WindowBytes'(16'h0003);
+      Size4:   size_mask = WindowBytes'(16'h000f);
+      Size8:   size_mask = WindowBytes'(16'h00ff);
+      Size16:  size_mask = WindowBytes'(16'hffff);
       default: size_mask = '0;
     endcase
-    addr_mask = size_mask << in_offset;
+    addr_mask = size_mask << window_offset;
   end
 
   // Operand bytes without their byte enable are read as zero, so a malformed
   // operand flit still gives a defined result.
   always_comb begin
     for (int b = 0; b < BE_W; b++) begin
+      operand_beat[b] = in_operand_be[b] ? in_operand_data[b*ByteW+:ByteW] : '0;
+    end
+    for (int b = 0; b < WindowBytes; b++) begin
       old_bytes[b]     = in_old_data[b*ByteW+:ByteW];
-      operand_bytes[b] = in_operand_be[b] ? in_operand_data[b*ByteW+:ByteW] : '0;
+      operand_bytes[b] = operand_beat[{window_select, window_ofs_t'(b)}];
     end
   end
 
-  // Swap value moved onto the compare value
+  // Swap value moved onto the compare value. Only a 16-byte swap value lies in
+  // the other window of the beat.
   always_comb begin
-    for (int b = 0; b < BE_W; b++) begin
+    for (int b = 0; b < WindowBytes; b++) begin
       unique case (in_size)
         Size2:   swap_bytes[b] = operand_bytes[b^2];
         Size4:   swap_bytes[b] = operand_bytes[b^4];
         Size8:   swap_bytes[b] = operand_bytes[b^8];
-        default: swap_bytes[b] = operand_bytes[b^16];
+        default: swap_bytes[b] = operand_beat[{!window_select, window_ofs_t'(b)}];
       endcase
     end
   end
@@ -196,7 +211,7 @@ module mhn_amo
   // Compare over the addressed bytes
   always_comb begin
     compare_equal = 1'b1;
-    for (int b = 0; b < BE_W; b++) begin
+    for (int b = 0; b < WindowBytes; b++) begin
       if (addr_mask[b] && (old_bytes[b] != operand_bytes[b])) begin
         compare_equal = 1'b0;
       end
@@ -205,7 +220,7 @@ module mhn_amo
 
   // Bytewise operations in place
   always_comb begin
-    for (int b = 0; b < BE_W; b++) begin
+    for (int b = 0; b < WindowBytes; b++) begin
       merged_bytes[b] = old_bytes[b];
       if (addr_mask[b]) begin
         unique case (byte_op)
@@ -221,8 +236,8 @@ module mhn_amo
   end
 
   // Addressed values moved to byte 0
-  assign old_aligned     = value_t'(in_old_data >> {in_offset, 3'b000});
-  assign operand_aligned = arith_t'(DATA_W'(operand_bytes) >> {in_offset, 3'b000});
+  assign old_aligned     = value_t'(in_old_data >> {window_offset, 3'b000});
+  assign operand_aligned = arith_t'(AMO_WINDOW_W'(operand_bytes) >> {window_offset, 3'b000});
 
   always_comb begin
     align_next.size          = in_size;
@@ -259,8 +274,8 @@ module mhn_amo
   arith_t        sum;
   logic          old_less;
   arith_t        arith_result;
-  beat_t         arith_placed;
-  beat_t         old_placed;
+  window_t       arith_placed;
+  window_t       old_placed;
   result_stage_t result_next;
   result_stage_t result_q;
   logic          result_valid_q;
@@ -291,7 +306,7 @@ module mhn_amo
   always_comb begin
     result_next.match  = align_q.match;
     result_next.old_be = align_q.mask;
-    for (int b = 0; b < BE_W; b++) begin
+    for (int b = 0; b < WindowBytes; b++) begin
       result_next.new_data[b] = align_q.merged[b];
       result_next.old_data[b] = '0;
       if (align_q.mask[b]) begin

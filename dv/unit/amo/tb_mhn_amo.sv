@@ -53,18 +53,45 @@ module tb_mhn_amo;
       .in_size        (in_size),
       .in_amo_op      (in_amo_op),
       .in_offset      (in_offset),
-      .in_old_data    (in_old_data),
+      .in_old_data    (in_old_data[in_offset[BEAT_OFS_W-1]*AMO_WINDOW_W+:AMO_WINDOW_W]),
       .in_operand_data(in_operand_data),
       .in_operand_be  (in_operand_be),
       .out_valid      (out_valid),
-      .out_new_data   (out_new_data),
-      .out_old_data   (out_old_data),
-      .out_old_be     (out_old_be),
+      .out_new_data   (out_new_window),
+      .out_old_data   (out_old_window),
+      .out_old_be     (out_old_be_window),
       .out_match      (out_match)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // The unit sees the 16-byte window of the addressed bytes. Its results are
+  // placed back into the beat as the data buffer places them, so the checks
+  // below compare whole beats.
+  logic  [    AMO_WINDOW_W-1:0] out_new_window;
+  logic  [    AMO_WINDOW_W-1:0] out_old_window;
+  logic  [AMO_WINDOW_BYTES-1:0] out_old_be_window;
+  beat_t                        placed_old_data   [Latency];
+  logic                         placed_window     [Latency];
+
+  always @(posedge clk) begin
+    placed_old_data[0] <= in_old_data;
+    placed_window[0]   <= in_offset[BEAT_OFS_W-1];
+    for (int stage = 1; stage < Latency; stage++) begin
+      placed_old_data[stage] <= placed_old_data[stage-1];
+      placed_window[stage]   <= placed_window[stage-1];
+    end
+  end
+
+  always_comb begin
+    out_new_data = placed_old_data[Latency-1];
+    out_old_data = '0;
+    out_old_be = '0;
+    out_new_data[placed_window[Latency-1]*AMO_WINDOW_W+:AMO_WINDOW_W] = out_new_window;
+    out_old_data[placed_window[Latency-1]*AMO_WINDOW_W+:AMO_WINDOW_W] = out_old_window;
+    out_old_be[placed_window[Latency-1]*AMO_WINDOW_BYTES+:AMO_WINDOW_BYTES] = out_old_be_window;
+  end
 
   // ==========================================================================
   // Reference model
