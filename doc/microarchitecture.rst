@@ -282,6 +282,39 @@ while that register is empty or is emptied in the same cycle, so it depends comb
 RLAST. DAT out has no output register: a flit is driven from the R register or from the line store,
 and a source shown and not taken stays chosen until it is taken.
 
+5.1 Atomics in the data buffer
+------------------------------
+
+An atomic holds two buffer lines: an operand line, reserved with ``trk_dat_alloc_operand`` high, and
+an old line, reserved with it low. Write data of the tracker goes to its operand line, and snoop data
+never does, so the operand and the old line cannot overwrite each other. The old line takes the
+owner's snoop data or the memory read, with ``trk_dat_rhdr`` naming it. The nets of the atomic run
+are listed in the table below.
+
+========================== ========= ==============================================================
+Net                        Direction Meaning
+========================== ========= ==============================================================
+``trk_dat_alloc_operand``  trk > dat With ``trk_dat_alloc*``: the line is an operand line.
+``trk_dat_amo_valid``      trk > dat Pulse: run ``trk_dat_amo`` (tracker, old line, operand line,
+                                     opcode, size, operation, PA[5:0]). At most one a cycle, no
+                                     ready.
+``dat_trk_amo_done*``      dat > trk Pulse three cycles after the run, naming the tracker
+                                     (``dat_trk_amo_done_trk``).
+========================== ========= ==============================================================
+
+A run reads beat PA[5] of both lines in its cycle and passes it to ``mhn_amo`` (section 8). Two
+cycles later the new value is written into the addressed bytes of the old line, and the old value
+into the same bytes of the operand line. The byte valids of the operand line are then set on exactly
+those bytes and cleared elsewhere, so a send of the operand line is the CompData of the atomic, with
+``be`` on the addressed bytes of beat PA[5] and all zero in the other flit. Every other send is of a
+full line and carries ``be`` all ones. The old line is then written to memory by ``trk_axi_aw`` with
+strobes all ones.
+
+The tracker must hold both lines, with both messages in them and no send or memory write of either
+pending, when it starts a run, and it may send, write or free the lines from the cycle of
+``dat_trk_amo_done_valid``. To avoid a deadlock of atomics that each hold one line, the trackers let
+at most one atomic hold one of its two lines at a time.
+
 6 Trackers to memory master
 ===========================
 
@@ -305,18 +338,20 @@ log and turn into interrupt status bits.
 8 mhn_amo
 =========
 
-``mhn_amo`` is the atomic ALU. It takes one atomic operation per cycle on one 256-bit beat and
-returns the new beat and the old value two cycles later. It works on the beat of the line whose
-``data_id`` is PA[5], which holds every addressed byte (16 bytes at most, or 32 with the swap value of
-AtomicCompare). Bytes are little-endian, and the new value of each operation is the one given in the
-specification (Malkoha-HN Interface Specification, section 3.1). The unit is not yet instantiated in
-``mhn_top``.
+``mhn_amo`` is the atomic ALU. It takes one atomic operation per cycle and returns the new value
+and the old value two cycles later. It works on the aligned 16 bytes of the old line that hold every
+addressed byte, the window at byte 16 x PA[4] of beat PA[5], and on the whole operand beat PA[5],
+because the 16-byte swap value of AtomicCompare lies in the other window. Bytes are little-endian,
+and the new value of each operation is the one given in the specification (Malkoha-HN Interface
+Specification, section 3.1). The unit is instantiated in ``mhn_dat`` (section 5.1), which places the
+window back into the line by byte enables.
 
 8.1 Ports
 ---------
 
 The ports are listed in the table below. Types are declared in ``mhn_pkg``. The addressed bytes are
-the 2^\ ``in_size`` bytes that start at byte ``in_offset`` of the beat.
+the 2^\ ``in_size`` bytes that start at byte ``in_offset`` of the beat, which is byte PA[3:0] of
+the window. ``AMO_WINDOW_W`` is 128 and ``AMO_WINDOW_BYTES`` is 16.
 
 =================== === ============ ===========================================================
 Port                Dir Type         Meaning
@@ -332,18 +367,19 @@ Port                Dir Type         Meaning
 ``in_amo_op``       in  amo_op_e     REQ ``amo_op`` of AtomicStore and AtomicLoad. Ignored for
                                      AtomicSwap and AtomicCompare.
 ``in_offset``       in  beat_ofs_t   PA[4:0], the byte offset of the addressed bytes.
-``in_old_data``     in  [255:0]      Beat PA[5] of the old line.
+``in_old_data``     in  [127:0]      Window PA[4] of beat PA[5] of the old line.
 ``in_operand_data`` in  [255:0]      Beat PA[5] of the operand (NonCopyBackWrData) as received.
 ``in_operand_be``   in  [31:0]       ``be`` of that beat. Operand bytes with ``be`` low are read
                                      as zero.
 ``out_valid``       out logic        Pulse, registered: the results of the operation that entered
                                      two cycles earlier.
-``out_new_data``    out [255:0]      New value in the addressed bytes, ``in_old_data``
-                                     elsewhere. Equal to ``in_old_data`` when an AtomicCompare
-                                     does not match.
-``out_old_data``    out [255:0]      Old value in the addressed bytes, zero elsewhere.
-``out_old_be``      out [31:0]       High on exactly the addressed bytes (2^\ ``in_size`` bytes,
-                                     also for AtomicCompare).
+``out_new_data``    out [127:0]      New value in the addressed bytes of the window,
+                                     ``in_old_data`` elsewhere. Equal to ``in_old_data`` when an
+                                     AtomicCompare does not match.
+``out_old_data``    out [127:0]      Old value in the addressed bytes of the window, zero
+                                     elsewhere.
+``out_old_be``      out [15:0]       High on exactly the addressed bytes of the window
+                                     (2^\ ``in_size`` bytes, also for AtomicCompare).
 ``out_match``       out logic        High when an AtomicCompare matched. Low for every other
                                      opcode.
 =================== === ============ ===========================================================
@@ -362,7 +398,7 @@ t       align   ``in_valid``. Decode and byte mask. CLR, SET, EOR, AtomicSwap an
                 done bytewise in place. The addressed value of ADD, SMAX, SMIN, UMAX and UMIN is
                 moved to byte 0 and sign- or zero-extended to 64 bits. Registered at the end of t.
 t+1     compute 64-bit add and 65-bit signed compare. The result and the old value are copied into
-                every aligned slot of the beat and kept in the addressed bytes. Registered at the
+                every aligned slot of the window and kept in the addressed bytes. Registered at the
                 end of t+1.
 t+2             ``out_valid`` and the results.
 ======= ======= =====================================================================================
@@ -382,15 +418,18 @@ The user of ``mhn_amo`` must keep to the rules below.
 * ``in_valid`` is raised only for an atomic that passed the field checks of intake. ``in_size`` is 0
   to 3 for AtomicStore, AtomicLoad and AtomicSwap and 1 to 4 for AtomicCompare, and ``in_offset`` is
   a multiple of 2^\ ``in_size``.
-* Both results are taken in the cycle in which ``out_valid`` is high. ``out_new_data`` replaces beat
-  PA[5] of the line, and the other beat is written to memory unchanged. The line is written also when
-  ``out_match`` is low.
-* ``out_old_data`` and ``out_old_be`` form the CompData flit whose ``data_id`` is PA[5]. The other
-  flit carries ``be`` all zero.
+* Both results are taken in the cycle in which ``out_valid`` is high. ``out_new_data`` replaces
+  window PA[4] of beat PA[5] of the line, and the rest of the line is written to memory unchanged.
+  The line is written also when ``out_match`` is low.
+* ``out_old_data`` and ``out_old_be``, placed in window PA[4], form the CompData flit whose
+  ``data_id`` is PA[5]. The other flit carries ``be`` all zero.
 
 The bound checker ``mhn_amo_chk`` asserts the first rule, the valid pipeline (``out_valid`` equals
 ``in_valid`` two cycles earlier), and these properties of each result: ``out_old_be`` covers the
-addressed bytes, ``out_old_data`` is the old beat under ``out_old_be`` and zero elsewhere,
+addressed bytes, ``out_old_data`` is the old window under ``out_old_be`` and zero elsewhere,
 ``out_new_data`` equals ``in_old_data`` outside ``out_old_be``, ``out_match`` is high only for
-AtomicCompare, and a compare that fails leaves the beat unchanged. It is not in the top-level checker
-list while the unit is not instantiated.
+AtomicCompare, and a compare that fails leaves the window unchanged.
+
+The unit holds 618 flip-flops (Yosys count of ``syn/flop_stat.tcl`` with ``mhn_amo`` as top, the
+same script that ``make synth`` runs), above its budget of 400 in the slice architecture. Most of
+them are the merged window of the first stage and the new and old windows of the second.
