@@ -148,6 +148,7 @@ the CLEARED response. A request that arrives for that line while no tracker hold
 behind the slot and woken by the CLEARED response.
 
 A slot passes through the phases below. A start whose state is INV goes straight to the clear.
+A clear operation has ``replay`` low, and its ``opcode`` and ``src_id`` are not used.
 
 ============= =========================================================================================
 Slot phase    Leaves when
@@ -222,6 +223,84 @@ Purge operations come from ``mhn_csr`` on a port of their own (``csr_dir_purge*`
 table is read and freed by ``mhn_csr`` (``dir_csr_retire*``, ``csr_dir_retire_free*``), as section 7
 gives.
 
+3.3 CompAck table
+-----------------
+
+``mhn_trk_ack`` is inside ``mhn_trk``. It holds ``NUM_ACK`` entries (16 in the full build, 8 in the
+layout build and 2 in the proof build). Entry e answers to DBID 128 + e (``ack_dbid``), a range that
+no tracker index or back-invalidation slot uses. An entry is free, claimed by a tracker, holding a
+line after the hand-over, or acknowledged while a re-install is still owed.
+
+The table below lists the nets of the table. Those named ``trk_ack``, ``haz_ack`` and ``ack_haz``
+stay inside ``mhn_trk``.
+
+==================================== ========= ========================================================
+Net                                  Direction Meaning
+==================================== ========= ========================================================
+``ack_trk_offer*``                   ack > trk Registered. The lowest free entry, low while none is
+                                               free and in the first cycle after reset.
+``trk_ack_claim_valid``              trk > ack Pulse: the offered entry is taken for the response
+                                               formed in this cycle, which carries its DBID.
+``trk_ack_handover*``                trk > ack Pulse at the last flit of that response: line,
+                                               location, state written, requesting core and chain
+                                               link (``tail``, ``next``) move to the entry.
+``haz_ack_append*``                  haz > ack Pulse: tracker ``trk`` is chained behind the entry.
+``comp_ack_*``                       trk > ack Every CompAck from RSP in. The table keeps those whose
+                                               DBID is in its range.
+``ack_haz_woken``                    ack > haz Chain successors woken by entries that leave in this
+                                               cycle.
+``ack_haz_line``, ``ack_haz_tail``   ack > haz Line of every entry, and whether the entry is the
+                                               tail of its chain and stays in this cycle.
+``ack_dir_lock[e]``                  ack > dir Registered location and set, the elements
+                                               ``trk_dir_lock[NUM_TRK + e]``.
+``ack_lock_drop``                    ack > trk Registered pulse in the cycle a lock of the table goes
+                                               invalid, a wake event for parked trackers.
+``dir_ack_uncorr*``                  dir > ack Pulse in D3: the way (set, way) was found uncorrectable.
+``ack_dir_reinstall*``               ack > dir Valid/ready: re-install ``line`` with ``state`` for
+                                               entry ``entry``, which held ``loc``.
+``dir_ack_reinstall_done*``          dir > ack Pulse: the re-install of ``entry`` is written, and the
+                                               line now lives at ``loc``.
+``ack_csr_unexp*``                   ack > csr Pulse: a CompAck in the range of the table was dropped.
+``ack_csr_active``                   ack > csr Registered number of entries that are not free.
+==================================== ========= ========================================================
+
+A tracker of ReadShared, ReadUnique, CleanUnique or MakeUnique that has nothing left but the
+CompAck claims the offered entry when it forms its response, at most one claim a cycle. A Comp
+claims when it is loaded into the RSP out register, CompData from the buffer when its send is
+accepted, and both hand over in the same cycle. CompData streamed from memory claims at its first
+beat toward DAT out and hands over at its last, and its tracker finds the claimed entry for the
+second beat with ``trk_ack_stream_trk``. When claims meet in one cycle, the Comp goes first, then
+the buffer send, then the stream, and a stream that hands over keeps the other two off the table.
+The tracker frees in the hand-over cycle. The
+entry's lock is valid from the next cycle, when the tracker's lock has gone, so the way is never
+unlocked in between. An arrival that matches the tracker's tail in the hand-over cycle is appended
+to the entry instead. If no entry is offered, the response carries the tracker index and the
+tracker waits for the CompAck itself.
+
+Trackers do not keep the state that their lookup wrote, so the hand-over gives EX of the requester
+for a UC grant, which is exact, and every coarse group for an SC grant, which is a superset of the
+state written. A re-install from an entry would therefore track more cores than needed after an
+SC grant, which costs snoops but never misses a copy.
+
+A CompAck is registered on arrival and matched in the next cycle. It is accepted only by an entry
+that holds its line and has not been acknowledged, and only from the core recorded at the
+hand-over. Any other CompAck in the range (free entry, entry not yet handed over, repeated CompAck,
+another source) is reported on ``ack_csr_unexp`` and dropped. An accepted CompAck frees the entry
+in the cycle it is matched, unless a re-install is owed or in flight. The chain successor is woken
+in that cycle, and the lock is invalid from the next.
+
+When ``dir_ack_uncorr`` names the way locked by an entry, or the way handed over in that cycle, the
+entry owes a re-install and keeps its line, lock and chain until the re-install is done, even if
+its CompAck has come. A re-install that is answered with an invalid location drops the lock. These
+nets are meant to carry the lost-entry pulse and the re-install operation of section 3.2 (the
+request as DIR_OP_REINSTALL with ``client_ack`` high and the entry in ``trk``, the answer as its DONE
+response). They are not connected yet: inside ``mhn_trk`` the table's lost-entry input is tied low
+and its re-install request is left unanswered, and the table takes no PARK or CLEARED answer to a
+re-install. Note also that an entry that leaves between the row read of the operation that finds
+the error and its D3 report is not matched.
+
+Reset empties the table.
+
 4 Trackers to snoop engine
 ==========================
 
@@ -267,7 +346,16 @@ Net                   Direction Meaning
 ``trk_dat_rhdr``      trk > dat Answer in the same cycle: buffer line, or CompData header for a
                                 beat that streams to DAT out. It is taken into the R register
                                 with the beat.
+``dat_trk_rlast``     dat > trk The beat named by ``dat_trk_rid`` is the last of its burst.
+``trk_dat_rdbid``     trk > dat Answer in the same cycle: the DBID of a streamed CompData beat,
+                                taken into the R register with the beat.
+``dat_trk_rbeat*``    dat > trk Pulse (``dat_trk_rbeat_valid``): the beat named by ``dat_trk_rid``
+                                was taken from AXI R to stream to DAT out.
 ===================== ========= ==================================================================
+
+``mhn_dat`` does not drive ``dat_trk_rlast`` and ``dat_trk_rbeat_valid`` or read ``trk_dat_rdbid``
+yet. ``mhn_top`` ties the two inputs of ``mhn_trk`` low, and a streamed CompData carries the ARID as
+DBID, the tracker index.
 
 DAT in flits find their line by agent: a line is owned by the agent that reserved it, and DAT in
 carries the tracker index as DBID (write data) or the agent's snoop TxnID (snoop data). R beats find

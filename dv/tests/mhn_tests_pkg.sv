@@ -13,6 +13,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_errors.svh"
   `include "mhn_tests_io.svh"
   `include "mhn_tests_victim.svh"
+  `include "mhn_tests_ack.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -206,7 +207,7 @@ package mhn_tests_pkg;
         ovf_ratio_test = new(env);
         return ovf_ratio_test;
       end
-      default: return null;
+      default: return mhn_ack_test_create(name, env);
     endcase
   endfunction
 
