@@ -767,9 +767,6 @@ merged line or the new bytes alone, and the memory content is the same.
 6.7 Atomics
 -----------
 
-Atomics are not built in this release, and every atomic is refused with Comp NDERR (section 9.1).
-The flow below is the specified behaviour.
-
 An atomic executes at home after every copy of the line, the requester's included, has been
 removed. The table below gives the snoops and the source of the old line. In every case the
 requester receives DBIDResp, sends the operand as NonCopyBackWrData, and then receives the final
@@ -1015,7 +1012,7 @@ credit.
 An atomic is served in its line's order like any other request. It sees the result of every
 earlier write to the line, including dirty data held by a core, and every later request sees its
 result. Atomics to one line from any requesters take effect one after another, and atomics to
-different lines are not ordered. Atomics are refused in this release (section 6.7).
+different lines are not ordered.
 
 8.7 Back-invalidation against a new request
 -------------------------------------------
@@ -1087,10 +1084,6 @@ tracker, causes no snoop or memory access, exchanges no data and is not counted 
 REQERR_SEEN bit of the kind is set, the first failure since REQERR_SEEN was all clear is logged in
 REQERR_INFO and REQERR_ADDR, and IRQ_STATUS.REQ_ERR is set. A credited request that fails a check
 after using its credit returns its reservation (section 8.5).
-
-Atomics are not built in this release. An atomic that passes every check in the table is refused in
-the same way and reported with the kind opcode (code 0), which sets REQERR_SEEN bit 0. An atomic
-that fails a check is reported with the kind of that check.
 
 9.2 Memory read errors
 ----------------------
@@ -1550,7 +1543,6 @@ CompAck entry for CompData streamed from     6.9
 memory (the tracker keeps the CompAck)
 Report of a full retire table (RETIRE_OVF)   9.5, 11
 Purge (a start is refused or has no effect)  8.9, 11
-Atomics (refused with Comp NDERR)            6.7, 8.6, 9.1, 9.2, 9.3
 ============================================ ===================================================
 
 The registers that only these features drive read 0 (section 11).

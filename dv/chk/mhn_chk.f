@@ -1,3 +1,4 @@
+dv/chk/mhn_amo_chk.sv
 dv/chk/mhn_axi_chk.sv
 dv/chk/mhn_csr_chk.sv
 dv/chk/mhn_dat_chk.sv

@@ -22,7 +22,7 @@ module mhn_trk_chk
     input logic                            trk_dir_kill,
     input logic                            dir_trk_rsp_valid,
     input dir_trk_rsp_t                    dir_trk_rsp,
-    input trk_lock_t                       trk_dir_lock        [NUM_LOCK],
+    input trk_lock_t                       trk_dir_lock          [NUM_LOCK],
     input logic            [  NUM_TRK-1:0] handover_here,
     input logic                            handover_valid,
     input trk_idx_t                        handover_trk,
@@ -38,7 +38,7 @@ module mhn_trk_chk
     input dat_trk_evt_t                    dat_trk_evt,
     input trk_axi_aw_t                     trk_axi_aw,
     input logic                            axi_trk_aw_ready,
-    input line_t                           haz_trk_line        [ NUM_TRK],
+    input line_t                           haz_trk_line          [ NUM_TRK],
     input logic                            trk_snp_job_valid,
     input logic            [  SNP_JOB_W:0] snp_trk_free_jobs,
     input logic                            snp_trk_done_valid,
@@ -50,13 +50,20 @@ module mhn_trk_chk
     input logic                            trk_axi_aw_valid,
     input logic                            trk_csr_unexp_valid,
     input logic            [      TRK_W:0] trk_csr_active,
-    input trk_phase_e                      entry_phase         [ NUM_TRK],
+    input trk_phase_e                      entry_phase           [ NUM_TRK],
     input logic            [  NUM_TRK-1:0] entry_release,
     input logic                            job_push_valid,
     input logic                            job_push_ready,
     input logic            [  SNP_JOB_W:0] jobs_held,
     input logic            [     BINV_W:0] binv_jobs_held,
-    input logic            [SNP_JOB_W+1:0] lookups_out
+    input logic            [SNP_JOB_W+1:0] lookups_out,
+    input logic            [  NUM_TRK-1:0] entry_amo_partial,
+    input logic            [  NUM_TRK-1:0] entry_amo_want,
+    input logic                            trk_dat_amo_valid,
+    input trk_dat_amo_t                    trk_dat_amo,
+    input logic                            dat_trk_amo_done_valid,
+    input trk_idx_t                        dat_trk_amo_done_trk,
+    input req_op_e                         entry_opcode          [ NUM_TRK]
 );
 
   localparam int WaitLimit = 20000;
@@ -280,6 +287,28 @@ module mhn_trk_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       lookups_out <= (SNP_JOB_W + 2)'(NUM_SNP_JOBS));
 
+  // At most one atomic holds one of its two buffer lines, so atomics never
+  // take every line between them
+  a_amo_partial_one :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(entry_amo_partial));
+
+  // A run is for an atomic in its flow, and its done pulse names such a tracker
+  a_amo_run_atomic :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_amo_valid |->
+      in_flow[trk_dat_amo.trk] && op_is_atomic(
+      entry_opcode[trk_dat_amo.trk]
+  ) && (trk_dat_amo.opcode == entry_opcode[trk_dat_amo.trk]));
+  a_amo_done_atomic :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dat_trk_amo_done_valid |->
+      in_flow[dat_trk_amo_done_trk] && op_is_atomic(
+      entry_opcode[dat_trk_amo_done_trk]
+  ));
+  a_amo_want_atomic :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      entry_amo_want != '0 |-> trk_dat_amo_valid);
+
   a_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {
@@ -291,6 +320,7 @@ module mhn_trk_chk
         trk_dat_alloc_valid,
         trk_dat_send_valid,
         trk_dat_free_valid,
+        trk_dat_amo_valid,
         trk_axi_ar_valid,
         trk_axi_aw_valid,
         trk_csr_unexp_valid,

@@ -115,7 +115,6 @@ module mhn_req_in
   logic                           source_has_grant;
   logic       [ 2**REQ_IDX_W-1:0] granted_lookup;
   logic       [NumErrorKinds-1:0] check_fail;
-  logic                           refuse_atomic;
   logic                           any_error;
   req_err_e                       error_kind;
 
@@ -258,10 +257,7 @@ module mhn_req_in
     check_fail[REQERR_OFFLINE] = source_offline;
   end
 
-  // Atomics are not built yet, so one that passes every check is refused as
-  // an undefined opcode.
-  assign refuse_atomic = op_is_atomic(opcode);
-  assign any_error     = (|check_fail) || refuse_atomic;
+  assign any_error = |check_fail;
 
   // Reporting priority: opcode, source, class, offline, address, atomic, credit
   always_comb begin
@@ -277,10 +273,8 @@ module mhn_req_in
       error_kind = REQERR_ADDRESS;
     end else if (check_fail[REQERR_ATOMIC]) begin
       error_kind = REQERR_ATOMIC;
-    end else if (check_fail[REQERR_CREDIT]) begin
-      error_kind = REQERR_CREDIT;
     end else begin
-      error_kind = REQERR_OPCODE;
+      error_kind = REQERR_CREDIT;
     end
   end
 

@@ -135,13 +135,13 @@ module mhn_top
   logic                            trk_dir_kill;
   logic                            dir_trk_rsp_valid;
   dir_trk_rsp_t                    dir_trk_rsp;
-  trk_lock_t                       trk_dir_lock          [NUM_LOCK];
+  trk_lock_t                       trk_dir_lock           [NUM_LOCK];
 
   // Back-invalidation
   logic                            dir_binv_start_valid;
   dir_binv_start_t                 dir_binv_start;
   logic            [ NUM_BINV-1:0] binv_dir_busy;
-  binv_pin_t                       binv_dir_pin          [NUM_BINV];
+  binv_pin_t                       binv_dir_pin           [NUM_BINV];
 
   // Snoop engine
   logic                            trk_snp_job_valid;
@@ -154,6 +154,7 @@ module mhn_top
   // Data buffer
   logic                            trk_dat_alloc_valid;
   agent_t                          trk_dat_alloc_agent;
+  logic                            trk_dat_alloc_operand;
   logic                            dat_trk_alloc_ready;
   logic            [ DATBUF_W-1:0] dat_trk_alloc_line;
   logic                            trk_dat_send_valid;
@@ -165,6 +166,10 @@ module mhn_top
   dat_trk_evt_t                    dat_trk_evt;
   trk_idx_t                        dat_trk_rid;
   trk_dat_rhdr_t                   trk_dat_rhdr;
+  logic                            trk_dat_amo_valid;
+  trk_dat_amo_t                    trk_dat_amo;
+  logic                            dat_trk_amo_done_valid;
+  trk_idx_t                        dat_trk_amo_done_trk;
   // The data buffer does not report streamed R beats yet, so a CompData
   // streamed from memory keeps the tracker index as DBID
   // verilator lint_off UNUSEDSIGNAL
@@ -242,64 +247,69 @@ module mhn_top
   // ==========================================================================
 
   mhn_trk u_trk (
-      .clk                 (clk),
-      .rst_n               (rst_n_sync),
-      .strap_node_id       (strap_node_id),
-      .req_trk_alloc       (req_trk_alloc),
-      .trk_req_free        (trk_req_free),
-      .req_trk_rsp_valid   (req_trk_rsp_valid),
-      .req_trk_rsp         (req_trk_rsp),
-      .trk_req_rsp_ready   (trk_req_rsp_ready),
-      .rsp_out_valid       (rsp_out_valid),
-      .rsp_out_ready       (rsp_out_ready),
-      .rsp_out_flit        (rsp_out_flit),
-      .rsp_in_valid        (rsp_in_valid),
-      .rsp_in_ready        (rsp_in_ready),
-      .rsp_in_flit         (rsp_in_flit),
-      .trk_dir_req_valid   (trk_dir_req_valid),
-      .trk_dir_req         (trk_dir_req),
-      .dir_trk_req_ready   (dir_trk_req_ready),
-      .trk_dir_kill        (trk_dir_kill),
-      .dir_trk_rsp_valid   (dir_trk_rsp_valid),
-      .dir_trk_rsp         (dir_trk_rsp),
-      .trk_dir_lock        (trk_dir_lock),
-      .dir_binv_start_valid(dir_binv_start_valid),
-      .dir_binv_start      (dir_binv_start),
-      .binv_dir_busy       (binv_dir_busy),
-      .binv_dir_pin        (binv_dir_pin),
-      .trk_snp_job_valid   (trk_snp_job_valid),
-      .trk_snp_job         (trk_snp_job),
-      .snp_trk_job_ready   (snp_trk_job_ready),
-      .snp_trk_free_jobs   (snp_trk_free_jobs),
-      .snp_trk_done_valid  (snp_trk_done_valid),
-      .snp_trk_done        (snp_trk_done),
-      .trk_dat_alloc_valid (trk_dat_alloc_valid),
-      .trk_dat_alloc_agent (trk_dat_alloc_agent),
-      .dat_trk_alloc_ready (dat_trk_alloc_ready),
-      .dat_trk_alloc_line  (dat_trk_alloc_line),
-      .trk_dat_send_valid  (trk_dat_send_valid),
-      .trk_dat_send        (trk_dat_send),
-      .dat_trk_send_ready  (dat_trk_send_ready),
-      .trk_dat_free_valid  (trk_dat_free_valid),
-      .trk_dat_free_line   (trk_dat_free_line),
-      .dat_trk_evt_valid   (dat_trk_evt_valid),
-      .dat_trk_evt         (dat_trk_evt),
-      .dat_trk_rid         (dat_trk_rid),
-      .dat_trk_rlast       (1'b0),
-      .trk_dat_rhdr        (trk_dat_rhdr),
-      .trk_dat_rdbid       (trk_dat_rdbid),
-      .dat_trk_rbeat_valid (1'b0),
-      .trk_axi_ar_valid    (trk_axi_ar_valid),
-      .trk_axi_ar          (trk_axi_ar),
-      .axi_trk_ar_ready    (axi_trk_ar_ready),
-      .trk_axi_aw_valid    (trk_axi_aw_valid),
-      .trk_axi_aw          (trk_axi_aw),
-      .axi_trk_aw_ready    (axi_trk_aw_ready),
-      .axi_trk_b_valid     (axi_trk_b_valid),
-      .axi_trk_b           (axi_trk_b),
-      .trk_csr_unexp_valid (trk_csr_unexp_valid),
-      .trk_csr_unexp       (trk_csr_unexp),
-      .trk_csr_active      (trk_csr_active)
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .strap_node_id         (strap_node_id),
+      .req_trk_alloc         (req_trk_alloc),
+      .trk_req_free          (trk_req_free),
+      .req_trk_rsp_valid     (req_trk_rsp_valid),
+      .req_trk_rsp           (req_trk_rsp),
+      .trk_req_rsp_ready     (trk_req_rsp_ready),
+      .rsp_out_valid         (rsp_out_valid),
+      .rsp_out_ready         (rsp_out_ready),
+      .rsp_out_flit          (rsp_out_flit),
+      .rsp_in_valid          (rsp_in_valid),
+      .rsp_in_ready          (rsp_in_ready),
+      .rsp_in_flit           (rsp_in_flit),
+      .trk_dir_req_valid     (trk_dir_req_valid),
+      .trk_dir_req           (trk_dir_req),
+      .dir_trk_req_ready     (dir_trk_req_ready),
+      .trk_dir_kill          (trk_dir_kill),
+      .dir_trk_rsp_valid     (dir_trk_rsp_valid),
+      .dir_trk_rsp           (dir_trk_rsp),
+      .trk_dir_lock          (trk_dir_lock),
+      .dir_binv_start_valid  (dir_binv_start_valid),
+      .dir_binv_start        (dir_binv_start),
+      .binv_dir_busy         (binv_dir_busy),
+      .binv_dir_pin          (binv_dir_pin),
+      .trk_snp_job_valid     (trk_snp_job_valid),
+      .trk_snp_job           (trk_snp_job),
+      .snp_trk_job_ready     (snp_trk_job_ready),
+      .snp_trk_free_jobs     (snp_trk_free_jobs),
+      .snp_trk_done_valid    (snp_trk_done_valid),
+      .snp_trk_done          (snp_trk_done),
+      .trk_dat_alloc_valid   (trk_dat_alloc_valid),
+      .trk_dat_alloc_agent   (trk_dat_alloc_agent),
+      .trk_dat_alloc_operand (trk_dat_alloc_operand),
+      .dat_trk_alloc_ready   (dat_trk_alloc_ready),
+      .dat_trk_alloc_line    (dat_trk_alloc_line),
+      .trk_dat_send_valid    (trk_dat_send_valid),
+      .trk_dat_send          (trk_dat_send),
+      .dat_trk_send_ready    (dat_trk_send_ready),
+      .trk_dat_free_valid    (trk_dat_free_valid),
+      .trk_dat_free_line     (trk_dat_free_line),
+      .dat_trk_evt_valid     (dat_trk_evt_valid),
+      .dat_trk_evt           (dat_trk_evt),
+      .dat_trk_rid           (dat_trk_rid),
+      .dat_trk_rlast         (1'b0),
+      .trk_dat_rhdr          (trk_dat_rhdr),
+      .trk_dat_rdbid         (trk_dat_rdbid),
+      .dat_trk_rbeat_valid   (1'b0),
+      .trk_dat_amo_valid     (trk_dat_amo_valid),
+      .trk_dat_amo           (trk_dat_amo),
+      .dat_trk_amo_done_valid(dat_trk_amo_done_valid),
+      .dat_trk_amo_done_trk  (dat_trk_amo_done_trk),
+      .trk_axi_ar_valid      (trk_axi_ar_valid),
+      .trk_axi_ar            (trk_axi_ar),
+      .axi_trk_ar_ready      (axi_trk_ar_ready),
+      .trk_axi_aw_valid      (trk_axi_aw_valid),
+      .trk_axi_aw            (trk_axi_aw),
+      .axi_trk_aw_ready      (axi_trk_aw_ready),
+      .axi_trk_b_valid       (axi_trk_b_valid),
+      .axi_trk_b             (axi_trk_b),
+      .trk_csr_unexp_valid   (trk_csr_unexp_valid),
+      .trk_csr_unexp         (trk_csr_unexp),
+      .trk_csr_active        (trk_csr_active)
   );
 
   // ==========================================================================
@@ -361,43 +371,48 @@ module mhn_top
   // ==========================================================================
 
   mhn_dat u_dat (
-      .clk                (clk),
-      .rst_n              (rst_n_sync),
-      .strap_node_id      (strap_node_id),
-      .dat_in_valid       (dat_in_valid),
-      .dat_in_ready       (dat_in_ready),
-      .dat_in_flit        (dat_in_flit),
-      .dat_out_valid      (dat_out_valid),
-      .dat_out_ready      (dat_out_ready),
-      .dat_out_flit       (dat_out_flit),
-      .m_axi_rvalid       (m_axi_rvalid),
-      .m_axi_rready       (m_axi_rready),
-      .m_axi_rid          (m_axi_rid),
-      .m_axi_rdata        (m_axi_rdata),
-      .m_axi_rresp        (m_axi_rresp),
-      .m_axi_rlast        (m_axi_rlast),
-      .m_axi_wvalid       (m_axi_wvalid),
-      .m_axi_wready       (m_axi_wready),
-      .m_axi_wdata        (m_axi_wdata),
-      .m_axi_wstrb        (m_axi_wstrb),
-      .m_axi_wlast        (m_axi_wlast),
-      .trk_dat_alloc_valid(trk_dat_alloc_valid),
-      .trk_dat_alloc_agent(trk_dat_alloc_agent),
-      .dat_trk_alloc_ready(dat_trk_alloc_ready),
-      .dat_trk_alloc_line (dat_trk_alloc_line),
-      .trk_dat_send_valid (trk_dat_send_valid),
-      .trk_dat_send       (trk_dat_send),
-      .dat_trk_send_ready (dat_trk_send_ready),
-      .trk_dat_free_valid (trk_dat_free_valid),
-      .trk_dat_free_line  (trk_dat_free_line),
-      .dat_trk_evt_valid  (dat_trk_evt_valid),
-      .dat_trk_evt        (dat_trk_evt),
-      .dat_trk_rid        (dat_trk_rid),
-      .trk_dat_rhdr       (trk_dat_rhdr),
-      .axi_dat_wq_valid   (axi_dat_wq_valid),
-      .axi_dat_wq_line    (axi_dat_wq_line),
-      .dat_csr_unexp_valid(dat_csr_unexp_valid),
-      .dat_csr_unexp      (dat_csr_unexp)
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .strap_node_id         (strap_node_id),
+      .dat_in_valid          (dat_in_valid),
+      .dat_in_ready          (dat_in_ready),
+      .dat_in_flit           (dat_in_flit),
+      .dat_out_valid         (dat_out_valid),
+      .dat_out_ready         (dat_out_ready),
+      .dat_out_flit          (dat_out_flit),
+      .m_axi_rvalid          (m_axi_rvalid),
+      .m_axi_rready          (m_axi_rready),
+      .m_axi_rid             (m_axi_rid),
+      .m_axi_rdata           (m_axi_rdata),
+      .m_axi_rresp           (m_axi_rresp),
+      .m_axi_rlast           (m_axi_rlast),
+      .m_axi_wvalid          (m_axi_wvalid),
+      .m_axi_wready          (m_axi_wready),
+      .m_axi_wdata           (m_axi_wdata),
+      .m_axi_wstrb           (m_axi_wstrb),
+      .m_axi_wlast           (m_axi_wlast),
+      .trk_dat_alloc_valid   (trk_dat_alloc_valid),
+      .trk_dat_alloc_agent   (trk_dat_alloc_agent),
+      .trk_dat_alloc_operand (trk_dat_alloc_operand),
+      .dat_trk_alloc_ready   (dat_trk_alloc_ready),
+      .dat_trk_alloc_line    (dat_trk_alloc_line),
+      .trk_dat_send_valid    (trk_dat_send_valid),
+      .trk_dat_send          (trk_dat_send),
+      .dat_trk_send_ready    (dat_trk_send_ready),
+      .trk_dat_free_valid    (trk_dat_free_valid),
+      .trk_dat_free_line     (trk_dat_free_line),
+      .dat_trk_evt_valid     (dat_trk_evt_valid),
+      .dat_trk_evt           (dat_trk_evt),
+      .dat_trk_rid           (dat_trk_rid),
+      .trk_dat_rhdr          (trk_dat_rhdr),
+      .trk_dat_amo_valid     (trk_dat_amo_valid),
+      .trk_dat_amo           (trk_dat_amo),
+      .dat_trk_amo_done_valid(dat_trk_amo_done_valid),
+      .dat_trk_amo_done_trk  (dat_trk_amo_done_trk),
+      .axi_dat_wq_valid      (axi_dat_wq_valid),
+      .axi_dat_wq_line       (axi_dat_wq_line),
+      .dat_csr_unexp_valid   (dat_csr_unexp_valid),
+      .dat_csr_unexp         (dat_csr_unexp)
   );
 
   // ==========================================================================

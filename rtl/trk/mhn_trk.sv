@@ -11,10 +11,7 @@ module mhn_trk
     input node_id_t strap_node_id,
 
     // Intake
-    // verilator lint_off UNUSEDSIGNAL
-    // Offset, size and atomic operation serve only atomics, which are refused here
     input  req_trk_alloc_t               req_trk_alloc,
-    // verilator lint_on UNUSEDSIGNAL
     output logic           [NUM_TRK-1:0] trk_req_free,
     input  logic                         req_trk_rsp_valid,
     input  req_rsp_t                     req_trk_rsp,
@@ -65,6 +62,7 @@ module mhn_trk
     // Data buffer
     output logic                         trk_dat_alloc_valid,
     output agent_t                       trk_dat_alloc_agent,
+    output logic                         trk_dat_alloc_operand,
     input  logic                         dat_trk_alloc_ready,
     input  logic          [DATBUF_W-1:0] dat_trk_alloc_line,
     output logic                         trk_dat_send_valid,
@@ -82,6 +80,10 @@ module mhn_trk
     output trk_dat_rhdr_t                trk_dat_rhdr,
     output dbid_t                        trk_dat_rdbid,
     input  logic                         dat_trk_rbeat_valid,
+    output logic                         trk_dat_amo_valid,
+    output trk_dat_amo_t                 trk_dat_amo,
+    input  logic                         dat_trk_amo_done_valid,
+    input  trk_idx_t                     dat_trk_amo_done_trk,
 
     // Memory master
     output logic        trk_axi_ar_valid,
@@ -119,6 +121,8 @@ module mhn_trk
   logic       [ NUM_TRK-1:0] send_accepted;
   logic       [ NUM_TRK-1:0] free_sent;
   logic       [ NUM_TRK-1:0] rsp_sent;
+  logic       [ NUM_TRK-1:0] amo_accepted;
+  logic       [ NUM_TRK-1:0] amo_done_here;
 
   // Tracker state and requests
   // verilator lint_off UNUSEDSIGNAL
@@ -137,6 +141,9 @@ module mhn_trk
   logic       [ NUM_TRK-1:0] entry_aw_want;
   logic       [ NUM_TRK-1:0] entry_send_want;
   logic       [ NUM_TRK-1:0] entry_free_want;
+  logic       [ NUM_TRK-1:0] entry_buf_operand;
+  logic       [ NUM_TRK-1:0] entry_amo_want;
+  logic       [ NUM_TRK-1:0] entry_amo_partial;
   logic       [ NUM_TRK-1:0] entry_rsp_want;
   rsp_op_e                   entry_rsp_opcode      [ NUM_TRK];
   resp_err_e                 entry_rsp_err         [ NUM_TRK];
@@ -150,6 +157,10 @@ module mhn_trk
   resp_err_e                 entry_data_err        [ NUM_TRK];
   logic       [ NUM_TRK-1:0] entry_buf_held;
   logic       [DATBUF_W-1:0] entry_buf_line        [ NUM_TRK];
+  logic       [DATBUF_W-1:0] entry_operand_line    [ NUM_TRK];
+  logic       [DATBUF_W-1:0] entry_send_line       [ NUM_TRK];
+  logic       [DATBUF_W-1:0] entry_free_line       [ NUM_TRK];
+  trk_amo_t                  entry_amo             [ NUM_TRK];
   logic       [ NUM_TRK-1:0] entry_owner_data;
   logic       [ NUM_TRK-1:0] entry_to_buffer;
   logic       [ NUM_TRK-1:0] entry_want_bresp;
@@ -471,7 +482,9 @@ module mhn_trk
     snp_done_here = '0;
     dat_evt_here = '0;
     bresp_here = '0;
+    amo_done_here = '0;
     alloc_here[req_trk_alloc.trk] = req_trk_alloc.valid;
+    amo_done_here[dat_trk_amo_done_trk] = dat_trk_amo_done_valid;
     dir_rsp_here[dir_trk_rsp.trk] = dir_trk_rsp_valid && (!dir_cleared || dir_trk_rsp.owner_valid);
     snp_done_here[agent_trk(snp_trk_done.agent)] = snp_trk_done_valid &&
         !agent_is_binv(snp_trk_done.agent);
@@ -484,6 +497,14 @@ module mhn_trk
   // Trackers
   // ==========================================================================
 
+  trk_amo_t alloc_amo;
+  logic     amo_partial_any;
+
+  assign alloc_amo.offset = req_trk_alloc.offset;
+  assign alloc_amo.size   = req_trk_alloc.size;
+  assign alloc_amo.amo_op = req_trk_alloc.amo_op;
+  assign amo_partial_any  = |entry_amo_partial;
+
   for (genvar index = 0; index < NUM_TRK; index++) begin : gen_entry
     mhn_trk_entry u_entry (
         .clk                  (clk),
@@ -492,6 +513,7 @@ module mhn_trk
         .alloc_opcode         (req_trk_alloc.opcode),
         .alloc_src_id         (req_trk_alloc.src_id),
         .alloc_txn_id         (req_trk_alloc.txn_id),
+        .alloc_amo            (alloc_amo),
         .alloc_chained        (haz_trk_chained),
         .alloc_lookup_accepted(alloc_lookup_accepted),
         .haz_woken            (haz_trk_woken[index]),
@@ -526,6 +548,9 @@ module mhn_trk
         .free_sent            (free_sent[index]),
         .bresp_valid          (bresp_here[index]),
         .bresp_err            (axi_trk_b.err),
+        .amo_partial_any      (amo_partial_any),
+        .amo_accepted         (amo_accepted[index]),
+        .amo_finished         (amo_done_here[index]),
         .rsp_sent             (rsp_sent[index]),
         .comp_ack             (comp_ack_here[index]),
         .handed_over          (handover_here[index]),
@@ -544,6 +569,9 @@ module mhn_trk
         .aw_want              (entry_aw_want[index]),
         .send_want            (entry_send_want[index]),
         .free_want            (entry_free_want[index]),
+        .buf_operand          (entry_buf_operand[index]),
+        .amo_want             (entry_amo_want[index]),
+        .amo_partial          (entry_amo_partial[index]),
         .rsp_want             (entry_rsp_want[index]),
         .rsp_opcode           (entry_rsp_opcode[index]),
         .rsp_err              (entry_rsp_err[index]),
@@ -554,6 +582,10 @@ module mhn_trk
         .data_err             (entry_data_err[index]),
         .buf_held             (entry_buf_held[index]),
         .buf_line             (entry_buf_line[index]),
+        .operand_line         (entry_operand_line[index]),
+        .send_line            (entry_send_line[index]),
+        .free_line            (entry_free_line[index]),
+        .amo                  (entry_amo[index]),
         .owner_data           (entry_owner_data[index]),
         .to_buffer            (entry_to_buffer[index]),
         .want_bresp           (entry_want_bresp[index]),
@@ -751,57 +783,68 @@ module mhn_trk
   end
 
   mhn_trk_mem u_mem (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .job_head_here      (job_head_here),
-      .entry_buf_want     (entry_buf_want),
-      .entry_send_want    (entry_send_want),
-      .entry_free_want    (entry_free_want),
-      .entry_ar_want      (entry_ar_want),
-      .entry_aw_want      (entry_aw_want),
-      .entry_buf_line     (entry_buf_line),
-      .entry_send_dbid    (entry_send_dbid),
-      .entry_src_id       (entry_src_id),
-      .entry_txn_id       (entry_txn_id),
-      .entry_grant        (entry_grant),
-      .entry_data_err     (entry_data_err),
-      .entry_to_buffer    (entry_to_buffer),
-      .entry_want_bresp   (entry_want_bresp),
-      .haz_trk_line       (haz_trk_line),
-      .buf_granted        (buf_granted),
-      .send_accepted      (send_accepted),
-      .free_sent          (free_sent),
-      .ar_accepted        (ar_accepted),
-      .aw_accepted        (aw_accepted),
-      .fast_ar_accepted   (fast_ar_accepted),
-      .dir_done           (dir_done),
-      .dir_flow           (dir_flow),
-      .dir_trk            (dir_trk_rsp.trk),
-      .binv_buf_valid     (binv_buf_valid),
-      .binv_buf_agent     (binv_buf_agent),
-      .binv_buf_ready     (binv_buf_ready),
-      .binv_free_valid    (binv_free_valid),
-      .binv_free_line     (binv_free_line),
-      .binv_free_ready    (binv_free_ready),
-      .binv_aw_valid      (binv_aw_valid),
-      .binv_aw            (binv_aw),
-      .binv_aw_ready      (binv_aw_ready),
-      .trk_dat_alloc_valid(trk_dat_alloc_valid),
-      .trk_dat_alloc_agent(trk_dat_alloc_agent),
-      .dat_trk_alloc_ready(dat_trk_alloc_ready),
-      .trk_dat_send_valid (trk_dat_send_valid),
-      .trk_dat_send       (trk_dat_send),
-      .dat_trk_send_ready (dat_trk_send_ready),
-      .trk_dat_free_valid (trk_dat_free_valid),
-      .trk_dat_free_line  (trk_dat_free_line),
-      .dat_trk_rid        (dat_trk_rid),
-      .trk_dat_rhdr       (trk_dat_rhdr),
-      .trk_axi_ar_valid   (trk_axi_ar_valid),
-      .trk_axi_ar         (trk_axi_ar),
-      .axi_trk_ar_ready   (axi_trk_ar_ready),
-      .trk_axi_aw_valid   (trk_axi_aw_valid),
-      .trk_axi_aw         (trk_axi_aw),
-      .axi_trk_aw_ready   (axi_trk_aw_ready)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .job_head_here        (job_head_here),
+      .entry_buf_want       (entry_buf_want),
+      .entry_send_want      (entry_send_want),
+      .entry_free_want      (entry_free_want),
+      .entry_ar_want        (entry_ar_want),
+      .entry_aw_want        (entry_aw_want),
+      .entry_buf_line       (entry_buf_line),
+      .entry_buf_operand    (entry_buf_operand),
+      .entry_send_line      (entry_send_line),
+      .entry_free_line      (entry_free_line),
+      .entry_amo_want       (entry_amo_want),
+      .entry_opcode         (entry_opcode),
+      .entry_amo            (entry_amo),
+      .entry_operand_line   (entry_operand_line),
+      .entry_send_dbid      (entry_send_dbid),
+      .entry_src_id         (entry_src_id),
+      .entry_txn_id         (entry_txn_id),
+      .entry_grant          (entry_grant),
+      .entry_data_err       (entry_data_err),
+      .entry_to_buffer      (entry_to_buffer),
+      .entry_want_bresp     (entry_want_bresp),
+      .haz_trk_line         (haz_trk_line),
+      .buf_granted          (buf_granted),
+      .send_accepted        (send_accepted),
+      .free_sent            (free_sent),
+      .ar_accepted          (ar_accepted),
+      .aw_accepted          (aw_accepted),
+      .fast_ar_accepted     (fast_ar_accepted),
+      .amo_accepted         (amo_accepted),
+      .dir_done             (dir_done),
+      .dir_flow             (dir_flow),
+      .dir_trk              (dir_trk_rsp.trk),
+      .binv_buf_valid       (binv_buf_valid),
+      .binv_buf_agent       (binv_buf_agent),
+      .binv_buf_ready       (binv_buf_ready),
+      .binv_free_valid      (binv_free_valid),
+      .binv_free_line       (binv_free_line),
+      .binv_free_ready      (binv_free_ready),
+      .binv_aw_valid        (binv_aw_valid),
+      .binv_aw              (binv_aw),
+      .binv_aw_ready        (binv_aw_ready),
+      .trk_dat_alloc_valid  (trk_dat_alloc_valid),
+      .trk_dat_alloc_agent  (trk_dat_alloc_agent),
+      .trk_dat_alloc_operand(trk_dat_alloc_operand),
+      .dat_trk_alloc_ready  (dat_trk_alloc_ready),
+      .trk_dat_send_valid   (trk_dat_send_valid),
+      .trk_dat_send         (trk_dat_send),
+      .dat_trk_send_ready   (dat_trk_send_ready),
+      .trk_dat_free_valid   (trk_dat_free_valid),
+      .trk_dat_free_line    (trk_dat_free_line),
+      .dat_trk_rid          (dat_trk_rid),
+      .trk_dat_rhdr         (trk_dat_rhdr),
+      .trk_dat_amo_valid    (trk_dat_amo_valid),
+      .trk_dat_amo          (trk_dat_amo),
+      .trk_axi_ar_valid     (trk_axi_ar_valid),
+      .trk_axi_ar           (trk_axi_ar),
+      .axi_trk_ar_ready     (axi_trk_ar_ready),
+      .trk_axi_aw_valid     (trk_axi_aw_valid),
+      .trk_axi_aw           (trk_axi_aw),
+      .axi_trk_aw_ready     (axi_trk_aw_ready)
   );
 
   // ==========================================================================

@@ -14,6 +14,7 @@ module mhn_trk_entry
     input req_op_e  alloc_opcode,
     input node_id_t alloc_src_id,
     input txn_id_t  alloc_txn_id,
+    input trk_amo_t alloc_amo,
     input logic     alloc_chained,
     input logic     alloc_lookup_accepted,
     input logic     haz_woken,
@@ -57,6 +58,11 @@ module mhn_trk_entry
     input logic                     bresp_valid,
     input resp_err_e                bresp_err,
 
+    // Atomic run
+    input logic amo_partial_any,
+    input logic amo_accepted,
+    input logic amo_finished,
+
     // Requester
     input logic rsp_sent,
     input logic comp_ack,
@@ -80,6 +86,9 @@ module mhn_trk_entry
     output logic      aw_want,
     output logic      send_want,
     output logic      free_want,
+    output logic      buf_operand,
+    output logic      amo_want,
+    output logic      amo_partial,
     output logic      rsp_want,
     output rsp_op_e   rsp_opcode,
     output resp_err_e rsp_err,
@@ -92,6 +101,10 @@ module mhn_trk_entry
     output resp_err_e                data_err,
     output logic                     buf_held,
     output logic      [DATBUF_W-1:0] buf_line,
+    output logic      [DATBUF_W-1:0] operand_line,
+    output logic      [DATBUF_W-1:0] send_line,
+    output logic      [DATBUF_W-1:0] free_line,
+    output trk_amo_t                 amo,
     output logic                     owner_data,
     output logic                     to_buffer,
     output logic                     want_bresp,
@@ -114,6 +127,7 @@ module mhn_trk_entry
   req_op_e    opcode_q;
   node_id_t   src_id_q;
   txn_id_t    txn_id_q;
+  trk_amo_t   amo_q;
 
   logic       in_flow;
   logic       dir_done;
@@ -128,6 +142,12 @@ module mhn_trk_entry
   logic       rsp1_want;
   logic       comp2_want;
   logic       dir_to_buffer;
+  logic       old_buf_want;
+  logic       operand_buf_want;
+  logic       amo_load;
+  logic       old_free_want;
+  logic       operand_free_want;
+  logic       amo_send_want;
 
   // ==========================================================================
   // Flow conditions
@@ -142,7 +162,7 @@ module mhn_trk_entry
   assign dir_to_buffer = trk_flow_to_buffer(dir_flow);
 
   assign snoop_finished = !prog_q.job_wait && !prog_q.snp_wait;
-  assign to_buffer = trk_flow_to_buffer(flow_q);
+  assign to_buffer = trk_flow_to_buffer(flow_q) || (in_flow && atomic_q);
   assign need_send = !flow_q.data_from_req && !prog_q.snp_fwded && (to_buffer || prog_q.snp_data);
   assign write_settled = !prog_q.dirty || prog_q.aw_done;
   assign data_expected = flow_q.data_from_req || to_buffer;
@@ -154,21 +174,43 @@ module mhn_trk_entry
   // Lines go to trackers whose snoop job has left, or to the job at the head
   // of the queue when its snoop may return data. A line is then never held
   // by a tracker waiting behind the queue head.
-  assign buf_want = in_flow && prog_q.buf_need &&
-      (!prog_q.job_wait || (flow_q.snp_owner_data && job_at_head));
+  // An atomic takes its old line first and its operand line next. Only one
+  // atomic at a time may hold one line of the two, so that atomics that each
+  // hold a line never take every line of the buffer.
+  assign old_buf_want = in_flow && prog_q.buf_need &&
+      (!prog_q.job_wait || (flow_q.snp_owner_data && job_at_head)) &&
+      !(atomic_q && amo_partial_any);
+  assign operand_buf_want = in_flow && prog_q.operand_need && prog_q.buf_held;
+  assign buf_want = old_buf_want || operand_buf_want;
+  assign buf_operand = !prog_q.buf_need;
+  assign amo_partial = in_flow && prog_q.buf_held && prog_q.operand_need;
 
-  assign ar_want = in_flow && prog_q.ar_need;
+  // The old line of an atomic is read from memory into the buffer only
+  assign ar_want = in_flow && prog_q.ar_need && (!atomic_q || prog_q.buf_held);
+
+  // The ALU runs once every copy is gone and both lines are in
+  assign amo_want = in_flow && atomic_q && !prog_q.amo_sent && snoop_finished &&
+      prog_q.operand_held && prog_q.operand_in && prog_q.buf_held && prog_q.data_in;
+  assign amo_load = (opcode_q != REQ_ATOMIC_STORE);
 
   assign aw_want = in_flow && prog_q.buf_held && snoop_finished && prog_q.data_in &&
-      prog_q.dirty && !prog_q.aw_done;
+      prog_q.dirty && !prog_q.aw_done && (!atomic_q || prog_q.amo_done);
 
   // A line that is both written and sent goes to AXI first, so that the send
-  // can always give the line up
-  assign send_want = in_flow && prog_q.buf_held && snoop_finished && need_send &&
-      prog_q.data_in && write_settled;
+  // can always give the line up. The CompData of an atomic is its operand
+  // line, which holds the old value after the run, and it follows the BRESP.
+  assign amo_send_want = in_flow && atomic_q && amo_load && prog_q.operand_held &&
+      prog_q.amo_done && prog_q.bresp_got;
+  assign send_want = (in_flow && prog_q.buf_held && snoop_finished && need_send &&
+      prog_q.data_in && write_settled) || amo_send_want;
+  assign send_line = atomic_q ? prog_q.operand_line : prog_q.buf_line;
 
-  assign free_want = in_flow && prog_q.buf_held && snoop_finished && !need_send &&
-      (prog_q.data_in ? write_settled : !data_expected);
+  assign old_free_want = in_flow && prog_q.buf_held && snoop_finished && !need_send &&
+      (prog_q.data_in ? write_settled : !data_expected) && (!atomic_q || prog_q.amo_done);
+  assign operand_free_want = in_flow && atomic_q && !amo_load && prog_q.operand_held &&
+      prog_q.amo_done;
+  assign free_want = old_free_want || operand_free_want;
+  assign free_line = old_free_want ? prog_q.buf_line : prog_q.operand_line;
 
   // Responses on RSP out
   always_comb begin
@@ -177,13 +219,14 @@ module mhn_trk_entry
       if (flow_q.first_rsp == RSP1_COMP) begin
         rsp1_want = snoop_finished;
       end else begin
-        rsp1_want = prog_q.buf_held;
+        rsp1_want = prog_q.buf_held && (!atomic_q || prog_q.operand_held);
       end
     end
   end
 
-  assign comp2_want = in_flow && prog_q.rsp1_done && !prog_q.comp2_done && prog_q.bresp_got;
-  assign rsp_want   = rsp1_want || comp2_want;
+  assign comp2_want = in_flow && prog_q.rsp1_done && !prog_q.comp2_done && prog_q.bresp_got &&
+      !(atomic_q && amo_load);
+  assign rsp_want = rsp1_want || comp2_want;
 
   always_comb begin
     rsp_opcode = RSP_COMP;
@@ -204,6 +247,7 @@ module mhn_trk_entry
 
   assign release_now = in_flow && prog_q.rsp1_done && prog_q.comp2_done && snoop_finished &&
       !prog_q.buf_need && !prog_q.buf_held && !prog_q.ar_need &&
+      !prog_q.operand_need && !prog_q.operand_held &&
       (!flow_q.wait_comp_ack || prog_q.comp_ack);
 
   assign expects_ack = in_flow && flow_q.wait_comp_ack && !prog_q.comp_ack;
@@ -239,8 +283,6 @@ module mhn_trk_entry
         if (alloc_valid) begin
           if (alloc_chained) begin
             phase_next = PH_CHAINED;
-          end else if (op_is_atomic(alloc_opcode)) begin
-            phase_next = PH_FLOW;
           end else if (alloc_lookup_accepted) begin
             phase_next = PH_DIR;
           end else begin
@@ -250,7 +292,7 @@ module mhn_trk_entry
       end
       PH_CHAINED: begin
         if (haz_woken) begin
-          phase_next = atomic_q ? PH_FLOW : PH_LOOKUP_WOKEN;
+          phase_next = PH_LOOKUP_WOKEN;
         end
       end
       PH_LOOKUP_NEW, PH_LOOKUP_WOKEN, PH_LOOKUP_REPLAY: begin
@@ -305,7 +347,7 @@ module mhn_trk_entry
     prog_next = prog_q;
     loc_next  = loc_q;
 
-    // Allocation: the refused flow stands only for atomics
+    // Allocation: the flow is set by the lookup
     if (alloc_valid) begin
       flow_next            = trk_flow_refused();
       prog_next            = '0;
@@ -324,6 +366,9 @@ module mhn_trk_entry
       prog_next.rsp1_done  = (dir_flow.first_rsp == RSP1_COMP_DATA) ||
           (dir_flow.first_rsp == RSP1_FWD);
       prog_next.comp2_done = (dir_flow.first_rsp != RSP1_DBID);
+      // An atomic with nothing to snoop reads its old line once the line is held
+      prog_next.operand_need = atomic_q;
+      prog_next.ar_need = prog_next.ar_need || (atomic_q && !dir_has_snoop);
       loc_next = dir_loc;
     end
 
@@ -348,7 +393,11 @@ module mhn_trk_entry
       end
 
       // Buffer line
-      if (buf_granted) begin
+      if (buf_granted && !prog_q.buf_need) begin
+        prog_next.operand_need = 1'b0;
+        prog_next.operand_held = 1'b1;
+        prog_next.operand_line = buf_grant_line;
+      end else if (buf_granted) begin
         prog_next.buf_need = 1'b0;
         prog_next.buf_held = 1'b1;
         prog_next.buf_line = buf_grant_line;
@@ -356,7 +405,24 @@ module mhn_trk_entry
           prog_next.ar_need = 1'b1;
         end
       end
-      if (dat_evt_valid) begin
+
+      // The operand goes to the operand line, the old line comes from the
+      // owner or from memory, and a failed read leaves nothing to write
+      if (dat_evt_valid && atomic_q) begin
+        unique case (dat_evt_kind)
+          DEV_WRITE_DATA: prog_next.operand_in = 1'b1;
+          DEV_SNOOP_DATA: begin
+            prog_next.data_in = 1'b1;
+            prog_next.dirty   = 1'b1;
+          end
+          DEV_MEM_DATA: begin
+            prog_next.data_in = 1'b1;
+            prog_next.dirty   = (dat_evt_err == ERR_OK);
+            prog_next.err     = dat_evt_err;
+          end
+          default:        ;
+        endcase
+      end else if (dat_evt_valid) begin
         unique case (dat_evt_kind)
           DEV_WRITE_DATA: begin
             if (flow_q.data_from_req) begin
@@ -381,8 +447,24 @@ module mhn_trk_entry
           default: ;
         endcase
       end
-      if (send_accepted || free_sent) begin
+      if (atomic_q && send_accepted) begin
+        prog_next.operand_held = 1'b0;
+        prog_next.comp2_done   = 1'b1;
+      end else if (send_accepted || (free_sent && old_free_want)) begin
         prog_next.buf_held = 1'b0;
+      end else if (free_sent) begin
+        prog_next.operand_held = 1'b0;
+      end
+
+      // Atomic run
+      if (amo_accepted) begin
+        prog_next.amo_sent = 1'b1;
+      end
+      if (amo_finished) begin
+        prog_next.amo_done = 1'b1;
+        if (!prog_q.dirty) begin
+          prog_next.bresp_got = 1'b1;
+        end
       end
 
       // Memory
@@ -442,6 +524,7 @@ module mhn_trk_entry
       opcode_q <= alloc_opcode;
       src_id_q <= alloc_src_id;
       txn_id_q <= alloc_txn_id;
+      amo_q    <= alloc_amo;
     end
     if (dir_wait) begin
       wait_slot_q <= dir_slot;
@@ -465,6 +548,8 @@ module mhn_trk_entry
   assign data_err      = prog_q.err;
   assign buf_held      = prog_q.buf_held;
   assign buf_line      = prog_q.buf_line;
+  assign operand_line  = prog_q.operand_line;
+  assign amo           = amo_q;
   assign owner_data    = flow_q.snp_owner_data;
   assign want_bresp    = (flow_q.first_rsp == RSP1_DBID);
   assign loc           = loc_q;

@@ -95,7 +95,7 @@ module mhn_trk_lookup
   );
 
   // The new request takes the port only when no tracker is waiting for it
-  assign fast_valid = alloc_valid && !op_is_atomic(alloc_opcode) && !queued_any;
+  assign fast_valid = alloc_valid && !queued_any;
 
   // A clear makes no snoop job, so the budget does not hold it
   assign lookup_valid = budget_ok && (queued_valid || fast_valid);

@@ -16,15 +16,22 @@ module mhn_trk_mem
     input logic      [ NUM_TRK-1:0] entry_free_want,
     input logic      [ NUM_TRK-1:0] entry_ar_want,
     input logic      [ NUM_TRK-1:0] entry_aw_want,
-    input logic      [DATBUF_W-1:0] entry_buf_line  [NUM_TRK],
-    input dbid_t                    entry_send_dbid [NUM_TRK],
-    input node_id_t                 entry_src_id    [NUM_TRK],
-    input txn_id_t                  entry_txn_id    [NUM_TRK],
-    input cstate_e                  entry_grant     [NUM_TRK],
-    input resp_err_e                entry_data_err  [NUM_TRK],
+    input logic      [DATBUF_W-1:0] entry_buf_line    [NUM_TRK],
+    input logic      [ NUM_TRK-1:0] entry_buf_operand,
+    input logic      [DATBUF_W-1:0] entry_send_line   [NUM_TRK],
+    input logic      [DATBUF_W-1:0] entry_free_line   [NUM_TRK],
+    input logic      [ NUM_TRK-1:0] entry_amo_want,
+    input req_op_e                  entry_opcode      [NUM_TRK],
+    input trk_amo_t                 entry_amo         [NUM_TRK],
+    input logic      [DATBUF_W-1:0] entry_operand_line[NUM_TRK],
+    input dbid_t                    entry_send_dbid   [NUM_TRK],
+    input node_id_t                 entry_src_id      [NUM_TRK],
+    input txn_id_t                  entry_txn_id      [NUM_TRK],
+    input cstate_e                  entry_grant       [NUM_TRK],
+    input resp_err_e                entry_data_err    [NUM_TRK],
     input logic      [ NUM_TRK-1:0] entry_to_buffer,
     input logic      [ NUM_TRK-1:0] entry_want_bresp,
-    input line_t                    haz_trk_line    [NUM_TRK],
+    input line_t                    haz_trk_line      [NUM_TRK],
 
     // Grants to trackers
     output logic [NUM_TRK-1:0] buf_granted,
@@ -33,6 +40,7 @@ module mhn_trk_mem
     output logic [NUM_TRK-1:0] ar_accepted,
     output logic [NUM_TRK-1:0] aw_accepted,
     output logic               fast_ar_accepted,
+    output logic [NUM_TRK-1:0] amo_accepted,
 
     // Directory decision in D3
     input logic      dir_done,
@@ -53,6 +61,7 @@ module mhn_trk_mem
     // Data buffer
     output logic                         trk_dat_alloc_valid,
     output agent_t                       trk_dat_alloc_agent,
+    output logic                         trk_dat_alloc_operand,
     input  logic                         dat_trk_alloc_ready,
     output logic                         trk_dat_send_valid,
     output trk_dat_send_t                trk_dat_send,
@@ -61,6 +70,8 @@ module mhn_trk_mem
     output logic          [DATBUF_W-1:0] trk_dat_free_line,
     input  trk_idx_t                     dat_trk_rid,
     output trk_dat_rhdr_t                trk_dat_rhdr,
+    output logic                         trk_dat_amo_valid,
+    output trk_dat_amo_t                 trk_dat_amo,
 
     // Memory master
     output logic        trk_axi_ar_valid,
@@ -103,14 +114,15 @@ module mhn_trk_mem
   logic head_wants_buf;
   logic take_binv_buf;
 
-  assign head_wants_buf      = |(job_head_here & entry_buf_want);
-  assign take_binv_buf       = binv_buf_valid && !head_wants_buf;
+  assign head_wants_buf        = |(job_head_here & entry_buf_want);
+  assign take_binv_buf         = binv_buf_valid && !head_wants_buf;
 
-  assign trk_dat_alloc_valid = take_binv_buf || buf_grant_valid;
-  assign trk_dat_alloc_agent = take_binv_buf ? binv_buf_agent : agent_of_trk(buf_grant_index);
-  assign buf_fire            = !take_binv_buf && buf_grant_valid && dat_trk_alloc_ready;
-  assign buf_granted         = buf_fire ? buf_grant : '0;
-  assign binv_buf_ready      = take_binv_buf && dat_trk_alloc_ready;
+  assign trk_dat_alloc_valid   = take_binv_buf || buf_grant_valid;
+  assign trk_dat_alloc_agent   = take_binv_buf ? binv_buf_agent : agent_of_trk(buf_grant_index);
+  assign trk_dat_alloc_operand = !take_binv_buf && entry_buf_operand[buf_grant_index];
+  assign buf_fire              = !take_binv_buf && buf_grant_valid && dat_trk_alloc_ready;
+  assign buf_granted           = buf_fire ? buf_grant : '0;
+  assign binv_buf_ready        = take_binv_buf && dat_trk_alloc_ready;
 
   // ==========================================================================
   // CompData from a buffer line
@@ -138,7 +150,7 @@ module mhn_trk_mem
   assign send_accepted      = send_fire ? send_grant : '0;
 
   always_comb begin
-    trk_dat_send.line      = entry_buf_line[send_grant_index];
+    trk_dat_send.line      = entry_send_line[send_grant_index];
     trk_dat_send.tgt_id    = entry_src_id[send_grant_index];
     trk_dat_send.txn_id    = entry_txn_id[send_grant_index];
     trk_dat_send.dbid      = entry_send_dbid[send_grant_index];
@@ -172,7 +184,7 @@ module mhn_trk_mem
   assign binv_free_ready    = binv_free_valid;
   assign free_trk_fire      = free_grant_valid && !binv_free_valid;
   assign trk_dat_free_valid = binv_free_valid || free_grant_valid;
-  assign trk_dat_free_line  = binv_free_valid ? binv_free_line : entry_buf_line[free_grant_index];
+  assign trk_dat_free_line  = binv_free_valid ? binv_free_line : entry_free_line[free_grant_index];
   assign free_sent          = free_trk_fire ? free_grant : '0;
 
   // R beat headers
@@ -183,6 +195,40 @@ module mhn_trk_mem
     trk_dat_rhdr.txn_id    = entry_txn_id[dat_trk_rid];
     trk_dat_rhdr.resp      = entry_grant[dat_trk_rid];
   end
+
+  // ==========================================================================
+  // Atomic runs
+  // ==========================================================================
+
+  logic                   amo_grant_valid;
+  logic     [NUM_TRK-1:0] amo_grant;
+  trk_idx_t               amo_grant_index;
+  trk_amo_t               amo_granted;
+
+  // The run has no ready, so a grant always fires
+  mhn_rr_arb #(
+      .N(NUM_TRK)
+  ) u_amo_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (entry_amo_want),
+      .advance    (amo_grant_valid),
+      .grant_valid(amo_grant_valid),
+      .grant      (amo_grant),
+      .grant_index(amo_grant_index)
+  );
+
+  assign amo_granted              = entry_amo[amo_grant_index];
+  assign trk_dat_amo_valid        = amo_grant_valid;
+  assign trk_dat_amo.trk          = amo_grant_index;
+  assign trk_dat_amo.old_line     = entry_buf_line[amo_grant_index];
+  assign trk_dat_amo.operand_line = entry_operand_line[amo_grant_index];
+  assign trk_dat_amo.opcode       = entry_opcode[amo_grant_index];
+  assign trk_dat_amo.size         = amo_granted.size;
+  assign trk_dat_amo.amo_op       = amo_granted.amo_op;
+  assign trk_dat_amo.data_id      = amo_granted.offset[LINE_OFS_W-1];
+  assign trk_dat_amo.offset       = amo_granted.offset[BEAT_OFS_W-1:0];
+  assign amo_accepted             = amo_grant_valid ? amo_grant : '0;
 
   // ==========================================================================
   // Memory reads

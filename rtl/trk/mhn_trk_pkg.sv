@@ -54,7 +54,20 @@ package mhn_trk_pkg;
     logic                bresp_got;
     logic                comp_ack;
     resp_err_e           err;
+    logic                operand_need;
+    logic                operand_held;
+    logic [DATBUF_W-1:0] operand_line;
+    logic                operand_in;
+    logic                amo_sent;
+    logic                amo_done;
   } trk_prog_t;
+
+  // Operand of an atomic, kept from allocation
+  typedef struct packed {
+    logic [LINE_OFS_W-1:0] offset;
+    amo_size_t             size;
+    amo_op_e               amo_op;
+  } trk_amo_t;
 
   // Snoop job waiting for the snoop engine
   typedef struct packed {

@@ -152,8 +152,6 @@ module tb_mhn_req_in;
       if (!size_ok || (flit.addr % (64'd1 << size)) != 0) return int'(REQERR_ATOMIC);
     end
     if (flit.credited && granted[src] == 0) return int'(REQERR_CREDIT);
-    // Atomics are refused until they are built
-    if (is_atomic_op(op)) return int'(REQERR_OPCODE);
     return -1;
   endfunction
 
@@ -460,7 +458,8 @@ module tb_mhn_req_in;
     send(7'd127, 5'h07, bad);
     send(7'd9, 5'h05, bad);
     send(7'd70, 5'h08, bad);
-    // Atomics: legal ones are refused as an undefined opcode
+    // Atomics: legal ones from either class are accepted, and a bad size or
+    // alignment is refused
     send(7'd4, 5'h0b, good | 48'h8, 1'b0, 3'd3);
     send(7'd65, 5'h0a, good | 48'h4, 1'b0, 3'd3);
     send(7'd65, 5'h0c, good | 48'h2, 1'b0, 3'd4);
@@ -479,7 +478,7 @@ module tb_mhn_req_in;
     send(7'd31, 5'h03, good);
     wait_quiet();
     csr_offline_mask[30] = 1'b0;
-    if (errors < 20) begin
+    if (errors < 17) begin
       $error("field checks: only %0d errors seen", errors);
       error_count++;
     end

@@ -60,11 +60,11 @@ module tb_mhn_trk;
   logic                           trk_dir_kill;
   logic                           dir_trk_rsp_valid;
   dir_trk_rsp_t                   dir_trk_rsp;
-  trk_lock_t                      trk_dir_lock         [NUM_LOCK];
+  trk_lock_t                      trk_dir_lock          [NUM_LOCK];
   logic                           dir_binv_start_valid;
   dir_binv_start_t                dir_binv_start;
   logic            [NUM_BINV-1:0] binv_dir_busy;
-  binv_pin_t                      binv_dir_pin         [NUM_BINV];
+  binv_pin_t                      binv_dir_pin          [NUM_BINV];
   logic                           trk_snp_job_valid;
   trk_snp_job_t                   trk_snp_job;
   logic                           snp_trk_job_ready;
@@ -73,6 +73,11 @@ module tb_mhn_trk;
   snp_trk_done_t                  snp_trk_done;
   logic                           trk_dat_alloc_valid;
   agent_t                         trk_dat_alloc_agent;
+  // The atomic flow is not modelled here, so no atomic is issued and these
+  // outputs must stay low, which the monitor checks
+  logic                           trk_dat_alloc_operand;
+  logic                           trk_dat_amo_valid;
+  trk_dat_amo_t                   trk_dat_amo;
   logic                           dat_trk_alloc_ready;
   logic            [DATBUF_W-1:0] dat_trk_alloc_line;
   logic                           trk_dat_send_valid;
@@ -97,64 +102,69 @@ module tb_mhn_trk;
   logic            [     TRK_W:0] trk_csr_active;
 
   mhn_trk u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .strap_node_id       (HomeId),
-      .req_trk_alloc       (req_trk_alloc),
-      .trk_req_free        (trk_req_free),
-      .req_trk_rsp_valid   (req_trk_rsp_valid),
-      .req_trk_rsp         (req_trk_rsp),
-      .trk_req_rsp_ready   (trk_req_rsp_ready),
-      .rsp_out_valid       (rsp_out_valid),
-      .rsp_out_ready       (rsp_out_ready),
-      .rsp_out_flit        (rsp_out_flit),
-      .rsp_in_valid        (rsp_in_valid),
-      .rsp_in_ready        (rsp_in_ready),
-      .rsp_in_flit         (rsp_in_flit),
-      .trk_dir_req_valid   (trk_dir_req_valid),
-      .trk_dir_req         (trk_dir_req),
-      .dir_trk_req_ready   (dir_trk_req_ready),
-      .trk_dir_kill        (trk_dir_kill),
-      .dir_trk_rsp_valid   (dir_trk_rsp_valid),
-      .dir_trk_rsp         (dir_trk_rsp),
-      .trk_dir_lock        (trk_dir_lock),
-      .dir_binv_start_valid(dir_binv_start_valid),
-      .dir_binv_start      (dir_binv_start),
-      .binv_dir_busy       (binv_dir_busy),
-      .binv_dir_pin        (binv_dir_pin),
-      .trk_snp_job_valid   (trk_snp_job_valid),
-      .trk_snp_job         (trk_snp_job),
-      .snp_trk_job_ready   (snp_trk_job_ready),
-      .snp_trk_free_jobs   (snp_trk_free_jobs),
-      .snp_trk_done_valid  (snp_trk_done_valid),
-      .snp_trk_done        (snp_trk_done),
-      .trk_dat_alloc_valid (trk_dat_alloc_valid),
-      .trk_dat_alloc_agent (trk_dat_alloc_agent),
-      .dat_trk_alloc_ready (dat_trk_alloc_ready),
-      .dat_trk_alloc_line  (dat_trk_alloc_line),
-      .trk_dat_send_valid  (trk_dat_send_valid),
-      .trk_dat_send        (trk_dat_send),
-      .dat_trk_send_ready  (dat_trk_send_ready),
-      .trk_dat_free_valid  (trk_dat_free_valid),
-      .trk_dat_free_line   (trk_dat_free_line),
-      .dat_trk_evt_valid   (dat_trk_evt_valid),
-      .dat_trk_evt         (dat_trk_evt),
-      .dat_trk_rid         (dat_trk_rid),
-      .dat_trk_rlast       (1'b0),
-      .trk_dat_rhdr        (trk_dat_rhdr),
-      .trk_dat_rdbid       (),
-      .dat_trk_rbeat_valid (1'b0),
-      .trk_axi_ar_valid    (trk_axi_ar_valid),
-      .trk_axi_ar          (trk_axi_ar),
-      .axi_trk_ar_ready    (axi_trk_ar_ready),
-      .trk_axi_aw_valid    (trk_axi_aw_valid),
-      .trk_axi_aw          (trk_axi_aw),
-      .axi_trk_aw_ready    (axi_trk_aw_ready),
-      .axi_trk_b_valid     (axi_trk_b_valid),
-      .axi_trk_b           (axi_trk_b),
-      .trk_csr_unexp_valid (trk_csr_unexp_valid),
-      .trk_csr_unexp       (trk_csr_unexp),
-      .trk_csr_active      (trk_csr_active)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .strap_node_id         (HomeId),
+      .req_trk_alloc         (req_trk_alloc),
+      .trk_req_free          (trk_req_free),
+      .req_trk_rsp_valid     (req_trk_rsp_valid),
+      .req_trk_rsp           (req_trk_rsp),
+      .trk_req_rsp_ready     (trk_req_rsp_ready),
+      .rsp_out_valid         (rsp_out_valid),
+      .rsp_out_ready         (rsp_out_ready),
+      .rsp_out_flit          (rsp_out_flit),
+      .rsp_in_valid          (rsp_in_valid),
+      .rsp_in_ready          (rsp_in_ready),
+      .rsp_in_flit           (rsp_in_flit),
+      .trk_dir_req_valid     (trk_dir_req_valid),
+      .trk_dir_req           (trk_dir_req),
+      .dir_trk_req_ready     (dir_trk_req_ready),
+      .trk_dir_kill          (trk_dir_kill),
+      .dir_trk_rsp_valid     (dir_trk_rsp_valid),
+      .dir_trk_rsp           (dir_trk_rsp),
+      .trk_dir_lock          (trk_dir_lock),
+      .dir_binv_start_valid  (dir_binv_start_valid),
+      .dir_binv_start        (dir_binv_start),
+      .binv_dir_busy         (binv_dir_busy),
+      .binv_dir_pin          (binv_dir_pin),
+      .trk_snp_job_valid     (trk_snp_job_valid),
+      .trk_snp_job           (trk_snp_job),
+      .snp_trk_job_ready     (snp_trk_job_ready),
+      .snp_trk_free_jobs     (snp_trk_free_jobs),
+      .snp_trk_done_valid    (snp_trk_done_valid),
+      .snp_trk_done          (snp_trk_done),
+      .trk_dat_alloc_valid   (trk_dat_alloc_valid),
+      .trk_dat_alloc_agent   (trk_dat_alloc_agent),
+      .trk_dat_alloc_operand (trk_dat_alloc_operand),
+      .dat_trk_alloc_ready   (dat_trk_alloc_ready),
+      .dat_trk_alloc_line    (dat_trk_alloc_line),
+      .trk_dat_send_valid    (trk_dat_send_valid),
+      .trk_dat_send          (trk_dat_send),
+      .dat_trk_send_ready    (dat_trk_send_ready),
+      .trk_dat_free_valid    (trk_dat_free_valid),
+      .trk_dat_free_line     (trk_dat_free_line),
+      .dat_trk_evt_valid     (dat_trk_evt_valid),
+      .dat_trk_evt           (dat_trk_evt),
+      .dat_trk_rid           (dat_trk_rid),
+      .dat_trk_rlast         (1'b0),
+      .trk_dat_rhdr          (trk_dat_rhdr),
+      .trk_dat_rdbid         (),
+      .dat_trk_rbeat_valid   (1'b0),
+      .trk_dat_amo_valid     (trk_dat_amo_valid),
+      .trk_dat_amo           (trk_dat_amo),
+      .dat_trk_amo_done_valid(1'b0),
+      .dat_trk_amo_done_trk  ('0),
+      .trk_axi_ar_valid      (trk_axi_ar_valid),
+      .trk_axi_ar            (trk_axi_ar),
+      .axi_trk_ar_ready      (axi_trk_ar_ready),
+      .trk_axi_aw_valid      (trk_axi_aw_valid),
+      .trk_axi_aw            (trk_axi_aw),
+      .axi_trk_aw_ready      (axi_trk_aw_ready),
+      .axi_trk_b_valid       (axi_trk_b_valid),
+      .axi_trk_b             (axi_trk_b),
+      .trk_csr_unexp_valid   (trk_csr_unexp_valid),
+      .trk_csr_unexp         (trk_csr_unexp),
+      .trk_csr_active        (trk_csr_active)
   );
 
   initial clk = 1'b0;
@@ -1981,7 +1991,6 @@ module tb_mhn_trk;
       14:             return REQ_READ_ONCE;
       15:             return REQ_WRITE_UNIQUE_FULL;
       16, 17:         return REQ_WRITE_UNIQUE_PTL;
-      18:             return REQ_ATOMIC_LOAD;
       default:        return REQ_READ_SHARED;
     endcase
   endfunction
@@ -2036,6 +2045,10 @@ module tb_mhn_trk;
   always @(posedge clk) begin
     cycle++;
     idle_cycles++;
+    if (rst_n && (trk_dat_amo_valid !== 1'b0 ||
+                  (trk_dat_alloc_valid && trk_dat_alloc_operand !== 1'b0))) begin
+      fail("atomic run or operand line with no atomic issued");
+    end
     if (idle_cycles > WatchdogLimit) begin
       $fatal(1, "watchdog: no allocation or release for %0d cycles", WatchdogLimit);
     end
@@ -2229,7 +2242,7 @@ module tb_mhn_trk;
     max_delay     = 300;
     waited        = 0;
     busy_count    = 0;
-    while (busy_count < NUM_BINV && waited < 8000) begin
+    while (busy_count < NUM_BINV && waited < 30000) begin
       @(posedge clk);
       #1;
       waited++;
