@@ -122,20 +122,28 @@ module mhn_top
   // ==========================================================================
 
   // Intake
-  logic            [  NUM_TRK-1:0] trk_req_free;
-  req_trk_alloc_t                  req_trk_alloc;
-  logic                            req_trk_rsp_valid;
-  req_rsp_t                        req_trk_rsp;
-  logic                            trk_req_rsp_ready;
+  logic           [NUM_TRK-1:0] trk_req_free;
+  req_trk_alloc_t               req_trk_alloc;
+  logic                         req_trk_rsp_valid;
+  req_rsp_t                     req_trk_rsp;
+  logic                         trk_req_rsp_ready;
 
   // Directory port
-  logic                            trk_dir_req_valid;
-  trk_dir_req_t                    trk_dir_req;
-  logic                            dir_trk_req_ready;
-  logic                            trk_dir_kill;
-  logic                            dir_trk_rsp_valid;
-  dir_trk_rsp_t                    dir_trk_rsp;
-  trk_lock_t                       trk_dir_lock           [NUM_LOCK];
+  logic                         trk_dir_req_valid;
+  trk_dir_req_t                 trk_dir_req;
+  logic                         dir_trk_req_ready;
+  logic                         trk_dir_kill;
+  logic                         dir_trk_rsp_valid;
+  dir_trk_rsp_t                 dir_trk_rsp;
+  trk_lock_t                    trk_dir_lock       [NUM_LOCK];
+
+  // Lost entries. The directory does not report them yet, so the pulse is
+  // held low and no re-install is made.
+  logic                         dir_trk_lost_valid;
+  dir_ecc_log_t                 dir_trk_lost;
+
+  assign dir_trk_lost_valid = 1'b0;
+  assign dir_trk_lost       = '0;
 
   // Back-invalidation
   logic                            dir_binv_start_valid;
@@ -268,6 +276,8 @@ module mhn_top
       .dir_trk_rsp_valid     (dir_trk_rsp_valid),
       .dir_trk_rsp           (dir_trk_rsp),
       .trk_dir_lock          (trk_dir_lock),
+      .dir_trk_lost_valid    (dir_trk_lost_valid),
+      .dir_trk_lost          (dir_trk_lost),
       .dir_binv_start_valid  (dir_binv_start_valid),
       .dir_binv_start        (dir_binv_start),
       .binv_dir_busy         (binv_dir_busy),

@@ -40,7 +40,9 @@ module mhn_trk
     // Hit or miss matters only to the directory
     input  dir_trk_rsp_t dir_trk_rsp,
     // verilator lint_on UNUSEDSIGNAL
-    output trk_lock_t    trk_dir_lock     [NUM_LOCK],
+    output trk_lock_t    trk_dir_lock      [NUM_LOCK],
+    input  logic         dir_trk_lost_valid,
+    input  dir_ecc_log_t dir_trk_lost,
 
     // Back-invalidation
     input  logic                           dir_binv_start_valid,
@@ -165,6 +167,8 @@ module mhn_trk
   logic       [ NUM_TRK-1:0] entry_to_buffer;
   logic       [ NUM_TRK-1:0] entry_want_bresp;
   loc_t                      entry_loc             [ NUM_TRK];
+  dir_op_e                   entry_dir_op          [ NUM_TRK];
+  state_t                    entry_state           [ NUM_TRK];
 
   // Hazard chains
   logic                      haz_trk_chained;
@@ -175,6 +179,15 @@ module mhn_trk
   trk_idx_t                  haz_trk_next          [ NUM_TRK];
 
   // CompAck table
+  logic                      reinstall_valid;
+  ack_idx_t                  reinstall_entry;
+  line_t                     reinstall_line;
+  // verilator lint_off UNUSEDSIGNAL
+  // The directory finds the lost location from the line
+  loc_t                      reinstall_loc;
+  // verilator lint_on UNUSEDSIGNAL
+  state_t                    reinstall_state;
+  logic                      reinstall_ready;
   logic                      ack_offer_valid;
   ack_idx_t                  ack_offer_entry;
   logic                      ack_stream_hit;
@@ -310,7 +323,14 @@ module mhn_trk
       .entry_opcode         (entry_opcode),
       .entry_src_id         (entry_src_id),
       .haz_trk_line         (haz_trk_line),
+      .entry_dir_op         (entry_dir_op),
+      .entry_state          (entry_state),
       .entry_lookup_accepted(lookup_accepted),
+      .ack_reinstall_valid  (reinstall_valid),
+      .ack_reinstall_entry  (reinstall_entry),
+      .ack_reinstall_line   (reinstall_line),
+      .ack_reinstall_state  (reinstall_state),
+      .ack_reinstall_ready  (reinstall_ready),
       .clear_valid          (binv_clear_valid),
       .clear_req            (binv_clear_req),
       .clear_ready          (binv_clear_ready),
@@ -385,15 +405,8 @@ module mhn_trk
     handover_here[handover_trk] = handover_valid;
   end
 
-  // Trackers do not keep the state they wrote. A UC grant wrote EX of the
-  // requester; an SC grant is stored as every coarse group, a superset.
-  always_comb begin
-    handover_state.fmt     = FMT_COARSE;
-    handover_state.sharers = {{(SHR_W - GROUPS) {1'b0}}, {GROUPS{1'b1}}};
-    if (entry_grant[handover_trk] == ST_UC) begin
-      handover_state = st_ex(entry_src_id[handover_trk][CORE_W-1:0]);
-    end
-  end
+  // The entry keeps the state that the lookup wrote, for a re-install
+  assign handover_state = entry_state[handover_trk];
 
   // Streamed CompData: both beats carry the DBID chosen at the first
   always_comb begin
@@ -406,14 +419,9 @@ module mhn_trk
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The directory side of the re-install is not built
-  logic                 reinstall_valid;
-  ack_idx_t             reinstall_entry;
-  line_t                reinstall_line;
-  loc_t                 reinstall_loc;
-  state_t               reinstall_state;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                 ack_answer;
+  logic                 ack_reinstall_done;
+  logic                 ack_reinstall_retry;
   logic                 ack_unexp_valid;
   unexp_log_t           ack_unexp;
   // verilator lint_off UNUSEDSIGNAL
@@ -451,21 +459,32 @@ module mhn_trk
       .ack_dir_lock                (ack_dir_lock),
       .ack_haz_line                (ack_haz_line),
       .ack_haz_tail                (ack_haz_tail),
-      .dir_ack_uncorr_valid        (1'b0),
-      .dir_ack_uncorr              ('0),
+      .dir_ack_uncorr_valid        (dir_trk_lost_valid),
+      .dir_ack_uncorr              (dir_trk_lost),
       .ack_dir_reinstall_valid     (reinstall_valid),
       .ack_dir_reinstall_entry     (reinstall_entry),
       .ack_dir_reinstall_line      (reinstall_line),
       .ack_dir_reinstall_loc       (reinstall_loc),
       .ack_dir_reinstall_state     (reinstall_state),
-      .dir_ack_reinstall_ready     (1'b0),
-      .dir_ack_reinstall_done      (1'b0),
-      .dir_ack_reinstall_done_entry('0),
-      .dir_ack_reinstall_done_loc  ('0),
+      .dir_ack_reinstall_ready     (reinstall_ready),
+      .dir_ack_reinstall_done      (ack_reinstall_done),
+      .dir_ack_reinstall_retry     (ack_reinstall_retry),
+      .dir_ack_reinstall_done_entry(ack_idx_t'(dir_trk_rsp.trk)),
+      .dir_ack_reinstall_done_loc  (dir_trk_rsp.loc),
       .ack_csr_unexp_valid         (ack_unexp_valid),
       .ack_csr_unexp               (ack_unexp),
       .ack_csr_active              (ack_active)
   );
+
+  // Answers to a re-install of a CompAck entry. PARK without a back-invalidation
+  // and WAIT send it again at once, and a PARK that started one waits for the
+  // CLEARED that names the entry as owner.
+  assign ack_answer = dir_trk_rsp_valid && dir_trk_rsp.client_ack;
+  assign ack_reinstall_done = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE);
+  assign ack_reinstall_retry = ack_answer &&
+      (((dir_trk_rsp.result == DIR_RES_PARK) && !dir_trk_rsp.binv_owner) ||
+       (dir_trk_rsp.result == DIR_RES_WAIT) ||
+       ((dir_trk_rsp.result == DIR_RES_CLEARED) && dir_trk_rsp.owner_valid));
 
   for (genvar index = 0; index < NUM_ACK; index++) begin : gen_ack_lock
     assign trk_dir_lock[NUM_TRK+index] = ack_dir_lock[index];
@@ -485,7 +504,8 @@ module mhn_trk
     amo_done_here = '0;
     alloc_here[req_trk_alloc.trk] = req_trk_alloc.valid;
     amo_done_here[dat_trk_amo_done_trk] = dat_trk_amo_done_valid;
-    dir_rsp_here[dir_trk_rsp.trk] = dir_trk_rsp_valid && (!dir_cleared || dir_trk_rsp.owner_valid);
+    dir_rsp_here[dir_trk_rsp.trk] = dir_trk_rsp_valid && !dir_trk_rsp.client_ack &&
+        (!dir_cleared || dir_trk_rsp.owner_valid);
     snp_done_here[agent_trk(snp_trk_done.agent)] = snp_trk_done_valid &&
         !agent_is_binv(snp_trk_done.agent);
     dat_evt_here[agent_trk(dat_trk_evt.agent)] = dat_trk_evt_valid &&
@@ -529,6 +549,10 @@ module mhn_trk
         .dir_has_snoop        (dir_has_snoop),
         .dir_binv_owner       (dir_trk_rsp.binv_owner),
         .dir_slot             (dir_trk_rsp.slot),
+        .dir_next             (dir_trk_rsp.flow.next),
+        .lost_valid           (dir_trk_lost_valid),
+        .lost                 (dir_trk_lost),
+        .own_set              (line_set(haz_trk_line[index])),
         .fast_ar_accepted     (fast_ar_accepted),
         .job_at_head          (job_head_here[index]),
         .job_sent             (job_sent_here[index]),
@@ -560,6 +584,8 @@ module mhn_trk
         .lookup_new           (entry_lookup_new[index]),
         .lookup_prio          (entry_lookup_prio[index]),
         .lookup_replay        (entry_lookup_replay[index]),
+        .dir_op               (entry_dir_op[index]),
+        .state                (entry_state[index]),
         .expects_ack          (entry_expects_ack[index]),
         .lock_dropped         (entry_lock_dropped[index]),
         .handover_ready       (entry_handover_ready[index]),

@@ -59,6 +59,7 @@ module mhn_trk_ack
     output state_t       ack_dir_reinstall_state,
     input  logic         dir_ack_reinstall_ready,
     input  logic         dir_ack_reinstall_done,
+    input  logic         dir_ack_reinstall_retry,
     input  ack_idx_t     dir_ack_reinstall_done_entry,
     input  loc_t         dir_ack_reinstall_done_loc,
 
@@ -99,6 +100,7 @@ module mhn_trk_ack
   logic        [  NUM_ACK-1:0] uncorr_hit;
   logic        [  NUM_ACK-1:0] reinstall_sent;
   logic        [  NUM_ACK-1:0] reinstall_back;
+  logic        [  NUM_ACK-1:0] reinstall_again;
   logic        [  NUM_ACK-1:0] release_now;
   logic        [  NUM_ACK-1:0] holds_line;
 
@@ -146,6 +148,8 @@ module mhn_trk_ack
           (status_q[entry] == ACK_HELD) && (ack_in_src_id_q == {1'b0, core_q[entry]});
 
       reinstall_back[entry] = dir_ack_reinstall_done &&
+          (dir_ack_reinstall_done_entry == ack_idx_t'(entry));
+      reinstall_again[entry] = dir_ack_reinstall_retry &&
           (dir_ack_reinstall_done_entry == ack_idx_t'(entry));
     end
   end
@@ -259,6 +263,10 @@ module mhn_trk_ack
         end
         if (reinstall_back[entry]) begin
           reinstall_busy_q[entry] <= 1'b0;
+        end
+        if (reinstall_again[entry]) begin
+          reinstall_busy_q[entry] <= 1'b0;
+          reinstall_need_q[entry] <= 1'b1;
         end
         if (uncorr_hit[entry]) begin
           reinstall_need_q[entry] <= 1'b1;

@@ -34,7 +34,13 @@ module mhn_trk_entry
     input logic      dir_has_snoop,
     input logic      dir_binv_owner,
     input binv_idx_t dir_slot,
-    input logic      fast_ar_accepted,
+    input state_t    dir_next,
+
+    // Lost entries
+    input logic         lost_valid,
+    input dir_ecc_log_t lost,
+    input set_idx_t     own_set,
+    input logic         fast_ar_accepted,
 
     // Snoop engine
     input logic job_at_head,
@@ -75,6 +81,8 @@ module mhn_trk_entry
     output logic       lookup_new,
     output logic       lookup_prio,
     output logic       lookup_replay,
+    output dir_op_e    dir_op,
+    output state_t     state,
     output logic       expects_ack,
     output logic       lock_dropped,
     output logic       handover_ready,
@@ -115,39 +123,45 @@ module mhn_trk_entry
   // Registers
   // ==========================================================================
 
-  trk_phase_e phase_q;
-  trk_phase_e phase_next;
-  trk_flow_t  flow_q;
-  trk_flow_t  flow_next;
-  trk_prog_t  prog_q;
-  trk_prog_t  prog_next;
-  loc_t       loc_q;
-  loc_t       loc_next;
-  binv_idx_t  wait_slot_q;
-  req_op_e    opcode_q;
-  node_id_t   src_id_q;
-  txn_id_t    txn_id_q;
-  trk_amo_t   amo_q;
+  trk_phase_e     phase_q;
+  trk_phase_e     phase_next;
+  trk_flow_t      flow_q;
+  trk_flow_t      flow_next;
+  trk_prog_t      prog_q;
+  trk_prog_t      prog_next;
+  loc_t           loc_q;
+  loc_t           loc_next;
+  binv_idx_t      wait_slot_q;
+  req_op_e        opcode_q;
+  node_id_t       src_id_q;
+  txn_id_t        txn_id_q;
+  trk_amo_t       amo_q;
+  state_t         state_q;
+  trk_reinstall_e reinstall_q;
+  trk_reinstall_e reinstall_next;
+  logic           lost_hit;
+  logic           lookup_done;
+  logic           reinstall_idle;
 
-  logic       in_flow;
-  logic       dir_done;
-  logic       dir_park;
-  logic       dir_wait;
-  logic       dir_cleared;
-  logic       atomic_q;
-  logic       snoop_finished;
-  logic       need_send;
-  logic       write_settled;
-  logic       data_expected;
-  logic       rsp1_want;
-  logic       comp2_want;
-  logic       dir_to_buffer;
-  logic       old_buf_want;
-  logic       operand_buf_want;
-  logic       amo_load;
-  logic       old_free_want;
-  logic       operand_free_want;
-  logic       amo_send_want;
+  logic           in_flow;
+  logic           dir_done;
+  logic           dir_park;
+  logic           dir_wait;
+  logic           dir_cleared;
+  logic           atomic_q;
+  logic           snoop_finished;
+  logic           need_send;
+  logic           write_settled;
+  logic           data_expected;
+  logic           rsp1_want;
+  logic           comp2_want;
+  logic           dir_to_buffer;
+  logic           old_buf_want;
+  logic           operand_buf_want;
+  logic           amo_load;
+  logic           old_free_want;
+  logic           operand_free_want;
+  logic           amo_send_want;
 
   // ==========================================================================
   // Flow conditions
@@ -155,6 +169,7 @@ module mhn_trk_entry
 
   assign in_flow = (phase_q == PH_FLOW);
   assign dir_done = dir_rsp_valid && (dir_result == DIR_RES_DONE);
+  assign lookup_done = dir_done && (phase_q == PH_DIR);
   assign dir_park = dir_rsp_valid && (dir_result == DIR_RES_PARK);
   assign dir_wait = dir_rsp_valid && (dir_result == DIR_RES_WAIT);
   assign dir_cleared = dir_rsp_valid && (dir_result == DIR_RES_CLEARED);
@@ -245,7 +260,7 @@ module mhn_trk_entry
   // Release
   // ==========================================================================
 
-  assign release_now = in_flow && prog_q.rsp1_done && prog_q.comp2_done && snoop_finished &&
+  assign release_now = in_flow && reinstall_idle && prog_q.rsp1_done && prog_q.comp2_done && snoop_finished &&
       !prog_q.buf_need && !prog_q.buf_held && !prog_q.ar_need &&
       !prog_q.operand_need && !prog_q.operand_held &&
       (!flow_q.wait_comp_ack || prog_q.comp_ack);
@@ -262,11 +277,11 @@ module mhn_trk_entry
       (flow_q.first_rsp != RSP1_FWD) && !prog_q.snp_fwded && snoop_finished &&
       !prog_q.buf_need && !prog_q.ar_need && prog_q.comp2_done;
 
-  assign handover_ready = ack_only_left &&
+  assign handover_ready = ack_only_left && reinstall_idle &&
       ((rsp1_want && (flow_q.first_rsp == RSP1_COMP) && !prog_q.buf_held) ||
        (send_want && prog_q.rsp1_done));
 
-  assign stream_ready = ack_only_left && !prog_q.buf_held && prog_q.rsp1_done && !to_buffer;
+  assign stream_ready = ack_only_left && reinstall_idle && !prog_q.buf_held && prog_q.rsp1_done && !to_buffer;
 
   // Completion and a moved lock both free a location that a parked tracker
   // may be waiting for
@@ -339,6 +354,64 @@ module mhn_trk_entry
   end
 
   // ==========================================================================
+  // Re-install
+  // ==========================================================================
+
+  // A lock on a way that the directory found uncorrectable has lost its
+  // entry. The state that the lookup wrote is placed again before the tracker
+  // completes, and the answers are handled as for a lookup.
+  assign lost_hit = lost_valid && in_flow && loc_q.valid && !loc_q.in_vic &&
+      (WAY_W'(loc_q.index) == lost.way) && (own_set == lost.set);
+  assign reinstall_idle = (reinstall_q == RI_IDLE) && !lost_hit;
+
+  always_comb begin
+    reinstall_next = reinstall_q;
+    unique case (reinstall_q)
+      RI_IDLE: begin
+        if (lost_hit) begin
+          reinstall_next = RI_WANT;
+        end
+      end
+      RI_WANT: begin
+        if (lookup_accepted) begin
+          reinstall_next = RI_DIR;
+        end
+      end
+      RI_DIR: begin
+        if (dir_done) begin
+          reinstall_next = RI_IDLE;
+        end else if (dir_park && dir_binv_owner) begin
+          reinstall_next = RI_OWNER;
+        end else if (dir_park) begin
+          reinstall_next = (wake_recent || wake_event) ? RI_WANT : RI_RETRY;
+        end else if (dir_wait) begin
+          reinstall_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? RI_WANT :
+              RI_SLOT;
+        end
+      end
+      RI_OWNER: begin
+        if (dir_cleared) begin
+          reinstall_next = RI_WANT;
+        end
+      end
+      RI_RETRY: begin
+        if (wake_event) begin
+          reinstall_next = RI_WANT;
+        end
+      end
+      RI_SLOT: begin
+        if (cleared_event[wait_slot_q]) begin
+          reinstall_next = RI_WANT;
+        end
+      end
+      default: reinstall_next = RI_IDLE;
+    endcase
+    if (alloc_valid) begin
+      reinstall_next = RI_IDLE;
+    end
+  end
+
+  // ==========================================================================
   // Flow and progress
   // ==========================================================================
 
@@ -356,7 +429,7 @@ module mhn_trk_entry
     end
 
     // Lookup done
-    if (dir_done) begin
+    if (lookup_done) begin
       flow_next = dir_flow;
       prog_next = '0;
       prog_next.job_wait = dir_has_snoop;
@@ -506,15 +579,21 @@ module mhn_trk_entry
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q <= PH_IDLE;
-      flow_q  <= '0;
-      prog_q  <= '0;
-      loc_q   <= '0;
+      phase_q     <= PH_IDLE;
+      reinstall_q <= RI_IDLE;
+      state_q     <= '0;
+      flow_q      <= '0;
+      prog_q      <= '0;
+      loc_q       <= '0;
     end else begin
-      phase_q <= phase_next;
-      flow_q  <= flow_next;
-      prog_q  <= prog_next;
-      loc_q   <= loc_next;
+      phase_q     <= phase_next;
+      reinstall_q <= reinstall_next;
+      if (lookup_done) begin
+        state_q <= dir_next;
+      end
+      flow_q <= flow_next;
+      prog_q <= prog_next;
+      loc_q  <= loc_next;
     end
   end
 
@@ -535,23 +614,26 @@ module mhn_trk_entry
   // Outputs
   // ==========================================================================
 
-  assign phase         = phase_q;
-  assign idle          = (phase_q == PH_IDLE);
-  assign lookup_new    = (phase_q == PH_LOOKUP_NEW);
-  assign lookup_prio   = (phase_q == PH_LOOKUP_WOKEN) || (phase_q == PH_LOOKUP_REPLAY);
+  assign phase = phase_q;
+  assign idle = (phase_q == PH_IDLE);
+  assign lookup_new = (phase_q == PH_LOOKUP_NEW);
+  assign lookup_prio   = (phase_q == PH_LOOKUP_WOKEN) || (phase_q == PH_LOOKUP_REPLAY) ||
+      (reinstall_q == RI_WANT);
+  assign dir_op = (reinstall_q == RI_WANT) ? DIR_OP_REINSTALL : DIR_OP_LOOKUP;
+  assign state = state_q;
   assign lookup_replay = (phase_q == PH_LOOKUP_REPLAY);
 
-  assign opcode        = opcode_q;
-  assign src_id        = src_id_q;
-  assign txn_id        = txn_id_q;
-  assign grant         = flow_q.grant;
-  assign data_err      = prog_q.err;
-  assign buf_held      = prog_q.buf_held;
-  assign buf_line      = prog_q.buf_line;
-  assign operand_line  = prog_q.operand_line;
-  assign amo           = amo_q;
-  assign owner_data    = flow_q.snp_owner_data;
-  assign want_bresp    = (flow_q.first_rsp == RSP1_DBID);
-  assign loc           = loc_q;
+  assign opcode = opcode_q;
+  assign src_id = src_id_q;
+  assign txn_id = txn_id_q;
+  assign grant = flow_q.grant;
+  assign data_err = prog_q.err;
+  assign buf_held = prog_q.buf_held;
+  assign buf_line = prog_q.buf_line;
+  assign operand_line = prog_q.operand_line;
+  assign amo = amo_q;
+  assign owner_data = flow_q.snp_owner_data;
+  assign want_bresp = (flow_q.first_rsp == RSP1_DBID);
+  assign loc = loc_q;
 
 endmodule

@@ -24,7 +24,16 @@ module mhn_trk_lookup
     input  req_op_e                entry_opcode         [NUM_TRK],
     input  node_id_t               entry_src_id         [NUM_TRK],
     input  line_t                  haz_trk_line         [NUM_TRK],
+    input  dir_op_e                entry_dir_op         [NUM_TRK],
+    input  state_t                 entry_state          [NUM_TRK],
     output logic     [NUM_TRK-1:0] entry_lookup_accepted,
+
+    // Re-install of a CompAck entry
+    input  logic     ack_reinstall_valid,
+    input  ack_idx_t ack_reinstall_entry,
+    input  line_t    ack_reinstall_line,
+    input  state_t   ack_reinstall_state,
+    output logic     ack_reinstall_ready,
 
     // Clear operation of a finished back-invalidation
     input  logic         clear_valid,
@@ -71,16 +80,22 @@ module mhn_trk_lookup
   // Lookups are counted from acceptance to response, not by stage, because a
   // corrected row spends one more cycle in D3. A binv job is made in the D3
   // of a lookup that parks, so it takes over the place of that lookup.
-  assign budget_used    = lookups_out_q + CountWidth'(jobs_held) + CountWidth'(binv_jobs_held);
-  assign budget_ok      = budget_used < CountWidth'(snp_trk_free_jobs);
+  assign budget_used = lookups_out_q + CountWidth'(jobs_held) + CountWidth'(binv_jobs_held);
+  assign budget_ok   = budget_used < CountWidth'(snp_trk_free_jobs);
 
   // ==========================================================================
   // Arbitration
   // ==========================================================================
 
-  // Clears go first, then replays and woken successors, then new lookups
+  // Clears go first, then re-installs of CompAck entries, then replays,
+  // re-installs of trackers and woken successors, then new lookups
+  logic ack_first;
+  logic queued_pending;
+
   assign queued_request = (|entry_lookup_prio) ? entry_lookup_prio : entry_lookup_new;
-  assign queued_any     = |queued_request;
+  assign ack_first      = ack_reinstall_valid;
+  assign queued_pending = |queued_request;
+  assign queued_any     = queued_pending && !ack_first;
 
   mhn_rr_arb #(
       .N(NUM_TRK)
@@ -95,15 +110,16 @@ module mhn_trk_lookup
   );
 
   // The new request takes the port only when no tracker is waiting for it
-  assign fast_valid = alloc_valid && !queued_any;
+  assign fast_valid = alloc_valid && !queued_pending && !ack_first;
 
   // A clear makes no snoop job, so the budget does not hold it
-  assign lookup_valid = budget_ok && (queued_valid || fast_valid);
+  assign lookup_valid = budget_ok && (ack_first || queued_valid || fast_valid);
   assign trk_dir_req_valid = clear_valid || lookup_valid;
   assign accept = trk_dir_req_valid && dir_trk_req_ready;
   assign clear_ready = clear_valid && dir_trk_req_ready;
   assign lookup_accept = accept && !clear_valid;
-  assign fast_accept = lookup_accept && !queued_any;
+  assign fast_accept = lookup_accept && !queued_pending && !ack_first;
+  assign ack_reinstall_ready = lookup_accept && ack_first;
 
   assign alloc_lookup_accepted = fast_accept;
   assign entry_lookup_accepted = (lookup_accept && queued_any) ? queued_grant : '0;
@@ -113,12 +129,20 @@ module mhn_trk_lookup
     trk_dir_req.op = DIR_OP_LOOKUP;
     if (clear_valid) begin
       trk_dir_req = clear_req;
+    end else if (ack_first) begin
+      trk_dir_req.op         = DIR_OP_REINSTALL;
+      trk_dir_req.trk        = trk_idx_t'(ack_reinstall_entry);
+      trk_dir_req.line       = ack_reinstall_line;
+      trk_dir_req.state      = ack_reinstall_state;
+      trk_dir_req.client_ack = 1'b1;
     end else if (queued_any) begin
+      trk_dir_req.op     = entry_dir_op[queued_index];
       trk_dir_req.trk    = queued_index;
       trk_dir_req.opcode = entry_opcode[queued_index];
       trk_dir_req.src_id = entry_src_id[queued_index];
       trk_dir_req.line   = haz_trk_line[queued_index];
       trk_dir_req.replay = entry_lookup_replay[queued_index];
+      trk_dir_req.state  = entry_state[queued_index];
     end else begin
       trk_dir_req.trk    = alloc_trk;
       trk_dir_req.opcode = alloc_opcode;

@@ -23,6 +23,16 @@ package mhn_trk_pkg;
     PH_WAIT_SLOT     = 4'h9
   } trk_phase_e;
 
+  // Re-install of a lost entry, beside the flow
+  typedef enum logic [2:0] {
+    RI_IDLE  = 3'h0,
+    RI_WANT  = 3'h1,
+    RI_DIR   = 3'h2,
+    RI_OWNER = 3'h3,
+    RI_RETRY = 3'h4,
+    RI_SLOT  = 3'h5
+  } trk_reinstall_e;
+
   // ==========================================================================
   // Flow fields kept per tracker
   // ==========================================================================

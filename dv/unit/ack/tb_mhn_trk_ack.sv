@@ -106,6 +106,7 @@ module tb_mhn_trk_ack;
       .ack_dir_reinstall_state     (reinstall_state),
       .dir_ack_reinstall_ready     (reinstall_ready),
       .dir_ack_reinstall_done      (reinstall_done),
+      .dir_ack_reinstall_retry     (1'b0),
       .dir_ack_reinstall_done_entry(reinstall_done_entry),
       .dir_ack_reinstall_done_loc  (reinstall_done_loc),
       .ack_csr_unexp_valid         (unexp_valid),

@@ -75,6 +75,8 @@ module tb_mhn_trk;
   agent_t                         trk_dat_alloc_agent;
   // The atomic flow is not modelled here, so no atomic is issued and these
   // outputs must stay low, which the monitor checks
+  logic                           lost_valid;
+  dir_ecc_log_t                   lost;
   logic                           trk_dat_alloc_operand;
   logic                           trk_dat_amo_valid;
   trk_dat_amo_t                   trk_dat_amo;
@@ -123,6 +125,8 @@ module tb_mhn_trk;
       .dir_trk_rsp_valid     (dir_trk_rsp_valid),
       .dir_trk_rsp           (dir_trk_rsp),
       .trk_dir_lock          (trk_dir_lock),
+      .dir_trk_lost_valid    (lost_valid),
+      .dir_trk_lost          (lost),
       .dir_binv_start_valid  (dir_binv_start_valid),
       .dir_binv_start        (dir_binv_start),
       .binv_dir_busy         (binv_dir_busy),
@@ -2104,6 +2108,9 @@ module tb_mhn_trk;
   // ==========================================================================
 
   task automatic quiet_inputs();
+    // No entry is lost here; re-install is not modelled by this testbench
+    lost_valid          <= 1'b0;
+    lost                <= '0;
     req_trk_alloc       <= '0;
     req_trk_rsp_valid   <= 1'b0;
     req_trk_rsp         <= '0;
