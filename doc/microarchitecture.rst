@@ -219,6 +219,33 @@ allocates would be placed (free way, demotion, victim entry or back-invalidation
 DONE, PARK and CLEARED apply as for a lookup. A DONE response moves the client's lock to the new
 location.
 
+A tracker keeps the state that its lookup wrote (``flow.next`` of its DONE response) for as long as
+it holds a lock. Its re-install runs beside its flow, through the states in the table below, and
+the tracker does not complete or hand over to the CompAck table until it is back in idle. A
+tracker's re-install goes to the port with the replays and woken successors, and a CompAck entry's
+re-install ahead of them, behind clears. Both are held by the lookup budget of section 4, because
+a re-install can start a back-invalidation.
+
+========= ===================================================================================
+State     Leaves when
+========= ===================================================================================
+idle      ``dir_trk_lost`` names the tracker's locked way (to want)
+want      The re-install is accepted at the port (to dir)
+dir       DONE (to idle, lock moved), PARK with ``binv_owner`` (to owner), PARK (to retry, or
+          to want after a recent wake event), WAIT (to slot, or to want after a recent CLEARED
+          of that slot)
+owner     The CLEARED response that names the tracker (to want, holding its location)
+retry     A wake event (to want)
+slot      The CLEARED response of the slot (to want)
+========= ===================================================================================
+
+A CompAck entry sends its re-install again at once after PARK without ``binv_owner`` or WAIT, and
+after the CLEARED response that names it as owner (``dir_ack_reinstall_retry``). It does not wait
+for a wake event, so a re-install that finds no room keeps the port busy until a lock drops.
+
+The lost-entry pulse is held low in ``mhn_top`` until the directory reports lost entries, so no
+re-install is made in the current build.
+
 Purge operations come from ``mhn_csr`` on a port of their own (``csr_dir_purge*``), and the retire
 table is read and freed by ``mhn_csr`` (``dir_csr_retire*``, ``csr_dir_retire_free*``), as section 7
 gives.
@@ -260,6 +287,8 @@ Net                                  Direction Meaning
                                                entry ``entry``, which held ``loc``.
 ``dir_ack_reinstall_done*``          dir > ack Pulse: the re-install of ``entry`` is written, and the
                                                line now lives at ``loc``.
+``dir_ack_reinstall_retry``          dir > ack Pulse with ``dir_ack_reinstall_done_entry``: the
+                                               re-install of that entry must be sent again.
 ``ack_csr_unexp*``                   ack > csr Pulse: a CompAck in the range of the table was dropped.
 ``ack_csr_active``                   ack > csr Registered number of entries that are not free.
 ==================================== ========= ========================================================
@@ -277,10 +306,7 @@ unlocked in between. An arrival that matches the tracker's tail in the hand-over
 to the entry instead. If no entry is offered, the response carries the tracker index and the
 tracker waits for the CompAck itself.
 
-Trackers do not keep the state that their lookup wrote, so the hand-over gives EX of the requester
-for a UC grant, which is exact, and every coarse group for an SC grant, which is a superset of the
-state written. A re-install from an entry would therefore track more cores than needed after an
-SC grant, which costs snoops but never misses a copy.
+The hand-over gives the entry the state that the tracker's lookup wrote (section 3.2).
 
 A CompAck is registered on arrival and matched in the next cycle. It is accepted only by an entry
 that holds its line and has not been acknowledged, and only from the core recorded at the
@@ -291,13 +317,11 @@ in that cycle, and the lock is invalid from the next.
 
 When ``dir_ack_uncorr`` names the way locked by an entry, or the way handed over in that cycle, the
 entry owes a re-install and keeps its line, lock and chain until the re-install is done, even if
-its CompAck has come. A re-install that is answered with an invalid location drops the lock. These
-nets are meant to carry the lost-entry pulse and the re-install operation of section 3.2 (the
-request as DIR_OP_REINSTALL with ``client_ack`` high and the entry in ``trk``, the answer as its DONE
-response). They are not connected yet: inside ``mhn_trk`` the table's lost-entry input is tied low
-and its re-install request is left unanswered, and the table takes no PARK or CLEARED answer to a
-re-install. Note also that an entry that leaves between the row read of the operation that finds
-the error and its D3 report is not matched.
+its CompAck has come. A re-install that is answered with an invalid location drops the lock.
+``dir_ack_uncorr`` is the lost-entry pulse of section 3.2, and the re-install goes to the directory
+port as DIR_OP_REINSTALL with ``client_ack`` high and the entry in ``trk``. Note that an entry that
+leaves between the row read of the operation that finds the error and its D3 report is not
+matched.
 
 Reset empties the table.
 
@@ -402,6 +426,19 @@ The tracker must hold both lines, with both messages in them and no send or memo
 pending, when it starts a run, and it may send, write or free the lines from the cycle of
 ``dat_trk_amo_done_valid``. To avoid a deadlock of atomics that each hold one line, the trackers let
 at most one atomic hold one of its two lines at a time.
+
+An atomic tracker takes its steps in the order below. Its flow comes from its lookup like any other
+(``flow_decode``), and the operand size, operation and PA[5:0] are kept from allocation.
+
+1. The old line is reserved, before the snoop job is sent when the owner may return data, and then
+   the operand line. DBIDResp is sent once both are held.
+2. When the owner returns no data, or there is nothing to snoop, memory is read into the old line
+   after the last snoop response.
+3. Once every snoop response is in and both messages are in their lines, the run is started.
+4. After the run the old line is written to memory with ``want_bresp`` set and then given up. A
+   failed memory read skips the write and counts as its BRESP.
+5. After the BRESP, AtomicStore sends Comp and gives the operand line up, and the other atomics send
+   the operand line as CompData. Both carry the read or write error. The tracker then completes.
 
 6 Trackers to memory master
 ===========================
