@@ -63,7 +63,8 @@ module mhn_trk_chk
     input trk_dat_amo_t                    trk_dat_amo,
     input logic                            dat_trk_amo_done_valid,
     input trk_idx_t                        dat_trk_amo_done_trk,
-    input req_op_e                         entry_opcode          [ NUM_TRK]
+    input req_op_e                         entry_opcode          [ NUM_TRK],
+    input trk_reinstall_e                  entry_reinstall       [ NUM_TRK]
 );
 
   localparam int WaitLimit = 20000;
@@ -121,12 +122,27 @@ module mhn_trk_chk
       req_trk_alloc.valid |-> trk_req_free[req_trk_alloc.trk]);
   a_dir_rsp_in_dir :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      dir_trk_rsp_valid && (dir_trk_rsp.result != DIR_RES_CLEARED) |->
-      entry_phase[dir_trk_rsp.trk] == PH_DIR);
+      dir_trk_rsp_valid && !dir_trk_rsp.client_ack && (dir_trk_rsp.result != DIR_RES_CLEARED) |->
+      (entry_phase[dir_trk_rsp.trk] == PH_DIR) || (entry_reinstall[dir_trk_rsp.trk] == RI_DIR));
   a_cleared_to_owner :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED) && dir_trk_rsp.owner_valid |->
-      entry_phase[dir_trk_rsp.trk] == PH_PARK_OWNER);
+      dir_trk_rsp_valid && !dir_trk_rsp.client_ack && (dir_trk_rsp.result == DIR_RES_CLEARED) &&
+      dir_trk_rsp.owner_valid |->
+      (entry_phase[dir_trk_rsp.trk] == PH_PARK_OWNER) ||
+      (entry_reinstall[dir_trk_rsp.trk] == RI_OWNER));
+
+  // A tracker re-installs only the entry it holds, during its flow, and the
+  // directory answers a re-install with no snoop or memory read
+  a_reinstall_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dir_req_valid && (trk_dir_req.op == DIR_OP_REINSTALL) && !trk_dir_req.client_ack |->
+      in_flow[trk_dir_req.trk] && locked[trk_dir_req.trk] &&
+      (entry_reinstall[trk_dir_req.trk] == RI_WANT));
+  a_reinstall_done_quiet :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE) &&
+      (dir_trk_rsp.client_ack || (entry_reinstall[dir_trk_rsp.trk] == RI_DIR)) |->
+      (dir_trk_rsp.flow.snp_tgt == TGT_NONE) && (dir_trk_rsp.flow.mem_read == MRD_NONE));
   a_snp_done_in_flow :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) snp_trk_done_valid && !agent_is_binv(
       snp_trk_done.agent

@@ -108,115 +108,119 @@ module mhn_trk
   // ==========================================================================
 
   // Events decoded to trackers
-  logic       [ NUM_TRK-1:0] alloc_here;
-  logic       [ NUM_TRK-1:0] dir_rsp_here;
-  logic       [ NUM_TRK-1:0] snp_done_here;
-  logic       [ NUM_TRK-1:0] dat_evt_here;
-  logic       [ NUM_TRK-1:0] bresp_here;
-  logic       [ NUM_TRK-1:0] comp_ack_here;
-  logic       [ NUM_TRK-1:0] job_head_here;
-  logic       [ NUM_TRK-1:0] job_sent_here;
-  logic       [ NUM_TRK-1:0] lookup_accepted;
-  logic       [ NUM_TRK-1:0] buf_granted;
-  logic       [ NUM_TRK-1:0] ar_accepted;
-  logic       [ NUM_TRK-1:0] aw_accepted;
-  logic       [ NUM_TRK-1:0] send_accepted;
-  logic       [ NUM_TRK-1:0] free_sent;
-  logic       [ NUM_TRK-1:0] rsp_sent;
-  logic       [ NUM_TRK-1:0] amo_accepted;
-  logic       [ NUM_TRK-1:0] amo_done_here;
+  logic           [ NUM_TRK-1:0] alloc_here;
+  logic           [ NUM_TRK-1:0] dir_rsp_here;
+  logic           [ NUM_TRK-1:0] snp_done_here;
+  logic           [ NUM_TRK-1:0] dat_evt_here;
+  logic           [ NUM_TRK-1:0] bresp_here;
+  logic           [ NUM_TRK-1:0] comp_ack_here;
+  logic           [ NUM_TRK-1:0] job_head_here;
+  logic           [ NUM_TRK-1:0] job_sent_here;
+  logic           [ NUM_TRK-1:0] lookup_accepted;
+  logic           [ NUM_TRK-1:0] buf_granted;
+  logic           [ NUM_TRK-1:0] ar_accepted;
+  logic           [ NUM_TRK-1:0] aw_accepted;
+  logic           [ NUM_TRK-1:0] send_accepted;
+  logic           [ NUM_TRK-1:0] free_sent;
+  logic           [ NUM_TRK-1:0] rsp_sent;
+  logic           [ NUM_TRK-1:0] amo_accepted;
+  logic           [ NUM_TRK-1:0] amo_done_here;
 
   // Tracker state and requests
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker
-  trk_phase_e                entry_phase           [ NUM_TRK];
+  trk_phase_e                    entry_phase           [ NUM_TRK];
   // verilator lint_on UNUSEDSIGNAL
-  logic       [ NUM_TRK-1:0] entry_idle;
-  logic       [ NUM_TRK-1:0] entry_release;
-  logic       [ NUM_TRK-1:0] entry_lookup_new;
-  logic       [ NUM_TRK-1:0] entry_lookup_prio;
-  logic       [ NUM_TRK-1:0] entry_lookup_replay;
-  logic       [ NUM_TRK-1:0] entry_expects_ack;
-  logic       [ NUM_TRK-1:0] entry_lock_dropped;
-  logic       [ NUM_TRK-1:0] entry_buf_want;
-  logic       [ NUM_TRK-1:0] entry_ar_want;
-  logic       [ NUM_TRK-1:0] entry_aw_want;
-  logic       [ NUM_TRK-1:0] entry_send_want;
-  logic       [ NUM_TRK-1:0] entry_free_want;
-  logic       [ NUM_TRK-1:0] entry_buf_operand;
-  logic       [ NUM_TRK-1:0] entry_amo_want;
-  logic       [ NUM_TRK-1:0] entry_amo_partial;
-  logic       [ NUM_TRK-1:0] entry_rsp_want;
-  rsp_op_e                   entry_rsp_opcode      [ NUM_TRK];
-  resp_err_e                 entry_rsp_err         [ NUM_TRK];
-  rsp_flit_t                 entry_rsp_flit        [ NUM_TRK];
+  logic           [ NUM_TRK-1:0] entry_idle;
+  logic           [ NUM_TRK-1:0] entry_release;
+  logic           [ NUM_TRK-1:0] entry_lookup_new;
+  logic           [ NUM_TRK-1:0] entry_lookup_prio;
+  logic           [ NUM_TRK-1:0] entry_lookup_replay;
+  logic           [ NUM_TRK-1:0] entry_expects_ack;
+  logic           [ NUM_TRK-1:0] entry_lock_dropped;
+  logic           [ NUM_TRK-1:0] entry_buf_want;
+  logic           [ NUM_TRK-1:0] entry_ar_want;
+  logic           [ NUM_TRK-1:0] entry_aw_want;
+  logic           [ NUM_TRK-1:0] entry_send_want;
+  logic           [ NUM_TRK-1:0] entry_free_want;
+  logic           [ NUM_TRK-1:0] entry_buf_operand;
+  logic           [ NUM_TRK-1:0] entry_amo_want;
+  logic           [ NUM_TRK-1:0] entry_amo_partial;
+  logic           [ NUM_TRK-1:0] entry_rsp_want;
+  rsp_op_e                       entry_rsp_opcode      [ NUM_TRK];
+  resp_err_e                     entry_rsp_err         [ NUM_TRK];
+  rsp_flit_t                     entry_rsp_flit        [ NUM_TRK];
 
   // Tracker fields
-  req_op_e                   entry_opcode          [ NUM_TRK];
-  node_id_t                  entry_src_id          [ NUM_TRK];
-  txn_id_t                   entry_txn_id          [ NUM_TRK];
-  cstate_e                   entry_grant           [ NUM_TRK];
-  resp_err_e                 entry_data_err        [ NUM_TRK];
-  logic       [ NUM_TRK-1:0] entry_buf_held;
-  logic       [DATBUF_W-1:0] entry_buf_line        [ NUM_TRK];
-  logic       [DATBUF_W-1:0] entry_operand_line    [ NUM_TRK];
-  logic       [DATBUF_W-1:0] entry_send_line       [ NUM_TRK];
-  logic       [DATBUF_W-1:0] entry_free_line       [ NUM_TRK];
-  trk_amo_t                  entry_amo             [ NUM_TRK];
-  logic       [ NUM_TRK-1:0] entry_owner_data;
-  logic       [ NUM_TRK-1:0] entry_to_buffer;
-  logic       [ NUM_TRK-1:0] entry_want_bresp;
-  loc_t                      entry_loc             [ NUM_TRK];
-  dir_op_e                   entry_dir_op          [ NUM_TRK];
-  state_t                    entry_state           [ NUM_TRK];
+  req_op_e                       entry_opcode          [ NUM_TRK];
+  node_id_t                      entry_src_id          [ NUM_TRK];
+  txn_id_t                       entry_txn_id          [ NUM_TRK];
+  cstate_e                       entry_grant           [ NUM_TRK];
+  resp_err_e                     entry_data_err        [ NUM_TRK];
+  logic           [ NUM_TRK-1:0] entry_buf_held;
+  logic           [DATBUF_W-1:0] entry_buf_line        [ NUM_TRK];
+  logic           [DATBUF_W-1:0] entry_operand_line    [ NUM_TRK];
+  logic           [DATBUF_W-1:0] entry_send_line       [ NUM_TRK];
+  logic           [DATBUF_W-1:0] entry_free_line       [ NUM_TRK];
+  trk_amo_t                      entry_amo             [ NUM_TRK];
+  logic           [ NUM_TRK-1:0] entry_owner_data;
+  logic           [ NUM_TRK-1:0] entry_to_buffer;
+  logic           [ NUM_TRK-1:0] entry_want_bresp;
+  loc_t                          entry_loc             [ NUM_TRK];
+  dir_op_e                       entry_dir_op          [ NUM_TRK];
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker
+  trk_reinstall_e                entry_reinstall       [ NUM_TRK];
+  // verilator lint_on UNUSEDSIGNAL
+  state_t                        entry_state           [ NUM_TRK];
 
   // Hazard chains
-  logic                      haz_trk_chained;
-  logic       [ NUM_TRK-1:0] haz_trk_woken;
-  line_t                     haz_trk_line          [ NUM_TRK];
-  line_t                     haz_binv_line         [NUM_BINV];
-  logic       [ NUM_TRK-1:0] haz_trk_tail;
-  trk_idx_t                  haz_trk_next          [ NUM_TRK];
+  logic                          haz_trk_chained;
+  logic           [ NUM_TRK-1:0] haz_trk_woken;
+  line_t                         haz_trk_line          [ NUM_TRK];
+  line_t                         haz_binv_line         [NUM_BINV];
+  logic           [ NUM_TRK-1:0] haz_trk_tail;
+  trk_idx_t                      haz_trk_next          [ NUM_TRK];
 
   // CompAck table
-  logic                      reinstall_valid;
-  ack_idx_t                  reinstall_entry;
-  line_t                     reinstall_line;
+  logic                          reinstall_valid;
+  ack_idx_t                      reinstall_entry;
+  line_t                         reinstall_line;
   // verilator lint_off UNUSEDSIGNAL
   // The directory finds the lost location from the line
-  loc_t                      reinstall_loc;
+  loc_t                          reinstall_loc;
   // verilator lint_on UNUSEDSIGNAL
-  state_t                    reinstall_state;
-  logic                      reinstall_ready;
-  logic                      ack_offer_valid;
-  ack_idx_t                  ack_offer_entry;
-  logic                      ack_stream_hit;
-  ack_idx_t                  ack_stream_entry;
-  line_t                     ack_haz_line          [ NUM_ACK];
-  logic       [ NUM_ACK-1:0] ack_haz_tail;
-  logic       [ NUM_TRK-1:0] ack_haz_woken;
-  logic                      haz_ack_append_valid;
-  ack_idx_t                  haz_ack_append_entry;
-  trk_idx_t                  haz_ack_append_trk;
-  logic       [ NUM_TRK-1:0] entry_handover_ready;
-  logic       [ NUM_TRK-1:0] entry_stream_ready;
-  logic       [ NUM_TRK-1:0] handover_here;
-  ack_idx_t                  handover_entry;
+  state_t                        reinstall_state;
+  logic                          reinstall_ready;
+  logic                          ack_offer_valid;
+  ack_idx_t                      ack_offer_entry;
+  logic                          ack_stream_hit;
+  ack_idx_t                      ack_stream_entry;
+  line_t                         ack_haz_line          [ NUM_ACK];
+  logic           [ NUM_ACK-1:0] ack_haz_tail;
+  logic           [ NUM_TRK-1:0] ack_haz_woken;
+  logic                          haz_ack_append_valid;
+  ack_idx_t                      haz_ack_append_entry;
+  trk_idx_t                      haz_ack_append_trk;
+  logic           [ NUM_TRK-1:0] entry_handover_ready;
+  logic           [ NUM_TRK-1:0] entry_stream_ready;
+  logic           [ NUM_TRK-1:0] handover_here;
+  ack_idx_t                      handover_entry;
 
   // Shared events
-  logic                      alloc_lookup_accepted;
-  logic                      dir_cleared;
-  logic                      ack_lock_dropped;
-  logic                      wake_now;
-  logic                      wake_q;
-  logic                      wake_recent;
-  logic       [NUM_BINV-1:0] cleared_now;
-  logic       [NUM_BINV-1:0] cleared_q;
-  logic       [NUM_BINV-1:0] cleared_recent;
-  trk_flow_t                 dir_flow;
-  logic                      dir_done;
-  logic                      dir_has_snoop;
-  logic                      fast_ar_accepted;
+  logic                          alloc_lookup_accepted;
+  logic                          dir_cleared;
+  logic                          ack_lock_dropped;
+  logic                          wake_now;
+  logic                          wake_q;
+  logic                          wake_recent;
+  logic           [NUM_BINV-1:0] cleared_now;
+  logic           [NUM_BINV-1:0] cleared_q;
+  logic           [NUM_BINV-1:0] cleared_recent;
+  trk_flow_t                     dir_flow;
+  logic                          dir_done;
+  logic                          dir_has_snoop;
+  logic                          fast_ar_accepted;
 
   // ==========================================================================
   // Hazard chains
@@ -585,6 +589,7 @@ module mhn_trk
         .lookup_prio          (entry_lookup_prio[index]),
         .lookup_replay        (entry_lookup_replay[index]),
         .dir_op               (entry_dir_op[index]),
+        .reinstall            (entry_reinstall[index]),
         .state                (entry_state[index]),
         .expects_ack          (entry_expects_ack[index]),
         .lock_dropped         (entry_lock_dropped[index]),

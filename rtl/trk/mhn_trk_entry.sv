@@ -75,18 +75,19 @@ module mhn_trk_entry
     input logic handed_over,
 
     // State
-    output trk_phase_e phase,
-    output logic       idle,
-    output logic       release_now,
-    output logic       lookup_new,
-    output logic       lookup_prio,
-    output logic       lookup_replay,
-    output dir_op_e    dir_op,
-    output state_t     state,
-    output logic       expects_ack,
-    output logic       lock_dropped,
-    output logic       handover_ready,
-    output logic       stream_ready,
+    output trk_phase_e     phase,
+    output logic           idle,
+    output logic           release_now,
+    output logic           lookup_new,
+    output logic           lookup_prio,
+    output logic           lookup_replay,
+    output dir_op_e        dir_op,
+    output trk_reinstall_e reinstall,
+    output state_t         state,
+    output logic           expects_ack,
+    output logic           lock_dropped,
+    output logic           handover_ready,
+    output logic           stream_ready,
 
     // Requests
     output logic      buf_want,
@@ -620,6 +621,7 @@ module mhn_trk_entry
   assign lookup_prio   = (phase_q == PH_LOOKUP_WOKEN) || (phase_q == PH_LOOKUP_REPLAY) ||
       (reinstall_q == RI_WANT);
   assign dir_op = (reinstall_q == RI_WANT) ? DIR_OP_REINSTALL : DIR_OP_LOOKUP;
+  assign reinstall = reinstall_q;
   assign state = state_q;
   assign lookup_replay = (phase_q == PH_LOOKUP_REPLAY);
 
