@@ -521,10 +521,13 @@ module mhn_trk_entry
           default: ;
         endcase
       end
+      // The CompData of an atomic and the free of its old line can be
+      // accepted in the same cycle, so both are taken
       if (atomic_q && send_accepted) begin
         prog_next.operand_held = 1'b0;
         prog_next.comp2_done   = 1'b1;
-      end else if (send_accepted || (free_sent && old_free_want)) begin
+      end
+      if ((send_accepted && !atomic_q) || (free_sent && old_free_want)) begin
         prog_next.buf_held = 1'b0;
       end else if (free_sent) begin
         prog_next.operand_held = 1'b0;
