@@ -136,7 +136,6 @@ module mhn_trk_entry
   req_op_e        opcode_q;
   node_id_t       src_id_q;
   txn_id_t        txn_id_q;
-  trk_amo_t       amo_q;
   state_t         state_q;
   trk_reinstall_e reinstall_q;
   trk_reinstall_e reinstall_next;
@@ -592,7 +591,12 @@ module mhn_trk_entry
     end else begin
       phase_q     <= phase_next;
       reinstall_q <= reinstall_next;
-      if (lookup_done) begin
+      // An atomic writes INV and holds no lock, so it can never re-install,
+      // and the register that keeps the state written carries its operand
+      // fields from allocation instead. This saves a register per tracker.
+      if (alloc_valid) begin
+        state_q <= state_t'(alloc_amo);
+      end else if (lookup_done && !atomic_q) begin
         state_q <= dir_next;
       end
       flow_q <= flow_next;
@@ -607,7 +611,6 @@ module mhn_trk_entry
       opcode_q <= alloc_opcode;
       src_id_q <= alloc_src_id;
       txn_id_q <= alloc_txn_id;
-      amo_q    <= alloc_amo;
     end
     if (dir_wait) begin
       wait_slot_q <= dir_slot;
@@ -636,7 +639,7 @@ module mhn_trk_entry
   assign buf_held = prog_q.buf_held;
   assign buf_line = prog_q.buf_line;
   assign operand_line = prog_q.operand_line;
-  assign amo = amo_q;
+  assign amo = trk_amo_t'(state_q[$bits(trk_amo_t)-1:0]);
   assign owner_data = flow_q.snp_owner_data;
   assign want_bresp = (flow_q.first_rsp == RSP1_DBID);
   assign loc = loc_q;
