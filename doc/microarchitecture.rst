@@ -428,7 +428,9 @@ pending, when it starts a run, and it may send, write or free the lines from the
 at most one atomic hold one of its two lines at a time.
 
 An atomic tracker takes its steps in the order below. Its flow comes from its lookup like any other
-(``flow_decode``), and the operand size, operation and PA[5:0] are kept from allocation.
+(``flow_decode``). The operand size, operation and PA[5:0] are kept from allocation in the register
+that holds the state written for other requests (section 3.2), because an atomic writes INV, holds
+no lock and never re-installs.
 
 1. The old line is reserved, before the snoop job is sent when the owner may return data, and then
    the operand line. DBIDResp is sent once both are held.
@@ -555,6 +557,5 @@ addressed bytes, ``out_old_data`` is the old window under ``out_old_be`` and zer
 ``out_new_data`` equals ``in_old_data`` outside ``out_old_be``, ``out_match`` is high only for
 AtomicCompare, and a compare that fails leaves the window unchanged.
 
-The unit holds 618 flip-flops (Yosys count of ``syn/flop_stat.tcl`` with ``mhn_amo`` as top, the
-same script that ``make synth`` runs), above its budget of 400 in the slice architecture. Most of
-them are the merged window of the first stage and the new and old windows of the second.
+The unit holds more flip-flops than its budget of 400 in the slice architecture. Most of them are
+the merged window of the first stage and the new and old windows of the second.
