@@ -767,9 +767,6 @@ merged line or the new bytes alone, and the memory content is the same.
 6.7 Atomics
 -----------
 
-Atomics are not built in this release, and every atomic is refused with Comp NDERR (section 9.1).
-The flow below is the specified behaviour.
-
 An atomic executes at home after every copy of the line, the requester's included, has been
 removed. The table below gives the snoops and the source of the old line. In every case the
 requester receives DBIDResp, sends the operand as NonCopyBackWrData, and then receives the final
@@ -1014,7 +1011,7 @@ credit.
 An atomic is served in its line's order like any other request. It sees the result of every
 earlier write to the line, including dirty data held by a core, and every later request sees its
 result. Atomics to one line from any requesters take effect one after another, and atomics to
-different lines are not ordered. Atomics are refused in this release (section 6.7).
+different lines are not ordered.
 
 8.7 Back-invalidation against a new request
 -------------------------------------------
@@ -1086,10 +1083,6 @@ tracker, causes no snoop or memory access, exchanges no data and is not counted 
 REQERR_SEEN bit of the kind is set, the first failure since REQERR_SEEN was all clear is logged in
 REQERR_INFO and REQERR_ADDR, and IRQ_STATUS.REQ_ERR is set. A credited request that fails a check
 after using its credit returns its reservation (section 8.5).
-
-Atomics are not built in this release. An atomic that passes every check in the table is refused in
-the same way and reported with the kind opcode (code 0), which sets REQERR_SEEN bit 0. An atomic
-that fails a check is reported with the kind of that check.
 
 9.2 Memory read errors
 ----------------------
@@ -1587,24 +1580,3 @@ The overflow test runs under the conditions below:
 * The same streams run once with VIC_EN 1 and once, after a reset, with VIC_EN 0.
 * The counts of the ratio are taken over the churn, and the test also reports the counts of the
   fill, the highest number of busy back-invalidation slots and the occupancy at the end.
-
-=====================================================================================================
-14 Features not yet built
-=====================================================================================================
-
-The features below are specified in this document but are not built in the current RTL. The model
-and tests for them can be written from this document, and they are listed as known issues until
-they are built.
-
-============================================ ===================================================
-Feature                                      Sections
-============================================ ===================================================
-Re-install of an entry lost to an            9.5
-uncorrectable error while a tracker or a
-CompAck entry holds it (the directory accepts
-the re-install, the trackers do not make it
-yet)
-Atomics (refused with Comp NDERR)            6.7, 8.6, 9.1, 9.2, 9.3
-============================================ ===================================================
-
-The registers that only these features drive read 0 (section 11).

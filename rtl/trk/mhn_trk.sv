@@ -11,10 +11,7 @@ module mhn_trk
     input node_id_t strap_node_id,
 
     // Intake
-    // verilator lint_off UNUSEDSIGNAL
-    // Offset, size and atomic operation serve only atomics, which are refused here
     input  req_trk_alloc_t               req_trk_alloc,
-    // verilator lint_on UNUSEDSIGNAL
     output logic           [NUM_TRK-1:0] trk_req_free,
     input  logic                         req_trk_rsp_valid,
     input  req_rsp_t                     req_trk_rsp,
@@ -43,7 +40,9 @@ module mhn_trk
     // Hit or miss matters only to the directory
     input  dir_trk_rsp_t dir_trk_rsp,
     // verilator lint_on UNUSEDSIGNAL
-    output trk_lock_t    trk_dir_lock     [NUM_LOCK],
+    output trk_lock_t    trk_dir_lock      [NUM_LOCK],
+    input  logic         dir_trk_lost_valid,
+    input  dir_ecc_log_t dir_trk_lost,
 
     // Back-invalidation
     input  logic                           dir_binv_start_valid,
@@ -65,6 +64,7 @@ module mhn_trk
     // Data buffer
     output logic                         trk_dat_alloc_valid,
     output agent_t                       trk_dat_alloc_agent,
+    output logic                         trk_dat_alloc_operand,
     input  logic                         dat_trk_alloc_ready,
     input  logic          [DATBUF_W-1:0] dat_trk_alloc_line,
     output logic                         trk_dat_send_valid,
@@ -82,6 +82,10 @@ module mhn_trk
     output trk_dat_rhdr_t                trk_dat_rhdr,
     output dbid_t                        trk_dat_rdbid,
     input  logic                         dat_trk_rbeat_valid,
+    output logic                         trk_dat_amo_valid,
+    output trk_dat_amo_t                 trk_dat_amo,
+    input  logic                         dat_trk_amo_done_valid,
+    input  trk_idx_t                     dat_trk_amo_done_trk,
 
     // Memory master
     output logic        trk_axi_ar_valid,
@@ -104,90 +108,118 @@ module mhn_trk
   // ==========================================================================
 
   // Events decoded to trackers
-  logic       [ NUM_TRK-1:0] alloc_here;
-  logic       [ NUM_TRK-1:0] dir_rsp_here;
-  logic       [ NUM_TRK-1:0] snp_done_here;
-  logic       [ NUM_TRK-1:0] dat_evt_here;
-  logic       [ NUM_TRK-1:0] bresp_here;
-  logic       [ NUM_TRK-1:0] comp_ack_here;
-  logic       [ NUM_TRK-1:0] job_head_here;
-  logic       [ NUM_TRK-1:0] job_sent_here;
-  logic       [ NUM_TRK-1:0] lookup_accepted;
-  logic       [ NUM_TRK-1:0] buf_granted;
-  logic       [ NUM_TRK-1:0] ar_accepted;
-  logic       [ NUM_TRK-1:0] aw_accepted;
-  logic       [ NUM_TRK-1:0] send_accepted;
-  logic       [ NUM_TRK-1:0] free_sent;
-  logic       [ NUM_TRK-1:0] rsp_sent;
+  logic           [ NUM_TRK-1:0] alloc_here;
+  logic           [ NUM_TRK-1:0] dir_rsp_here;
+  logic           [ NUM_TRK-1:0] snp_done_here;
+  logic           [ NUM_TRK-1:0] dat_evt_here;
+  logic           [ NUM_TRK-1:0] bresp_here;
+  logic           [ NUM_TRK-1:0] comp_ack_here;
+  logic           [ NUM_TRK-1:0] job_head_here;
+  logic           [ NUM_TRK-1:0] job_sent_here;
+  logic           [ NUM_TRK-1:0] lookup_accepted;
+  logic           [ NUM_TRK-1:0] buf_granted;
+  logic           [ NUM_TRK-1:0] ar_accepted;
+  logic           [ NUM_TRK-1:0] aw_accepted;
+  logic           [ NUM_TRK-1:0] send_accepted;
+  logic           [ NUM_TRK-1:0] free_sent;
+  logic           [ NUM_TRK-1:0] rsp_sent;
+  logic           [ NUM_TRK-1:0] amo_accepted;
+  logic           [ NUM_TRK-1:0] amo_done_here;
 
   // Tracker state and requests
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker
-  trk_phase_e                entry_phase           [ NUM_TRK];
+  trk_phase_e                    entry_phase           [ NUM_TRK];
   // verilator lint_on UNUSEDSIGNAL
-  logic       [ NUM_TRK-1:0] entry_idle;
-  logic       [ NUM_TRK-1:0] entry_release;
-  logic       [ NUM_TRK-1:0] entry_lookup_new;
-  logic       [ NUM_TRK-1:0] entry_lookup_prio;
-  logic       [ NUM_TRK-1:0] entry_lookup_replay;
-  logic       [ NUM_TRK-1:0] entry_expects_ack;
-  logic       [ NUM_TRK-1:0] entry_lock_dropped;
-  logic       [ NUM_TRK-1:0] entry_buf_want;
-  logic       [ NUM_TRK-1:0] entry_ar_want;
-  logic       [ NUM_TRK-1:0] entry_aw_want;
-  logic       [ NUM_TRK-1:0] entry_send_want;
-  logic       [ NUM_TRK-1:0] entry_free_want;
-  logic       [ NUM_TRK-1:0] entry_rsp_want;
-  rsp_op_e                   entry_rsp_opcode      [ NUM_TRK];
-  resp_err_e                 entry_rsp_err         [ NUM_TRK];
-  rsp_flit_t                 entry_rsp_flit        [ NUM_TRK];
+  logic           [ NUM_TRK-1:0] entry_idle;
+  logic           [ NUM_TRK-1:0] entry_release;
+  logic           [ NUM_TRK-1:0] entry_lookup_new;
+  logic           [ NUM_TRK-1:0] entry_lookup_prio;
+  logic           [ NUM_TRK-1:0] entry_lookup_replay;
+  logic           [ NUM_TRK-1:0] entry_expects_ack;
+  logic           [ NUM_TRK-1:0] entry_lock_dropped;
+  logic           [ NUM_TRK-1:0] entry_buf_want;
+  logic           [ NUM_TRK-1:0] entry_ar_want;
+  logic           [ NUM_TRK-1:0] entry_aw_want;
+  logic           [ NUM_TRK-1:0] entry_send_want;
+  logic           [ NUM_TRK-1:0] entry_free_want;
+  logic           [ NUM_TRK-1:0] entry_buf_operand;
+  logic           [ NUM_TRK-1:0] entry_amo_want;
+  logic           [ NUM_TRK-1:0] entry_amo_partial;
+  logic           [ NUM_TRK-1:0] entry_rsp_want;
+  rsp_op_e                       entry_rsp_opcode      [ NUM_TRK];
+  resp_err_e                     entry_rsp_err         [ NUM_TRK];
+  rsp_flit_t                     entry_rsp_flit        [ NUM_TRK];
 
   // Tracker fields
-  req_op_e                   entry_opcode          [ NUM_TRK];
-  node_id_t                  entry_src_id          [ NUM_TRK];
-  txn_id_t                   entry_txn_id          [ NUM_TRK];
-  cstate_e                   entry_grant           [ NUM_TRK];
-  resp_err_e                 entry_data_err        [ NUM_TRK];
-  logic       [ NUM_TRK-1:0] entry_buf_held;
-  logic       [DATBUF_W-1:0] entry_buf_line        [ NUM_TRK];
-  logic       [ NUM_TRK-1:0] entry_owner_data;
-  logic       [ NUM_TRK-1:0] entry_to_buffer;
-  logic       [ NUM_TRK-1:0] entry_want_bresp;
-  loc_t                      entry_loc             [ NUM_TRK];
+  req_op_e                       entry_opcode          [ NUM_TRK];
+  node_id_t                      entry_src_id          [ NUM_TRK];
+  txn_id_t                       entry_txn_id          [ NUM_TRK];
+  cstate_e                       entry_grant           [ NUM_TRK];
+  resp_err_e                     entry_data_err        [ NUM_TRK];
+  logic           [ NUM_TRK-1:0] entry_buf_held;
+  logic           [DATBUF_W-1:0] entry_buf_line        [ NUM_TRK];
+  logic           [DATBUF_W-1:0] entry_operand_line    [ NUM_TRK];
+  logic           [DATBUF_W-1:0] entry_send_line       [ NUM_TRK];
+  logic           [DATBUF_W-1:0] entry_free_line       [ NUM_TRK];
+  trk_amo_t                      entry_amo             [ NUM_TRK];
+  logic           [ NUM_TRK-1:0] entry_owner_data;
+  logic           [ NUM_TRK-1:0] entry_to_buffer;
+  logic           [ NUM_TRK-1:0] entry_want_bresp;
+  loc_t                          entry_loc             [ NUM_TRK];
+  dir_op_e                       entry_dir_op          [ NUM_TRK];
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker
+  trk_reinstall_e                entry_reinstall       [ NUM_TRK];
+  // verilator lint_on UNUSEDSIGNAL
+  state_t                        entry_state           [ NUM_TRK];
 
   // Hazard chains
-  logic                      haz_trk_chained;
-  logic       [ NUM_TRK-1:0] haz_trk_woken;
-  line_t                     haz_trk_line          [ NUM_TRK];
-  line_t                     haz_binv_line         [NUM_BINV];
-  logic       [ NUM_TRK-1:0] haz_trk_tail;
-  trk_idx_t                  haz_trk_next          [ NUM_TRK];
+  logic                          haz_trk_chained;
+  logic           [ NUM_TRK-1:0] haz_trk_woken;
+  line_t                         haz_trk_line          [ NUM_TRK];
+  line_t                         haz_binv_line         [NUM_BINV];
+  logic           [ NUM_TRK-1:0] haz_trk_tail;
+  trk_idx_t                      haz_trk_next          [ NUM_TRK];
 
   // CompAck table
-  line_t                     ack_haz_line          [ NUM_ACK];
-  logic       [ NUM_ACK-1:0] ack_haz_tail;
-  logic       [ NUM_TRK-1:0] ack_haz_woken;
-  logic                      haz_ack_append_valid;
-  ack_idx_t                  haz_ack_append_entry;
-  trk_idx_t                  haz_ack_append_trk;
-  logic       [ NUM_TRK-1:0] entry_handover_ready;
-  logic       [ NUM_TRK-1:0] entry_stream_ready;
-  logic       [ NUM_TRK-1:0] handover_here;
-  ack_idx_t                  handover_entry;
+  logic                          reinstall_valid;
+  ack_idx_t                      reinstall_entry;
+  line_t                         reinstall_line;
+  // verilator lint_off UNUSEDSIGNAL
+  // The directory finds the lost location from the line
+  loc_t                          reinstall_loc;
+  // verilator lint_on UNUSEDSIGNAL
+  state_t                        reinstall_state;
+  logic                          reinstall_ready;
+  logic                          ack_offer_valid;
+  ack_idx_t                      ack_offer_entry;
+  logic                          ack_stream_hit;
+  ack_idx_t                      ack_stream_entry;
+  line_t                         ack_haz_line          [ NUM_ACK];
+  logic           [ NUM_ACK-1:0] ack_haz_tail;
+  logic           [ NUM_TRK-1:0] ack_haz_woken;
+  logic                          haz_ack_append_valid;
+  ack_idx_t                      haz_ack_append_entry;
+  trk_idx_t                      haz_ack_append_trk;
+  logic           [ NUM_TRK-1:0] entry_handover_ready;
+  logic           [ NUM_TRK-1:0] entry_stream_ready;
+  logic           [ NUM_TRK-1:0] handover_here;
+  ack_idx_t                      handover_entry;
 
   // Shared events
-  logic                      alloc_lookup_accepted;
-  logic                      dir_cleared;
-  logic                      ack_lock_dropped;
-  logic                      wake_now;
-  logic                      wake_q;
-  logic       [NUM_BINV-1:0] cleared_now;
-  logic       [NUM_BINV-1:0] cleared_q;
-  logic       [NUM_BINV-1:0] cleared_recent;
-  trk_flow_t                 dir_flow;
-  logic                      dir_done;
-  logic                      dir_has_snoop;
-  logic                      fast_ar_accepted;
+  logic                          alloc_lookup_accepted;
+  logic                          dir_cleared;
+  logic                          ack_lock_dropped;
+  logic                          wake_now;
+  logic                          wake_q;
+  logic           [NUM_BINV-1:0] cleared_now;
+  logic           [NUM_BINV-1:0] cleared_q;
+  logic           [NUM_BINV-1:0] cleared_recent;
+  trk_flow_t                     dir_flow;
+  logic                          dir_done;
+  logic                          dir_has_snoop;
+  logic                          fast_ar_accepted;
 
   // ==========================================================================
   // Hazard chains
@@ -296,7 +328,14 @@ module mhn_trk
       .entry_opcode         (entry_opcode),
       .entry_src_id         (entry_src_id),
       .haz_trk_line         (haz_trk_line),
+      .entry_dir_op         (entry_dir_op),
+      .entry_state          (entry_state),
       .entry_lookup_accepted(lookup_accepted),
+      .ack_reinstall_valid  (reinstall_valid),
+      .ack_reinstall_entry  (reinstall_entry),
+      .ack_reinstall_line   (reinstall_line),
+      .ack_reinstall_state  (reinstall_state),
+      .ack_reinstall_ready  (reinstall_ready),
       .clear_valid          (binv_clear_valid),
       .clear_req            (binv_clear_req),
       .clear_ready          (binv_clear_ready),
@@ -325,56 +364,132 @@ module mhn_trk
   // CompAck entries
   // ==========================================================================
 
-  logic       ack_in;
-  // verilator lint_off UNUSEDSIGNAL
-  // Read by the bound checker and monitor
-  logic       handover_valid;
-  trk_idx_t   handover_trk;
-  // verilator lint_on UNUSEDSIGNAL
-  trk_lock_t  ack_dir_lock    [NUM_ACK];
-  logic       ack_unexp_valid;
-  unexp_log_t ack_unexp;
-  dbid_t      entry_rsp_dbid  [NUM_TRK];
-  dbid_t      entry_send_dbid [NUM_TRK];
+  logic      ack_in;
+  logic      rsp_claim;
+  logic      send_claim;
+  logic      stream_claim;
+  logic      stream_handover;
+  logic      claim_valid;
+  trk_idx_t  claim_trk;
+  logic      handover_valid;
+  trk_idx_t  handover_trk;
+  trk_idx_t  rsp_sent_trk;
+  trk_idx_t  send_accepted_trk;
+  state_t    handover_state;
+  trk_lock_t ack_dir_lock      [NUM_ACK];
 
-  mhn_trk_handover u_handover (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .rsp_sent            (rsp_sent),
-      .send_accepted       (send_accepted),
-      .entry_handover_ready(entry_handover_ready),
-      .entry_stream_ready  (entry_stream_ready),
-      .entry_grant         (entry_grant),
-      .entry_src_id        (entry_src_id),
-      .entry_loc           (entry_loc),
-      .haz_trk_line        (haz_trk_line),
-      .haz_trk_tail        (haz_trk_tail),
-      .haz_trk_next        (haz_trk_next),
-      .haz_ack_append_valid(haz_ack_append_valid),
-      .haz_ack_append_entry(haz_ack_append_entry),
-      .haz_ack_append_trk  (haz_ack_append_trk),
-      .ack_haz_line        (ack_haz_line),
-      .ack_haz_tail        (ack_haz_tail),
-      .ack_haz_woken       (ack_haz_woken),
-      .handover_valid      (handover_valid),
-      .handover_trk        (handover_trk),
-      .handover_entry      (handover_entry),
-      .handover_here       (handover_here),
-      .entry_rsp_dbid      (entry_rsp_dbid),
-      .entry_send_dbid     (entry_send_dbid),
-      .dat_trk_rid         (dat_trk_rid),
-      .dat_trk_rlast       (dat_trk_rlast),
-      .dat_trk_rbeat_valid (dat_trk_rbeat_valid),
-      .trk_dat_rdbid       (trk_dat_rdbid),
-      .comp_ack_valid      (ack_in),
-      .comp_ack_dbid       (rsp_in_flit.dbid),
-      .comp_ack_src_id     (rsp_in_flit.src_id),
-      .comp_ack_txn_id     (rsp_in_flit.txn_id),
-      .ack_dir_lock        (ack_dir_lock),
-      .ack_lock_dropped    (ack_lock_dropped),
-      .ack_unexp_valid     (ack_unexp_valid),
-      .ack_unexp           (ack_unexp)
+  // One claim and one hand-over a cycle. A Comp on RSP out goes first, then
+  // CompData from the buffer, then the first beat of CompData streamed from
+  // memory; a response that loses keeps its tracker index as DBID. A stream
+  // that hands over at its last beat keeps the other two off the table.
+  assign stream_handover = dat_trk_rbeat_valid && dat_trk_rlast && ack_stream_hit;
+  assign rsp_claim = ack_offer_valid && !stream_handover && |(rsp_sent & entry_handover_ready);
+  assign send_claim = ack_offer_valid && !stream_handover && !rsp_claim &&
+      |(send_accepted & entry_handover_ready);
+  assign stream_claim = ack_offer_valid && !rsp_claim && !send_claim && dat_trk_rbeat_valid &&
+      !dat_trk_rlast && entry_stream_ready[dat_trk_rid];
+
+  always_comb begin
+    rsp_sent_trk      = '0;
+    send_accepted_trk = '0;
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (rsp_sent[index]) rsp_sent_trk = trk_idx_t'(index);
+      if (send_accepted[index]) send_accepted_trk = trk_idx_t'(index);
+    end
+  end
+
+  assign claim_valid = rsp_claim || send_claim || stream_claim;
+  assign claim_trk = rsp_claim ? rsp_sent_trk : (send_claim ? send_accepted_trk : dat_trk_rid);
+
+  assign handover_valid = rsp_claim || send_claim || stream_handover;
+  assign handover_trk = stream_handover ? dat_trk_rid : claim_trk;
+  assign handover_entry = stream_handover ? ack_stream_entry : ack_offer_entry;
+
+  always_comb begin
+    handover_here = '0;
+    handover_here[handover_trk] = handover_valid;
+  end
+
+  // The entry keeps the state that the lookup wrote, for a re-install
+  assign handover_state = entry_state[handover_trk];
+
+  // Streamed CompData: both beats carry the DBID chosen at the first
+  always_comb begin
+    trk_dat_rdbid = dbid_t'(dat_trk_rid);
+    if (dat_trk_rlast && ack_stream_hit) begin
+      trk_dat_rdbid = ack_dbid(ack_stream_entry);
+    end else if (!dat_trk_rlast && ack_offer_valid && !rsp_claim && !send_claim &&
+                 entry_stream_ready[dat_trk_rid]) begin
+      trk_dat_rdbid = ack_dbid(ack_offer_entry);
+    end
+  end
+
+  logic                 ack_answer;
+  logic                 ack_reinstall_done;
+  logic                 ack_reinstall_retry;
+  logic                 ack_unexp_valid;
+  unexp_log_t           ack_unexp;
+  // verilator lint_off UNUSEDSIGNAL
+  // Table occupancy is read by the bound monitor
+  logic       [ACK_W:0] ack_active;
+  // verilator lint_on UNUSEDSIGNAL
+
+  mhn_trk_ack u_ack (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .ack_trk_offer_valid         (ack_offer_valid),
+      .ack_trk_offer_entry         (ack_offer_entry),
+      .trk_ack_claim_valid         (claim_valid),
+      .trk_ack_claim_trk           (claim_trk),
+      .trk_ack_stream_trk          (dat_trk_rid),
+      .ack_trk_stream_hit          (ack_stream_hit),
+      .ack_trk_stream_entry        (ack_stream_entry),
+      .trk_ack_handover_valid      (handover_valid),
+      .trk_ack_handover_entry      (handover_entry),
+      .trk_ack_handover_line       (haz_trk_line[handover_trk]),
+      .trk_ack_handover_loc        (entry_loc[handover_trk]),
+      .trk_ack_handover_state      (handover_state),
+      .trk_ack_handover_core       (entry_src_id[handover_trk][CORE_W-1:0]),
+      .trk_ack_handover_tail       (haz_trk_tail[handover_trk]),
+      .trk_ack_handover_next       (haz_trk_next[handover_trk]),
+      .haz_ack_append_valid        (haz_ack_append_valid),
+      .haz_ack_append_entry        (haz_ack_append_entry),
+      .haz_ack_append_trk          (haz_ack_append_trk),
+      .comp_ack_valid              (ack_in),
+      .comp_ack_dbid               (rsp_in_flit.dbid),
+      .comp_ack_src_id             (rsp_in_flit.src_id),
+      .comp_ack_txn_id             (rsp_in_flit.txn_id),
+      .ack_haz_woken               (ack_haz_woken),
+      .ack_lock_drop               (ack_lock_dropped),
+      .ack_dir_lock                (ack_dir_lock),
+      .ack_haz_line                (ack_haz_line),
+      .ack_haz_tail                (ack_haz_tail),
+      .dir_ack_uncorr_valid        (dir_trk_lost_valid),
+      .dir_ack_uncorr              (dir_trk_lost),
+      .ack_dir_reinstall_valid     (reinstall_valid),
+      .ack_dir_reinstall_entry     (reinstall_entry),
+      .ack_dir_reinstall_line      (reinstall_line),
+      .ack_dir_reinstall_loc       (reinstall_loc),
+      .ack_dir_reinstall_state     (reinstall_state),
+      .dir_ack_reinstall_ready     (reinstall_ready),
+      .dir_ack_reinstall_done      (ack_reinstall_done),
+      .dir_ack_reinstall_retry     (ack_reinstall_retry),
+      .dir_ack_reinstall_done_entry(ack_idx_t'(dir_trk_rsp.trk)),
+      .dir_ack_reinstall_done_loc  (dir_trk_rsp.loc),
+      .ack_csr_unexp_valid         (ack_unexp_valid),
+      .ack_csr_unexp               (ack_unexp),
+      .ack_csr_active              (ack_active)
   );
+
+  // Answers to a re-install of a CompAck entry. PARK without a back-invalidation
+  // and WAIT send it again at once, and a PARK that started one waits for the
+  // CLEARED that names the entry as owner.
+  assign ack_answer = dir_trk_rsp_valid && dir_trk_rsp.client_ack;
+  assign ack_reinstall_done = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE);
+  assign ack_reinstall_retry = ack_answer &&
+      (((dir_trk_rsp.result == DIR_RES_PARK) && !dir_trk_rsp.binv_owner) ||
+       (dir_trk_rsp.result == DIR_RES_WAIT) ||
+       ((dir_trk_rsp.result == DIR_RES_CLEARED) && dir_trk_rsp.owner_valid));
 
   for (genvar index = 0; index < NUM_ACK; index++) begin : gen_ack_lock
     assign trk_dir_lock[NUM_TRK+index] = ack_dir_lock[index];
@@ -391,8 +506,11 @@ module mhn_trk
     snp_done_here = '0;
     dat_evt_here = '0;
     bresp_here = '0;
+    amo_done_here = '0;
     alloc_here[req_trk_alloc.trk] = req_trk_alloc.valid;
-    dir_rsp_here[dir_trk_rsp.trk] = dir_trk_rsp_valid && (!dir_cleared || dir_trk_rsp.owner_valid);
+    amo_done_here[dat_trk_amo_done_trk] = dat_trk_amo_done_valid;
+    dir_rsp_here[dir_trk_rsp.trk] = dir_trk_rsp_valid && !dir_trk_rsp.client_ack &&
+        (!dir_cleared || dir_trk_rsp.owner_valid);
     snp_done_here[agent_trk(snp_trk_done.agent)] = snp_trk_done_valid &&
         !agent_is_binv(snp_trk_done.agent);
     dat_evt_here[agent_trk(dat_trk_evt.agent)] = dat_trk_evt_valid &&
@@ -404,6 +522,14 @@ module mhn_trk
   // Trackers
   // ==========================================================================
 
+  trk_amo_t alloc_amo;
+  logic     amo_partial_any;
+
+  assign alloc_amo.offset = req_trk_alloc.offset;
+  assign alloc_amo.size   = req_trk_alloc.size;
+  assign alloc_amo.amo_op = req_trk_alloc.amo_op;
+  assign amo_partial_any  = |entry_amo_partial;
+
   for (genvar index = 0; index < NUM_TRK; index++) begin : gen_entry
     mhn_trk_entry u_entry (
         .clk                  (clk),
@@ -412,6 +538,7 @@ module mhn_trk
         .alloc_opcode         (req_trk_alloc.opcode),
         .alloc_src_id         (req_trk_alloc.src_id),
         .alloc_txn_id         (req_trk_alloc.txn_id),
+        .alloc_amo            (alloc_amo),
         .alloc_chained        (haz_trk_chained),
         .alloc_lookup_accepted(alloc_lookup_accepted),
         .haz_woken            (haz_trk_woken[index]),
@@ -426,6 +553,10 @@ module mhn_trk
         .dir_has_snoop        (dir_has_snoop),
         .dir_binv_owner       (dir_trk_rsp.binv_owner),
         .dir_slot             (dir_trk_rsp.slot),
+        .dir_next             (dir_trk_rsp.flow.next),
+        .lost_valid           (dir_trk_lost_valid),
+        .lost                 (dir_trk_lost),
+        .own_set              (line_set(haz_trk_line[index])),
         .fast_ar_accepted     (fast_ar_accepted),
         .job_at_head          (job_head_here[index]),
         .job_sent             (job_sent_here[index]),
@@ -445,6 +576,9 @@ module mhn_trk
         .free_sent            (free_sent[index]),
         .bresp_valid          (bresp_here[index]),
         .bresp_err            (axi_trk_b.err),
+        .amo_partial_any      (amo_partial_any),
+        .amo_accepted         (amo_accepted[index]),
+        .amo_finished         (amo_done_here[index]),
         .rsp_sent             (rsp_sent[index]),
         .comp_ack             (comp_ack_here[index]),
         .handed_over          (handover_here[index]),
@@ -454,6 +588,9 @@ module mhn_trk
         .lookup_new           (entry_lookup_new[index]),
         .lookup_prio          (entry_lookup_prio[index]),
         .lookup_replay        (entry_lookup_replay[index]),
+        .dir_op               (entry_dir_op[index]),
+        .reinstall            (entry_reinstall[index]),
+        .state                (entry_state[index]),
         .expects_ack          (entry_expects_ack[index]),
         .lock_dropped         (entry_lock_dropped[index]),
         .handover_ready       (entry_handover_ready[index]),
@@ -463,6 +600,9 @@ module mhn_trk
         .aw_want              (entry_aw_want[index]),
         .send_want            (entry_send_want[index]),
         .free_want            (entry_free_want[index]),
+        .buf_operand          (entry_buf_operand[index]),
+        .amo_want             (entry_amo_want[index]),
+        .amo_partial          (entry_amo_partial[index]),
         .rsp_want             (entry_rsp_want[index]),
         .rsp_opcode           (entry_rsp_opcode[index]),
         .rsp_err              (entry_rsp_err[index]),
@@ -473,6 +613,10 @@ module mhn_trk
         .data_err             (entry_data_err[index]),
         .buf_held             (entry_buf_held[index]),
         .buf_line             (entry_buf_line[index]),
+        .operand_line         (entry_operand_line[index]),
+        .send_line            (entry_send_line[index]),
+        .free_line            (entry_free_line[index]),
+        .amo                  (entry_amo[index]),
         .owner_data           (entry_owner_data[index]),
         .to_buffer            (entry_to_buffer[index]),
         .want_bresp           (entry_want_bresp[index]),
@@ -485,9 +629,12 @@ module mhn_trk
       entry_rsp_flit[index].src_id = strap_node_id;
       entry_rsp_flit[index].txn_id = entry_txn_id[index];
       entry_rsp_flit[index].opcode = entry_rsp_opcode[index];
-      entry_rsp_flit[index].dbid   = entry_rsp_dbid[index];
-      entry_rsp_flit[index].resp   = entry_grant[index];
-      entry_rsp_flit[index].err    = entry_rsp_err[index];
+      entry_rsp_flit[index].dbid   = dbid_t'(index);
+      if (entry_handover_ready[index] && ack_offer_valid && !stream_handover) begin
+        entry_rsp_flit[index].dbid = ack_dbid(ack_offer_entry);
+      end
+      entry_rsp_flit[index].resp = entry_grant[index];
+      entry_rsp_flit[index].err  = entry_rsp_err[index];
     end
   end
 
@@ -655,58 +802,80 @@ module mhn_trk
   // Buffer lines and memory
   // ==========================================================================
 
+  // CompData from the buffer takes the offered entry unless a Comp does
+  dbid_t entry_send_dbid[NUM_TRK];
+
+  for (genvar index = 0; index < NUM_TRK; index++) begin : gen_send_dbid
+    assign entry_send_dbid[index] = (entry_handover_ready[index] && ack_offer_valid &&
+                                     !stream_handover && !rsp_claim) ?
+        ack_dbid(
+        ack_offer_entry
+    ) : dbid_t'(index);
+  end
+
   mhn_trk_mem u_mem (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .job_head_here      (job_head_here),
-      .entry_buf_want     (entry_buf_want),
-      .entry_send_want    (entry_send_want),
-      .entry_free_want    (entry_free_want),
-      .entry_ar_want      (entry_ar_want),
-      .entry_aw_want      (entry_aw_want),
-      .entry_buf_line     (entry_buf_line),
-      .entry_send_dbid    (entry_send_dbid),
-      .entry_src_id       (entry_src_id),
-      .entry_txn_id       (entry_txn_id),
-      .entry_grant        (entry_grant),
-      .entry_data_err     (entry_data_err),
-      .entry_to_buffer    (entry_to_buffer),
-      .entry_want_bresp   (entry_want_bresp),
-      .haz_trk_line       (haz_trk_line),
-      .buf_granted        (buf_granted),
-      .send_accepted      (send_accepted),
-      .free_sent          (free_sent),
-      .ar_accepted        (ar_accepted),
-      .aw_accepted        (aw_accepted),
-      .fast_ar_accepted   (fast_ar_accepted),
-      .dir_done           (dir_done),
-      .dir_flow           (dir_flow),
-      .dir_trk            (dir_trk_rsp.trk),
-      .binv_buf_valid     (binv_buf_valid),
-      .binv_buf_agent     (binv_buf_agent),
-      .binv_buf_ready     (binv_buf_ready),
-      .binv_free_valid    (binv_free_valid),
-      .binv_free_line     (binv_free_line),
-      .binv_free_ready    (binv_free_ready),
-      .binv_aw_valid      (binv_aw_valid),
-      .binv_aw            (binv_aw),
-      .binv_aw_ready      (binv_aw_ready),
-      .trk_dat_alloc_valid(trk_dat_alloc_valid),
-      .trk_dat_alloc_agent(trk_dat_alloc_agent),
-      .dat_trk_alloc_ready(dat_trk_alloc_ready),
-      .trk_dat_send_valid (trk_dat_send_valid),
-      .trk_dat_send       (trk_dat_send),
-      .dat_trk_send_ready (dat_trk_send_ready),
-      .trk_dat_free_valid (trk_dat_free_valid),
-      .trk_dat_free_line  (trk_dat_free_line),
-      .dat_trk_rid        (dat_trk_rid),
-      .trk_dat_rhdr       (trk_dat_rhdr),
-      .trk_axi_ar_valid   (trk_axi_ar_valid),
-      .trk_axi_ar         (trk_axi_ar),
-      .axi_trk_ar_ready   (axi_trk_ar_ready),
-      .trk_axi_aw_valid   (trk_axi_aw_valid),
-      .trk_axi_aw         (trk_axi_aw),
-      .axi_trk_aw_ready   (axi_trk_aw_ready)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .job_head_here        (job_head_here),
+      .entry_buf_want       (entry_buf_want),
+      .entry_send_want      (entry_send_want),
+      .entry_free_want      (entry_free_want),
+      .entry_ar_want        (entry_ar_want),
+      .entry_aw_want        (entry_aw_want),
+      .entry_buf_line       (entry_buf_line),
+      .entry_buf_operand    (entry_buf_operand),
+      .entry_send_line      (entry_send_line),
+      .entry_free_line      (entry_free_line),
+      .entry_amo_want       (entry_amo_want),
+      .entry_opcode         (entry_opcode),
+      .entry_amo            (entry_amo),
+      .entry_operand_line   (entry_operand_line),
+      .entry_send_dbid      (entry_send_dbid),
+      .entry_src_id         (entry_src_id),
+      .entry_txn_id         (entry_txn_id),
+      .entry_grant          (entry_grant),
+      .entry_data_err       (entry_data_err),
+      .entry_to_buffer      (entry_to_buffer),
+      .entry_want_bresp     (entry_want_bresp),
+      .haz_trk_line         (haz_trk_line),
+      .buf_granted          (buf_granted),
+      .send_accepted        (send_accepted),
+      .free_sent            (free_sent),
+      .ar_accepted          (ar_accepted),
+      .aw_accepted          (aw_accepted),
+      .fast_ar_accepted     (fast_ar_accepted),
+      .amo_accepted         (amo_accepted),
+      .dir_done             (dir_done),
+      .dir_flow             (dir_flow),
+      .dir_trk              (dir_trk_rsp.trk),
+      .binv_buf_valid       (binv_buf_valid),
+      .binv_buf_agent       (binv_buf_agent),
+      .binv_buf_ready       (binv_buf_ready),
+      .binv_free_valid      (binv_free_valid),
+      .binv_free_line       (binv_free_line),
+      .binv_free_ready      (binv_free_ready),
+      .binv_aw_valid        (binv_aw_valid),
+      .binv_aw              (binv_aw),
+      .binv_aw_ready        (binv_aw_ready),
+      .trk_dat_alloc_valid  (trk_dat_alloc_valid),
+      .trk_dat_alloc_agent  (trk_dat_alloc_agent),
+      .trk_dat_alloc_operand(trk_dat_alloc_operand),
+      .dat_trk_alloc_ready  (dat_trk_alloc_ready),
+      .trk_dat_send_valid   (trk_dat_send_valid),
+      .trk_dat_send         (trk_dat_send),
+      .dat_trk_send_ready   (dat_trk_send_ready),
+      .trk_dat_free_valid   (trk_dat_free_valid),
+      .trk_dat_free_line    (trk_dat_free_line),
+      .dat_trk_rid          (dat_trk_rid),
+      .trk_dat_rhdr         (trk_dat_rhdr),
+      .trk_dat_amo_valid    (trk_dat_amo_valid),
+      .trk_dat_amo          (trk_dat_amo),
+      .trk_axi_ar_valid     (trk_axi_ar_valid),
+      .trk_axi_ar           (trk_axi_ar),
+      .axi_trk_ar_ready     (axi_trk_ar_ready),
+      .trk_axi_aw_valid     (trk_axi_aw_valid),
+      .trk_axi_aw           (trk_axi_aw),
+      .axi_trk_aw_ready     (axi_trk_aw_ready)
   );
 
   // ==========================================================================

@@ -14,6 +14,7 @@ module mhn_trk_entry
     input req_op_e  alloc_opcode,
     input node_id_t alloc_src_id,
     input txn_id_t  alloc_txn_id,
+    input trk_amo_t alloc_amo,
     input logic     alloc_chained,
     input logic     alloc_lookup_accepted,
     input logic     haz_woken,
@@ -32,7 +33,13 @@ module mhn_trk_entry
     input logic      dir_has_snoop,
     input logic      dir_binv_owner,
     input binv_idx_t dir_slot,
-    input logic      fast_ar_accepted,
+    input state_t    dir_next,
+
+    // Lost entries
+    input logic         lost_valid,
+    input dir_ecc_log_t lost,
+    input set_idx_t     own_set,
+    input logic         fast_ar_accepted,
 
     // Snoop engine
     input logic job_at_head,
@@ -56,22 +63,30 @@ module mhn_trk_entry
     input logic                     bresp_valid,
     input resp_err_e                bresp_err,
 
+    // Atomic run
+    input logic amo_partial_any,
+    input logic amo_accepted,
+    input logic amo_finished,
+
     // Requester
     input logic rsp_sent,
     input logic comp_ack,
     input logic handed_over,
 
     // State
-    output trk_phase_e phase,
-    output logic       idle,
-    output logic       release_now,
-    output logic       lookup_new,
-    output logic       lookup_prio,
-    output logic       lookup_replay,
-    output logic       expects_ack,
-    output logic       lock_dropped,
-    output logic       handover_ready,
-    output logic       stream_ready,
+    output trk_phase_e     phase,
+    output logic           idle,
+    output logic           release_now,
+    output logic           lookup_new,
+    output logic           lookup_prio,
+    output logic           lookup_replay,
+    output dir_op_e        dir_op,
+    output trk_reinstall_e reinstall,
+    output state_t         state,
+    output logic           expects_ack,
+    output logic           lock_dropped,
+    output logic           handover_ready,
+    output logic           stream_ready,
 
     // Requests
     output logic      buf_want,
@@ -79,6 +94,9 @@ module mhn_trk_entry
     output logic      aw_want,
     output logic      send_want,
     output logic      free_want,
+    output logic      buf_operand,
+    output logic      amo_want,
+    output logic      amo_partial,
     output logic      rsp_want,
     output rsp_op_e   rsp_opcode,
     output resp_err_e rsp_err,
@@ -91,6 +109,10 @@ module mhn_trk_entry
     output resp_err_e                data_err,
     output logic                     buf_held,
     output logic      [DATBUF_W-1:0] buf_line,
+    output logic      [DATBUF_W-1:0] operand_line,
+    output logic      [DATBUF_W-1:0] send_line,
+    output logic      [DATBUF_W-1:0] free_line,
+    output trk_amo_t                 amo,
     output logic                     owner_data,
     output logic                     to_buffer,
     output logic                     want_bresp,
@@ -101,33 +123,46 @@ module mhn_trk_entry
   // Registers
   // ==========================================================================
 
-  trk_phase_e phase_q;
-  trk_phase_e phase_next;
-  trk_flow_t  flow_q;
-  trk_flow_t  flow_next;
-  trk_prog_t  prog_q;
-  trk_prog_t  prog_next;
-  loc_t       loc_q;
-  loc_t       loc_next;
-  binv_idx_t  wait_slot_q;
-  logic       woken_in_dir_q;
-  req_op_e    opcode_q;
-  node_id_t   src_id_q;
-  txn_id_t    txn_id_q;
+  trk_phase_e     phase_q;
+  trk_phase_e     phase_next;
+  trk_flow_t      flow_q;
+  trk_flow_t      flow_next;
+  trk_prog_t      prog_q;
+  trk_prog_t      prog_next;
+  loc_t           loc_q;
+  loc_t           loc_next;
+  binv_idx_t      wait_slot_q;
+  logic           woken_in_dir_q;
+  logic           woken_in_reinstall_q;
+  req_op_e        opcode_q;
+  node_id_t       src_id_q;
+  txn_id_t        txn_id_q;
+  state_t         state_q;
+  trk_reinstall_e reinstall_q;
+  trk_reinstall_e reinstall_next;
+  logic           lost_hit;
+  logic           lookup_done;
+  logic           reinstall_idle;
 
-  logic       in_flow;
-  logic       dir_done;
-  logic       dir_park;
-  logic       dir_wait;
-  logic       dir_cleared;
-  logic       atomic_q;
-  logic       snoop_finished;
-  logic       need_send;
-  logic       write_settled;
-  logic       data_expected;
-  logic       rsp1_want;
-  logic       comp2_want;
-  logic       dir_to_buffer;
+  logic           in_flow;
+  logic           dir_done;
+  logic           dir_park;
+  logic           dir_wait;
+  logic           dir_cleared;
+  logic           atomic_q;
+  logic           snoop_finished;
+  logic           need_send;
+  logic           write_settled;
+  logic           data_expected;
+  logic           rsp1_want;
+  logic           comp2_want;
+  logic           dir_to_buffer;
+  logic           old_buf_want;
+  logic           operand_buf_want;
+  logic           amo_load;
+  logic           old_free_want;
+  logic           operand_free_want;
+  logic           amo_send_want;
 
   // ==========================================================================
   // Flow conditions
@@ -135,6 +170,7 @@ module mhn_trk_entry
 
   assign in_flow = (phase_q == PH_FLOW);
   assign dir_done = dir_rsp_valid && (dir_result == DIR_RES_DONE);
+  assign lookup_done = dir_done && (phase_q == PH_DIR);
   assign dir_park = dir_rsp_valid && (dir_result == DIR_RES_PARK);
   assign dir_wait = dir_rsp_valid && (dir_result == DIR_RES_WAIT);
   assign dir_cleared = dir_rsp_valid && (dir_result == DIR_RES_CLEARED);
@@ -142,7 +178,7 @@ module mhn_trk_entry
   assign dir_to_buffer = trk_flow_to_buffer(dir_flow);
 
   assign snoop_finished = !prog_q.job_wait && !prog_q.snp_wait;
-  assign to_buffer = trk_flow_to_buffer(flow_q);
+  assign to_buffer = trk_flow_to_buffer(flow_q) || (in_flow && atomic_q);
   assign need_send = !flow_q.data_from_req && !prog_q.snp_fwded && (to_buffer || prog_q.snp_data);
   assign write_settled = !prog_q.dirty || prog_q.aw_done;
   assign data_expected = flow_q.data_from_req || to_buffer;
@@ -154,21 +190,43 @@ module mhn_trk_entry
   // Lines go to trackers whose snoop job has left, or to the job at the head
   // of the queue when its snoop may return data. A line is then never held
   // by a tracker waiting behind the queue head.
-  assign buf_want = in_flow && prog_q.buf_need &&
-      (!prog_q.job_wait || (flow_q.snp_owner_data && job_at_head));
+  // An atomic takes its old line first and its operand line next. Only one
+  // atomic at a time may hold one line of the two, so that atomics that each
+  // hold a line never take every line of the buffer.
+  assign old_buf_want = in_flow && prog_q.buf_need &&
+      (!prog_q.job_wait || (flow_q.snp_owner_data && job_at_head)) &&
+      !(atomic_q && amo_partial_any);
+  assign operand_buf_want = in_flow && prog_q.operand_need && prog_q.buf_held;
+  assign buf_want = old_buf_want || operand_buf_want;
+  assign buf_operand = !prog_q.buf_need;
+  assign amo_partial = in_flow && prog_q.buf_held && prog_q.operand_need;
 
-  assign ar_want = in_flow && prog_q.ar_need;
+  // The old line of an atomic is read from memory into the buffer only
+  assign ar_want = in_flow && prog_q.ar_need && (!atomic_q || prog_q.buf_held);
+
+  // The ALU runs once every copy is gone and both lines are in
+  assign amo_want = in_flow && atomic_q && !prog_q.amo_sent && snoop_finished &&
+      prog_q.operand_held && prog_q.operand_in && prog_q.buf_held && prog_q.data_in;
+  assign amo_load = (opcode_q != REQ_ATOMIC_STORE);
 
   assign aw_want = in_flow && prog_q.buf_held && snoop_finished && prog_q.data_in &&
-      prog_q.dirty && !prog_q.aw_done;
+      prog_q.dirty && !prog_q.aw_done && (!atomic_q || prog_q.amo_done);
 
   // A line that is both written and sent goes to AXI first, so that the send
-  // can always give the line up
-  assign send_want = in_flow && prog_q.buf_held && snoop_finished && need_send &&
-      prog_q.data_in && write_settled;
+  // can always give the line up. The CompData of an atomic is its operand
+  // line, which holds the old value after the run, and it follows the BRESP.
+  assign amo_send_want = in_flow && atomic_q && amo_load && prog_q.operand_held &&
+      prog_q.amo_done && prog_q.bresp_got;
+  assign send_want = (in_flow && prog_q.buf_held && snoop_finished && need_send &&
+      prog_q.data_in && write_settled) || amo_send_want;
+  assign send_line = atomic_q ? prog_q.operand_line : prog_q.buf_line;
 
-  assign free_want = in_flow && prog_q.buf_held && snoop_finished && !need_send &&
-      (prog_q.data_in ? write_settled : !data_expected);
+  assign old_free_want = in_flow && prog_q.buf_held && snoop_finished && !need_send &&
+      (prog_q.data_in ? write_settled : !data_expected) && (!atomic_q || prog_q.amo_done);
+  assign operand_free_want = in_flow && atomic_q && !amo_load && prog_q.operand_held &&
+      prog_q.amo_done;
+  assign free_want = old_free_want || operand_free_want;
+  assign free_line = old_free_want ? prog_q.buf_line : prog_q.operand_line;
 
   // Responses on RSP out
   always_comb begin
@@ -177,13 +235,14 @@ module mhn_trk_entry
       if (flow_q.first_rsp == RSP1_COMP) begin
         rsp1_want = snoop_finished;
       end else begin
-        rsp1_want = prog_q.buf_held;
+        rsp1_want = prog_q.buf_held && (!atomic_q || prog_q.operand_held);
       end
     end
   end
 
-  assign comp2_want = in_flow && prog_q.rsp1_done && !prog_q.comp2_done && prog_q.bresp_got;
-  assign rsp_want   = rsp1_want || comp2_want;
+  assign comp2_want = in_flow && prog_q.rsp1_done && !prog_q.comp2_done && prog_q.bresp_got &&
+      !(atomic_q && amo_load);
+  assign rsp_want = rsp1_want || comp2_want;
 
   always_comb begin
     rsp_opcode = RSP_COMP;
@@ -202,8 +261,9 @@ module mhn_trk_entry
   // Release
   // ==========================================================================
 
-  assign release_now = in_flow && prog_q.rsp1_done && prog_q.comp2_done && snoop_finished &&
+  assign release_now = in_flow && reinstall_idle && prog_q.rsp1_done && prog_q.comp2_done && snoop_finished &&
       !prog_q.buf_need && !prog_q.buf_held && !prog_q.ar_need &&
+      !prog_q.operand_need && !prog_q.operand_held &&
       (!flow_q.wait_comp_ack || prog_q.comp_ack);
 
   assign expects_ack = in_flow && flow_q.wait_comp_ack && !prog_q.comp_ack;
@@ -218,11 +278,11 @@ module mhn_trk_entry
       (flow_q.first_rsp != RSP1_FWD) && !prog_q.snp_fwded && snoop_finished &&
       !prog_q.buf_need && !prog_q.ar_need && prog_q.comp2_done;
 
-  assign handover_ready = ack_only_left &&
+  assign handover_ready = ack_only_left && reinstall_idle &&
       ((rsp1_want && (flow_q.first_rsp == RSP1_COMP) && !prog_q.buf_held) ||
        (send_want && prog_q.rsp1_done));
 
-  assign stream_ready = ack_only_left && !prog_q.buf_held && prog_q.rsp1_done && !to_buffer;
+  assign stream_ready = ack_only_left && reinstall_idle && !prog_q.buf_held && prog_q.rsp1_done && !to_buffer;
 
   // Completion and a moved lock both free a location that a parked tracker
   // may be waiting for
@@ -239,8 +299,6 @@ module mhn_trk_entry
         if (alloc_valid) begin
           if (alloc_chained) begin
             phase_next = PH_CHAINED;
-          end else if (op_is_atomic(alloc_opcode)) begin
-            phase_next = PH_FLOW;
           end else if (alloc_lookup_accepted) begin
             phase_next = PH_DIR;
           end else begin
@@ -250,7 +308,7 @@ module mhn_trk_entry
       end
       PH_CHAINED: begin
         if (haz_woken) begin
-          phase_next = atomic_q ? PH_FLOW : PH_LOOKUP_WOKEN;
+          phase_next = PH_LOOKUP_WOKEN;
         end
       end
       PH_LOOKUP_NEW, PH_LOOKUP_WOKEN, PH_LOOKUP_REPLAY: begin
@@ -297,6 +355,64 @@ module mhn_trk_entry
   end
 
   // ==========================================================================
+  // Re-install
+  // ==========================================================================
+
+  // A lock on a way that the directory found uncorrectable has lost its
+  // entry. The state that the lookup wrote is placed again before the tracker
+  // completes, and the answers are handled as for a lookup.
+  assign lost_hit = lost_valid && in_flow && loc_q.valid && !loc_q.in_vic &&
+      (WAY_W'(loc_q.index) == lost.way) && (own_set == lost.set);
+  assign reinstall_idle = (reinstall_q == RI_IDLE) && !lost_hit;
+
+  always_comb begin
+    reinstall_next = reinstall_q;
+    unique case (reinstall_q)
+      RI_IDLE: begin
+        if (lost_hit) begin
+          reinstall_next = RI_WANT;
+        end
+      end
+      RI_WANT: begin
+        if (lookup_accepted) begin
+          reinstall_next = RI_DIR;
+        end
+      end
+      RI_DIR: begin
+        if (dir_done) begin
+          reinstall_next = RI_IDLE;
+        end else if (dir_park && dir_binv_owner) begin
+          reinstall_next = RI_OWNER;
+        end else if (dir_park) begin
+          reinstall_next = (woken_in_reinstall_q || wake_event) ? RI_WANT : RI_RETRY;
+        end else if (dir_wait) begin
+          reinstall_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? RI_WANT :
+              RI_SLOT;
+        end
+      end
+      RI_OWNER: begin
+        if (dir_cleared) begin
+          reinstall_next = RI_WANT;
+        end
+      end
+      RI_RETRY: begin
+        if (wake_event) begin
+          reinstall_next = RI_WANT;
+        end
+      end
+      RI_SLOT: begin
+        if (cleared_event[wait_slot_q]) begin
+          reinstall_next = RI_WANT;
+        end
+      end
+      default: reinstall_next = RI_IDLE;
+    endcase
+    if (alloc_valid) begin
+      reinstall_next = RI_IDLE;
+    end
+  end
+
+  // ==========================================================================
   // Flow and progress
   // ==========================================================================
 
@@ -305,7 +421,7 @@ module mhn_trk_entry
     prog_next = prog_q;
     loc_next  = loc_q;
 
-    // Allocation: the refused flow stands only for atomics
+    // Allocation: the flow is set by the lookup
     if (alloc_valid) begin
       flow_next            = trk_flow_refused();
       prog_next            = '0;
@@ -314,7 +430,7 @@ module mhn_trk_entry
     end
 
     // Lookup done
-    if (dir_done) begin
+    if (lookup_done) begin
       flow_next = dir_flow;
       prog_next = '0;
       prog_next.job_wait = dir_has_snoop;
@@ -324,6 +440,9 @@ module mhn_trk_entry
       prog_next.rsp1_done  = (dir_flow.first_rsp == RSP1_COMP_DATA) ||
           (dir_flow.first_rsp == RSP1_FWD);
       prog_next.comp2_done = (dir_flow.first_rsp != RSP1_DBID);
+      // An atomic with nothing to snoop reads its old line once the line is held
+      prog_next.operand_need = atomic_q;
+      prog_next.ar_need = prog_next.ar_need || (atomic_q && !dir_has_snoop);
       loc_next = dir_loc;
     end
 
@@ -348,7 +467,11 @@ module mhn_trk_entry
       end
 
       // Buffer line
-      if (buf_granted) begin
+      if (buf_granted && !prog_q.buf_need) begin
+        prog_next.operand_need = 1'b0;
+        prog_next.operand_held = 1'b1;
+        prog_next.operand_line = buf_grant_line;
+      end else if (buf_granted) begin
         prog_next.buf_need = 1'b0;
         prog_next.buf_held = 1'b1;
         prog_next.buf_line = buf_grant_line;
@@ -356,7 +479,24 @@ module mhn_trk_entry
           prog_next.ar_need = 1'b1;
         end
       end
-      if (dat_evt_valid) begin
+
+      // The operand goes to the operand line, the old line comes from the
+      // owner or from memory, and a failed read leaves nothing to write
+      if (dat_evt_valid && atomic_q) begin
+        unique case (dat_evt_kind)
+          DEV_WRITE_DATA: prog_next.operand_in = 1'b1;
+          DEV_SNOOP_DATA: begin
+            prog_next.data_in = 1'b1;
+            prog_next.dirty   = 1'b1;
+          end
+          DEV_MEM_DATA: begin
+            prog_next.data_in = 1'b1;
+            prog_next.dirty   = (dat_evt_err == ERR_OK);
+            prog_next.err     = dat_evt_err;
+          end
+          default:        ;
+        endcase
+      end else if (dat_evt_valid) begin
         unique case (dat_evt_kind)
           DEV_WRITE_DATA: begin
             if (flow_q.data_from_req) begin
@@ -381,8 +521,27 @@ module mhn_trk_entry
           default: ;
         endcase
       end
-      if (send_accepted || free_sent) begin
+      // The CompData of an atomic and the free of its old line can be
+      // accepted in the same cycle, so both are taken
+      if (atomic_q && send_accepted) begin
+        prog_next.operand_held = 1'b0;
+        prog_next.comp2_done   = 1'b1;
+      end
+      if ((send_accepted && !atomic_q) || (free_sent && old_free_want)) begin
         prog_next.buf_held = 1'b0;
+      end else if (free_sent) begin
+        prog_next.operand_held = 1'b0;
+      end
+
+      // Atomic run
+      if (amo_accepted) begin
+        prog_next.amo_sent = 1'b1;
+      end
+      if (amo_finished) begin
+        prog_next.amo_done = 1'b1;
+        if (!prog_q.dirty) begin
+          prog_next.bresp_got = 1'b1;
+        end
       end
 
       // Memory
@@ -424,15 +583,26 @@ module mhn_trk_entry
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q <= PH_IDLE;
-      flow_q  <= '0;
-      prog_q  <= '0;
-      loc_q   <= '0;
+      phase_q     <= PH_IDLE;
+      reinstall_q <= RI_IDLE;
+      state_q     <= '0;
+      flow_q      <= '0;
+      prog_q      <= '0;
+      loc_q       <= '0;
     end else begin
-      phase_q <= phase_next;
-      flow_q  <= flow_next;
-      prog_q  <= prog_next;
-      loc_q   <= loc_next;
+      phase_q     <= phase_next;
+      reinstall_q <= reinstall_next;
+      // An atomic writes INV and holds no lock, so it can never re-install,
+      // and the register that keeps the state written carries its operand
+      // fields from allocation instead. This saves a register per tracker.
+      if (alloc_valid) begin
+        state_q <= state_t'(alloc_amo);
+      end else if (lookup_done && !atomic_q) begin
+        state_q <= dir_next;
+      end
+      flow_q <= flow_next;
+      prog_q <= prog_next;
+      loc_q  <= loc_next;
     end
   end
 
@@ -445,6 +615,17 @@ module mhn_trk_entry
       woken_in_dir_q <= 1'b0;
     end else if (phase_q == PH_DIR && wake_event) begin
       woken_in_dir_q <= 1'b1;
+    end
+  end
+
+  // The same holds for a re-install between its acceptance and its answer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      woken_in_reinstall_q <= 1'b0;
+    end else if (reinstall_next == RI_DIR && reinstall_q != RI_DIR) begin
+      woken_in_reinstall_q <= 1'b0;
+    end else if (reinstall_q == RI_DIR && wake_event) begin
+      woken_in_reinstall_q <= 1'b1;
     end
   end
 
@@ -464,21 +645,27 @@ module mhn_trk_entry
   // Outputs
   // ==========================================================================
 
-  assign phase         = phase_q;
-  assign idle          = (phase_q == PH_IDLE);
-  assign lookup_new    = (phase_q == PH_LOOKUP_NEW);
-  assign lookup_prio   = (phase_q == PH_LOOKUP_WOKEN) || (phase_q == PH_LOOKUP_REPLAY);
+  assign phase = phase_q;
+  assign idle = (phase_q == PH_IDLE);
+  assign lookup_new = (phase_q == PH_LOOKUP_NEW);
+  assign lookup_prio   = (phase_q == PH_LOOKUP_WOKEN) || (phase_q == PH_LOOKUP_REPLAY) ||
+      (reinstall_q == RI_WANT);
+  assign dir_op = (reinstall_q == RI_WANT) ? DIR_OP_REINSTALL : DIR_OP_LOOKUP;
+  assign reinstall = reinstall_q;
+  assign state = state_q;
   assign lookup_replay = (phase_q == PH_LOOKUP_REPLAY);
 
-  assign opcode        = opcode_q;
-  assign src_id        = src_id_q;
-  assign txn_id        = txn_id_q;
-  assign grant         = flow_q.grant;
-  assign data_err      = prog_q.err;
-  assign buf_held      = prog_q.buf_held;
-  assign buf_line      = prog_q.buf_line;
-  assign owner_data    = flow_q.snp_owner_data;
-  assign want_bresp    = (flow_q.first_rsp == RSP1_DBID);
-  assign loc           = loc_q;
+  assign opcode = opcode_q;
+  assign src_id = src_id_q;
+  assign txn_id = txn_id_q;
+  assign grant = flow_q.grant;
+  assign data_err = prog_q.err;
+  assign buf_held = prog_q.buf_held;
+  assign buf_line = prog_q.buf_line;
+  assign operand_line = prog_q.operand_line;
+  assign amo = trk_amo_t'(state_q[$bits(trk_amo_t)-1:0]);
+  assign owner_data = flow_q.snp_owner_data;
+  assign want_bresp = (flow_q.first_rsp == RSP1_DBID);
+  assign loc = loc_q;
 
 endmodule

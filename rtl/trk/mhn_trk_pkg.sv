@@ -23,6 +23,16 @@ package mhn_trk_pkg;
     PH_WAIT_SLOT     = 4'h9
   } trk_phase_e;
 
+  // Re-install of a lost entry, beside the flow
+  typedef enum logic [2:0] {
+    RI_IDLE  = 3'h0,
+    RI_WANT  = 3'h1,
+    RI_DIR   = 3'h2,
+    RI_OWNER = 3'h3,
+    RI_RETRY = 3'h4,
+    RI_SLOT  = 3'h5
+  } trk_reinstall_e;
+
   // ==========================================================================
   // Flow fields kept per tracker
   // ==========================================================================
@@ -54,7 +64,20 @@ package mhn_trk_pkg;
     logic                bresp_got;
     logic                comp_ack;
     resp_err_e           err;
+    logic                operand_need;
+    logic                operand_held;
+    logic [DATBUF_W-1:0] operand_line;
+    logic                operand_in;
+    logic                amo_sent;
+    logic                amo_done;
   } trk_prog_t;
+
+  // Operand of an atomic, kept from allocation
+  typedef struct packed {
+    logic [LINE_OFS_W-1:0] offset;
+    amo_size_t             size;
+    amo_op_e               amo_op;
+  } trk_amo_t;
 
   // Snoop job waiting for the snoop engine
   typedef struct packed {
