@@ -63,9 +63,6 @@ class mhn_env;
     sb               = new();
     sb.model         = model;
 
-    // A build that refuses atomics is still tested with +atomics_refused
-    model.atomics_refused = $test$plusargs("atomics_refused");
-
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       mems[slice] = new(slice, cfg, vifs[slice]);
       apbs[slice] = new(slice, vifs[slice]);

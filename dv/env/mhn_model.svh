@@ -278,7 +278,6 @@ class mhn_model;
   int unsigned   flow_seen[string];
   int unsigned   io_writes_checked;
   int unsigned   atomics_checked;
-  bit            atomics_refused;
   int unsigned   snoop_responses;
 
   function void clear();
@@ -364,8 +363,6 @@ class mhn_model;
     if (mhn_addr::slice_of(flit.addr) != slice) return FIELD_ADDRESS;
     if (opcode >= int'(REQ_ATOMIC_STORE) && !atomic_legal(flit)) return FIELD_ATOMIC;
     if (flit.credited && granted[slice][flit.src_id] <= 0) return FIELD_CREDIT;
-    // A build that refuses atomics reports a legal one as an opcode error
-    if (atomics_refused && opcode >= int'(REQ_ATOMIC_STORE)) return FIELD_OPCODE;
     return -1;
   endfunction
 

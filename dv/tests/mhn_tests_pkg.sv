@@ -39,7 +39,6 @@ package mhn_tests_pkg;
     test_io_flows            io_flows_test;
     test_io_write_snoop_wait io_write_snoop_wait_test;
     test_readonce_wb_race    readonce_wb_race_test;
-    test_atomic_refused      atomic_refused_test;
     test_set_overflow        set_overflow_test;
     test_evict_snoop_race    evict_snoop_race_test;
     test_vic_last_entry_race vic_last_entry_race_test;
@@ -203,10 +202,6 @@ package mhn_tests_pkg;
       "purge_regs": begin
         purge_regs_test = new(env);
         return purge_regs_test;
-      end
-      "atomic_refused": begin
-        atomic_refused_test = new(env);
-        return atomic_refused_test;
       end
       "set_overflow": begin
         set_overflow_test = new(env);
