@@ -9,9 +9,8 @@ Malkoha-HN Design Review
 The architecture was reviewed from the requirements and the plan alone, by working concrete cases
 through it: ordinary operation, then limits, errors and mode changes, then the budgets and targets.
 Every finding below has a case that fails under the plan as first written. The fixes are part of the
-architecture and of the Malkoha-HN Interface Specification. Tests marked "(planned)" are not written
-yet, because they need the victim directory, back-invalidation, purge or atomics, which are not
-built (Malkoha-HN Interface Specification, section 14).
+architecture and of the Malkoha-HN Interface Specification. A test marked "(planned)" is not written
+yet and is listed among the known issues of the README.
 
 The findings of the first review are listed in the table below.
 
@@ -25,8 +24,8 @@ R1   ReadShared forwarded from a dirty EX owner.  high     A tracker completes o
      the reused tracker.
 R2   Two demotions in different sets, one cycle   high     Every victim change is decided in D3 in     ``top_vic_last_entry_race``,
      apart, both claim the last free victim                pipeline order, entries matched by          ``top_victim_claims``,
-     entry, and a line is lost. Also a                     operations in flight count as locked, and   ``vic_purge_draining`` (planned,
-     back-invalidation picks an entry matched              the purge edits only valid, non-draining    purge not built), SVA on victim
+     entry, and a line is lost. Also a                     operations in flight count as locked, and   ``vic_purge_draining`` (planned),
+     back-invalidation picks an entry matched              the purge edits only valid, non-draining    SVA on victim
      in D1, and a purge rewrites a draining                entries                                     entry ownership
      entry.
 R3   Victim directory disabled, 8 ways pinned by  high     Lookups that hit a pinned way wait and      ``top_ovf_disabled``,
@@ -52,10 +51,10 @@ R8   ReadUnique on a COARSE entry with all 16     medium   Such a read reserves 
      groups sends 63 snoops. Memory data returns           its AR and its data waits there. Snoop
      first, RREADY drops, and every other read             jobs are served round-robin.
      stalls.
-R9   Core 5 in a marked COARSE group holds SC     high     The requester is skipped only in the flows  ``amo_from_sharer`` (planned, core
-     and sends AtomicStore. The fan-out skips              marked "all but r". Atomics snoop it.       atomics are not yet in the
-     the requester, which keeps a stale,                                                               testbench). ``top_amo_all_ops``
-     untracked copy.                                                                                   checks the snoops of I/O atomics
+R9   Core 5 in a marked COARSE group holds SC     high     The requester is skipped only in the flows  ``top_amo_from_sharer`` (pointer
+     and sends AtomicStore. The fan-out skips              marked "all but r". Atomics snoop it.       and COARSE formats, then a read by
+     the requester, which keeps a stale,                                                               the same core),
+     untracked copy.                                                                                   ``top_amo_random_cores``
 R10  Core 12 is owed a credit and goes offline.   high     Offline cancels owed credits and returns    ``top_r10_offline_credit`` with the
      Its reserved tracker is never used, and               reservations, and a credited request that   cycle watchdog
      once all 64 are reserved every request is             fails a field check returns its
@@ -64,8 +63,8 @@ R11  AtomicLoad add of 8 bytes. Operand and old   high     Operand and old line 
      line share one buffer line at the same                reserved before DBIDResp                    reference model, with the line from
      offset, and one overwrites the other.                                                             memory and from a dirty owner (I/O
                                                                                                        requesters only)
-R12  AtomicLoad sends CompData and frees its      high     Every flow that writes memory releases its  ``write_then_read_wid_full``
-     line while its write waits for a write ID.            line only after the write is entered in     (planned)
+R12  AtomicLoad sends CompData and frees its      high     Every flow that writes memory releases its  ``top_write_then_read_wid_full``
+     line while its write waits for a write ID.            line only after the write is entered in
      A chained ReadShared reads the old value.             the memory master
 R13  With a full victim directory each demotion   medium   A slot completes once responses are in and  ``top_ovf_ratio``, which
      parks through a whole back-invalidation,              its write is entered, and every parked      reports the slot high-water mark
@@ -137,8 +136,7 @@ An uncorrectable entry in a set with a       ``top_ecc_inflight``: two bits of t
 transaction in flight                        by a tracker (its snoop response held back 1,500 cycles)
                                              are flipped, and a request to another line of the set
                                              reads the row. A later ReadUnique must snoop both
-                                             holders. Known issue until the tracker re-install is in
-                                             the top level.
+                                             holders.
 A purge crossing a promotion                 ``top_purge_promotion``: 17 lines listing core 9 fill set
                                              0 and demote one, the core goes offline, and a
                                              WriteUniqueFull frees a way while the purge starts at
