@@ -249,7 +249,8 @@ def renumber(arguments):
             print(f"{row['id']} {row['file']}:{row['line']} line is gone, row dropped")
             continue
         nearest = min(found, key=lambda number: abs(number - row["line"]))
-        print(f"{row['id']} {row['file']}:{row['line']} moved to line {nearest}")
+        print(f"{row['id']} {row['file']}:{row['line']} moved to line {nearest}" +
+              (f", check it: the text is on lines {found}" if len(found) > 1 else ""))
         row["line"] = nearest
         kept.append(row)
     write_table(arguments.table, kept)
