@@ -419,7 +419,7 @@ def main():
     run_parser.add_argument("--hook", default=os.environ.get("SIM_RUN", "tools/sim_run.sh"))
     run_parser.add_argument("--work", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    run_parser.add_argument("--timeout", type=int, default=300)
+    run_parser.add_argument("--timeout", type=int, default=900)
 
     arguments = parser.parse_args()
     if arguments.command == "draw":

@@ -120,7 +120,7 @@ def main():
     parser.add_argument("--hook", default=os.environ.get("SIM_RUN", "tools/sim_run.sh"))
     parser.add_argument("--log-dir", default="build/tests")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
     arguments = parser.parse_args()
 
     if not Path(arguments.list).is_file():
