@@ -58,6 +58,7 @@ module tb_mhn_trk_ack;
   state_t                     reinstall_state;
   logic                       reinstall_ready;
   logic                       reinstall_done;
+  logic                       reinstall_retry;
   ack_idx_t                   reinstall_done_entry;
   loc_t                       reinstall_done_loc;
   logic                       unexp_valid;
@@ -106,7 +107,7 @@ module tb_mhn_trk_ack;
       .ack_dir_reinstall_state     (reinstall_state),
       .dir_ack_reinstall_ready     (reinstall_ready),
       .dir_ack_reinstall_done      (reinstall_done),
-      .dir_ack_reinstall_retry     (1'b0),
+      .dir_ack_reinstall_retry     (reinstall_retry),
       .dir_ack_reinstall_done_entry(reinstall_done_entry),
       .dir_ack_reinstall_done_loc  (reinstall_done_loc),
       .ack_csr_unexp_valid         (unexp_valid),
@@ -140,16 +141,16 @@ module tb_mhn_trk_ack;
     int            age;
   } model_entry_t;
 
-  model_entry_t model                     [ NUM_ACK];
+  model_entry_t model                        [ NUM_ACK];
 
   // Chain of every line in arrival order: trackers by index, entries as
   // EntryNode plus the entry. The head tracker's claim is kept per line.
-  int           chain                     [NumLines] [$];
-  int           head_claim                [NumLines];
-  int           head_age                  [NumLines];
-  node_id_t     head_src                  [NumLines];
-  bit           tracker_busy              [ NUM_TRK];
-  line_t        line_value                [NumLines];
+  int           chain                        [NumLines] [$];
+  int           head_claim                   [NumLines];
+  int           head_age                     [NumLines];
+  node_id_t     head_src                     [NumLines];
+  bit           tracker_busy                 [ NUM_TRK];
+  line_t        line_value                   [NumLines];
 
   // CompAck of the previous cycle, matched in this one
   bit           pending_valid;
@@ -171,6 +172,10 @@ module tb_mhn_trk_ack;
   int           uncorr_pct;
   int           ready_pct;
   int           complete_pct;
+  int           retry_pct;
+  int           owing_ack_pct;
+  int           handover_loss_pct;
+  bit           reinstall_mode;
 
   // Counters
   int           error_count;
@@ -193,6 +198,17 @@ module tb_mhn_trk_ack;
   int           count_ack_waits_reinstall;
   int           count_reset_occupied;
   int           count_stream_hits;
+  int           count_retries;
+  int           count_dones_moved;
+  int           count_dones_invalid;
+  int           count_handover_losses;
+  int           count_uncorr_misses;
+  int           count_reinstall_stalls;
+  int           count_acked_released_by_done;
+  int           count_ack_while_owed;
+  int           count_ack_while_in_flight;
+  int           count_loss_after_ack;
+  int           count_retries_after_ack;
 
   function automatic void fail(string text);
     $error("cycle %0d: %s", cycle, text);
@@ -240,6 +256,16 @@ module tb_mhn_trk_ack;
     return candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
+  function automatic int pick_owing_entry();
+    int candidates[$];
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (model[entry].status == M_HOLDING && (model[entry].need || model[entry].busy))
+        candidates.push_back(entry);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
   // A location is rarely invalid, which no read flow hands over but the
   // table must still carry without a lock
   function automatic loc_t random_loc();
@@ -265,6 +291,7 @@ module tb_mhn_trk_ack;
     bit   [NUM_ACK-1:0] uncorr_hit;
     bit   [NUM_ACK-1:0] release_entry;
     bit   [NUM_ACK-1:0] back_entry;
+    bit   [NUM_ACK-1:0] retry_entry;
     bit   [NUM_ACK-1:0] tail_expected;
     bit   [NUM_ACK-1:0] locked_before;
     bit   [NUM_TRK-1:0] woken_expected;
@@ -329,13 +356,14 @@ module tb_mhn_trk_ack;
     end
 
     // Directory events of this cycle: uncorrectable way, re-install answer
-    claim_valid    = 1'b0;
-    handover_valid = 1'b0;
-    append_valid   = 1'b0;
-    comp_ack_valid = 1'b0;
-    uncorr_valid   = 1'b0;
-    reinstall_done = 1'b0;
-    uncorr         = '0;
+    claim_valid     = 1'b0;
+    handover_valid  = 1'b0;
+    append_valid    = 1'b0;
+    comp_ack_valid  = 1'b0;
+    uncorr_valid    = 1'b0;
+    reinstall_done  = 1'b0;
+    reinstall_retry = 1'b0;
+    uncorr          = '0;
     if ($urandom_range(999) < uncorr_pct) begin
       uncorr_valid = 1'b1;
       uncorr.set   = set_idx_t'($urandom);
@@ -356,6 +384,11 @@ module tb_mhn_trk_ack;
       reinstall_done       = 1'b1;
       reinstall_done_entry = ack_idx_t'(back_pick);
       reinstall_done_loc   = back_loc;
+      // Retry instead of done
+      if (reinstall_mode && $urandom_range(99) < retry_pct) begin
+        reinstall_done  = 1'b0;
+        reinstall_retry = 1'b1;
+      end
     end
     reinstall_ready = ($urandom_range(99) < ready_pct);
 
@@ -402,7 +435,15 @@ module tb_mhn_trk_ack;
       handover_core = core_id_t'(head_src[handover_slot]);
       handover_tail = (chain[handover_slot].size() == 1);
       handover_next = handover_tail ? trk_idx_t'($urandom) : trk_idx_t'(chain[handover_slot][1]);
-      if (uncorr_valid && $urandom_range(1) == 0 && !handover_loc.in_vic) begin
+      // Loss of the way being handed over
+      if (reinstall_mode && !uncorr_valid && $urandom_range(99) < handover_loss_pct) begin
+        uncorr_valid = 1'b1;
+        handover_loc.valid = 1'b1;
+        handover_loc.in_vic = 1'b0;
+        handover_loc.index = $bits(handover_loc.index)'($urandom_range(NUM_WAYS - 1));
+        uncorr.set = line_set(handover_line);
+        uncorr.way = $bits(uncorr.way)'(handover_loc.index);
+      end else if (uncorr_valid && $urandom_range(1) == 0 && !handover_loc.in_vic) begin
         uncorr.set = line_set(handover_line);
         uncorr.way = $bits(uncorr.way)'(handover_loc.index);
       end
@@ -415,6 +456,11 @@ module tb_mhn_trk_ack;
       comp_ack_txn_id = txn_id_t'($urandom);
       comp_ack_src_id = node_id_t'($urandom_range(NUM_REQ - 1));
       entry           = pick_entry(M_HOLDING);
+      // Good CompAck to an entry that owes a re-install
+      if (reinstall_mode && $urandom_range(99) < owing_ack_pct && pick_owing_entry() >= 0) begin
+        entry = pick_owing_entry();
+        kind  = 99;
+      end
       if (kind >= bad_ack_pct && entry >= 0) begin
         comp_ack_dbid   = ack_dbid(ack_idx_t'(entry));
         comp_ack_src_id = model[entry].src_id;
@@ -455,8 +501,9 @@ module tb_mhn_trk_ack;
       ack_hit[index] = pending_valid && (pending_entry == index) &&
           (model[index].status == M_HOLDING) && (model[index].src_id == pending_src);
       if (ack_hit[index]) unexp_expected = 1'b0;
-      back_entry[index] = (back_pick == index);
-      uncorr_hit[index] = 1'b0;
+      back_entry[index]  = (back_pick == index) && reinstall_done;
+      retry_entry[index] = (back_pick == index) && reinstall_retry;
+      uncorr_hit[index]  = 1'b0;
       if (uncorr_valid) begin
         if (handover_valid && handover_entry == ack_idx_t'(index)) begin
           uncorr_hit[index] = uncorr_matches(handover_loc, handover_slot);
@@ -468,6 +515,11 @@ module tb_mhn_trk_ack;
       release_entry[index] = (ack_hit[index] || model[index].status == M_ACKED) &&
           !model[index].need && !uncorr_hit[index] && (!model[index].busy || back_entry[index]);
       if (ack_hit[index] && !release_entry[index]) count_ack_waits_reinstall++;
+      if (release_entry[index] && back_entry[index]) count_acked_released_by_done++;
+      if (ack_hit[index] && model[index].need) count_ack_while_owed++;
+      if (ack_hit[index] && model[index].busy) count_ack_while_in_flight++;
+      if (uncorr_hit[index] && model[index].status == M_ACKED) count_loss_after_ack++;
+      if (retry_entry[index] && model[index].status == M_ACKED) count_retries_after_ack++;
     end
     woken_expected = '0;
     for (int index = 0; index < NUM_ACK; index++) begin
@@ -561,6 +613,9 @@ module tb_mhn_trk_ack;
       end
     end
 
+    if (reinstall_valid && !reinstall_ready) count_reinstall_stalls++;
+    if (uncorr_valid && uncorr_hit == '0) count_uncorr_misses++;
+
     // Model update at the edge
     drop_next  = 0;
     active_now = 0;
@@ -579,6 +634,13 @@ module tb_mhn_trk_ack;
       if (back_entry[index]) begin
         model[index].busy = 1'b0;
         model[index].loc  = back_loc;
+        if (back_loc.valid) count_dones_moved++;
+        else count_dones_invalid++;
+      end
+      if (retry_entry[index]) begin
+        model[index].busy = 1'b0;
+        model[index].need = 1'b1;
+        count_retries++;
       end
       if (uncorr_hit[index]) begin
         model[index].need = 1'b1;
@@ -616,7 +678,10 @@ module tb_mhn_trk_ack;
       model[entry].state                    = handover_state;
       model[entry].src_id                   = head_src[handover_slot];
       model[entry].age                      = 0;
-      if (uncorr_hit[entry]) model[entry].need = 1'b1;
+      if (uncorr_hit[entry]) begin
+        model[entry].need = 1'b1;
+        count_handover_losses++;
+      end
     end
     // Any lock that went away is a drop, seen in the next cycle
     for (int index = 0; index < NUM_ACK; index++) begin
@@ -687,13 +752,14 @@ module tb_mhn_trk_ack;
     for (int index = 0; index < NUM_ACK; index++) if (model[index].status != M_FREE) occupied++;
     if (occupied > 0) count_reset_occupied++;
     @(negedge clk);
-    rst_n          = 1'b0;
-    claim_valid    = 1'b0;
-    handover_valid = 1'b0;
-    append_valid   = 1'b0;
-    comp_ack_valid = 1'b0;
-    uncorr_valid   = 1'b0;
-    reinstall_done = 1'b0;
+    rst_n           = 1'b0;
+    claim_valid     = 1'b0;
+    handover_valid  = 1'b0;
+    append_valid    = 1'b0;
+    comp_ack_valid  = 1'b0;
+    uncorr_valid    = 1'b0;
+    reinstall_done  = 1'b0;
+    reinstall_retry = 1'b0;
     #1;
     if (offer_valid !== 1'b0 || reinstall_valid !== 1'b0 || unexp_valid !== 1'b0 ||
         lock_drop !== 1'b0 || woken !== '0) begin
@@ -722,6 +788,13 @@ module tb_mhn_trk_ack;
     complete_pct = $urandom_range(2, 20);
     // Every fourth period holds CompAcks back so that the table fills
     if (phase % 4 == 1) ack_pct = 0;
+    if (reinstall_mode) begin
+      uncorr_pct        = $urandom_range(50, 300);
+      ready_pct         = $urandom_range(20, 90);
+      retry_pct         = $urandom_range(10, 60);
+      owing_ack_pct     = $urandom_range(30, 90);
+      handover_loss_pct = $urandom_range(5, 30);
+    end
   endtask
 
   always @(posedge clk) begin
@@ -729,6 +802,8 @@ module tb_mhn_trk_ack;
   end
 
   initial begin
+    string test_name;
+
     error_count       = 0;
     cycle             = 0;
     count_stream_hits = 0;
@@ -741,7 +816,13 @@ module tb_mhn_trk_ack;
     uncorr_valid      = 1'b0;
     uncorr            = '0;
     reinstall_done    = 1'b0;
+    reinstall_retry   = 1'b0;
     reinstall_ready   = 1'b0;
+    retry_pct         = 0;
+    owing_ack_pct     = 0;
+    handover_loss_pct = 0;
+    reinstall_mode    = 0;
+    if ($value$plusargs("test=%s", test_name)) reinstall_mode = (test_name == "reinstall");
     for (int slot = 0; slot < NumLines; slot++) begin
       line_value[slot] = line_t'({$urandom, $urandom});
     end
@@ -761,14 +842,16 @@ module tb_mhn_trk_ack;
     end
 
     // Drain: acknowledge every entry and let the re-installs finish
-    claim_pct    = 0;
-    arrive_pct   = 0;
-    uncorr_pct   = 0;
-    ready_pct    = 100;
-    ack_pct      = 100;
-    bad_ack_pct  = 0;
-    handover_pct = 100;
-    complete_pct = 100;
+    claim_pct         = 0;
+    arrive_pct        = 0;
+    uncorr_pct        = 0;
+    ready_pct         = 100;
+    ack_pct           = 100;
+    bad_ack_pct       = 0;
+    retry_pct         = 0;
+    handover_loss_pct = 0;
+    handover_pct      = 100;
+    complete_pct      = 100;
     for (int round = 0; round < 40 * NUM_ACK; round++) step();
     for (int index = 0; index < NUM_ACK; index++) begin
       if (model[index].status != M_FREE)
@@ -786,6 +869,22 @@ module tb_mhn_trk_ack;
     $display("uncorrectable hits %0d, CompAcks waiting for a re-install %0d, resets occupied %0d",
              count_uncorr, count_ack_waits_reinstall, count_reset_occupied);
     $display("claimed entries found by their tracker %0d", count_stream_hits);
+    $display("re-install retries %0d, stalls %0d, dones to a way %0d, dones invalid %0d",
+             count_retries, count_reinstall_stalls, count_dones_moved, count_dones_invalid);
+    $display("losses at hand-over %0d, losses naming no entry %0d, entries freed by done %0d",
+             count_handover_losses, count_uncorr_misses, count_acked_released_by_done);
+    $display(
+        "CompAcks while owed %0d, in flight %0d, losses after CompAck %0d, retries after CompAck %0d",
+        count_ack_while_owed, count_ack_while_in_flight, count_loss_after_ack,
+        count_retries_after_ack);
+    if (reinstall_mode && (count_retries == 0 || count_reinstall_stalls == 0 ||
+        count_ack_while_owed == 0 || count_ack_while_in_flight == 0 ||
+        count_loss_after_ack == 0 || count_retries_after_ack == 0 ||
+        count_dones_moved == 0 || count_dones_invalid == 0 || count_handover_losses == 0 ||
+        count_uncorr_misses == 0 || count_acked_released_by_done == 0 ||
+        count_ack_waits_reinstall == 0)) begin
+      fail("a required re-install case was not reached");
+    end
     if (count_fallbacks == 0 || count_full_cycles == 0 || count_same_cycle_handover == 0 ||
         count_wakes == 0 || count_append_at_handover == 0 || count_arrive_at_release == 0 ||
         count_unknown == 0 || count_stale == 0 || count_wrong_src == 0 || count_early == 0 ||
