@@ -142,23 +142,23 @@ The table below gives the figures measured by ``make synth``.
      - State
    * - Flip-flops outside the macros, register record of synthesis
      - at most 28,000
-     - 18,961
-     - met
+     - 28,137
+     - missed
    * - Flip-flops outside the macros, Yosys ``stat``
      - at most 28,000
-     - 19,634
-     - met
+     - @@YOSYS@@
+     - @@YOSYSSTATE@@
    * - Worst setup slack at the slow corner, layout estimate of synthesis
      - at least 0 ps
-     - +18 ps
+     - +69 ps
      - met
    * - Worst setup slack at the slow corner, ideal clocks, wires by fan-out
      - (reported only)
-     - -591 ps
+     - -1,097 ps
      - before any repair
    * - Cells
      - (reported only)
-     - 113,473
+     - 227,197
      -
 
 The flip-flops of each unit instance, by the register record of synthesis, are given in the
@@ -169,30 +169,31 @@ table below.
 
    * - Instance
      - Flip-flops
-   * - ``u_trk``
-     - 7,326
-   * - ``u_dat``
-     - 6,259
-   * - ``u_dir``
-     - 2,184
+   * - ``u_trk`` (trackers, ``mhn_haz``, ``mhn_binv``, CompAck table)
+     - 12,240
+   * - ``u_dir`` (pipeline, retire table, ``mhn_vic``)
+     - 6,486
+   * - ``u_dat`` (with ``mhn_amo``)
+     - 6,013
    * - ``u_axi``
-     - 1,343
+     - 1,408
    * - ``u_snp``
-     - 909
+     - 919
    * - ``u_req_in``
-     - 602
+     - 605
    * - ``u_csr``
-     - 336
+     - 464
    * - ``u_rst_sync``
      - 2
    * - Total
-     - 18,961
+     - 28,137
 
 The slack by ideal clocks is measured before timing repair and without a
 clock tree, so only the slack of the layout estimate is judged. The
-unrepaired figure is listed because it shows the longest logic: its worst path
-runs from the tracker phase registers (``u_trk``) to the line allocation of
-the data buffer (``u_dat``).
+unrepaired figure is listed because it shows the longest logic. The latest path
+of the layout estimate runs from ``m_axi_rid`` through the tracker header
+lookup and the CompAck claim of a streamed read to the wake flag of a tracker
+in ``u_trk``.
 
 3.3 Data buffer alone
 ---------------------
@@ -294,8 +295,11 @@ negative or missing, or if the equivalence check ends without a proof.
 4.2 Results
 -----------
 
-The table below gives the figures measured by ``make pnr``. Slacks are taken
-after extraction of the routed design.
+The table below gives the figures measured by ``make pnr`` on an earlier build,
+before the victim directory, back-invalidation, the CompAck table, atomics and
+the purge were added. make pnr has not been run on the current RTL, so these
+figures do not describe it. Slacks are taken after extraction of the routed
+design.
 
 .. list-table::
    :header-rows: 1
@@ -399,9 +403,10 @@ The open points of the implementation flows are listed in the table below.
        netlist (section 5).
    * - The synthesized netlist is not yet run through a top-level test.
      - Only the reset check from unknown state runs on the netlist.
-   * - The victim directory, back-invalidation and atomic units are not in
-       the RTL yet.
-     - Both builds and all figures above leave them out.
+   * - make pnr has not been run on the current RTL.
+     - The layout figures of section 4.2 belong to an earlier build.
+   * - The flip-flop count is 137 above the target of 28,000.
+     - ``make synth`` fails its flip-flop check (section 3.2).
    * - The minimum output delay is 0 % of the period on every output.
      - Hold at the receiving side is not budgeted beyond the clock
        uncertainty.
