@@ -146,8 +146,8 @@ The table below gives the figures measured by ``make synth``.
      - missed
    * - Flip-flops outside the macros, Yosys ``stat``
      - at most 28,000
-     - @@YOSYS@@
-     - @@YOSYSSTATE@@
+     - 28,834
+     - missed
    * - Worst setup slack at the slow corner, layout estimate of synthesis
      - at least 0 ps
      - +69 ps
@@ -405,7 +405,8 @@ The open points of the implementation flows are listed in the table below.
      - Only the reset check from unknown state runs on the netlist.
    * - make pnr has not been run on the current RTL.
      - The layout figures of section 4.2 belong to an earlier build.
-   * - The flip-flop count is 137 above the target of 28,000.
+   * - The flip-flop count is above the target of 28,000 (28,137 by the
+       register record of synthesis, 28,834 by Yosys).
      - ``make synth`` fails its flip-flop check (section 3.2).
    * - The minimum output delay is 0 % of the period on every output.
      - Hold at the receiving side is not budgeted beyond the clock
