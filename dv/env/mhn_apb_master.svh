@@ -67,4 +67,26 @@ class mhn_apb_master;
     if (slverr) mhn_log::error($sformatf("apb %0d: PSLVERR on read of %h", slice, addr));
   endtask
 
+  // Write with chosen byte strobes, no wait state allowed
+  task write_strobed(bit [APB_ADDR_W-1:0] addr, bit [31:0] data, bit [3:0] strobe);
+    @(negedge vif.clk);
+    vif.psel    = 1'b1;
+    vif.penable = 1'b0;
+    vif.pwrite  = 1'b1;
+    vif.paddr   = addr;
+    vif.pwdata  = data;
+    vif.pstrb   = strobe;
+    @(negedge vif.clk);
+    vif.penable = 1'b1;
+    @(posedge vif.clk);
+    if (!vif.pready)
+      mhn_log::error($sformatf("apb %0d: wait state on strobed write of %h", slice, addr));
+    if (vif.pslverr)
+      mhn_log::error($sformatf("apb %0d: PSLVERR on strobed write of %h", slice, addr));
+    while (!vif.pready) @(posedge vif.clk);
+    @(negedge vif.clk);
+    idle();
+    transfers++;
+  endtask
+
 endclass

@@ -15,6 +15,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_victim.svh"
   `include "mhn_tests_ack.svh"
   `include "mhn_tests_amo.svh"
+  `include "mhn_tests_regs.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -263,7 +264,7 @@ package mhn_tests_pkg;
         ovf_ratio_test = new(env);
         return ovf_ratio_test;
       end
-      default: return mhn_ack_test_create(name, env);
+      default: return mhn_reg_test_create(name, env);
     endcase
   endfunction
 
