@@ -69,10 +69,17 @@ R12  AtomicLoad sends CompData and frees its      high     Every flow that write
 R13  With a full victim directory each demotion   medium   A slot completes once responses are in and  ``top_ovf_ratio``, which
      parks through a whole back-invalidation,              its write is entered, and every parked      reports the slot high-water mark
      BRESP included, and only two run at once.             demotion starts its own, up to 8
-R14  A purge is started by APB in the first       medium   A purge start before the scrub is done is   ``csr_unit`` (refusal) and
-     cycle after reset and reads rows that still           refused and logged, and the scrub owns      ``top_purge_regs`` (known issue
-     hold power-up contents, retiring ways and             the directory port alone                    until the purge is in the top)
-     raising false interrupts.
+R14  A purge is started by APB in the first       medium   A purge start before the scrub is done is   ``csr_unit`` (refusal),
+     cycle after reset and reads rows that still           refused and logged, and the scrub owns      ``top_reg_first_cycle_idle`` (start
+     hold power-up contents, retiring ways and             the directory port alone                    in the first cycle after the
+     raising false interrupts.                                                                         power-up reset, rows random),
+                                                                                                       ``top_reg_first_cycle`` (the same
+                                                                                                       after a reset in mid-traffic) and
+                                                                                                       ``top_purge_regs`` (start during
+                                                                                                       the scrub). The first-cycle tests
+                                                                                                       also check that ECC_LOG, the
+                                                                                                       retire table and ECC_UNCORR stay
+                                                                                                       clear after the scrub.
 ==== ============================================ ======== =========================================== ===================================
 
 =====================================================================================================

@@ -429,7 +429,10 @@ class test_reg_readback extends mhn_reg_test;
                  "REQERR_INFO valid after clearing bit %0d", kind));
     end
 
-    // The next failure is logged again: an offline core of OFFLINE_HI
+    // The next failure is logged again and sets REQ_ERR again: an offline
+    // core of OFFLINE_HI
+    write_reg(0, REG_IRQ_STATUS, 32'h1 << IRQ_REQ_ERR);
+    check_value(0, spec_of("IRQ_STATUS"), 32'h0, "after clearing REQ_ERR");
     write_reg(0, REG_OFFLINE_HI, 32'h2);
     env.model.set_offline(0, 33, 1'b1);
     flit        = '0;
@@ -441,8 +444,20 @@ class test_reg_readback extends mhn_reg_test;
     check_value(0, addr_lo, flit.addr[31:0], "after an offline error from core 33");
     write_reg(0, REG_OFFLINE_HI, 32'h0);
     env.model.set_offline(0, 33, 1'b0);
+    check_value(0, spec_of("IRQ_STATUS"), 32'h1 << IRQ_REQ_ERR, "after the offline error");
+
+    // REQ_ERR and the log are cleared apart
+    write_reg(0, REG_IRQ_STATUS, 32'h1 << IRQ_REQ_ERR);
+    check_value(0, info, info_of(FIELD_OFFLINE, flit, 33), "after clearing REQ_ERR alone");
     write_reg(0, REG_REQERR_SEEN, 32'h1 << FIELD_OFFLINE);
     expect_reg(0, REG_REQERR_INFO, 32'h8000_0000, 32'h0, "REQERR_INFO valid after the clear");
+
+    // One more refusal leaves REQ_ERR set for the interrupt step
+    flit        = '0;
+    flit.opcode = req_op_e'(5'h1d);
+    flit.addr   = mhn_addr::pa_of(line);
+    refused(flit, 31, source);
+    check_value(0, info, info_of(FIELD_OPCODE, flit, 31), "after an opcode error");
     check_value(0, spec_of("IRQ_STATUS"), 32'h1 << IRQ_REQ_ERR, "after the field checks");
   endtask
 
@@ -462,10 +477,22 @@ class test_reg_readback extends mhn_reg_test;
     env.wait_cycles(50);
   endtask
 
+  task stray_write_data(int source, bit [7:0] txn);
+    dat_flit_t data;
+    data        = '0;
+    data.tgt_id = node_id_t'(HOME_NODE_BASE);
+    data.src_id = node_id_t'(source);
+    data.txn_id = txn;
+    data.opcode = DAT_COPY_BACK_WR_DATA;
+    data.dbid   = 8'd7;
+    data.be     = '1;
+    env.xbar.inject_dat(0, data);
+    env.wait_cycles(50);
+  endtask
+
   task unexpected_flits();
     reg_spec_t info;
     reg_spec_t count;
-    dat_flit_t data;
     bit [31:0] logged;
     info  = spec_of("UNEXP_INFO");
     count = spec_of("UNEXP_COUNT");
@@ -476,15 +503,7 @@ class test_reg_readback extends mhn_reg_test;
     check_value(0, count, 32'd1, "after a stray CompAck");
     check_value(0, info, logged, "after a stray CompAck");
 
-    data        = '0;
-    data.tgt_id = node_id_t'(HOME_NODE_BASE);
-    data.src_id = node_id_t'(13);
-    data.txn_id = 8'h33;
-    data.opcode = DAT_COPY_BACK_WR_DATA;
-    data.dbid   = 8'd7;
-    data.be     = '1;
-    env.xbar.inject_dat(0, data);
-    env.wait_cycles(50);
+    stray_write_data(13, 8'h33);
     check_value(0, count, 32'd2, "after a stray CopyBackWrData");
     check_value(0, info, logged, "after a second stray flit");
 
@@ -680,12 +699,12 @@ class test_reg_readback extends mhn_reg_test;
       endcase
     end
 
-    // A log takes the next event once its valid bit is clear
-    stray_comp_ack(14, 8'h44);
+    // A log takes the next event once its valid bit is clear, here a DAT flit
+    stray_write_data(14, 8'h44);
     check_value(0, spec_of("UNEXP_INFO"),
-                32'h8000_0000 | (32'(RSP_COMP_ACK) << 24) | (32'h44 << 16) | (32'd14 << 8),
-                "after a stray CompAck once cleared");
-    check_value(0, spec_of("UNEXP_COUNT"), 32'd2, "after a third stray CompAck");
+                32'hc000_0000 | (32'(DAT_COPY_BACK_WR_DATA) << 24) | (32'h44 << 16) | (32'd14 << 8),
+                "after stray write data once cleared");
+    check_value(0, spec_of("UNEXP_COUNT"), 32'd2, "after a third stray flit");
     expect_irq(0, 1'b1, "after a new unexpected flit");
     write_reg(0, REG_IRQ_STATUS, 32'h1 << IRQ_UNEXP);
     expect_irq(0, 1'b0, "after the last clear");
@@ -820,6 +839,7 @@ class test_reg_readback extends mhn_reg_test;
     set_victim_enable(0, 1'b1);
 
     if ($test$plusargs("overflow")) overflow_count(sets[2]);
+    check_value(0, spec_of("STATUS"), 32'h5, "at the end, PURGE_DONE held since the purge");
   endtask
 
   // Enough demotions to take every victim entry and one more
