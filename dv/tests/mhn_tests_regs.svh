@@ -100,6 +100,40 @@ class mhn_reg_test extends mhn_victim_test;
     end
   endfunction
 
+  // A write and a read with no idle cycle between them: PSEL stays high and
+  // the read's setup phase follows the write's access phase
+  task write_then_read(int slice, bit [11:0] write_addr, bit [31:0] data, bit [11:0] read_addr,
+                       output bit [31:0] value);
+    virtual mhn_port_if vif;
+    vif = env.apbs[slice].vif;
+    @(negedge vif.clk);
+    vif.psel    = 1'b1;
+    vif.penable = 1'b0;
+    vif.pwrite  = 1'b1;
+    vif.paddr   = write_addr;
+    vif.pwdata  = data;
+    vif.pstrb   = 4'hf;
+    @(negedge vif.clk);
+    vif.penable = 1'b1;
+    @(posedge vif.clk);
+    if (!vif.pready)
+      mhn_log::error($sformatf("apb %0d: wait state on write of %h", slice, write_addr));
+    @(negedge vif.clk);
+    vif.penable = 1'b0;
+    vif.pwrite  = 1'b0;
+    vif.paddr   = read_addr;
+    vif.pwdata  = '0;
+    vif.pstrb   = 4'h0;
+    @(negedge vif.clk);
+    vif.penable = 1'b1;
+    @(posedge vif.clk);
+    if (!vif.pready)
+      mhn_log::error($sformatf("apb %0d: wait state on read of %h", slice, read_addr));
+    value = vif.prdata;
+    @(negedge vif.clk);
+    env.apbs[slice].idle();
+  endtask
+
   task write_strobed(int slice, bit [11:0] addr, bit [31:0] data, bit [3:0] strobe);
     env.apbs[slice].write_strobed(addr, data, strobe);
   endtask
@@ -254,6 +288,28 @@ class test_reg_readback extends mhn_reg_test;
                     "after a write of every lane but %0d", lane));
         write_reg(slice, map[index].offset, map[index].reset);
       end
+    end
+
+    // Back-to-back transfers see the write just made
+    if (slice == 0) begin
+      bit [31:0] value;
+      write_then_read(slice, REG_OFFLINE_LO, 32'h1234_5678, REG_OFFLINE_LO, value);
+      if (value != 32'h1234_5678) begin
+        mhn_log::error($sformatf("OFFLINE_LO reads %08h right after a write of 12345678", value));
+      end
+      write_then_read(slice, REG_OFFLINE_HI, 32'h8765_4321, REG_OFFLINE_LO, value);
+      if (value != 32'h1234_5678) begin
+        mhn_log::error($sformatf("OFFLINE_LO reads %08h right after a write of OFFLINE_HI", value));
+      end
+      write_then_read(slice, REG_OFFLINE_LO, 32'h0, REG_OFFLINE_HI, value);
+      if (value != 32'h8765_4321) begin
+        mhn_log::error($sformatf("OFFLINE_HI reads %08h right after a write of OFFLINE_LO", value));
+      end
+      write_then_read(slice, REG_OFFLINE_HI, 32'h0, REG_OFFLINE_HI, value);
+      if (value != 32'h0) begin
+        mhn_log::error($sformatf("OFFLINE_HI reads %08h right after a write of 0", value));
+      end
+      checks += 4;
     end
 
     // PADDR[1:0] is ignored on reads and writes
@@ -687,7 +743,12 @@ class test_reg_readback extends mhn_reg_test;
     for (int irq = 0; irq < IrqBits; irq++) begin
       bit [31:0] left;
       left = IrqMask & ~((32'h2 << irq) - 1);
-      write_reg(0, REG_IRQ_STATUS, 32'h1 << irq);
+      write_then_read(0, REG_IRQ_STATUS, 32'h1 << irq, REG_IRQ_STATUS, value);
+      if (value != left) begin
+        mhn_log::error(
+            $sformatf(
+            "IRQ_STATUS reads %08h right after clearing bit %0d, expected %08h", value, irq, left));
+      end
       check_value(0, irq_status, left, $sformatf("after clearing bit %0d", irq));
       expect_irq(0, left != 0, $sformatf("after clearing status bit %0d", irq));
       case (irq)
