@@ -39,10 +39,6 @@ class mhn_reg_test extends mhn_victim_test;
     return 32'h8000_000f | (((32'h1 << SET_W) - 1) << 16);
   endfunction
 
-  static function bit [31:0] set_way_value(int set, int way);
-    return 32'h8000_0000 | (32'(set) << 16) | 32'(way);
-  endfunction
-
   // The register map of the specification, with the bits each register
   // defines and the bits that read back what was written
   function void spec_map(int slice, ref reg_spec_t map[$]);
@@ -782,7 +778,6 @@ class test_reg_readback extends mhn_reg_test;
     end
     check_value(0, irq_status, 32'h0, "after the retire table is freed");
     write_reg(0, REG_IRQ_ENABLE, 32'h0);
-    read_reg(0, REG_IRQ_STATUS, value);
   endtask
 
   // --------------------------------------------------------------------------
