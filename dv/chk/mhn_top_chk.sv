@@ -218,7 +218,8 @@ module mhn_top_chk
       irq_enable_last <= '0;
     end else if (active) begin
       irq_enable_last <= irq_enable;
-      if (apb_write && (apb_offset == RegIrqEnable)) begin
+      // Every enable bit sits in byte lane 0, so only that strobe writes them
+      if (apb_write && (apb_offset == RegIrqEnable) && apb_pstrb[0]) begin
         irq_enable <= apb_pwdata[IrqBits-1:0];
       end
     end
