@@ -1384,10 +1384,12 @@ free hold the same line.
 The registers are 32 bits wide at byte offsets on the 12-bit APB address. PADDR[1:0] and PPROT are
 ignored. Every access completes without wait states (PREADY is high in every access phase from the
 second cycle after reset, so a transfer whose setup phase is in the first cycle after reset takes no
-wait state) and PSLVERR is always low. Unmapped offsets read 0 and ignore writes, and
-a write to a read-only register is ignored. A write to a RW or W1C register acts only on the bytes
-whose PSTRB bit is set. Counters are 32 bits and wrap. Any write clears a counter, UNEXP_COUNT or
-TRK_HWM, whatever its strobes. The register map is given in the table below.
+wait state) and PSLVERR is always low. A master must not start a transfer while ``rst_n`` is low.
+Unmapped offsets read 0 and ignore writes, bits outside the listed fields of a register read 0 and
+ignore writes, and a write to a read-only register is ignored. A write to a RW, W1C or WO register
+acts only on the bytes whose PSTRB bit is set. Counters are 32 bits and wrap. Any write clears a
+counter, UNEXP_COUNT or TRK_HWM, whatever its strobes, and an event in the cycle of that write is
+not counted. The register map is given in the table below.
 
 ====== =============== ========== ============ ==================================================
 Offset Name            Access     Reset        Fields
@@ -1446,9 +1448,11 @@ The error interrupt ``irq_err`` is high while any bit is set in both IRQ_STATUS 
 Events set IRQ_STATUS bits whether or not they are enabled, and writing 1 to a bit clears it.
 
 A log register captures an event only while its valid bit is clear. Clearing the matching
-IRQ_STATUS bit clears the valid bit of UNEXP_INFO, WERR_ADDR_HI and ECC_LOG. REQERR_INFO is
-cleared when every REQERR_SEEN bit has been cleared, and REQERR_ADDR_LO and REQERR_ADDR_HI belong to
-it. The opcode of a RSP flit is 4 bits and that of a DAT flit 3 bits, zero-extended in UNEXP_INFO.
+IRQ_STATUS bit clears the valid bit of UNEXP_INFO, WERR_ADDR_HI and ECC_LOG. The valid bit of
+REQERR_INFO falls when every REQERR_SEEN bit has been cleared, and REQERR_ADDR_LO and REQERR_ADDR_HI
+belong to it. A cleared valid bit leaves the other fields of a log holding the last event until
+the next capture. REQERR_ADDR_LO and REQERR_ADDR_HI hold the address as the request carried it,
+PA[5:0] included. The opcode of a RSP flit is 4 bits and that of a DAT flit 3 bits, zero-extended in UNEXP_INFO.
 
 11.1 Taking a core offline
 --------------------------
