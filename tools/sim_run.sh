@@ -6,7 +6,8 @@
 # Usage: sim_run.sh FILELIST TOP SEED LOG [+plusarg ...]
 # Exits 0 only when poppy exits 0 and the log holds "TEST PASSED" and no
 # line with ERROR or FATAL. With SIM_COMPILE_ONLY=1 the testbench is only
-# compiled, and exit 0 means that it built.
+# compiled, and exit 0 means that it built. With SIM_CACHE=DIR the compile
+# is kept in DIR and taken from there by later runs of the same testbench.
 
 set -u
 
@@ -46,9 +47,17 @@ for word in "$@"; do
   esac
 done
 
+# poppy keys its cache on the options, not the seed or plusargs, and checks
+# the sources against the kept image. The runner gives each testbench its own
+# folder and lets one run fill it before the others start.
+cache=()
+if [ -n "${SIM_CACHE:-}" ]; then
+  cache=(--cache "$SIM_CACHE")
+fi
+
 # One thread per run, because the test runner starts one run per core
-poppy sim -f "$filelist" --top "$top" --seed "$seed" --threads 1 "${start_state[@]}" "$@" \
-  > "$log" 2>&1
+poppy sim -f "$filelist" --top "$top" --seed "$seed" --threads 1 "${cache[@]}" \
+  "${start_state[@]}" "$@" > "$log" 2>&1
 status=$?
 
 if [ $status -ne 0 ]; then
