@@ -36,26 +36,36 @@ else
   ELAB_F       := $(COMMON_F)
 endif
 
-.PHONY: all lint test elab model synth pnr mutants clean tool-versions tools-check
+.PHONY: all lint test test-times elab model synth pnr mutants clean tool-versions \
+        tools-check
 
 all: lint test elab
 
 # ----------------------------------------------------------------------------
-# Lint: Verilator and slang on each shipped build
+# Lint: Verilator and slang on each shipped build, side by side
 # ----------------------------------------------------------------------------
 
 lint:
-	@status=0; \
+	@mkdir -p $(BUILD_DIR)/lint; \
+	pids=""; \
 	for config in $(CONFIG_NAMES); do \
 	  case $$config in full) define="$(DEFINE_full)";; pnr) define="$(DEFINE_pnr)";; esac; \
 	  plus=""; dash=""; \
 	  if [ -n "$$define" ]; then plus="+define+$$define"; dash="-D $$define"; fi; \
-	  echo "lint $$config: verilator"; \
 	  verilator --lint-only -Wall --timing $$plus $(WAIVERS) $(LINT_SOURCES) $(LINT_TOP) \
-	    || status=1; \
-	  echo "lint $$config: slang"; \
+	    > $(BUILD_DIR)/lint/$$config.verilator.log 2>&1 & \
+	  pids="$$pids $$!"; \
 	  slang -Werror --quiet $$dash $(filter-out %.vlt,$(LINT_SOURCES)) $(SLANG_TOP) \
-	    || status=1; \
+	    > $(BUILD_DIR)/lint/$$config.slang.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	status=0; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	for config in $(CONFIG_NAMES); do \
+	  for linter in verilator slang; do \
+	    echo "lint $$config: $$linter"; \
+	    cat $(BUILD_DIR)/lint/$$config.$$linter.log; \
+	  done; \
 	done; \
 	echo "lint: generated register files"; \
 	python3 scripts/gen_regs.py --check || status=1; \
@@ -66,8 +76,17 @@ lint:
 # Tests of dv/tests.list, in parallel
 # ----------------------------------------------------------------------------
 
+# Longest first, by the processor times of an earlier full run
+TEST_TIMES   := scripts/test_times.tsv
+RUN_TESTS    := SIM_RUN=$(SIM_RUN) python3 scripts/run_tests.py --jobs $(JOBS) \
+                --log-dir $(BUILD_DIR)/tests --times $(TEST_TIMES)
+
 test:
-	SIM_RUN=$(SIM_RUN) python3 scripts/run_tests.py --jobs $(JOBS) --log-dir $(BUILD_DIR)/tests $(TESTS)
+	$(RUN_TESTS) $(TESTS)
+
+# Runs the tests and records their times in the committed file
+test-times:
+	$(RUN_TESTS) --write-times $(TEST_TIMES) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
@@ -123,7 +142,7 @@ pnr:
 
 mutants:
 	SIM_RUN=$(SIM_RUN) python3 scripts/mutants.py run --table dv/mutants.tsv \
-	  --units-file dv/mutants_ci.txt --jobs $(JOBS)
+	  --units-file dv/mutants_ci.txt --jobs $(JOBS) --times $(TEST_TIMES)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -14,6 +14,8 @@ import tempfile
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+from run_tests import available_cores, expected_seconds, read_times
+
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "unit", "test", "reason"]
 
 TABLE_HEADER = """\
@@ -356,13 +358,32 @@ def run(arguments):
     tests = read_tests(arguments.tests)
     hook = str(Path(arguments.hook).resolve())
     root = Path(arguments.work)
+    times = read_times(arguments.times)
 
-    # Every test named must pass on the unchanged RTL first
-    failures = 0
-    for name in sorted({row["test"] for row in selected if row["test"] in tests}):
+    # Every test named must pass on the unchanged RTL. Its run shares the pool
+    # with the mutants, longest first, and a failure voids every verdict.
+    def baseline(name):
         folder = root / f"baseline_{name}"
         prepare_copy(folder)
         outcome, log = simulate(hook, folder, tests[name], arguments.timeout, False)
+        return name, outcome, log
+
+    names = sorted({row["test"] for row in selected if row["test"] in tests})
+    jobs = [(expected_seconds(times, name), "baseline", name) for name in names]
+    jobs += [(expected_seconds(times, row["test"]), "mutant", row) for row in selected]
+    jobs.sort(key=lambda job: -job[0])
+    with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
+        futures = [pool.submit(baseline, item) if kind == "baseline" else
+                   pool.submit(run_row, item, tests, hook, root, arguments.timeout)
+                   for _, kind, item in jobs]
+        outcomes = [future.result() for future in futures]
+    baselines = [outcome for (_, kind, _), outcome in zip(jobs, outcomes) if kind == "baseline"]
+    results = [outcome for (_, kind, _), outcome in zip(jobs, outcomes) if kind == "mutant"]
+    position = {row["id"]: index for index, row in enumerate(selected)}
+    results.sort(key=lambda result: position[result[0]["id"]])
+
+    failures = 0
+    for name, outcome, log in baselines:
         if outcome != "pass":
             print(f"BASELINE-FAIL {name}: {outcome}, see {log}")
             failures += 1
@@ -371,9 +392,6 @@ def run(arguments):
         return 1
 
     counts = {}
-    with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
-        results = list(pool.map(lambda row: run_row(row, tests, hook, root, arguments.timeout),
-                                selected))
     with open(root / "results.tsv", "w") as summary:
         for row, verdict, detail in results:
             counts[verdict] = counts.get(verdict, 0) + 1
@@ -418,8 +436,10 @@ def main():
     run_parser.add_argument("--tests", default="dv/tests.list")
     run_parser.add_argument("--hook", default=os.environ.get("SIM_RUN", "tools/sim_run.sh"))
     run_parser.add_argument("--work", default="build/mutants")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    run_parser.add_argument("--jobs", type=int, default=available_cores())
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--times", default="scripts/test_times.tsv",
+                            help="expected processor seconds per test, for the order")
 
     arguments = parser.parse_args()
     if arguments.command == "draw":
