@@ -14,6 +14,7 @@ WAIVERS      := $(wildcard rtl/lint_waivers.vlt)
 COMMON_TOPS  := mhn_sp_ram mhn_secded_enc mhn_secded_dec mhn_plru_tree \
                 mhn_rr_arb mhn_fifo mhn_skid mhn_rst_sync
 TESTS        ?=
+TEST_OPTIONS ?=
 JOBS         ?= $(shell nproc)
 
 # Shipped builds: the full configuration and the reduced layout build
@@ -79,7 +80,7 @@ lint:
 # Longest first, by the processor times of an earlier full run
 TEST_TIMES   := scripts/test_times.tsv
 RUN_TESTS    := SIM_RUN=$(SIM_RUN) python3 scripts/run_tests.py --jobs $(JOBS) \
-                --log-dir $(BUILD_DIR)/tests --times $(TEST_TIMES)
+                --log-dir $(BUILD_DIR)/tests --times $(TEST_TIMES) $(TEST_OPTIONS)
 
 test:
 	$(RUN_TESTS) $(TESTS)
