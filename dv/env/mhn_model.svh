@@ -222,6 +222,7 @@ class mhn_model_line;
   snoop_seen_t  snoops      [$];
   int           binv_slot;
   mhn_dir_entry binv_prior;
+  int unsigned  binv_cycle;
   mhn_model_req holders     [$];
   int           binv_targets[$];
 
@@ -241,6 +242,7 @@ class mhn_model;
   mhn_model_line lines             [line_addr_t];
   mhn_model_req  by_key[int];
   bit            offline           [  TB_SLICES] [        NUM_CORES];
+  int unsigned   offline_cycle     [  TB_SLICES] [        NUM_CORES];
   mhn_axi_mem    mems              [  TB_SLICES];
 
   // Snoops of each tracker that have no response at the slice yet
@@ -279,6 +281,7 @@ class mhn_model;
   int unsigned   io_writes_checked;
   int unsigned   atomics_checked;
   int unsigned   snoop_responses;
+  int unsigned   offline_races;
 
   function void clear();
     lines.delete();
@@ -290,7 +293,10 @@ class mhn_model;
         ever_granted[slice][source]       = 1'b0;
         credits_full_until[slice][source] = 0;
       end
-      for (int core = 0; core < NUM_CORES; core++) offline[slice][core] = 1'b0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        offline[slice][core]       = 1'b0;
+        offline_cycle[slice][core] = 0;
+      end
       for (int trk = 0; trk < SNP_TXN_BINV_BASE; trk++) begin
         snoops_open[slice][trk]      = 0;
         snoop_data_flits[slice][trk] = 0;
@@ -539,6 +545,39 @@ class mhn_model;
     if (request.targets.size() == 0) request.snp_op = SNP_NONE;
   endfunction
 
+  // A holder whose offline bit was written while the request was open may
+  // have been read by the slice either way. The flow is then taken with that
+  // bit flipped, if the flow as written does not match the ports; the
+  // function flips the bits and tells whether there were any.
+  function bit flip_moved(int slice, mhn_dir_entry prior, int unsigned since);
+    int cores [$];
+    bit moved;
+    moved = 1'b0;
+    prior.holders(cores);
+    foreach (cores[index]) begin
+      if (offline_cycle[slice][cores[index]] > since) begin
+        offline[slice][cores[index]] = !offline[slice][cores[index]];
+        moved = 1'b1;
+      end
+    end
+    return moved;
+  endfunction
+
+  function bit flow_matches(mhn_model_req request);
+    int observed[$];
+    int expected[$];
+    if (request.seen_first != request.first) return 1'b0;
+    if (request.seen_first == FIRST_FWD) begin
+      return request.seen_snoop == request.snp_op && request.seen_target == request.owner &&
+          request.snoops.size() == 0;
+    end
+    foreach (request.snoops[index]) observed.push_back(request.snoops[index].target);
+    expected = request.targets;
+    expected.sort();
+    observed.sort();
+    return expected == observed;
+  endfunction
+
   function void all_but(mhn_model_req request, mhn_dir_entry prior, int requester);
     int cores[$];
     prior.holders(cores);
@@ -640,6 +679,12 @@ class mhn_model;
     int observed[$];
     int expected[$];
     expect_flow(request, record.state);
+    if (!flow_matches(request) && flip_moved(request.slice, record.state, request.arrival)) begin
+      expect_flow(request, record.state);
+      void'(flip_moved(request.slice, record.state, request.arrival));
+      if (!flow_matches(request)) expect_flow(request, record.state);
+      else offline_races++;
+    end
     request.checked = 1'b1;
     if (record.binv_slot >= 0) close_binv(record);
     served++;
@@ -934,6 +979,7 @@ class mhn_model;
       end
       record.binv_slot  = flit.txn_id;
       record.binv_prior = record.state.copy();
+      record.binv_cycle = mhn_log::cycle;
       record.binv_targets.delete();
       record.state.set_inv();
       binv_starts[slice]++;
@@ -1003,7 +1049,14 @@ class mhn_model;
     slice = mhn_addr::slice_of_line(record.line);
     record.binv_prior.holders(cores);
     foreach (cores[index]) if (!offline[slice][cores[index]]) expected.push_back(cores[index]);
-    seen = record.binv_targets;
+    // A core whose offline bit moved during the back-invalidation may or may
+    // not have been snooped
+    foreach (record.binv_targets[index]) begin
+      int target;
+      target = record.binv_targets[index];
+      if (offline_cycle[slice][target] <= record.binv_cycle) seen.push_back(target);
+    end
+    expected = expected.find(core) with (offline_cycle[slice][core] <= record.binv_cycle);
     expected.sort();
     seen.sort();
     if (expected != seen) begin
@@ -1489,7 +1542,8 @@ class mhn_model;
   endfunction
 
   function void set_offline(int slice, int core, bit value);
-    offline[slice][core] = value;
+    offline[slice][core]       = value;
+    offline_cycle[slice][core] = mhn_log::cycle;
     if (value) begin
       owed[slice][core]    = 0;
       granted[slice][core] = 0;
