@@ -15,6 +15,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_victim.svh"
   `include "mhn_tests_ack.svh"
   `include "mhn_tests_amo.svh"
+  `include "mhn_tests_ecc.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -66,6 +67,9 @@ package mhn_tests_pkg;
     test_ecc_inflight        ecc_inflight_test;
     test_purge_promotion     purge_promotion_test;
     test_write_then_read_wid_full wid_full_test;
+    mhn_test                 ecc_test;
+    ecc_test = mhn_ecc_test_create(name, env);
+    if (ecc_test != null) return ecc_test;
     case (name)
       "ex_fwd": begin
         ex_fwd = new(env);

@@ -1,0 +1,1015 @@
+// ============================================================================
+// mhn_tests_ecc.svh  Directory errors and purges under traffic
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Common steps
+// ----------------------------------------------------------------------------
+
+class mhn_ecc_test extends mhn_test;
+
+  localparam int NumCheck = 6;
+
+  int check_position[ENTRY_DATA_W];
+
+  function new(mhn_env env);
+    int position;
+    super.new(env);
+
+    // Codeword position of each data bit: the integers from 3 up that are
+    // not powers of two
+    position = 3;
+    for (int index = 0; index < ENTRY_DATA_W; index++) begin
+      while ((position & (position - 1)) == 0) position++;
+      check_position[index] = position;
+      position++;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Check code, written from the specification
+  // --------------------------------------------------------------------------
+
+  function bit [ECC_W-1:0] check_bits(entry_t data);
+    bit [ECC_W-1:0] check;
+    bit [ENTRY_DATA_W-1:0] bits;
+    bits  = ENTRY_DATA_W'(data);
+    check = '0;
+    for (int index = 0; index < ENTRY_DATA_W; index++) begin
+      for (int bit_index = 0; bit_index < NumCheck; bit_index++) begin
+        if (check_position[index][bit_index]) check[bit_index] ^= bits[index];
+      end
+    end
+    check[NumCheck] = ^bits ^ ^check[NumCheck-1:0];
+    return check;
+  endfunction
+
+  function coded_entry_t encode(entry_t data);
+    coded_entry_t word;
+    word.entry = data;
+    word.check = check_bits(data);
+    return word;
+  endfunction
+
+  // 0 no error, 1 single error, 2 uncorrectable
+  function int decode_status(coded_entry_t word);
+    bit [ECC_W-1:0] recomputed;
+    int             syndrome;
+    bit             parity;
+    recomputed = check_bits(word.entry);
+    syndrome   = int'(word.check[NumCheck-1:0] ^ recomputed[NumCheck-1:0]);
+    parity     = ^ENTRY_W'(word);
+    if (!parity) return syndrome == 0 ? 0 : 2;
+    if ((syndrome & (syndrome - 1)) == 0) return 1;
+    foreach (check_position[index]) if (check_position[index] == syndrome) return 1;
+    return 2;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Backdoor helpers
+  // --------------------------------------------------------------------------
+
+  // Way of a slice's set that holds the line, or -1
+  task find_way(int slice, line_addr_t line, output int found);
+    dir_row_t row;
+    int       set;
+    set   = mhn_addr::set_of(line);
+    found = -1;
+    dir_access.read_row(slice, set, row);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (row.ways[way].entry.fmt == FMT_INV) continue;
+      if (mhn_scoreboard::victim_line(
+              {row.ways[way].entry.tag, set_idx_t'(set)}, slice
+          ) == line) begin
+        found = way;
+      end
+    end
+  endtask
+
+  task read_word(int slice, int set, int way, output coded_entry_t word);
+    dir_row_t row;
+    dir_access.read_row(slice, set, row);
+    word = row.ways[way];
+  endtask
+
+  // Flips the given bits of one way, between clock edges so that no port
+  // access of the same cycle is overwritten
+  task flip_bits(int slice, int set, int way, int positions[$], output coded_entry_t original,
+                 output coded_entry_t corrupted);
+    dir_row_t row;
+    logic [ENTRY_W-1:0] word;
+    @(negedge env.vifs[0].clk);
+    dir_access.read_row(slice, set, row);
+    original = row.ways[way];
+    word     = ENTRY_W'(original);
+    foreach (positions[index]) word[positions[index]] = ~word[positions[index]];
+    corrupted     = coded_entry_t'(word);
+    row.ways[way] = corrupted;
+    dir_access.write_row(slice, set, row);
+  endtask
+
+  // Waits until the way no longer holds the corrupted word. After Nudge
+  // cycles an I/O ReadOnce of the line makes sure that the row is read.
+  task wait_rewrite(int slice, int set, int way, coded_entry_t corrupted, line_addr_t line,
+                    output coded_entry_t seen, output int cycles);
+    localparam int Nudge = 300;
+    localparam int Limit = 4000;
+    cycles = 0;
+    forever begin
+      @(negedge env.vifs[0].clk);
+      cycles++;
+      read_word(slice, set, way, seen);
+      if (seen != corrupted) return;
+      if (cycles == Nudge) void'(env.ios[NUM_IO-1].queue_request(REQ_READ_ONCE, line));
+      if (cycles > Limit) begin
+        mhn_log::error($sformatf(
+                       "slice %0d set %0d way %0d still holds the injected word after %0d cycles",
+                       slice,
+                       set,
+                       way,
+                       Limit
+                       ));
+        return;
+      end
+    end
+  endtask
+
+  // Every pointer entry of a slice's sets and victim entries that lists the
+  // core, counted and reported
+  task count_listing(int slice, int core, string when, output int count);
+    dir_row_t   row;
+    vic_entry_t victim;
+    count = 0;
+    for (int set = 0; set < NUM_SETS; set++) begin
+      dir_access.read_row(slice, set, row);
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        mhn_dir_entry entry;
+        if (row.ways[way].entry.fmt inside {FMT_INV, FMT_COARSE}) continue;
+        entry = mhn_scoreboard::decode(row.ways[way].entry.fmt, row.ways[way].entry.sharers);
+        if (!entry.lists(core)) continue;
+        count++;
+        if (count <= 8) begin
+          mhn_log::error($sformatf(
+                         "%s: slice %0d set %0d way %0d %s lists core %0d",
+                         when,
+                         slice,
+                         set,
+                         way,
+                         entry.str(),
+                         core
+                         ));
+        end
+      end
+    end
+    for (int index = 0; index < NUM_VIC; index++) begin
+      mhn_dir_entry entry;
+      dir_access.read_victim(slice, index, victim);
+      if (victim.vstate != VIC_VALID || victim.fmt inside {FMT_INV, FMT_COARSE}) continue;
+      entry = mhn_scoreboard::decode(victim.fmt, victim.sharers);
+      if (!entry.lists(core)) continue;
+      count++;
+      mhn_log::error(
+          $sformatf(
+          "%s: slice %0d victim entry %0d %s lists core %0d", when, slice, index, entry.str(), core
+          ));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stimulus helpers
+  // --------------------------------------------------------------------------
+
+  // Lines whose entries are built from the holder lists, one holder a round
+  // for every line at once: the first holder is granted UC, the second makes
+  // SH2, and a fourth makes COARSE
+  task build_lines(line_addr_t lines[$], int holders[$][$]);
+    localparam int PerCore = 4;
+    int rounds;
+    rounds = 0;
+    foreach (holders[index]) if (holders[index].size() > rounds) rounds = holders[index].size();
+    for (int round = 0; round < rounds; round++) begin
+      int waiting[$];
+      foreach (lines[index]) if (round < holders[index].size()) waiting.push_back(index);
+
+      // A requester may have only a few requests retried at once
+      while (waiting.size() != 0) begin
+        mhn_core_req handles[$];
+        int          issued [int];
+        int          later  [$];
+        foreach (waiting[position]) begin
+          int index;
+          int core;
+          index = waiting[position];
+          core  = holders[index][round];
+          if (issued.exists(core) && issued[core] >= PerCore) begin
+            later.push_back(index);
+            continue;
+          end
+          issued[core] = issued.exists(core) ? issued[core] + 1 : 1;
+          handles.push_back(env.cores[core].queue_request(
+                            round == 0 && holders[index].size() == 1 ?
+                                REQ_READ_UNIQUE : REQ_READ_SHARED,
+                            lines[index]
+                            ));
+        end
+        foreach (handles[index]) begin
+          env.wait_done(handles[index]);
+          if (handles[index].err != ERR_OK) begin
+            mhn_log::error(
+                $sformatf(
+                "%s of %s failed", handles[index].opcode.name(), mhn_addr::str(handles[index].line)
+                ));
+          end
+        end
+        waiting = later;
+      end
+    end
+  endtask
+
+  function void stop_traffic();
+    foreach (env.cores[core]) env.cores[core].random_on = 1'b0;
+    foreach (env.ios[index]) env.ios[index].random_on = 1'b0;
+  endfunction
+
+  // Takes a core offline on both slices and in the testbench
+  task mark_offline(int core);
+    env.cores[core].go_offline();
+    env.rule_check.offline[core] = 1'b1;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      write_reg(slice, core < 32 ? REG_OFFLINE_LO : REG_OFFLINE_HI, 32'(1 << (core % 32)));
+      env.model.set_offline(slice, core, 1'b1);
+    end
+  endtask
+
+endclass
+
+// ----------------------------------------------------------------------------
+// Single and double errors in the directory rows under random traffic
+// ----------------------------------------------------------------------------
+
+class test_ecc_traffic extends mhn_ecc_test;
+  localparam int RandomCores = 32;
+  localparam int PoolSets = 4;
+  localparam int SingleErrors = 16;
+  localparam int DoublePerSlice = 3;
+
+  typedef struct {
+    int slice;
+    int set;
+    int way;
+    int entry;
+  } retired_t;
+
+  line_addr_t fixed_lines    [$];
+  retired_t   retired        [$];
+  bit         monitor_on;
+  int         retired_checks;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  // Lines outside the random pool, in the pool sets, held by cores that send
+  // no random traffic: EX, SH2, SH3 and COARSE in each set of each slice
+  task build_fixed_lines();
+    int holders[$][$];
+    int next_core;
+    next_core = RandomCores;
+    foreach (env.pool_sets[index]) begin
+      for (int slice = 0; slice < TB_SLICES; slice++) begin
+        for (int kind = 0; kind < 4; kind++) begin
+          int list[$];
+          for (int holder = 0; holder < kind + 1; holder++) begin
+            list.push_back(next_core);
+            next_core = next_core == NUM_CORES - 1 ? RandomCores : next_core + 1;
+          end
+          // Four holders of four different groups
+          if (kind == 3) list = '{RandomCores, RandomCores + 5, RandomCores + 10, RandomCores + 15};
+          fixed_lines.push_back(fresh_line(slice, env.pool_sets[index]));
+          holders.push_back(list);
+        end
+      end
+    end
+    build_lines(fixed_lines, holders);
+  endtask
+
+  // Retired ways must stay INV while they are retired
+  task watch_retired();
+    while (monitor_on) begin
+      env.wait_cycles(8);
+      foreach (retired[index]) begin
+        coded_entry_t word;
+        if (retired[index].entry < 0) continue;
+        read_word(retired[index].slice, retired[index].set, retired[index].way, word);
+        retired_checks++;
+        if (word.entry.fmt != FMT_INV) begin
+          mhn_log::error($sformatf(
+                         "slice %0d set %0d way %0d is retired but holds format %0d",
+                         retired[index].slice,
+                         retired[index].set,
+                         retired[index].way,
+                         word.entry.fmt
+                         ));
+          retired[index].entry = -1;
+        end
+      end
+    end
+  endtask
+
+  function int random_bit();
+    return $urandom_range(ENTRY_W - 1, 0);
+  endfunction
+
+  // A single error in the way of a fixed line. A double error in a free way
+  // of the same row goes with it as a witness: its log entry shows that the
+  // row was read after the injection, so that the corrected word did not
+  // come from an operation that read the row before.
+  task single_error(line_addr_t line, output int outcome);
+    dir_row_t                   row;
+    logic         [ENTRY_W-1:0] word;
+    coded_entry_t               original;
+    coded_entry_t               witness_word;
+    coded_entry_t               seen;
+    int                         slice;
+    int                         set;
+    int                         way;
+    int                         witness;
+    int                         cycles;
+    int                         first;
+    bit           [       31:0] value;
+    outcome = -1;
+    slice   = mhn_addr::slice_of_line(line);
+    set     = mhn_addr::set_of(line);
+    find_way(slice, line, way);
+    if (way < 0) begin
+      mhn_log::error($sformatf("%s is in no way of set %0d", mhn_addr::str(line), set));
+      return;
+    end
+
+    // Inject between clock edges
+    @(negedge env.vifs[0].clk);
+    dir_access.read_row(slice, set, row);
+    witness = -1;
+    for (int index = 0; index < NUM_WAYS; index++) begin
+      if (index != way && row.ways[index].entry.fmt == FMT_INV) witness = index;
+    end
+    original = row.ways[way];
+    if (decode_status(original) != 0 || original != encode(original.entry)) begin
+      mhn_log::error($sformatf(
+                     "slice %0d set %0d way %0d held %h before the injection, not a codeword",
+                     slice,
+                     set,
+                     way,
+                     original
+                     ));
+    end
+    word = ENTRY_W'(original);
+    word[random_bit()] ^= 1'b1;
+    row.ways[way] = coded_entry_t'(word);
+    if (witness >= 0) begin
+      witness_word = row.ways[witness];
+      word         = ENTRY_W'(witness_word);
+      first        = random_bit();
+      word[first] ^= 1'b1;
+      word[(first+$urandom_range(ENTRY_W-1, 1))%ENTRY_W] ^= 1'b1;
+      row.ways[witness] = coded_entry_t'(word);
+    end
+    dir_access.write_row(slice, set, row);
+
+    wait_rewrite(slice, set, way, row.ways[way], line, seen, cycles);
+    if (seen != original) begin
+      mhn_log::error($sformatf(
+                     "slice %0d set %0d way %0d reads %h after the rewrite, expected %h",
+                     slice,
+                     set,
+                     way,
+                     seen,
+                     original
+                     ));
+    end
+    outcome = 0;
+    if (witness < 0) return;
+
+    // The witness is logged and retired, never the corrected way
+    env.wait_cycles(20);
+    read_reg(slice, REG_ECC_LOG, value);
+    if (!value[31]) begin
+      read_word(slice, set, witness, seen);
+      if (seen != witness_word) begin
+        mhn_log::error($sformatf(
+                       "slice %0d set %0d witness way %0d rewritten to %h without a log entry",
+                       slice,
+                       set,
+                       witness,
+                       seen
+                       ));
+      end
+      return;
+    end
+    if (value[26:16] != 11'(set) || value[3:0] != 4'(witness)) begin
+      mhn_log::error($sformatf(
+                     "ECC_LOG %08h after a single error in set %0d way %0d, witness way %0d",
+                     value,
+                     set,
+                     way,
+                     witness
+                     ));
+      return;
+    end
+    outcome = 1;
+    write_reg(slice, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+    for (int entry = 0; entry < NUM_RETIRE; entry++) begin
+      read_reg(slice, REG_RETIRE0 + 12'(4 * entry), value);
+      if (value[31] && value[26:16] == 11'(set) && value[3:0] == 4'(witness)) begin
+        write_reg(slice, REG_RETIRE_FREE, 32'(1 << entry));
+        return;
+      end
+    end
+    mhn_log::error($sformatf("witness way %0d of set %0d in no retire entry", witness, set));
+  endtask
+
+  task single_errors(output int rewritten, output int confirmed);
+    rewritten = 0;
+    confirmed = 0;
+    for (int count = 0; count < SingleErrors; count++) begin
+      line_addr_t line;
+      int         outcome;
+      line = fixed_lines[$urandom_range(fixed_lines.size()-1, 0)];
+      for (int attempt = 0; attempt < 8; attempt++) begin
+        single_error(line, outcome);
+        if (outcome < 0) break;
+        rewritten++;
+        if (outcome == 1) break;
+      end
+      confirmed += outcome == 1;
+    end
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      expect_reg(slice, REG_ECC_LOG, 32'h8000_0000, 0, "ECC_LOG after single errors");
+      expect_reg(slice, REG_IRQ_STATUS, 32'h18, 0, "ECC_UNCORR and RETIRE_OVF after single errors");
+      for (int entry = 0; entry < NUM_RETIRE; entry++) begin
+        expect_reg(slice, REG_RETIRE0 + 12'(4 * entry), 32'h8000_0000, 0,
+                   "retire entry after single errors");
+      end
+    end
+    if (confirmed < SingleErrors) begin
+      mhn_log::error($sformatf(
+                     "%0d of %0d single errors confirmed by a witness", confirmed, SingleErrors));
+    end
+  endtask
+
+  // One double error in a way of a fixed line, which loses that line's entry
+  task double_error(line_addr_t line, output bit landed);
+    coded_entry_t        original;
+    coded_entry_t        corrupted;
+    coded_entry_t        seen;
+    int                  slice;
+    int                  set;
+    int                  way;
+    int                  cycles;
+    int                  first;
+    int                  second;
+    int                  entry;
+    bit           [31:0] value;
+    landed = 1'b0;
+    slice  = mhn_addr::slice_of_line(line);
+    set    = mhn_addr::set_of(line);
+    find_way(slice, line, way);
+    if (way < 0) begin
+      mhn_log::error($sformatf("%s is in no way of set %0d", mhn_addr::str(line), set));
+      return;
+    end
+    first  = random_bit();
+    second = (first + $urandom_range(ENTRY_W - 1, 1)) % ENTRY_W;
+    flip_bits(slice, set, way, '{first, second}, original, corrupted);
+    wait_rewrite(slice, set, way, corrupted, line, seen, cycles);
+
+    // An operation that read the row before the injection can write the old
+    // word back over it; the injection is then repeated
+    if (seen == original) begin
+      mhn_log::info($sformatf("slice %0d set %0d way %0d: injection overwritten", slice, set, way));
+      return;
+    end
+    landed = 1'b1;
+    if (decode_status(seen) != 0 || seen.entry.fmt != FMT_INV) begin
+      mhn_log::error($sformatf(
+                     "slice %0d set %0d way %0d reads %h after a double error, expected INV",
+                     slice,
+                     set,
+                     way,
+                     seen
+                     ));
+    end
+
+    // The log, the interrupt and the retire entry
+    env.wait_cycles(20);
+    entry = 0;
+    foreach (retired[index]) entry += retired[index].slice == slice;
+    expect_reg(slice, REG_ECC_LOG, 32'h87ff_000f, {1'b1, 4'h0, 11'(set), 12'h0, 4'(way)},
+               "ECC_LOG after a double error");
+    expect_reg(slice, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR), 32'(1 << IRQ_ECC_UNCORR),
+               "ECC_UNCORR after a double error");
+    if (env.vifs[slice].irq_err !== 1'b1) mhn_log::error("irq_err low with ECC_UNCORR enabled");
+    expect_reg(slice, REG_RETIRE0 + 12'(4 * entry), 32'h87ff_000f, {
+               1'b1, 4'h0, 11'(set), 12'h0, 4'(way)}, $sformatf("RETIRE%0d", entry));
+    retired.push_back('{slice, set, way, entry});
+
+    // The entry of the line is gone, and its holders are no longer tracked
+    env.model.line_rec(line).state.set_inv();
+    foreach (env.cores[core]) env.cores[core].drop_line(line);
+
+    // Write-one-to-clear drops the interrupt and frees the log
+    write_reg(slice, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+    read_reg(slice, REG_IRQ_STATUS, value);
+    if (value[IRQ_ECC_UNCORR]) mhn_log::error("ECC_UNCORR set after write-one-to-clear");
+    expect_reg(slice, REG_ECC_LOG, 32'h8000_0000, 0, "ECC_LOG valid after the status is cleared");
+    if (env.vifs[slice].irq_err !== 1'b0)
+      mhn_log::error("irq_err high after the status is cleared");
+  endtask
+
+  // Fresh lines push the set past its ways, then the retire entries are
+  // freed and new misses must find the way again
+  task fill_and_free(int slice);
+    int sets[$];
+    foreach (retired[index]) if (retired[index].slice == slice) sets.push_back(retired[index].set);
+    foreach (sets[position]) begin
+      mhn_core_req handles[$];
+      for (int index = 0; index < NUM_WAYS; index++) begin
+        handles.push_back(env.cores[RandomCores+index].queue_request(
+                          REQ_READ_UNIQUE, fresh_line(slice, sets[position])));
+      end
+      foreach (handles[index]) env.wait_done(handles[index]);
+    end
+    env.wait_cycles(20);
+
+    // Free every retire entry of the slice
+    foreach (retired[index]) begin
+      int entry;
+      if (retired[index].slice != slice) continue;
+      entry                = retired[index].entry;
+      retired[index].entry = -1;
+      write_reg(slice, REG_RETIRE_FREE, 32'(1 << entry));
+      expect_reg(slice, REG_RETIRE0 + 12'(4 * entry), 32'h8000_0000, 0,
+                 "retire entry after it is freed");
+    end
+
+    // A way back in service is the lowest free way of its full set
+    foreach (retired[index]) begin
+      coded_entry_t word;
+      int           attempts;
+      if (retired[index].slice != slice) continue;
+      attempts = 0;
+      do begin
+        mhn_core_req handle;
+        request(RandomCores + NUM_WAYS + attempts, REQ_READ_UNIQUE, fresh_line(
+                slice, retired[index].set), handle);
+        read_word(slice, retired[index].set, retired[index].way, word);
+        attempts++;
+      end while (word.entry.fmt == FMT_INV && attempts < 4);
+      if (word.entry.fmt == FMT_INV) begin
+        mhn_log::error($sformatf(
+                       "slice %0d set %0d way %0d still free after %0d misses in its full set",
+                       slice,
+                       retired[index].set,
+                       retired[index].way,
+                       attempts
+                       ));
+      end
+    end
+  endtask
+
+  task run();
+    int rewritten;
+    int confirmed;
+    int doubles;
+    int overwritten;
+    boot();
+    env.cfg.cores_active = RandomCores;
+    if (env.cfg.io_share_pct == 0) env.cfg.io_share_pct = 20;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      write_reg(slice, REG_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
+    end
+    env.build_pool(PoolSets, 12);
+    build_fixed_lines();
+    env.start_random(100000);
+    env.wait_cycles(500);
+    monitor_on = 1'b1;
+    fork
+      watch_retired();
+    join_none
+
+    // Single errors, each corrected and written back
+    single_errors(rewritten, confirmed);
+
+    // Double errors, one at a time, in distinct sets of each slice
+    doubles     = 0;
+    overwritten = 0;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      int done_here;
+      done_here = 0;
+      for (int set_index = 0; set_index < PoolSets && done_here < DoublePerSlice; set_index++) begin
+        line_addr_t line;
+        bit         landed;
+        // The SH2 line of the set keeps another holder while the test runs
+        line = fixed_lines[4*(2*set_index+slice)+1];
+        for (int attempt = 0; attempt < 8; attempt++) begin
+          double_error(line, landed);
+          if (landed) break;
+          overwritten++;
+        end
+        if (!landed) mhn_log::error($sformatf("no double error landed in %s", mhn_addr::str(line)));
+        doubles += landed;
+        done_here += landed;
+      end
+    end
+
+    for (int slice = 0; slice < TB_SLICES; slice++) fill_and_free(slice);
+    monitor_on = 1'b0;
+    stop_traffic();
+    env.wait_quiet();
+    env.finish($sformatf(
+               "%0d single errors rewritten (%0d confirmed by a witness), %0d double errors retired and freed (%0d injections overwritten), %0d retired-way samples",
+               rewritten,
+               confirmed,
+               doubles,
+               overwritten,
+               retired_checks
+               ));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// R2: a purge while victim entries that list the core are draining
+// ----------------------------------------------------------------------------
+
+class test_vic_purge_draining extends mhn_ecc_test;
+  localparam int Target = 9;
+  localparam int Set = 5;
+  localparam int Hold = 5000;
+  localparam int FirstHolder = 16;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    line_addr_t         lines         [      $];
+    int                 holders       [      $] [$];
+    line_addr_t         kept          [      $];
+    mhn_core_req        misses        [      $];
+    vic_entry_t         entries_before[NUM_VIC];
+    vic_entry_t         entries_after [NUM_VIC];
+    int                 draining      [      $];
+    int                 valid         [      $];
+    bit          [31:0] status;
+    int unsigned        start;
+    int                 listing;
+    int                 purge_cycles;
+    bit                 watching;
+    no_backpressure();
+    boot();
+    if (NUM_VIC != 16) mhn_log::fatal("this test runs on the layout build (16 victim entries)");
+
+    // Every way and victim entry of the set holds SH2(Target, holder)
+    for (int index = 0; index < NUM_WAYS + NUM_VIC; index++) begin
+      lines.push_back(fresh_line(0, Set));
+      holders.push_back('{Target, FirstHolder + index});
+    end
+    build_lines(lines, holders);
+    checkpoint();
+    for (int index = 0; index < NUM_VIC; index++) begin
+      dir_access.read_victim(0, index, entries_before[index]);
+      if (entries_before[index].vstate != VIC_VALID) begin
+        mhn_log::fatal($sformatf("victim entry %0d not valid after the fill", index));
+      end
+    end
+
+    // The core drops its clean copies without Evict, so every entry still
+    // lists it; the other holders' answers to the next snoop are held back
+    foreach (lines[index]) env.cores[Target].drop_line(lines[index]);
+    for (int index = 0; index < NUM_VIC; index++) begin
+      mhn_dir_entry entry;
+      entry = mhn_scoreboard::decode(entries_before[index].fmt, entries_before[index].sharers);
+      foreach (entry.pointers[slot]) begin
+        if (entry.pointers[slot] != Target) begin
+          env.xbar.add_rule(1'b0, entry.pointers[slot], HOME_NODE_BASE, int'(RSP_SNP_RESP), Hold,
+                            1);
+        end
+      end
+    end
+
+    // Misses in the full set start a back-invalidation in every slot
+    for (int index = 0; index < NUM_BINV; index++) begin
+      misses.push_back(env.cores[FirstHolder+NUM_WAYS+NUM_VIC+index].queue_request(
+                       REQ_READ_UNIQUE, fresh_line(0, Set)));
+    end
+    wait_binv_starts(0, NUM_BINV);
+    env.wait_cycles(100);
+    for (int index = 0; index < NUM_VIC; index++) begin
+      dir_access.read_victim(0, index, entries_before[index]);
+      if (entries_before[index].vstate == VIC_DRAINING) draining.push_back(index);
+      else if (entries_before[index].vstate == VIC_VALID) valid.push_back(index);
+    end
+    if (draining.size() != NUM_BINV || valid.size() != NUM_VIC - NUM_BINV) begin
+      mhn_log::error($sformatf(
+                     "%0d victim entries draining and %0d valid, expected %0d and %0d",
+                     draining.size(),
+                     valid.size(),
+                     NUM_BINV,
+                     NUM_VIC - NUM_BINV
+                     ));
+    end
+
+    // A draining entry may only drain: it never turns valid with its old
+    // line, and its sharers never change
+    watching = 1'b1;
+    fork
+      while (watching) begin
+        @(negedge env.vifs[0].clk);
+        foreach (draining[position]) begin
+          vic_entry_t entry;
+          int         index;
+          index = draining[position];
+          dir_access.read_victim(0, index, entry);
+          if (entry.line != entries_before[index].line) continue;
+          if (entry.vstate == VIC_VALID ||
+              (entry.vstate == VIC_DRAINING &&
+               {entry.fmt, entry.sharers} != {entries_before[index].fmt, entries_before[index].sharers})) begin
+            mhn_log::error($sformatf(
+                           "draining victim entry %0d of %s rewritten as %0d %0d %h",
+                           index,
+                           mhn_addr::str(
+                               mhn_scoreboard::victim_line(entries_before[index].line, 0)
+                           ),
+                           entry.vstate,
+                           entry.fmt,
+                           entry.sharers
+                           ));
+            entries_before[index].line = ~entries_before[index].line;
+          end
+        end
+      end
+    join_none
+
+    // Software order: offline first, then the purge, polled to its end
+    mark_offline(Target);
+    write_reg(0, REG_PURGE_TARGET, Target);
+    write_reg(0, REG_CTRL, 32'h3);
+    start = mhn_log::cycle;
+    do begin
+      read_reg(0, REG_STATUS, status);
+      if (mhn_log::cycle - start > Hold)
+        mhn_log::fatal($sformatf("purge busy after %0d cycles", Hold));
+    end while (status[1]);
+    purge_cycles = mhn_log::cycle - start;
+    if (!status[2]) mhn_log::error("PURGE_DONE clear after the purge");
+    if (env.model.binv_in_flight(0) != NUM_BINV) begin
+      mhn_log::error(
+          $sformatf(
+          "only %0d back-invalidations still open when the purge ended", env.model.binv_in_flight(0)
+          ));
+    end
+    env.model.apply_purge(0, Target);
+    env.model.apply_purge(1, Target);
+
+    // Valid entries lost the core, draining ones are as they were
+    for (int index = 0; index < NUM_VIC; index++)
+      dir_access.read_victim(0, index, entries_after[index]);
+    foreach (draining[position]) begin
+      int index;
+      index = draining[position];
+      if (entries_after[index] != entries_before[index]) begin
+        mhn_log::error($sformatf(
+                       "draining victim entry %0d changed by the purge: %h, was %h",
+                       index,
+                       entries_after[index],
+                       entries_before[index]
+                       ));
+      end
+    end
+    foreach (valid[position]) begin
+      mhn_dir_entry entry;
+      int           index;
+      index = valid[position];
+      entry = mhn_scoreboard::decode(entries_after[index].fmt, entries_after[index].sharers);
+      if (entries_after[index].vstate != VIC_VALID || entries_after[index].line != entries_before[index].line ||
+          entry.fmt != FMT_SH1 || entry.lists(
+              Target
+          )) begin
+        mhn_log::error($sformatf(
+                       "valid victim entry %0d after the purge: state %0d format %s, line %s",
+                       index,
+                       entries_after[index].vstate,
+                       entry.str(),
+                       entries_after[index].line == entries_before[index].line ? "kept" : "changed"
+                       ));
+      end
+    end
+
+    // The back-invalidations end normally and the waiting misses go on
+    foreach (misses[index]) env.wait_done(misses[index], 2 * Hold);
+    env.wait_quiet();
+    watching = 1'b0;
+    env.xbar.rules.delete();
+    if (env.model.binv_in_flight(0) != 0)
+      mhn_log::error("back-invalidations still open at the end");
+    foreach (draining[position]) begin
+      line_addr_t line;
+      line = mhn_scoreboard::victim_line(entries_before[draining[position]].line, 0);
+      if (env.model.state_of(line).fmt != FMT_INV) begin
+        mhn_log::error($sformatf("%s still tracked after its back-invalidation", mhn_addr::str(line)
+                       ));
+      end
+    end
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      count_listing(slice, Target, "after the purge", listing);
+    end
+    env.finish($sformatf(
+               "purge of core %0d in %0d cycles with %0d victim entries draining and %0d valid",
+               Target,
+               purge_cycles,
+               draining.size(),
+               valid.size()
+               ));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// A core taken offline and purged while the other cores keep running
+// ----------------------------------------------------------------------------
+
+class test_purge_live extends mhn_ecc_test;
+  localparam int Target = 13;
+  localparam int RandomCores = 32;
+  localparam int PoolSets = 8;
+
+  // At least one port access in every four goes to the purge, and each set
+  // takes a read and a write; the slack covers the status polling
+  localparam int Bound = 4 * 2 * NUM_SETS + 64;
+
+  line_addr_t fixed_lines [$];
+  line_addr_t coarse_lines[$];
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  // Lines outside the random pool whose entries list the core: EX, SH2,
+  // SH3 with the core in the middle slot, and COARSE with its group marked
+  task build_fixed_lines();
+    int holders[$][$];
+    foreach (env.pool_sets[index]) begin
+      for (int slice = 0; slice < TB_SLICES; slice++) begin
+        line_addr_t line;
+        int         other;
+        other = RandomCores + (2 * index + slice) % (NUM_CORES - RandomCores - 16);
+        line  = fresh_line(slice, env.pool_sets[index]);
+        case (index % 4)
+          0: holders.push_back('{Target});
+          1: holders.push_back('{Target, other});
+          2: holders.push_back('{other, Target, other + 1});
+          default: begin
+            holders.push_back('{Target, other, other + 5, other + 10});
+            coarse_lines.push_back(line);
+          end
+        endcase
+        fixed_lines.push_back(line);
+      end
+    end
+    build_lines(fixed_lines, holders);
+
+    // Clean copies dropped without Evict keep the core listed
+    foreach (fixed_lines[index]) env.cores[Target].drop_line(fixed_lines[index]);
+  endtask
+
+  task run();
+    mhn_core            core;
+    line_addr_t         held        [        $];
+    mhn_core_req        flushes     [        $];
+    bit          [31:0] status;
+    int unsigned        start;
+    int unsigned        finish_cycle[TB_SLICES];
+    int unsigned        accepted    [TB_SLICES];
+    bit                 busy        [TB_SLICES];
+    int                 listing;
+    boot();
+    env.cfg.cores_active    = RandomCores;
+    env.cfg.silent_drop_pct = 0;
+    if (env.cfg.io_share_pct == 0) env.cfg.io_share_pct = 20;
+    env.build_pool(PoolSets, 8);
+    build_fixed_lines();
+    env.start_random(100000);
+    env.wait_cycles(1500);
+
+    // Stop the core, then flush: dirty lines by WriteBackFull, clean by Evict
+    core           = env.cores[Target];
+    core.random_on = 1'b0;
+    start          = mhn_log::cycle;
+    while (core.outstanding() != 0) begin
+      env.wait_cycles(1);
+      if (mhn_log::cycle - start > 20000) mhn_log::fatal("core did not drain its requests");
+    end
+    foreach (core.lines[line]) held.push_back(line);
+    foreach (held[index]) begin
+      flushes.push_back(
+          core.queue_request(
+          core.state_of(held[index]) == CS_M ? REQ_WRITE_BACK_FULL : REQ_EVICT, held[index]));
+    end
+    foreach (flushes[index]) env.wait_done(flushes[index]);
+
+    // Offline and purge with the other cores still sending
+    mark_offline(Target);
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      write_reg(slice, REG_PURGE_TARGET, Target);
+      write_reg(slice, REG_CTRL, 32'h3);
+      busy[slice]     = 1'b1;
+      accepted[slice] = env.req_accepted[slice];
+    end
+    start = mhn_log::cycle;
+    while (busy[0] || busy[1]) begin
+      for (int slice = 0; slice < TB_SLICES; slice++) begin
+        if (!busy[slice]) continue;
+        read_reg(slice, REG_STATUS, status);
+        if (status[1]) continue;
+        busy[slice]         = 1'b0;
+        finish_cycle[slice] = mhn_log::cycle - start;
+        accepted[slice]     = env.req_accepted[slice] - accepted[slice];
+        if (!status[2]) mhn_log::error($sformatf("slice %0d: PURGE_DONE clear", slice));
+        env.model.apply_purge(slice, Target);
+      end
+      if (mhn_log::cycle - start > 4 * Bound)
+        mhn_log::fatal("purge busy past four times its bound");
+    end
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      mhn_log::info($sformatf(
+                    "slice %0d: purge took %0d cycles (bound %0d), %0d requests accepted meanwhile",
+                    slice,
+                    finish_cycle[slice],
+                    Bound,
+                    accepted[slice]
+                    ));
+      if (finish_cycle[slice] > Bound) begin
+        mhn_log::error(
+            $sformatf(
+            "slice %0d: purge took %0d cycles, bound %0d", slice, finish_cycle[slice], Bound));
+      end
+      if (accepted[slice] == 0)
+        mhn_log::error($sformatf("slice %0d: no traffic during the purge", slice));
+    end
+
+    // Traffic goes on a while, then drains
+    env.wait_cycles(500);
+    stop_traffic();
+    env.wait_quiet();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      count_listing(slice, Target, "after the purge", listing);
+    end
+    foreach (coarse_lines[index]) begin
+      mhn_dir_entry entry;
+      entry = env.model.state_of(coarse_lines[index]);
+      if (entry.fmt != FMT_COARSE || !entry.groups[Target/4]) begin
+        mhn_log::error($sformatf(
+                       "%s is %s in the model, expected COARSE with group %0d",
+                       mhn_addr::str(
+                           coarse_lines[index]
+                       ),
+                       entry.str(),
+                       Target / 4
+                       ));
+      end
+    end
+    env.finish($sformatf(
+               "core %0d purged in %0d and %0d cycles (bound %0d) under traffic, %0d lines flushed, %0d flows crossed the offline write",
+               Target,
+               finish_cycle[0],
+               finish_cycle[1],
+               Bound,
+               held.size(),
+               env.model.offline_races
+               ));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Selection by +test=NAME
+// ----------------------------------------------------------------------------
+
+function automatic mhn_test mhn_ecc_test_create(string name, mhn_env env);
+  test_ecc_traffic        traffic_test;
+  test_vic_purge_draining draining_test;
+  test_purge_live         live_test;
+  case (name)
+    "ecc_traffic": begin
+      traffic_test = new(env);
+      return traffic_test;
+    end
+    "vic_purge_draining": begin
+      draining_test = new(env);
+      return draining_test;
+    end
+    "purge_live": begin
+      live_test = new(env);
+      return live_test;
+    end
+    default: return null;
+  endcase
+endfunction
