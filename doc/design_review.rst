@@ -24,10 +24,10 @@ R1   ReadShared forwarded from a dirty EX owner.  high     A tracker completes o
      the reused tracker.
 R2   Two demotions in different sets, one cycle   high     Every victim change is decided in D3 in     ``top_vic_last_entry_race``,
      apart, both claim the last free victim                pipeline order, entries matched by          ``top_victim_claims``,
-     entry, and a line is lost. Also a                     operations in flight count as locked, and   ``vic_purge_draining`` (planned),
-     back-invalidation picks an entry matched              the purge edits only valid, non-draining    SVA on victim
-     in D1, and a purge rewrites a draining                entries                                     entry ownership
-     entry.
+     entry, and a line is lost. Also a                     operations in flight count as locked, and   ``top_vic_purge_draining`` (layout
+     back-invalidation picks an entry matched              the purge edits only valid, non-draining    build, 8 of 16 victim entries
+     in D1, and a purge rewrites a draining                entries                                     draining during the purge), SVA on
+     entry.                                                                                            victim entry ownership
 R3   Victim directory disabled, 8 ways pinned by  high     Lookups that hit a pinned way wait and      ``top_ovf_disabled``,
      back-invalidation and 8 locked. The next              replay, parked trackers wake on slot        ``top_hot_set_pinned`` with
      miss parks with nothing to wake it. A hit on          completion or lock release, replays go      the cycle watchdog
@@ -136,7 +136,11 @@ An uncorrectable entry in a set with a       ``top_ecc_inflight``: two bits of t
 transaction in flight                        by a tracker (its snoop response held back 1,500 cycles)
                                              are flipped, and a request to another line of the set
                                              reads the row. A later ReadUnique must snoop both
-                                             holders.
+                                             holders. ``top_ecc_traffic`` and ``top_ecc_traffic_s2``:
+                                             double errors in ways of lines that no tracker holds,
+                                             in sets with random requests in flight, each logged,
+                                             retired until freed and cleared, with the directory
+                                             check on.
 A purge crossing a promotion                 ``top_purge_promotion``: 17 lines listing core 9 fill set
                                              0 and demote one, the core goes offline, and a
                                              WriteUniqueFull frees a way while the purge starts at
