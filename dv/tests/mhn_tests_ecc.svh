@@ -458,7 +458,9 @@ class test_ecc_traffic extends mhn_ecc_test;
   endtask
 
   // One double error in a way of a fixed line, which loses that line's entry
-  task double_error(line_addr_t line, output bit landed);
+  // With reserved set, the way gets a valid codeword of a reserved format
+  // instead, which decodes as uncorrectable as well
+  task double_error(line_addr_t line, bit reserved, output bit landed);
     coded_entry_t        original;
     coded_entry_t        corrupted;
     coded_entry_t        seen;
@@ -478,9 +480,31 @@ class test_ecc_traffic extends mhn_ecc_test;
       mhn_log::error($sformatf("%s is in no way of set %0d", mhn_addr::str(line), set));
       return;
     end
-    first  = random_bit();
-    second = (first + $urandom_range(ENTRY_W - 1, 1)) % ENTRY_W;
-    flip_bits(slice, set, way, '{first, second}, original, corrupted);
+    if (reserved) begin
+      int                         positions  [$];
+      coded_entry_t               target;
+      logic         [ENTRY_W-1:0] difference;
+      read_word(slice, set, way, original);
+      target           = original;
+      target.entry.fmt = fmt_e'($urandom_range(7, 6));
+      target           = encode(target.entry);
+      difference       = ENTRY_W'(original) ^ ENTRY_W'(target);
+      for (int index = 0; index < ENTRY_W; index++) begin
+        if (difference[index]) positions.push_back(index);
+      end
+      flip_bits(slice, set, way, positions, original, corrupted);
+      mhn_log::info($sformatf(
+                    "slice %0d set %0d way %0d: format %0d written with valid check bits",
+                    slice,
+                    set,
+                    way,
+                    target.entry.fmt
+                    ));
+    end else begin
+      first  = random_bit();
+      second = (first + $urandom_range(ENTRY_W - 1, 1)) % ENTRY_W;
+      flip_bits(slice, set, way, '{first, second}, original, corrupted);
+    end
     wait_rewrite(slice, set, way, corrupted, line, seen, cycles);
 
     // An operation that read the row before the injection can write the old
@@ -612,7 +636,7 @@ class test_ecc_traffic extends mhn_ecc_test;
         // The SH2 line of the set keeps another holder while the test runs
         line = fixed_lines[4*(2*set_index+slice)+1];
         for (int attempt = 0; attempt < 8; attempt++) begin
-          double_error(line, landed);
+          double_error(line, done_here == DoublePerSlice - 1, landed);
           if (landed) break;
           overwritten++;
         end
@@ -643,27 +667,41 @@ endclass
 
 class test_vic_purge_draining extends mhn_ecc_test;
   localparam int Target = 9;
-  localparam int Set = 5;
-  localparam int Hold = 5000;
   localparam int FirstHolder = 16;
+
+  // By default every back-invalidation outlasts the purge. With +hold and
+  // +hold_step small, they end one after another while the walk passes the set.
+  int          purge_set;
+  int          hold;
+  int          hold_step;
+  int unsigned set_purged_cycle;
+  int unsigned drained_cycle    [NUM_VIC];
 
   function new(mhn_env env);
     super.new(env);
+    purge_set = 5;
+    hold      = 5000;
+    hold_step = 0;
+    void'($value$plusargs("purge_set=%d", purge_set));
+    void'($value$plusargs("hold=%d", hold));
+    void'($value$plusargs("hold_step=%d", hold_step));
   endfunction
 
   task run();
-    line_addr_t         lines         [      $];
-    int                 holders       [      $] [$];
-    line_addr_t         kept          [      $];
-    mhn_core_req        misses        [      $];
-    vic_entry_t         entries_before[NUM_VIC];
-    vic_entry_t         entries_after [NUM_VIC];
-    int                 draining      [      $];
-    int                 valid         [      $];
+    line_addr_t         lines          [      $];
+    int                 holders        [      $] [$];
+    mhn_core_req        misses         [      $];
+    vic_entry_t         entries_before [NUM_VIC];
+    vic_entry_t         entries_after  [NUM_VIC];
+    int                 draining       [      $];
+    int                 valid          [      $];
     bit          [31:0] status;
     int unsigned        start;
     int                 listing;
     int                 purge_cycles;
+    int                 drained_first;
+    int                 still_draining;
+    int                 rule_index;
     bit                 watching;
     no_backpressure();
     boot();
@@ -671,7 +709,7 @@ class test_vic_purge_draining extends mhn_ecc_test;
 
     // Every way and victim entry of the set holds SH2(Target, holder)
     for (int index = 0; index < NUM_WAYS + NUM_VIC; index++) begin
-      lines.push_back(fresh_line(0, Set));
+      lines.push_back(fresh_line(0, purge_set));
       holders.push_back('{Target, FirstHolder + index});
     end
     build_lines(lines, holders);
@@ -686,24 +724,25 @@ class test_vic_purge_draining extends mhn_ecc_test;
     // The core drops its clean copies without Evict, so every entry still
     // lists it; the other holders' answers to the next snoop are held back
     foreach (lines[index]) env.cores[Target].drop_line(lines[index]);
+    rule_index = 0;
     for (int index = 0; index < NUM_VIC; index++) begin
       mhn_dir_entry entry;
       entry = mhn_scoreboard::decode(entries_before[index].fmt, entries_before[index].sharers);
       foreach (entry.pointers[slot]) begin
-        if (entry.pointers[slot] != Target) begin
-          env.xbar.add_rule(1'b0, entry.pointers[slot], HOME_NODE_BASE, int'(RSP_SNP_RESP), Hold,
-                            1);
-        end
+        if (entry.pointers[slot] == Target) continue;
+        env.xbar.add_rule(1'b0, entry.pointers[slot], HOME_NODE_BASE, int'(RSP_SNP_RESP),
+                          hold + hold_step * rule_index, 1);
+        rule_index++;
       end
     end
 
     // Misses in the full set start a back-invalidation in every slot
     for (int index = 0; index < NUM_BINV; index++) begin
       misses.push_back(env.cores[FirstHolder+NUM_WAYS+NUM_VIC+index].queue_request(
-                       REQ_READ_UNIQUE, fresh_line(0, Set)));
+                       REQ_READ_UNIQUE, fresh_line(0, purge_set)));
     end
     wait_binv_starts(0, NUM_BINV);
-    env.wait_cycles(100);
+    env.wait_cycles(hold_step == 0 ? 100 : 10);
     for (int index = 0; index < NUM_VIC; index++) begin
       dir_access.read_victim(0, index, entries_before[index]);
       if (entries_before[index].vstate == VIC_DRAINING) draining.push_back(index);
@@ -720,20 +759,36 @@ class test_vic_purge_draining extends mhn_ecc_test;
     end
 
     // A draining entry may only drain: it never turns valid with its old
-    // line, and its sharers never change
-    watching = 1'b1;
+    // line, and its sharers never change. The cycles at which each entry
+    // leaves draining and the purge edits the valid entries are kept.
+    watching         = 1'b1;
+    set_purged_cycle = 0;
+    foreach (drained_cycle[index]) drained_cycle[index] = 0;
     fork
       while (watching) begin
         @(negedge env.vifs[0].clk);
+        foreach (valid[position]) begin
+          vic_entry_t entry;
+          dir_access.read_victim(0, valid[position], entry);
+          if (set_purged_cycle == 0 && entry.line == entries_before[valid[position]].line &&
+              entry.sharers != entries_before[valid[position]].sharers) begin
+            set_purged_cycle = mhn_log::cycle;
+          end
+        end
         foreach (draining[position]) begin
           vic_entry_t entry;
           int         index;
           index = draining[position];
           dir_access.read_victim(0, index, entry);
+          if (drained_cycle[index] == 0 &&
+              (entry.vstate != VIC_DRAINING || entry.line != entries_before[index].line)) begin
+            drained_cycle[index] = mhn_log::cycle;
+          end
           if (entry.line != entries_before[index].line) continue;
           if (entry.vstate == VIC_VALID ||
               (entry.vstate == VIC_DRAINING &&
-               {entry.fmt, entry.sharers} != {entries_before[index].fmt, entries_before[index].sharers})) begin
+               {entry.fmt, entry.sharers} !=
+               {entries_before[index].fmt, entries_before[index].sharers})) begin
             mhn_log::error($sformatf(
                            "draining victim entry %0d of %s rewritten as %0d %0d %h",
                            index,
@@ -755,14 +810,18 @@ class test_vic_purge_draining extends mhn_ecc_test;
     write_reg(0, REG_PURGE_TARGET, Target);
     write_reg(0, REG_CTRL, 32'h3);
     start = mhn_log::cycle;
+    mhn_log::info($sformatf(
+                  "purge started, back-invalidations started at %0d to %0d",
+                  env.model.binv_start_cycle[0][0],
+                  env.model.binv_start_cycle[0][NUM_BINV-1]
+                  ));
     do begin
       read_reg(0, REG_STATUS, status);
-      if (mhn_log::cycle - start > Hold)
-        mhn_log::fatal($sformatf("purge busy after %0d cycles", Hold));
+      if (mhn_log::cycle - start > 20000) mhn_log::fatal("purge busy after 20000 cycles");
     end while (status[1]);
     purge_cycles = mhn_log::cycle - start;
     if (!status[2]) mhn_log::error("PURGE_DONE clear after the purge");
-    if (env.model.binv_in_flight(0) != NUM_BINV) begin
+    if (hold_step == 0 && env.model.binv_in_flight(0) != NUM_BINV) begin
       mhn_log::error(
           $sformatf(
           "only %0d back-invalidations still open when the purge ended", env.model.binv_in_flight(0)
@@ -774,9 +833,15 @@ class test_vic_purge_draining extends mhn_ecc_test;
     // Valid entries lost the core, draining ones are as they were
     for (int index = 0; index < NUM_VIC; index++)
       dir_access.read_victim(0, index, entries_after[index]);
+    still_draining = 0;
     foreach (draining[position]) begin
       int index;
       index = draining[position];
+      if (entries_after[index].vstate != VIC_DRAINING ||
+          entries_after[index].line != entries_before[index].line) begin
+        continue;
+      end
+      still_draining++;
       if (entries_after[index] != entries_before[index]) begin
         mhn_log::error($sformatf(
                        "draining victim entry %0d changed by the purge: %h, was %h",
@@ -791,27 +856,27 @@ class test_vic_purge_draining extends mhn_ecc_test;
       int           index;
       index = valid[position];
       entry = mhn_scoreboard::decode(entries_after[index].fmt, entries_after[index].sharers);
-      if (entries_after[index].vstate != VIC_VALID || entries_after[index].line != entries_before[index].line ||
-          entry.fmt != FMT_SH1 || entry.lists(
+      if (entries_after[index].line != entries_before[index].line) continue;
+      if (entries_after[index].vstate != VIC_VALID || entry.fmt != FMT_SH1 || entry.lists(
               Target
           )) begin
         mhn_log::error($sformatf(
-                       "valid victim entry %0d after the purge: state %0d format %s, line %s",
+                       "valid victim entry %0d after the purge: state %0d format %s",
                        index,
                        entries_after[index].vstate,
-                       entry.str(),
-                       entries_after[index].line == entries_before[index].line ? "kept" : "changed"
+                       entry.str()
                        ));
       end
     end
 
     // The back-invalidations end normally and the waiting misses go on
-    foreach (misses[index]) env.wait_done(misses[index], 2 * Hold);
+    foreach (misses[index]) env.wait_done(misses[index], 20000);
     env.wait_quiet();
     watching = 1'b0;
     env.xbar.rules.delete();
     if (env.model.binv_in_flight(0) != 0)
       mhn_log::error("back-invalidations still open at the end");
+    drained_first = 0;
     foreach (draining[position]) begin
       line_addr_t line;
       line = mhn_scoreboard::victim_line(entries_before[draining[position]].line, 0);
@@ -819,16 +884,26 @@ class test_vic_purge_draining extends mhn_ecc_test;
         mhn_log::error($sformatf("%s still tracked after its back-invalidation", mhn_addr::str(line)
                        ));
       end
+      mhn_log::info($sformatf(
+                    "victim entry %0d left draining at %0d",
+                    draining[position],
+                    drained_cycle[draining[position]]
+                    ));
+      drained_first += drained_cycle[draining[position]] != 0 &&
+          drained_cycle[draining[position]] < set_purged_cycle;
     end
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       count_listing(slice, Target, "after the purge", listing);
     end
     env.finish($sformatf(
-               "purge of core %0d in %0d cycles with %0d victim entries draining and %0d valid",
+               "purge of core %0d in %0d cycles, set %0d edited at %0d, %0d of %0d draining entries freed before it and %0d still draining at the end of the purge",
                Target,
                purge_cycles,
+               purge_set,
+               set_purged_cycle,
+               drained_first,
                draining.size(),
-               valid.size()
+               still_draining
                ));
   endtask
 endclass
@@ -841,6 +916,8 @@ class test_purge_live extends mhn_ecc_test;
   localparam int Target = 13;
   localparam int RandomCores = 32;
   localparam int PoolSets = 8;
+  localparam int Probes = 16;
+  localparam int ProbeSpacing = 20;
 
   // At least one port access in every four goes to the purge, and each set
   // takes a read and a write; the slack covers the status polling
@@ -848,6 +925,7 @@ class test_purge_live extends mhn_ecc_test;
 
   line_addr_t fixed_lines [$];
   line_addr_t coarse_lines[$];
+  line_addr_t probe_lines [$];
 
   function new(mhn_env env);
     super.new(env);
@@ -875,16 +953,35 @@ class test_purge_live extends mhn_ecc_test;
         fixed_lines.push_back(line);
       end
     end
+
+    // Probe lines, SH2 with the core, read unique while the bit is written
+    for (int index = 0; index < Probes; index++) begin
+      probe_lines.push_back(fresh_line(index % TB_SLICES, env.pool_sets[index%PoolSets]));
+      holders.push_back('{Target, RandomCores + index});
+    end
+    fixed_lines = {fixed_lines, probe_lines};
     build_lines(fixed_lines, holders);
 
     // Clean copies dropped without Evict keep the core listed
     foreach (fixed_lines[index]) env.cores[Target].drop_line(fixed_lines[index]);
   endtask
 
+  // ReadUnique of every probe line, spaced so that their lookups fall on
+  // both sides of the offline write, which queueing delays by hundreds of
+  // cycles under this load
+  task send_probes(ref mhn_core_req handles[$]);
+    foreach (probe_lines[index]) begin
+      handles.push_back(env.cores[NUM_CORES-1-index].queue_request(
+                        REQ_READ_UNIQUE, probe_lines[index]));
+      env.wait_cycles(ProbeSpacing);
+    end
+  endtask
+
   task run();
     mhn_core            core;
     line_addr_t         held        [        $];
     mhn_core_req        flushes     [        $];
+    mhn_core_req        probes      [        $];
     bit          [31:0] status;
     int unsigned        start;
     int unsigned        finish_cycle[TB_SLICES];
@@ -917,7 +1014,12 @@ class test_purge_live extends mhn_ecc_test;
     foreach (flushes[index]) env.wait_done(flushes[index]);
 
     // Offline and purge with the other cores still sending
+    fork
+      send_probes(probes);
+    join_none
+    env.wait_cycles(ProbeSpacing * Probes / 2);
     mark_offline(Target);
+    mhn_log::info("offline written");
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       write_reg(slice, REG_PURGE_TARGET, Target);
       write_reg(slice, REG_CTRL, 32'h3);
@@ -957,6 +1059,15 @@ class test_purge_live extends mhn_ecc_test;
     end
 
     // Traffic goes on a while, then drains
+    foreach (probes[index]) begin
+      env.wait_done(probes[index]);
+      mhn_log::info($sformatf(
+                    "probe %0d issued at %0d, done at %0d",
+                    index,
+                    probes[index].issue_cycle,
+                    probes[index].done_cycle
+                    ));
+    end
     env.wait_cycles(500);
     stop_traffic();
     env.wait_quiet();
