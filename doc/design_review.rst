@@ -24,10 +24,12 @@ R1   ReadShared forwarded from a dirty EX owner.  high     A tracker completes o
      the reused tracker.
 R2   Two demotions in different sets, one cycle   high     Every victim change is decided in D3 in     ``top_vic_last_entry_race``,
      apart, both claim the last free victim                pipeline order, entries matched by          ``top_victim_claims``,
-     entry, and a line is lost. Also a                     operations in flight count as locked, and   ``top_vic_purge_draining`` (layout
-     back-invalidation picks an entry matched              the purge edits only valid, non-draining    build, 8 of 16 victim entries
-     in D1, and a purge rewrites a draining                entries                                     draining during the purge), SVA on
-     entry.                                                                                            victim entry ownership
+     entry, and a line is lost. Also a                     operations in flight count as locked, and   ``top_vic_purge_draining`` and
+     back-invalidation picks an entry matched              the purge edits only valid, non-draining    ``top_vic_purge_draining_race``
+     in D1, and a purge rewrites a draining                entries                                     (layout build, 8 of 16 victim
+     entry.                                                                                            entries draining while the purge
+                                                                                                       passes the set), SVA on victim
+                                                                                                       entry ownership
 R3   Victim directory disabled, 8 ways pinned by  high     Lookups that hit a pinned way wait and      ``top_ovf_disabled``,
      back-invalidation and 8 locked. The next              replay, parked trackers wake on slot        ``top_hot_set_pinned`` with
      miss parks with nothing to wake it. A hit on          completion or lock release, replays go      the cycle watchdog

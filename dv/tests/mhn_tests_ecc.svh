@@ -915,7 +915,6 @@ endclass
 class test_purge_live extends mhn_ecc_test;
   localparam int Target = 13;
   localparam int RandomCores = 32;
-  localparam int PoolSets = 8;
   localparam int Probes = 16;
   localparam int ProbeSpacing = 20;
 
@@ -956,7 +955,8 @@ class test_purge_live extends mhn_ecc_test;
 
     // Probe lines, SH2 with the core, read unique while the bit is written
     for (int index = 0; index < Probes; index++) begin
-      probe_lines.push_back(fresh_line(index % TB_SLICES, env.pool_sets[index%PoolSets]));
+      probe_lines.push_back(fresh_line(index % TB_SLICES, env.pool_sets[index%env.pool_sets.size()]
+                            ));
       holders.push_back('{Target, RandomCores + index});
     end
     fixed_lines = {fixed_lines, probe_lines};
@@ -979,20 +979,27 @@ class test_purge_live extends mhn_ecc_test;
 
   task run();
     mhn_core            core;
-    line_addr_t         held        [        $];
-    mhn_core_req        flushes     [        $];
-    mhn_core_req        probes      [        $];
+    line_addr_t         held            [        $];
+    mhn_core_req        flushes         [        $];
+    mhn_core_req        probes          [        $];
     bit          [31:0] status;
     int unsigned        start;
-    int unsigned        finish_cycle[TB_SLICES];
-    int unsigned        accepted    [TB_SLICES];
-    bit                 busy        [TB_SLICES];
+    int unsigned        finish_cycle    [TB_SLICES];
+    int unsigned        accepted        [TB_SLICES];
+    bit                 busy            [TB_SLICES];
     int                 listing;
+    int                 pool_sets;
+    int                 pool_lines;
+    int                 victims_listing;
     boot();
     env.cfg.cores_active    = RandomCores;
     env.cfg.silent_drop_pct = 0;
     if (env.cfg.io_share_pct == 0) env.cfg.io_share_pct = 20;
-    env.build_pool(PoolSets, 8);
+    pool_sets  = 8;
+    pool_lines = 8;
+    void'($value$plusargs("pool_sets=%d", pool_sets));
+    void'($value$plusargs("pool_lines=%d", pool_lines));
+    env.build_pool(pool_sets, pool_lines);
     build_fixed_lines();
     env.start_random(100000);
     env.wait_cycles(1500);
@@ -1012,6 +1019,18 @@ class test_purge_live extends mhn_ecc_test;
           core.state_of(held[index]) == CS_M ? REQ_WRITE_BACK_FULL : REQ_EVICT, held[index]));
     end
     foreach (flushes[index]) env.wait_done(flushes[index]);
+
+    // Victim entries that list the core when the purge starts
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      for (int index = 0; index < NUM_VIC; index++) begin
+        vic_entry_t   victim;
+        mhn_dir_entry entry;
+        dir_access.read_victim(slice, index, victim);
+        if (victim.vstate != VIC_VALID) continue;
+        entry = mhn_scoreboard::decode(victim.fmt, victim.sharers);
+        victims_listing += entry.lists(Target);
+      end
+    end
 
     // Offline and purge with the other cores still sending
     fork
@@ -1089,12 +1108,13 @@ class test_purge_live extends mhn_ecc_test;
       end
     end
     env.finish($sformatf(
-               "core %0d purged in %0d and %0d cycles (bound %0d) under traffic, %0d lines flushed, %0d flows crossed the offline write",
+               "core %0d purged in %0d and %0d cycles (bound %0d) under traffic, %0d lines flushed, %0d victim entries listed it, %0d flows crossed the offline write",
                Target,
                finish_cycle[0],
                finish_cycle[1],
                Bound,
                held.size(),
+               victims_listing,
                env.model.offline_races
                ));
   endtask
