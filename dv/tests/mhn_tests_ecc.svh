@@ -263,6 +263,7 @@ class test_ecc_traffic extends mhn_ecc_test;
   line_addr_t fixed_lines    [$];
   retired_t   retired        [$];
   bit         monitor_on;
+  int         demoted_errors;
   int         retired_checks;
 
   function new(mhn_env env);
@@ -557,6 +558,25 @@ class test_ecc_traffic extends mhn_ecc_test;
     foreach (retired[index]) if (retired[index].slice == slice) sets.push_back(retired[index].set);
     foreach (sets[position]) begin
       mhn_core_req handles[$];
+
+      // A single error in each fixed line of the set, so that demotions
+      // move entries that were corrected on the way
+      foreach (fixed_lines[index]) begin
+        coded_entry_t original;
+        coded_entry_t corrupted;
+        int           way;
+        if (mhn_addr::slice_of_line(
+                fixed_lines[index]
+            ) != slice || mhn_addr::set_of(
+                fixed_lines[index]
+            ) != sets[position]) begin
+          continue;
+        end
+        find_way(slice, fixed_lines[index], way);
+        if (way < 0) continue;
+        flip_bits(slice, sets[position], way, '{random_bit()}, original, corrupted);
+        demoted_errors++;
+      end
       for (int index = 0; index < NUM_WAYS; index++) begin
         handles.push_back(env.cores[RandomCores+index].queue_request(
                           REQ_READ_UNIQUE, fresh_line(slice, sets[position])));
@@ -564,6 +584,7 @@ class test_ecc_traffic extends mhn_ecc_test;
       foreach (handles[index]) env.wait_done(handles[index]);
     end
     env.wait_cycles(20);
+    expect_reg(slice, REG_ECC_LOG, 32'h8000_0000, 0, "ECC_LOG after the fill");
 
     // Free every retire entry of the slice
     foreach (retired[index]) begin
@@ -651,12 +672,13 @@ class test_ecc_traffic extends mhn_ecc_test;
     stop_traffic();
     env.wait_quiet();
     env.finish($sformatf(
-               "%0d single errors rewritten (%0d confirmed by a witness), %0d double errors retired and freed (%0d injections overwritten), %0d retired-way samples",
+               "%0d single errors rewritten (%0d confirmed by a witness), %0d double errors retired and freed (%0d injections overwritten), %0d retired-way samples, %0d single errors ahead of demotions",
                rewritten,
                confirmed,
                doubles,
                overwritten,
-               retired_checks
+               retired_checks,
+               demoted_errors
                ));
   endtask
 endclass
