@@ -44,6 +44,10 @@ class mhn_ecc_test extends mhn_test;
     return check;
   endfunction
 
+  function int random_bit();
+    return $urandom_range(ENTRY_W - 1, 0);
+  endfunction
+
   function coded_entry_t encode(entry_t data);
     coded_entry_t word;
     word.entry = data;
@@ -317,10 +321,6 @@ class test_ecc_traffic extends mhn_ecc_test;
     end
   endtask
 
-  function int random_bit();
-    return $urandom_range(ENTRY_W - 1, 0);
-  endfunction
-
   // A single error in the way of a fixed line. A double error in a free way
   // of the same row goes with it as a witness: its log entry shows that the
   // row was read after the injection, so that the corrected word did not
@@ -555,16 +555,18 @@ class test_ecc_traffic extends mhn_ecc_test;
   // freed and new misses must find the way again
   task fill_and_free(int slice);
     int sets[$];
+    int ways[$];
     foreach (retired[index]) if (retired[index].slice == slice) sets.push_back(retired[index].set);
     foreach (sets[position]) begin
       mhn_core_req handles[$];
 
       // A single error in each fixed line of the set, so that demotions
-      // move entries that were corrected on the way
+      // move entries that were corrected on the way. The ways are found
+      // first, because a flipped tag bit can make a way match another
+      // fixed line, whose tag differs in a bit or two.
+      ways.delete();
       foreach (fixed_lines[index]) begin
-        coded_entry_t original;
-        coded_entry_t corrupted;
-        int           way;
+        int way;
         if (mhn_addr::slice_of_line(
                 fixed_lines[index]
             ) != slice || mhn_addr::set_of(
@@ -573,8 +575,12 @@ class test_ecc_traffic extends mhn_ecc_test;
           continue;
         end
         find_way(slice, fixed_lines[index], way);
-        if (way < 0) continue;
-        flip_bits(slice, sets[position], way, '{random_bit()}, original, corrupted);
+        if (way >= 0) ways.push_back(way);
+      end
+      foreach (ways[index]) begin
+        coded_entry_t original;
+        coded_entry_t corrupted;
+        flip_bits(slice, sets[position], ways[index], '{random_bit()}, original, corrupted);
         demoted_errors++;
       end
       for (int index = 0; index < NUM_WAYS; index++) begin
@@ -1143,6 +1149,140 @@ class test_purge_live extends mhn_ecc_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// A purge that reads rows with single and double errors
+// ----------------------------------------------------------------------------
+
+class test_purge_ecc extends mhn_ecc_test;
+  localparam int Target = 30;
+  localparam int QuietSets = 12;
+  localparam int RandomCores = 24;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    line_addr_t         lines      [$];
+    int                 holders    [$] [$];
+    int                 sets       [$];
+    line_addr_t         broken;
+    int                 broken_way;
+    int                 ways       [$];
+    bit          [31:0] status;
+    int unsigned        start;
+    int                 listing;
+    int                 injected;
+    int                 residual;
+    boot();
+    env.cfg.cores_active = RandomCores;
+    write_reg(0, REG_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
+
+    // Lines of slice 0 in sets that the random traffic does not use, each
+    // listing the core in one pointer format or COARSE
+    env.build_pool(4, 8);
+    for (int index = 0; index < QuietSets; index++) begin
+      int set;
+      set = (env.pool_sets[0] + 97 * (index + 1)) % NUM_SETS;
+      foreach (env.pool_sets[position])
+      if (env.pool_sets[position] == set) set = (set + 1) % NUM_SETS;
+      sets.push_back(set);
+      for (int kind = 0; kind < 4; kind++) begin
+        lines.push_back(fresh_line(0, set));
+        case (kind)
+          0: holders.push_back('{Target});
+          1: holders.push_back('{Target, 40 + index});
+          2: holders.push_back('{40 + index, Target, 52 + (index % 12)});
+          default: holders.push_back('{Target, 40 + index, 44 + index % 8, 60 + index % 4});
+        endcase
+      end
+    end
+    build_lines(lines, holders);
+    foreach (lines[index]) env.cores[Target].drop_line(lines[index]);
+    env.start_random(100000);
+    env.wait_cycles(500);
+
+    // One single error in the way of every line, and a double error in the
+    // SH2 line of the middle set, which the purge will lose
+    broken = lines[4*(QuietSets/2)+1];
+    foreach (lines[index]) begin
+      int way;
+      find_way(0, lines[index], way);
+      if (way < 0)
+        mhn_log::fatal($sformatf("%s is in no way of its set", mhn_addr::str(lines[index])));
+      ways.push_back(way);
+    end
+    foreach (lines[index]) begin
+      coded_entry_t original;
+      coded_entry_t corrupted;
+      int           first;
+      first = random_bit();
+      if (lines[index] == broken) begin
+        broken_way = ways[index];
+        flip_bits(0, mhn_addr::set_of(lines[index]), ways[index],
+                  '{first, (first + $urandom_range(ENTRY_W - 1, 1)) % ENTRY_W}, original,
+                  corrupted);
+      end else begin
+        flip_bits(0, mhn_addr::set_of(lines[index]), ways[index], '{first}, original, corrupted);
+      end
+      injected++;
+    end
+
+    // Offline and purge, with the random traffic still running elsewhere
+    mark_offline(Target);
+    write_reg(0, REG_PURGE_TARGET, Target);
+    write_reg(0, REG_CTRL, 32'h3);
+    start = mhn_log::cycle;
+    do begin
+      read_reg(0, REG_STATUS, status);
+      if (mhn_log::cycle - start > 40000) mhn_log::fatal("purge busy after 40000 cycles");
+    end while (status[1]);
+    if (!status[2]) mhn_log::error("PURGE_DONE clear after the purge");
+    env.model.apply_purge(0, Target);
+    env.model.apply_purge(1, Target);
+
+    // The purge logged and retired the double error only
+    expect_reg(0, REG_ECC_LOG, 32'h87ff_000f, {
+               1'b1, 4'h0, 11'(mhn_addr::set_of(broken)), 12'h0, 4'(broken_way)},
+               "ECC_LOG after the purge");
+    expect_reg(0, REG_RETIRE0, 32'h87ff_000f, {
+               1'b1, 4'h0, 11'(mhn_addr::set_of(broken)), 12'h0, 4'(broken_way)},
+               "RETIRE0 after the purge");
+    expect_reg(0, REG_RETIRE0 + 12'h4, 32'h8000_0000, 0, "RETIRE1 after the purge");
+    if (env.vifs[0].irq_err !== 1'b1) mhn_log::error("irq_err low after the purge logged an error");
+    env.model.line_rec(broken).state.set_inv();
+    foreach (env.cores[core]) env.cores[core].drop_line(broken);
+
+    // Every row that the purge wrote holds codewords only
+    foreach (sets[position]) begin
+      dir_row_t row;
+      dir_access.read_row(0, sets[position], row);
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (decode_status(row.ways[way]) != 0) begin
+          residual++;
+          mhn_log::error($sformatf(
+                         "set %0d way %0d holds %h after the purge, not a codeword",
+                         sets[position],
+                         way,
+                         row.ways[way]
+                         ));
+        end
+      end
+    end
+
+    write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+    stop_traffic();
+    env.wait_quiet();
+    count_listing(0, Target, "after the purge", listing);
+    env.finish($sformatf(
+               "purge of core %0d over %0d rows with %0d injected errors, one uncorrectable",
+               Target,
+               QuietSets,
+               injected
+               ));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Selection by +test=NAME
 // ----------------------------------------------------------------------------
 
@@ -1150,6 +1290,7 @@ function automatic mhn_test mhn_ecc_test_create(string name, mhn_env env);
   test_ecc_traffic        traffic_test;
   test_vic_purge_draining draining_test;
   test_purge_live         live_test;
+  test_purge_ecc          purge_ecc_test;
   case (name)
     "ecc_traffic": begin
       traffic_test = new(env);
@@ -1162,6 +1303,10 @@ function automatic mhn_test mhn_ecc_test_create(string name, mhn_env env);
     "purge_live": begin
       live_test = new(env);
       return live_test;
+    end
+    "purge_ecc": begin
+      purge_ecc_test = new(env);
+      return purge_ecc_test;
     end
     default: return null;
   endcase
