@@ -48,6 +48,46 @@ class mhn_ecc_test extends mhn_test;
     return $urandom_range(ENTRY_W - 1, 0);
   endfunction
 
+  // Ways and victim entries of a set, for a failure report
+  task show_set(int slice, int set);
+    dir_row_t   row;
+    vic_entry_t victim;
+    dir_access.read_row(slice, set, row);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      mhn_dir_entry entry;
+      entry = mhn_scoreboard::decode(row.ways[way].entry.fmt, row.ways[way].entry.sharers);
+      mhn_log::info($sformatf(
+                    "slice %0d set %0d way %0d: %s %s",
+                    slice,
+                    set,
+                    way,
+                    mhn_addr::str(
+                        mhn_scoreboard::victim_line(
+                            {row.ways[way].entry.tag, set_idx_t'(set)}, slice)
+                    ),
+                    entry.str()
+                    ));
+    end
+    for (int index = 0; index < NUM_VIC; index++) begin
+      mhn_dir_entry entry;
+      line_addr_t   line;
+      dir_access.read_victim(slice, index, victim);
+      line = mhn_scoreboard::victim_line(victim.line, slice);
+      if (victim.vstate == VIC_FREE || mhn_addr::set_of(line) != set) continue;
+      entry = mhn_scoreboard::decode(victim.fmt, victim.sharers);
+      mhn_log::info($sformatf(
+                    "slice %0d victim entry %0d: state %0d %s %s",
+                    slice,
+                    index,
+                    victim.vstate,
+                    mhn_addr::str(
+                        line
+                    ),
+                    entry.str()
+                    ));
+    end
+  endtask
+
   function coded_entry_t encode(entry_t data);
     coded_entry_t word;
     word.entry = data;
@@ -262,6 +302,7 @@ class test_ecc_traffic extends mhn_ecc_test;
     int set;
     int way;
     int entry;
+    bit reported;
   } retired_t;
 
   line_addr_t fixed_lines    [$];
@@ -304,18 +345,29 @@ class test_ecc_traffic extends mhn_ecc_test;
       env.wait_cycles(8);
       foreach (retired[index]) begin
         coded_entry_t word;
-        if (retired[index].entry < 0) continue;
+        if (retired[index].entry < 0 || retired[index].reported) continue;
         read_word(retired[index].slice, retired[index].set, retired[index].way, word);
         retired_checks++;
         if (word.entry.fmt != FMT_INV) begin
+          mhn_dir_entry entry;
+          entry = mhn_scoreboard::decode(word.entry.fmt, word.entry.sharers);
           mhn_log::error($sformatf(
-                         "slice %0d set %0d way %0d is retired but holds format %0d",
+                         "slice %0d set %0d way %0d is retired (entry %0d) but holds %s %s",
                          retired[index].slice,
                          retired[index].set,
                          retired[index].way,
-                         word.entry.fmt
+                         retired[index].entry,
+                         mhn_addr::str(
+                             mhn_scoreboard::victim_line(
+                                 {
+                                   word.entry.tag, set_idx_t'(retired[index].set)
+                                 },
+                                 retired[index].slice)
+                         ),
+                         entry.str()
                          ));
-          retired[index].entry = -1;
+          show_set(retired[index].slice, retired[index].set);
+          retired[index].reported = 1'b1;
         end
       end
     end
@@ -536,7 +588,17 @@ class test_ecc_traffic extends mhn_ecc_test;
     if (env.vifs[slice].irq_err !== 1'b1) mhn_log::error("irq_err low with ECC_UNCORR enabled");
     expect_reg(slice, REG_RETIRE0 + 12'(4 * entry), 32'h87ff_000f, {
                1'b1, 4'h0, 11'(set), 12'h0, 4'(way)}, $sformatf("RETIRE%0d", entry));
-    retired.push_back('{slice, set, way, entry});
+    retired.push_back('{slice, set, way, entry, 1'b0});
+    mhn_log::info($sformatf(
+                  "slice %0d set %0d way %0d retired in entry %0d, line %s lost",
+                  slice,
+                  set,
+                  way,
+                  entry,
+                  mhn_addr::str(
+                      line
+                  )
+                  ));
 
     // The entry of the line is gone, and its holders are no longer tracked
     env.model.line_rec(line).state.set_inv();
@@ -603,7 +665,8 @@ class test_ecc_traffic extends mhn_ecc_test;
                  "retire entry after it is freed");
     end
 
-    // A way back in service is the lowest free way of its full set
+    // A way back in service is filled once the free ways below it are, as
+    // each miss takes the lowest free way
     foreach (retired[index]) begin
       coded_entry_t word;
       int           attempts;
@@ -611,14 +674,14 @@ class test_ecc_traffic extends mhn_ecc_test;
       attempts = 0;
       do begin
         mhn_core_req handle;
-        request(RandomCores + NUM_WAYS + attempts, REQ_READ_UNIQUE, fresh_line(
+        request(RandomCores + NUM_WAYS + attempts % 16, REQ_READ_UNIQUE, fresh_line(
                 slice, retired[index].set), handle);
         read_word(slice, retired[index].set, retired[index].way, word);
         attempts++;
-      end while (word.entry.fmt == FMT_INV && attempts < 4);
+      end while (word.entry.fmt == FMT_INV && attempts < retired[index].way + 4);
       if (word.entry.fmt == FMT_INV) begin
         mhn_log::error($sformatf(
-                       "slice %0d set %0d way %0d still free after %0d misses in its full set",
+                       "slice %0d set %0d way %0d still free after %0d misses in its set",
                        slice,
                        retired[index].set,
                        retired[index].way,
