@@ -342,7 +342,7 @@ class test_ecc_traffic extends mhn_ecc_test;
   // Retired ways must stay INV while they are retired
   task watch_retired();
     while (monitor_on) begin
-      env.wait_cycles(8);
+      env.wait_cycles(1);
       foreach (retired[index]) begin
         coded_entry_t word;
         if (retired[index].entry < 0 || retired[index].reported) continue;
@@ -1346,6 +1346,186 @@ class test_purge_ecc extends mhn_ecc_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// A retired way while its set fills up, one request at a time
+// ----------------------------------------------------------------------------
+
+class test_ecc_retire_fill extends mhn_ecc_test;
+  localparam int Set = 300;
+  localparam int Broken = 2;
+  localparam int Before = 4;
+  localparam int Fill = 20;
+  localparam int Evicted[3] = '{0, 3, 1};
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  function int count_open(mhn_core_req handles[$]);
+    int count;
+    count = 0;
+    foreach (handles[index]) count += !handles[index].done;
+    return count;
+  endfunction
+
+  // Ways in use and valid victim entries of the set
+  task occupancy(output int ways, output int victims);
+    dir_row_t   row;
+    vic_entry_t victim;
+    ways    = 0;
+    victims = 0;
+    dir_access.read_row(0, Set, row);
+    for (int way = 0; way < NUM_WAYS; way++) ways += row.ways[way].entry.fmt != FMT_INV;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      dir_access.read_victim(0, index, victim);
+      if (victim.vstate != VIC_FREE && mhn_addr::set_of(
+              mhn_scoreboard::victim_line(victim.line, 0)
+          ) == Set) begin
+        victims++;
+      end
+    end
+  endtask
+
+  task run();
+    line_addr_t   lines     [$];
+    coded_entry_t original;
+    coded_entry_t corrupted;
+    coded_entry_t word;
+    int           ways;
+    int           victims;
+    boot();
+    no_backpressure();
+
+    // With +reuse, retire entry 0 is first taken by another set and freed
+    if ($test$plusargs("reuse")) begin
+      read_unique(50, fresh_line(0, Set + 1));
+      flip_bits(0, Set + 1, 0, '{2, 7}, original, corrupted);
+      read_unique(51, fresh_line(0, Set + 1));
+      env.wait_cycles(20);
+      expect_reg(0, REG_RETIRE0, 32'h87ff_000f, {1'b1, 4'h0, 11'(Set + 1), 12'h0, 4'd0},
+                 "RETIRE0 after the first double error");
+      write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+      write_reg(0, REG_RETIRE_FREE, 32'h1);
+      env.model.line_rec(env.pool[env.pool.size()-2]).state.set_inv();
+      env.cores[50].drop_line(env.pool[env.pool.size()-2]);
+    end
+
+    // Ways 0 to 3 in use, then two bits of way 2 and a miss that reads them
+    for (int index = 0; index < Before; index++) begin
+      lines.push_back(fresh_line(0, Set));
+      read_unique(1 + index, lines[index]);
+    end
+    flip_bits(0, Set, Broken, '{1, 9}, original, corrupted);
+    read_unique(10, fresh_line(0, Set));
+    env.wait_cycles(20);
+    expect_reg(0, REG_RETIRE0, 32'h87ff_000f, {1'b1, 4'h0, 11'(Set), 12'h0, 4'(Broken)},
+               "RETIRE0 after the double error");
+    env.model.line_rec(lines[Broken]).state.set_inv();
+    env.cores[1+Broken].drop_line(lines[Broken]);
+
+    // With +burst, the misses are sent together and the retired way is
+    // sampled in every cycle until they are done
+    if ($test$plusargs("burst")) begin
+      mhn_core_req handles[$];
+      for (int index = 0; index < Fill; index++) begin
+        handles.push_back(env.cores[11+index].queue_request(REQ_READ_UNIQUE, fresh_line(0, Set)));
+      end
+      while (count_open(
+          handles
+      ) != 0) begin
+        @(negedge env.vifs[0].clk);
+        read_word(0, Set, Broken, word);
+        if (word.entry.fmt != FMT_INV) begin
+          mhn_log::error(
+              $sformatf(
+              "burst of %0d misses: retired way %0d holds format %0d", Fill, Broken, word.entry.fmt
+              ));
+          show_set(0, Set);
+          break;
+        end
+      end
+      foreach (handles[index]) env.wait_done(handles[index]);
+      checkpoint();
+      env.finish($sformatf("burst of %0d misses in a set with retired way %0d", Fill, Broken));
+    end
+
+    // Each miss takes the lowest free way that is not retired, and demotes
+    // only when the 15 ways in service are full
+    for (int index = 0; index < Fill; index++) begin
+      // With +corrected, every miss reads a row that holds a single error
+      if ($test$plusargs("corrected")) begin
+        flip_bits(0, Set, index % 2 == 0 ? 0 : 3, '{random_bit()}, original, corrupted);
+      end
+      read_unique(11 + index, fresh_line(0, Set));
+      env.wait_cycles(10);
+      read_word(0, Set, Broken, word);
+      occupancy(ways, victims);
+      if (word.entry.fmt != FMT_INV) begin
+        mhn_log::error(
+            $sformatf("miss %0d: retired way %0d holds format %0d", index, Broken, word.entry.fmt));
+      end
+      if (victims != 0 && ways < NUM_WAYS - 1) begin
+        mhn_log::error($sformatf(
+                       "miss %0d: %0d victim entries of the set with only %0d ways in use",
+                       index,
+                       victims,
+                       ways
+                       ));
+      end
+    end
+
+    // Evicts empty ways below and above the retired one, and each is
+    // refilled from a victim entry of the set
+    foreach (Evicted[position]) begin
+      dir_row_t    row;
+      mhn_core_req handle;
+      line_addr_t  line;
+      int          owner;
+      int          way;
+      way = Evicted[position];
+      dir_access.read_row(0, Set, row);
+      if (row.ways[way].entry.fmt != FMT_EX) begin
+        mhn_log::error($sformatf(
+                       "way %0d holds format %0d before its Evict", way, row.ways[way].entry.fmt));
+        continue;
+      end
+      line  = mhn_scoreboard::victim_line({row.ways[way].entry.tag, set_idx_t'(Set)}, 0);
+      owner = int'(row.ways[way].entry.sharers[5:0]);
+      request(owner, REQ_EVICT, line, handle);
+      env.wait_cycles(10);
+      read_word(0, Set, Broken, word);
+      occupancy(ways, victims);
+      if (word.entry.fmt != FMT_INV) begin
+        mhn_log::error(
+            $sformatf(
+            "Evict from way %0d: retired way %0d holds format %0d", way, Broken, word.entry.fmt));
+      end
+      read_word(0, Set, way, word);
+      if (word.entry.fmt == FMT_INV && victims != 0) begin
+        mhn_log::error(
+            $sformatf(
+            "Evict from way %0d: way left INV with %0d victim entries of the set", way, victims));
+      end
+    end
+
+    // Freed, the way takes the next miss
+    write_reg(0, REG_RETIRE_FREE, 32'h1);
+    read_unique(40, fresh_line(0, Set));
+    env.wait_cycles(10);
+    read_word(0, Set, Broken, word);
+    if (word.entry.fmt == FMT_INV) mhn_log::error("freed way still INV after the next miss");
+    checkpoint();
+    occupancy(ways, victims);
+    env.finish($sformatf(
+               "retired way %0d of set %0d, %0d ways and %0d victim entries in use at the end",
+               Broken,
+               Set,
+               ways,
+               victims
+               ));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Selection by +test=NAME
 // ----------------------------------------------------------------------------
 
@@ -1354,6 +1534,7 @@ function automatic mhn_test mhn_ecc_test_create(string name, mhn_env env);
   test_vic_purge_draining draining_test;
   test_purge_live         live_test;
   test_purge_ecc          purge_ecc_test;
+  test_ecc_retire_fill    retire_fill_test;
   case (name)
     "ecc_traffic": begin
       traffic_test = new(env);
@@ -1370,6 +1551,10 @@ function automatic mhn_test mhn_ecc_test_create(string name, mhn_env env);
     "purge_ecc": begin
       purge_ecc_test = new(env);
       return purge_ecc_test;
+    end
+    "ecc_retire_fill": begin
+      retire_fill_test = new(env);
+      return retire_fill_test;
     end
     default: return null;
   endcase
