@@ -1429,6 +1429,16 @@ class test_ecc_retire_fill extends mhn_ecc_test;
       for (int index = 0; index < Fill; index++) begin
         handles.push_back(env.cores[11+index].queue_request(REQ_READ_UNIQUE, fresh_line(0, Set)));
       end
+
+      // With +evict, the first lines leave their ways while the misses run
+      if ($test$plusargs("evict")) begin
+        env.wait_cycles(30);
+        foreach (lines[index]) begin
+          if (index == Broken) continue;
+          handles.push_back(env.cores[1+index].queue_request(REQ_EVICT, lines[index]));
+          env.wait_cycles(7);
+        end
+      end
       while (count_open(
           handles
       ) != 0) begin
