@@ -142,8 +142,7 @@ transaction in flight                        by a tracker (its snoop response he
                                              double errors in ways of lines that no tracker holds,
                                              in sets with random requests in flight, each logged,
                                              retired until freed and cleared, with the directory
-                                             check on (known issue: a retired way is seen holding a
-                                             line while its set fills).
+                                             check on.
 A purge crossing a promotion                 ``top_purge_promotion``: 17 lines listing core 9 fill set
                                              0 and demote one, the core goes offline, and a
                                              WriteUniqueFull frees a way while the purge starts at

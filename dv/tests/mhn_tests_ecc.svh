@@ -10,11 +10,13 @@ class mhn_ecc_test extends mhn_test;
 
   localparam int NumCheck = 6;
 
-  int check_position[ENTRY_DATA_W];
+  int       check_position[ENTRY_DATA_W];
+  semaphore backdoor_key;
 
   function new(mhn_env env);
     int position;
     super.new(env);
+    backdoor_key = new(1);
 
     // Codeword position of each data bit: the integers from 3 up that are
     // not powers of two
@@ -52,7 +54,7 @@ class mhn_ecc_test extends mhn_test;
   task show_set(int slice, int set);
     dir_row_t   row;
     vic_entry_t victim;
-    dir_access.read_row(slice, set, row);
+    row_read(slice, set, row);
     for (int way = 0; way < NUM_WAYS; way++) begin
       mhn_dir_entry entry;
       entry = mhn_scoreboard::decode(row.ways[way].entry.fmt, row.ways[way].entry.sharers);
@@ -113,13 +115,28 @@ class mhn_ecc_test extends mhn_test;
   // Backdoor helpers
   // --------------------------------------------------------------------------
 
+  // Row accesses of concurrent threads, one at a time. A monitor that read
+  // a row in the same step as another thread's access was seen to get the
+  // row of the other thread's set.
+  task row_read(int slice, int set, output dir_row_t row);
+    backdoor_key.get();
+    dir_access.read_row(slice, set, row);
+    backdoor_key.put();
+  endtask
+
+  task row_write(int slice, int set, dir_row_t row);
+    backdoor_key.get();
+    dir_access.write_row(slice, set, row);
+    backdoor_key.put();
+  endtask
+
   // Way of a slice's set that holds the line, or -1
   task find_way(int slice, line_addr_t line, output int found);
     dir_row_t row;
     int       set;
     set   = mhn_addr::set_of(line);
     found = -1;
-    dir_access.read_row(slice, set, row);
+    row_read(slice, set, row);
     for (int way = 0; way < NUM_WAYS; way++) begin
       if (row.ways[way].entry.fmt == FMT_INV) continue;
       if (mhn_scoreboard::victim_line(
@@ -132,7 +149,7 @@ class mhn_ecc_test extends mhn_test;
 
   task read_word(int slice, int set, int way, output coded_entry_t word);
     dir_row_t row;
-    dir_access.read_row(slice, set, row);
+    row_read(slice, set, row);
     word = row.ways[way];
   endtask
 
@@ -143,6 +160,7 @@ class mhn_ecc_test extends mhn_test;
     dir_row_t row;
     logic [ENTRY_W-1:0] word;
     @(negedge env.vifs[0].clk);
+    backdoor_key.get();
     dir_access.read_row(slice, set, row);
     original = row.ways[way];
     word     = ENTRY_W'(original);
@@ -150,6 +168,7 @@ class mhn_ecc_test extends mhn_test;
     corrupted     = coded_entry_t'(word);
     row.ways[way] = corrupted;
     dir_access.write_row(slice, set, row);
+    backdoor_key.put();
   endtask
 
   // Waits until the way no longer holds the corrupted word. After Nudge
@@ -185,7 +204,7 @@ class mhn_ecc_test extends mhn_test;
     vic_entry_t victim;
     count = 0;
     for (int set = 0; set < NUM_SETS; set++) begin
-      dir_access.read_row(slice, set, row);
+      row_read(slice, set, row);
       for (int way = 0; way < NUM_WAYS; way++) begin
         mhn_dir_entry entry;
         if (row.ways[way].entry.fmt inside {FMT_INV, FMT_COARSE}) continue;
@@ -401,6 +420,7 @@ class test_ecc_traffic extends mhn_ecc_test;
 
     // Inject between clock edges
     @(negedge env.vifs[0].clk);
+    backdoor_key.get();
     dir_access.read_row(slice, set, row);
     witness = -1;
     for (int index = 0; index < NUM_WAYS; index++) begin
@@ -428,6 +448,7 @@ class test_ecc_traffic extends mhn_ecc_test;
       row.ways[witness] = coded_entry_t'(word);
     end
     dir_access.write_row(slice, set, row);
+    backdoor_key.put();
 
     wait_rewrite(slice, set, way, row.ways[way], line, seen, cycles);
     if (seen != original) begin
@@ -1318,7 +1339,7 @@ class test_purge_ecc extends mhn_ecc_test;
     // Every row that the purge wrote holds codewords only
     foreach (sets[position]) begin
       dir_row_t row;
-      dir_access.read_row(0, sets[position], row);
+      row_read(0, sets[position], row);
       for (int way = 0; way < NUM_WAYS; way++) begin
         if (decode_status(row.ways[way]) != 0) begin
           residual++;
@@ -1373,7 +1394,7 @@ class test_ecc_retire_fill extends mhn_ecc_test;
     vic_entry_t victim;
     ways    = 0;
     victims = 0;
-    dir_access.read_row(0, Set, row);
+    row_read(0, Set, row);
     for (int way = 0; way < NUM_WAYS; way++) ways += row.ways[way].entry.fmt != FMT_INV;
     for (int index = 0; index < NUM_VIC; index++) begin
       dir_access.read_victim(0, index, victim);
@@ -1492,7 +1513,7 @@ class test_ecc_retire_fill extends mhn_ecc_test;
       int          owner;
       int          way;
       way = Evicted[position];
-      dir_access.read_row(0, Set, row);
+      row_read(0, Set, row);
       if (row.ways[way].entry.fmt != FMT_EX) begin
         mhn_log::error($sformatf(
                        "way %0d holds format %0d before its Evict", way, row.ways[way].entry.fmt));
