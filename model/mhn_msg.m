@@ -25,6 +25,11 @@ const
   VICTIM_RESET  : true;   -- victim enable value after reset
   ACK_TABLE     : true;   -- reads hand over to the CompAck table
   COMPLETION    : true;   -- check that every request completes
+  SHARER_POINTERS : 1;    -- 2 adds SH2 before COARSE
+  PURGE         : false;  -- the offline core drops lines, goes offline and is purged
+  OFFLINE_CORE  : 2;
+  LINE_USERS    : 3;      -- cores 0 to LINE_USERS - 1 use line 0
+  SILENT_DROPS  : true;   -- the offline core may drop clean lines before it goes offline
 
 type
   Core      : 0 .. CORE_COUNT - 1;
@@ -120,11 +125,12 @@ type
 -- Home
 -- =============================================================================
 
-  Format : enum { FmtInv, FmtEx, FmtSh1, FmtCoarse };
+  Format : enum { FmtInv, FmtEx, FmtSh1, FmtSh2, FmtCoarse };
 
   Entry : record
     format  : Format;
     pointer : Core;
+    second  : Core;         -- SH2 only, kept above pointer
     groups  : array [Group] of boolean;
   end;
 
@@ -184,6 +190,8 @@ type
     location  : Location;
   end;
 
+  PurgeState : enum { PurgeIdle, PurgeBusy, PurgeDone };
+
   BinvState : record
     active    : boolean;
     line      : Line;
@@ -210,6 +218,8 @@ var
   binv         : BinvState;
   memoryFresh  : array [Line] of boolean;
   victimEnable : boolean;
+  offline      : boolean;      -- OFFLINE_CORE is marked offline
+  purge        : PurgeState;
 
 -- =============================================================================
 -- Network
@@ -349,12 +359,37 @@ function Lists(e: Entry; c: Core): boolean;
 begin
   switch e.format
     case FmtEx, FmtSh1: return e.pointer = c;
+    case FmtSh2:        return e.pointer = c | e.second = c;
     case FmtCoarse:     return e.groups[GroupOf(c)];
   end;
   return false;
 end;
 
--- One sharer pointer stands for SH1 to SH3, so a second sharer converts to COARSE.
+function Precise(e: Entry): boolean;
+begin
+  return e.format = FmtEx | e.format = FmtSh1 | e.format = FmtSh2;
+end;
+
+function Shared(e: Entry): boolean;
+begin
+  return e.format = FmtSh1 | e.format = FmtSh2 | e.format = FmtCoarse;
+end;
+
+function CoarseOf(e: Entry; c: Core): Entry;
+var
+  n : Entry;
+begin
+  undefine n;
+  n.format := FmtCoarse;
+  for g: Group do
+    n.groups[g] := g = GroupOf(c) | Lists(e, 0) & g = GroupOf(0)
+                   | Lists(e, 1) & g = GroupOf(1) | Lists(e, 2) & g = GroupOf(2);
+  end;
+  return n;
+end;
+
+-- SHARER_POINTERS pointers stand for SH1 to SH3, so one more sharer
+-- converts to COARSE.
 function AddSharer(e: Entry; c: Core): Entry;
 var
   n : Entry;
@@ -366,12 +401,22 @@ begin
       if e.pointer = c then
         return PointerEntry(FmtSh1, c);
       end;
-      undefine n;
-      n.format := FmtCoarse;
-      for g: Group do
-        n.groups[g] := g = GroupOf(c) | g = GroupOf(e.pointer);
+      if SHARER_POINTERS = 1 then
+        return CoarseOf(e, c);
+      end;
+      n := PointerEntry(FmtSh2, c);
+      if e.pointer < c then
+        n.pointer := e.pointer;
+        n.second := c;
+      else
+        n.second := e.pointer;
       end;
       return n;
+    case FmtSh2:
+      if Lists(e, c) then
+        return e;
+      end;
+      return CoarseOf(e, c);
     case FmtCoarse:
       n := e;
       n.groups[GroupOf(c)] := true;
@@ -380,10 +425,17 @@ begin
   return e;
 end;
 
+-- SH2 keeps the other pointer in the lower slot.
 function RemovePointer(e: Entry; c: Core): Entry;
 begin
   if (e.format = FmtEx | e.format = FmtSh1) & e.pointer = c then
     return InvalidEntry();
+  end;
+  if e.format = FmtSh2 & e.pointer = c then
+    return PointerEntry(FmtSh1, e.second);
+  end;
+  if e.format = FmtSh2 & e.second = c then
+    return PointerEntry(FmtSh1, e.pointer);
   end;
   return e;
 end;
@@ -393,6 +445,11 @@ begin
   return r != IO_NODE;
 end;
 
+function Offline(c: Core): boolean;
+begin
+  return offline & c = OFFLINE_CORE;
+end;
+
 -- =============================================================================
 -- Specification rules
 -- =============================================================================
@@ -400,7 +457,7 @@ end;
 -- Only a pointer match confirms that a CleanUnique requester still holds data.
 function CleanUniqueListed(e: Entry; r: Core): boolean;
 begin
-  return (e.format = FmtEx | e.format = FmtSh1) & e.pointer = r;
+  return Precise(e) & Lists(e, r);
 end;
 
 -- SnpOnce passes a copy and leaves the pending writeback marking unchanged.
@@ -446,6 +503,18 @@ begin
   return true;
 end;
 
+-- The purge leaves a draining victim entry to its back-invalidation.
+function PurgeSkipsDraining(): boolean;
+begin
+  return true;
+end;
+
+-- A way that the purge empties is refilled only when no lock names it.
+function PurgeRefillChecksLock(): boolean;
+begin
+  return true;
+end;
+
 -- No other request for a line until its Evict or WriteBackFull has completed.
 function EvictionDone(c: Core; l: Line): boolean;
 begin
@@ -487,9 +556,11 @@ begin
          | exists a: AckIndex do ack[a].busy & ack[a].location = loc end;
 end;
 
+-- A way or victim entry that the purge emptied stays locked until its lock drops.
 function WayFreeFor(t: Tracker): boolean;
 begin
-  return way.entry.format = FmtInv & !way.pinned & (way.reserved = TRACKER_COUNT | way.reserved = t);
+  return way.entry.format = FmtInv & !way.pinned & (way.reserved = TRACKER_COUNT | way.reserved = t)
+         & !Locked(LocWay, t);
 end;
 
 function WayEligible(t: Tracker): boolean;
@@ -499,12 +570,24 @@ end;
 
 function VictimFreeFor(t: Tracker): boolean;
 begin
-  return victim.state = VicFree & (victim.reserved = TRACKER_COUNT | victim.reserved = t);
+  return victim.state = VicFree & (victim.reserved = TRACKER_COUNT | victim.reserved = t)
+         & !Locked(LocVictim, t);
 end;
 
 function VictimEligible(t: Tracker): boolean;
 begin
   return victim.state = VicValid & !Locked(LocVictim, t);
+end;
+
+-- Forget the line of an emptied location once no lock names it.
+procedure DropLock(loc: Location);
+begin
+  if loc = LocWay & way.entry.format = FmtInv & !Locked(LocWay, TRACKER_COUNT) then
+    undefine way.line;
+  end;
+  if loc = LocVictim & victim.state = VicFree & !Locked(LocVictim, TRACKER_COUNT) then
+    undefine victim.line;
+  end;
 end;
 
 procedure ClearTracker(t: Tracker);
@@ -595,6 +678,8 @@ begin
 end;
 
 procedure CompleteTracker(t: Tracker);
+var
+  loc : Location;
 begin
   for s: Tracker do
     if tracker[s].phase = TrkChained & tracker[s].predKind = PredTracker & tracker[s].predTracker = t then
@@ -603,10 +688,12 @@ begin
       undefine tracker[s].predTracker;
     end;
   end;
-  if tracker[t].location != LocNone then
+  loc := tracker[t].location;
+  if loc != LocNone then
     WakeParked();
   end;
   ClearTracker(t);
+  DropLock(loc);
   GrantCredit();
 end;
 
@@ -659,6 +746,8 @@ begin
 end;
 
 procedure ReleaseAckEntry(a: AckIndex);
+var
+  loc : Location;
 begin
   for s: Tracker do
     if tracker[s].phase = TrkChained & tracker[s].predKind = PredAck & tracker[s].predAck = a then
@@ -667,11 +756,13 @@ begin
       undefine tracker[s].predAck;
     end;
   end;
-  if AckDropWakes() & ack[a].location != LocNone then
+  loc := ack[a].location;
+  if AckDropWakes() & loc != LocNone then
     WakeParked();
   end;
   undefine ack[a];
   ack[a].busy := false;
+  DropLock(loc);
 end;
 
 -- Write completion of an I/O write or an atomic, once operand and snoops are in.
@@ -770,8 +861,12 @@ begin
     tracker[t].forwarded := true;
   end;
   for c: Core do
-    tracker[t].snoopWait[c] := targets[c];
-    if targets[c] then
+    tracker[t].snoopWait[c] := targets[c] & !Offline(c);
+    -- an offline core counts as having answered SnpResp I
+    if targets[c] & Offline(c) & tracker[t].forwarded then
+      tracker[t].memoryData := true;
+    end;
+    if targets[c] & !Offline(c) then
       m := NewMessage(kind, HOME_NODE, c, tracker[t].line);
       m.tracker := t;
       if kind = SnpSharedFwd | kind = SnpUniqueFwd then
@@ -830,7 +925,7 @@ begin
       else
         tracker[t].memoryData := true;
       end;
-      if !owner & (e.format = FmtSh1 | e.format = FmtCoarse) then
+      if !owner & Shared(e) then
         for c: Core do targets[c] := Lists(e, c) & c != r; end;
         Snoop(t, SnpInvalidate, targets);
       end;
@@ -884,8 +979,8 @@ begin
   binv.location := loc;
   binv.parked := t;
   for c: Core do
-    binv.snoopWait[c] := Lists(e, c);
-    if Lists(e, c) then
+    binv.snoopWait[c] := Lists(e, c) & !Offline(c);
+    if Lists(e, c) & !Offline(c) then
       if e.format = FmtEx then
         m := NewMessage(SnpUnique, HOME_NODE, c, l);
       else
@@ -1110,6 +1205,58 @@ begin
   undefine binv;
   binv.active := false;
   WakeParked();
+end;
+
+-- =============================================================================
+-- Purge
+-- =============================================================================
+
+-- One purge operation covers the single set of the model. A pinned way and a
+-- draining entry are left to their back-invalidation. A location emptied
+-- under a lock keeps its line until the lock drops, and the purge raises no
+-- wake event.
+procedure PurgeSet();
+var
+  c         : Core;
+  wayFreed  : boolean;
+begin
+  c := OFFLINE_CORE;
+  wayFreed := false;
+
+  if way.entry.format != FmtInv & !way.pinned then
+    way.entry := RemovePointer(way.entry, c);
+    if way.entry.format = FmtInv then
+      if Locked(LocWay, TRACKER_COUNT) then
+        wayFreed := !PurgeRefillChecksLock();
+      else
+        wayFreed := true;
+        FreeWay();
+      end;
+    end;
+  end;
+
+  -- the row copy is written back whole, valid
+  if victim.state = VicValid | victim.state = VicDraining & !PurgeSkipsDraining() then
+    victim.state := VicValid;
+    victim.entry := RemovePointer(victim.entry, c);
+    if victim.entry.format = FmtInv then
+      victim.state := VicFree;
+      victim.reserved := TRACKER_COUNT;
+      undefine victim.entry;
+      victim.entry.format := FmtInv;
+      if !Locked(LocVictim, TRACKER_COUNT) then
+        undefine victim.line;
+      end;
+    end;
+  end;
+
+  if wayFreed & victim.state = VicValid & !Locked(LocVictim, TRACKER_COUNT) then
+    way.entry := victim.entry;
+    way.line := victim.line;
+    way.pinned := false;
+    way.reserved := TRACKER_COUNT;
+    FreeVictim();
+  end;
 end;
 
 -- =============================================================================
@@ -1598,17 +1745,18 @@ begin
   return Outstanding() < REQUEST_LIMIT & netCount + 3 <= NET_SIZE;
 end;
 
--- Line 1 serves to force demotion, promotion and back-invalidation of line 0.
+-- The lines above 0 serve to force demotion, promotion and back-invalidation
+-- of line 0.
 function Uses(r: Requester; l: Line): boolean;
 begin
-  return l = 0 | r = 0;
+  return l = 0 & (r < LINE_USERS | r = IO_NODE) | r = 0;
 end;
 
 ruleset c: Core; l: Line do
 
   ruleset op: Opcode do
     rule "core request"
-      Uses(c, l) & cache[c][l].request.phase = Idle & EvictionDone(c, l)
+      Uses(c, l) & !Offline(c) & cache[c][l].request.phase = Idle & EvictionDone(c, l)
       & ((op = ReadShared | op = ReadUnique) & cache[c][l].state = CacheI
          | op = CleanUnique & CORE_UPGRADES & cache[c][l].state = CacheS
          | (op = MakeUnique & CORE_UPGRADES | op = AtomicLoad & CORE_ATOMICS)
@@ -1644,6 +1792,15 @@ ruleset c: Core; l: Line do
     cache[c][l].eviction.fresh := cache[c][l].fresh;
     DropLine(c, l);
     SendRequest(c, l, WriteBackFull, SlotEviction, false);
+  end;
+
+  -- Only the core that goes offline drops clean lines without an Evict.
+  rule "core drops a clean line"
+    PURGE & SILENT_DROPS & c = OFFLINE_CORE & cache[c][l].request.phase = Idle
+    & (cache[c][l].state = CacheS | cache[c][l].state = CacheE)
+  ==>
+  begin
+    DropLine(c, l);
   end;
 
   rule "core store"
@@ -1757,6 +1914,45 @@ begin
   victimEnable := !victimEnable;
 end;
 
+rule "back-invalidation without snoops"
+  binv.active & !exists c: Core do binv.snoopWait[c] end
+==>
+begin
+  CompleteBinv();
+end;
+
+-- =============================================================================
+-- Offline core and purge
+-- =============================================================================
+
+-- Software takes the core offline once it has flushed and stopped.
+rule "mark core offline"
+  PURGE & !offline
+  & forall l: Line do
+      cache[OFFLINE_CORE][l].state = CacheI & cache[OFFLINE_CORE][l].request.phase = Idle
+      & cache[OFFLINE_CORE][l].eviction.phase = Idle
+    end
+  & credits[OFFLINE_CORE] = 0 & owed[OFFLINE_CORE] = 0
+==>
+begin
+  offline := true;
+end;
+
+rule "start purge"
+  offline & purge = PurgeIdle
+==>
+begin
+  purge := PurgeBusy;
+end;
+
+rule "purge operation"
+  purge = PurgeBusy
+==>
+begin
+  PurgeSet();
+  purge := PurgeDone;
+end;
+
 -- =============================================================================
 -- Start state
 -- =============================================================================
@@ -1796,6 +1992,8 @@ begin
     memoryFresh[l] := true;
   end;
   victimEnable := VICTIM_RESET;
+  offline := false;
+  purge := PurgeIdle;
 end;
 
 -- =============================================================================
@@ -1873,16 +2071,26 @@ invariant "directory superset"
 invariant "one directory per line"
   forall l: Line do !(HitWay(l) & HitVictim(l)) end;
 
+-- The purge may empty a locked location, which then keeps the line.
+function HoldsLock(loc: Location; l: Line): boolean;
+begin
+  switch loc
+    case LocWay:
+      return HitWay(l)
+             | way.entry.format = FmtInv & !isundefined(way.line) & way.line = l;
+    case LocVictim:
+      return HitVictim(l)
+             | victim.state = VicFree & !isundefined(victim.line) & victim.line = l;
+  end;
+  return true;
+end;
+
 invariant "lock locations hold their lines"
   forall t: Tracker do
-    tracker[t].phase = TrkActive
-    -> (tracker[t].location = LocWay -> HitWay(tracker[t].line))
-       & (tracker[t].location = LocVictim -> HitVictim(tracker[t].line))
+    tracker[t].phase = TrkActive -> HoldsLock(tracker[t].location, tracker[t].line)
   end
   & forall a: AckIndex do
-      ack[a].busy
-      -> (ack[a].location = LocWay -> HitWay(ack[a].line))
-         & (ack[a].location = LocVictim -> HitVictim(ack[a].line))
+      ack[a].busy -> HoldsLock(ack[a].location, ack[a].line)
     end;
 
 invariant "one operation per line"
@@ -1915,8 +2123,18 @@ invariant "requester waits for its own eviction"
     end
   end;
 
-liveness "every request completes"
+invariant "offline core holds no line"
+  offline -> forall l: Line do cache[OFFLINE_CORE][l].state = CacheI end;
+
+-- A pinned way and a draining entry may still list the core, until their
+-- back-invalidation frees them.
+invariant "purged core left in no precise entry"
+  purge = PurgeDone
+  -> !(way.entry.format != FmtInv & !way.pinned & Precise(way.entry) & Lists(way.entry, OFFLINE_CORE))
+     & !(victim.state = VicValid & Precise(victim.entry) & Lists(victim.entry, OFFLINE_CORE));
+
+liveness "every request completes and the purge ends"
   !COMPLETION
-  | netCount = 0 & Outstanding() = 0 & !binv.active
+  | netCount = 0 & Outstanding() = 0 & !binv.active & purge != PurgeBusy
   & forall t: Tracker do tracker[t].phase = TrkFree end
   & forall a: AckIndex do !ack[a].busy end;
