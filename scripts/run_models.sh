@@ -4,6 +4,7 @@
 # =============================================================================
 #
 # Usage: scripts/run_models.sh [run ...]
+# MODEL_BUILD_JOBS sets how many checkers are compiled side by side.
 
 set -euo pipefail
 
@@ -24,6 +25,9 @@ configurations=(
   "msg_ack      mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
   "msg_chain    mhn_msg  TRACKER_COUNT=3 REQUEST_LIMIT=3 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false VICTIM_RESET=false ACK_TABLE=false COMPLETION=false"
   "msg_ack_chain mhn_msg TRACKER_COUNT=3 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
+  "msg_purge    mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=1 SHARER_POINTERS=2 PURGE=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
+  "msg_purge_ack mhn_msg TRACKER_COUNT=1 REQUEST_LIMIT=1 SHARER_POINTERS=2 PURGE=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
+  "msg_purge_drain mhn_msg LINE_COUNT=3 TRACKER_COUNT=2 REQUEST_LIMIT=2 LINE_USERS=2 OFFLINE_CORE=1 PURGE=true SILENT_DROPS=false CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "pipe         mhn_pipe"
 )
 
@@ -50,6 +54,8 @@ variants=(
   "clear_keeps_no_entry@pipe@/^function ClearKeepsEntry/,/^end;/s/return true;/return false;/@owner parked again"
   "wake_lost_in_pipeline@pipe@/^function WakeReachesLookups/,/^end;/s/return true;/return false;/@parked operations are woken"
   "freeing_not_a_wake_event@pipe@/^function FreeingWakes/,/^end;/s/return true;/return false;/@parked operations are woken"
+  "purge_edits_draining@msg_purge_drain@/^function PurgeSkipsDraining/,/^end;/s/return true;/return false;/@one operation per line|directory superset|lock locations|one directory"
+  "purge_refills_locked_way@msg_purge@/^function PurgeRefillChecksLock/,/^end;/s/return true;/return false;/@lock locations"
 )
 
 # =============================================================================
@@ -61,7 +67,7 @@ fail() {
   exit 1
 }
 
-for tool in rumur gcc timeout sed grep; do
+for tool in rumur gcc timeout stdbuf sed grep; do
   command -v "$tool" > /dev/null || fail "missing tool: $tool"
 done
 mkdir -p "$work"
@@ -83,21 +89,37 @@ configure() {
   done
 }
 
-# Build and run a model copy; prints the result line and sets run_status.
-check() {
+# Build the checker of a model copy, unless it was built from an identical
+# copy, because the compile takes minutes on a loaded host.
+build() {
   local name=$1
   local copy="$work/$name.m"
-  local log="$work/$name.log"
-  rumur --value-type int16_t --output "$work/$name.c" "$copy" > "$work/$name.gen.log" 2>&1 \
-    || { cat "$work/$name.gen.log" >&2; fail "$name: rumur failed"; }
+  if [[ -x "$work/$name" && -f "$work/$name.built.m" ]] && cmp -s "$copy" "$work/$name.built.m"; then
+    return 0
+  fi
+  rm -f "$work/$name" "$work/$name.built.m"
+  rumur --value-type int16_t --output "$work/$name.c" "$copy" > "$work/$name.gen.log" 2>&1 || return 1
   gcc -std=gnu11 -O2 -mcx16 -o "$work/$name" "$work/$name.c" -lpthread > "$work/$name.gcc.log" 2>&1 \
-    || { cat "$work/$name.gcc.log" >&2; fail "$name: gcc failed"; }
+    || return 1
+  cp "$copy" "$work/$name.built.m"
+}
+
+# Run a built checker; sets run_status, run_states, run_seconds and run_load.
+check() {
+  local name=$1
+  local log="$work/$name.log"
   local start end code=0
+  run_load=$(cut -d' ' -f1 /proc/loadavg)
   start=$(date +%s)
-  timeout "$time_limit" "$work/$name" > "$log" 2>&1 || code=$?
+  timeout "$time_limit" stdbuf -oL "$work/$name" > "$log" 2>&1 || code=$?
   end=$(date +%s)
   run_seconds=$((end - start))
   run_states=$(grep -Eo '^[[:space:]]*[0-9]+ states' "$log" | tail -1 | tr -dc '0-9' || true)
+  if [[ -z $run_states ]]; then
+    # stopped early: the last progress count, as a lower bound
+    run_states=$(grep -Eo '[0-9]+ states explored' "$log" | tail -1 | tr -dc '0-9' || true)
+    [[ -n $run_states ]] && run_states=">$run_states"
+  fi
   if [[ $code -eq 124 ]]; then
     run_status=timeout
   elif grep -q "No error found" "$log" && [[ $code -eq 0 ]]; then
@@ -123,42 +145,74 @@ wanted() {
   return 1
 }
 
-printf '%-30s %-12s %12s %8s\n' "run" "result" "states" "seconds"
-
+# Copies of the selected configurations and variants
+config_runs=()
+variant_runs=()
 for entry in "${configurations[@]}"; do
   read -r name model settings <<< "$entry"
   wanted "$name" || continue
   # shellcheck disable=SC2086
   configure "$name" "$model" $settings
+  config_runs+=("$name")
+done
+
+declare -A expected_of
+for entry in "${variants[@]}"; do
+  IFS='@' read -r name base edit expected <<< "$entry"
+  wanted "$name" || continue
+  found=0
+  for config in "${configurations[@]}"; do
+    read -r cname model settings <<< "$config"
+    [[ $cname == "$base" ]] || continue
+    # shellcheck disable=SC2086
+    configure "$name" "$model" $settings
+    found=1
+  done
+  [[ $found -eq 1 ]] || fail "$name: no configuration $base"
+  cp "$work/$name.m" "$work/$name.orig.m"
+  sed -i "$edit" "$work/$name.m"
+  cmp -s "$work/$name.m" "$work/$name.orig.m" && fail "$name: edit did not apply"
+  expected_of[$name]=$expected
+  variant_runs+=("$name")
+done
+
+# Builds may run side by side, the checkers one at a time.
+build_jobs=${MODEL_BUILD_JOBS:-1}
+for name in "${config_runs[@]}" "${variant_runs[@]}"; do
+  build "$name" &
+  while (($(jobs -rp | wc -l) >= build_jobs)); do
+    wait -n || true
+  done
+done
+wait
+for name in "${config_runs[@]}" "${variant_runs[@]}"; do
+  if [[ ! -x "$work/$name" ]] || ! cmp -s "$work/$name.m" "$work/$name.built.m"; then
+    cat "$work/$name.gen.log" "$work/$name.gcc.log" >&2 2> /dev/null || true
+    fail "$name: build failed"
+  fi
+done
+
+printf '%-30s %-12s %12s %8s %6s\n' "run" "result" "states" "seconds" "load"
+
+for name in "${config_runs[@]}"; do
   check "$name"
-  printf '%-30s %-12s %12s %8s\n' "$name" "$run_status" "${run_states:-?}" "$run_seconds"
+  printf '%-30s %-12s %12s %8s %6s\n' "$name" "$run_status" "${run_states:-?}" "$run_seconds" "$run_load"
   if [[ $run_status != pass ]]; then
     status=1
     grep -m1 -A1 "error trace for the error" "$work/$name.log" || true
   fi
 done
 
-for entry in "${variants[@]}"; do
-  IFS='@' read -r name base edit expected <<< "$entry"
-  wanted "$name" || continue
-  for config in "${configurations[@]}"; do
-    read -r cname model settings <<< "$config"
-    [[ $cname == "$base" ]] || continue
-    # shellcheck disable=SC2086
-    configure "$name" "$model" $settings
-  done
-  cp "$work/$name.m" "$work/$name.orig.m"
-  sed -i "$edit" "$work/$name.m"
-  cmp -s "$work/$name.m" "$work/$name.orig.m" && fail "$name: edit did not apply"
+for name in "${variant_runs[@]}"; do
   check "$name"
   reason=$(grep -m1 -A2 "error trace for the error" "$work/$name.log" | tail -1 | sed 's/^[[:space:]]*//' || true)
-  if [[ $run_status == violation ]] && grep -Eq "$expected" <<< "$reason"; then
+  if [[ $run_status == violation ]] && grep -Eq "${expected_of[$name]}" <<< "$reason"; then
     result=reproduced
   else
     result="not-reproduced($run_status)"
     status=1
   fi
-  printf '%-30s %-12s %12s %8s  %s\n' "$name" "$result" "${run_states:-?}" "$run_seconds" "$reason"
+  printf '%-30s %-12s %12s %8s %6s  %s\n' "$name" "$result" "${run_states:-?}" "$run_seconds" "$run_load" "$reason"
 done
 
 exit $status
