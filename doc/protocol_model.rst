@@ -9,18 +9,21 @@ The coherence protocol of the slice is checked with two Murphi models,
 which are run by the rumur model checker. ``model/mhn_msg.m`` models the
 messages between the requesters and the home node, with the home-side
 serialization, the directory formats, the victim directory,
-back-invalidation, the CompAck table, retry and credit grant.
-``model/mhn_pipe.m`` models the directory pipeline cycle by cycle from D0
+back-invalidation, the CompAck table, retry and credit grant, and an
+offline core with its purge. ``model/mhn_pipe.m`` models the directory pipeline cycle by cycle from D0
 to D4, with the single port, the same-set stall, the victim edits decided
 in D3, the back-invalidation clear, the locks of the CompAck table and the
 wake events of parked lookups.
 
 ``scripts/run_models.sh`` builds each configuration as a copy of a model
 with its constants set, compiles the generated checker with
-``gcc -O2 -mcx16``, and runs it with a limit of 300 s. ``make model`` calls
-the script. The run fails on a violation, a deadlock, a time-out, a missing
-tool, a constant that is not found, or a result line that cannot be parsed.
-The models are not run in CI.
+``gcc -O2 -mcx16``, and runs it with a limit of 300 s. The checkers are
+run one at a time, and ``MODEL_BUILD_JOBS`` lets several be compiled side
+by side first. A checker is compiled again only when its copy has changed.
+``make model`` calls the script. The run fails on a violation, a deadlock,
+a time-out, a missing tool, a constant that is not found, a build that
+fails, or a result line that cannot be parsed. The models are not run in
+CI.
 
 2. Message model
 ================
@@ -77,16 +80,18 @@ CompAck entry that is free or that holds another line.
 
 The table below gives the scaling of the directory formats.
 
-=========== ====================== ===============================
+=========== ====================== =====================================
 Format      Slice                  Model
-=========== ====================== ===============================
+=========== ====================== =====================================
 EX          one 6-bit pointer      one pointer
-SH1 to SH3  one to three pointers  one pointer (SH1)
+SH1 to SH3  one to three pointers  one pointer (SH1), or two (SH1 and
+                                   SH2) where ``SHARER_POINTERS`` is 2
 COARSE      16 groups of 4 cores   2 groups, cores {0, 1} and {2}
-=========== ====================== ===============================
+=========== ====================== =====================================
 
-A second sharer therefore converts the entry to COARSE, as a fourth
-sharer does in the slice.
+With one pointer a second sharer converts the entry to COARSE, as a
+fourth sharer does in the slice. With two pointers the third sharer does,
+and removing a core from SH2 leaves SH1 of the other core.
 
 Data is modelled as a freshness bit on every copy (cache lines, pending
 writebacks, messages, memory and the base line held by a tracker). A
@@ -100,11 +105,45 @@ kept sorted so that equal pools are one state. No ordering is assumed,
 even within one channel between one pair of nodes, so the protocol must
 not rely on any.
 
-2.2 Invariants
+2.2 Offline core and purge
+--------------------------
+
+In the purge configurations (section 2.4) one core is the offline core.
+It may drop a line in S or E without an Evict while it has no request
+for that line pending, as the requester rules of the specification allow,
+so that entries listing it outlive its copies. Software may mark it
+offline once it holds no line, has no request or eviction pending, and is
+neither owed nor holding a credit. A tracker or CompAck entry of its last
+request may still be busy at that point, with the CompAck or the write
+data on its way. From then on the core sends no request, and a snoop that
+a flow or a back-invalidation would send to it is not sent and counts as
+SnpResp in I. A forwarding snoop counted in this way makes the home read
+memory (rule 5.24), and a back-invalidation with no snoop left completes
+at once (rule 5.25).
+
+Software then starts the purge. The model has one set, so the purge is
+one purge operation, made as one atomic step at any point among the
+steps of the other requesters. It therefore falls before, between and
+after their lookups, promotions, demotions, refills, back-invalidation
+starts and clears, which is the order that the directory pipeline gives
+a purge and the operations of its set. The operation removes the offline
+core from the way and from a valid victim entry as an Evict from that core
+would, and frees a victim entry left INV. A pinned way and a draining
+victim entry are left as they are. A way left INV that no tracker or
+CompAck entry holds locked is refilled from the victim entry when that
+entry is valid, unlocked and still valid after the purge. A way or victim
+entry that the purge leaves INV under a lock keeps the line of the lock
+until the lock drops (rule 5.22). The purge raises no wake event (rule
+5.23).
+
+Sets are independent in the directory (a victim entry holds a line of its
+own set), so the walk over the other sets is not modelled.
+
+2.3 Invariants
 --------------
 
 The checks below run in every state of every configuration, except the
-liveness check, which runs in the configurations marked in section 2.3.
+liveness check, which runs in the configurations marked in section 2.4.
 
 ================================== =============================================================
 Check                              Meaning
@@ -119,7 +158,7 @@ directory superset                 Every valid copy is listed by the entry of it
                                    invalidating snoop to that core is in flight
 one directory per line             No line is held in the way and the victim entry at once
 lock locations hold their lines    The way or victim entry locked by a tracker or CompAck entry
-                                   holds its line
+                                   holds its line, or the purge has left it INV with that line
 one operation per line             At most one tracker past its lookup, CompAck entry or
                                    back-invalidation works on a line
 parked trackers are woken          A parked tracker has a wake event pending, or a lock holder,
@@ -128,18 +167,26 @@ reserved trackers are free         The reserved count never exceeds the free tra
 requester waits for its eviction   No core has a request and an eviction pending on one line
 no message to a reused tracker     Checked on receipt, as an error, for trackers and CompAck
                                    entries
+offline core holds no line         The offline core holds every line in I
+purged core left in no precise     Once the purge operation is made, no way that is not pinned
+entry                              and no valid victim entry holds EX, SH1 or SH2 listing the
+                                   offline core
 deadlock                           Checked by the model checker (stuttering detection)
-every request completes            From every state a state with no message, request, busy
-                                   tracker, CompAck entry or back-invalidation is reachable
-                                   (liveness)
+every request completes and the    From every state a state with no message, request, busy
+purge ends                         tracker, CompAck entry, back-invalidation or purge operation
+                                   still to be made is reachable (liveness)
 ================================== =============================================================
+
+A line lost by the purge (a holder left out of the entry, or an entry
+freed or overwritten while a core holds the line) fails the directory
+superset check.
 
 ReadOnce and atomics are checked where their data is produced: memory
 read for a ReadOnce must be fresh, and the base line of an atomic must be
 fresh. The owner's copy returned for SnpOnce is covered by the cache
 invariant.
 
-2.3 Configurations
+2.4 Configurations
 ------------------
 
 A single configuration with every request type did not finish within
@@ -150,39 +197,56 @@ promotion, refill and back-invalidation of line 0. Every configuration has
 one way and one victim entry, and those with the CompAck table have one
 entry in it.
 
-============= ===== ======== ======== ======= ======== ==================================
-Name          Lines Trackers Requests CompAck Liveness Request mix and victim enable
-============= ===== ======== ======== ======= ======== ==================================
-msg_upgrade   1     2        2        yes     no       ReadShared, ReadUnique,
-                                                       CleanUnique, MakeUnique, Evict,
-                                                       WriteBackFull, store
-msg_io        1     2        2        no      no       core reads, Evict, WriteBackFull,
-                                                       store, ReadOnce, WriteUniqueFull,
-                                                       WriteUniquePtl
-msg_atomic    1     2        2        no      no       core reads, Evict, WriteBackFull,
-                                                       store, AtomicLoad
-msg_retry     2     1        2        no      no       core reads, Evict, WriteBackFull,
-                                                       store
-msg_victim    2     1        1        no      no       core reads, Evict, WriteBackFull,
-                                                       store, victim enable toggled
-msg_ack       2     1        2        yes     yes      core reads, store, victim
-                                                       disabled from reset
-msg_chain     2     3        3        no      no       ReadShared, ReadUnique, store,
-                                                       victim disabled from reset
-msg_ack_chain 2     3        2        yes     yes      ReadShared, ReadUnique, store,
-                                                       victim disabled from reset
-============= ===== ======== ======== ======= ======== ==================================
+=============== ===== ======== ======== ======= ======== ==================================
+Name            Lines Trackers Requests CompAck Liveness Request mix and victim enable
+=============== ===== ======== ======== ======= ======== ==================================
+msg_upgrade     1     2        2        yes     no       ReadShared, ReadUnique,
+                                                         CleanUnique, MakeUnique, Evict,
+                                                         WriteBackFull, store
+msg_io          1     2        2        no      no       core reads, Evict, WriteBackFull,
+                                                         store, ReadOnce, WriteUniqueFull,
+                                                         WriteUniquePtl
+msg_atomic      1     2        2        no      no       core reads, Evict, WriteBackFull,
+                                                         store, AtomicLoad
+msg_retry       2     1        2        no      no       core reads, Evict, WriteBackFull,
+                                                         store
+msg_victim      2     1        1        no      no       core reads, Evict, WriteBackFull,
+                                                         store, victim enable toggled
+msg_ack         2     1        2        yes     yes      core reads, store, victim
+                                                         disabled from reset
+msg_chain       2     3        3        no      no       ReadShared, ReadUnique, store,
+                                                         victim disabled from reset
+msg_ack_chain   2     3        2        yes     yes      ReadShared, ReadUnique, store,
+                                                         victim disabled from reset
+msg_purge       2     1        1        no      no       core reads, Evict, WriteBackFull,
+                                                         store, SH2, core 2 offline
+msg_purge_ack   2     1        1        yes     yes      core reads, Evict, WriteBackFull,
+                                                         store, SH2, core 2 offline, victim
+                                                         disabled from reset
+msg_purge_drain 3     2        2        no      no       core reads, store, core 1 offline
+                                                         without silent drops, core 2 idle
+=============== ===== ======== ======== ======= ======== ==================================
+
+In the purge configurations the offline core drops clean lines without an
+Evict (section 2.2), except in msg_purge_drain, where it loses its lines
+only to snoops. msg_purge checks the purge against promotion, demotion and
+refill, msg_purge_ack against in-place back-invalidation (pinned ways)
+and CompAck entries, and msg_purge_drain against a draining victim entry.
+Lines 1 and 2 of msg_purge_drain are used by core 0 alone, so that a third
+line can drain the victim entry while the way is taken.
 
 "Requests" is the limit on requests outstanding across all requesters. A
 tracker or CompAck entry can outlive the request that its requester sees
 as complete (a writeback waiting for its data, a forwarded read waiting
 for the owner's answer, a CompAck on its way), so RetryAck and CreditGrant
 occur with one request as well. They occur in msg_retry, msg_victim,
-msg_ack, msg_chain and msg_ack_chain. With the CompAck table, two requests
-already form a chain of three holders of one line (an entry and two
-trackers).
-"Liveness" says whether the run checks that every request completes. The
-other invariants and deadlock detection run in every configuration.
+msg_ack, msg_chain, msg_ack_chain and the three purge configurations.
+With the CompAck table, two requests already form a chain of three
+holders of one line (an entry and two trackers).
+
+"Liveness" says whether the run checks that every request completes and
+that the purge ends. The other invariants and deadlock detection run in
+every configuration.
 
 3. Pipeline model
 =================
@@ -235,45 +299,80 @@ parked operations are woken    A parked lookup has a wake event pending, or a lo
 4. Results
 ==========
 
-The table below was measured with ``scripts/run_models.sh``, the script
-that ``make model`` runs, on an 8-thread host that other jobs shared at a
-load average between 80 and 210. Times are wall-clock, include the
-liveness pass where there is one and exclude the compile, which took 3 to
-10 minutes per model on that host. A time-out is a failure.
+The table below gives two runs of every configuration. The first pair of time and
+load columns was measured with ``make model``, and the second with
+``scripts/run_models.sh`` run directly with ``MODEL_BUILD_JOBS=3``, on the
+same 8-thread host, which other jobs shared. Both runs were started with
+``nice``. Times are wall-clock, include the liveness pass where there is
+one and exclude the compile, which took 2 to 4 minutes per checker. The
+load is the 1-minute load average when the run started. Every
+configuration passed, with the same state count in both runs.
 
-============= ========= ========= ========
-Run           Result    States    Time (s)
-============= ========= ========= ========
-msg_upgrade   time-out  410,000   300
-msg_io        time-out  410,000   300
-msg_atomic    time-out  410,000   300
-msg_retry     time-out  none      300
-msg_victim    pass      79,264    74
-msg_ack       pass      52,667    196
-msg_chain     time-out  830,000   300
-msg_ack_chain pass      46,345    131
-pipe          pass      497,953   42
-============= ========= ========= ========
+=============== ====== ========= ======== ===== ======== =====
+Run             Result States    Time (s) Load  Time (s) Load
+=============== ====== ========= ======== ===== ======== =====
+msg_upgrade     pass   874,249   94       29.89 37       16.21
+msg_io          pass   1,324,670 128      46.72 47       21.30
+msg_atomic      pass   967,598   125      47.32 35       23.15
+msg_retry       pass   862,524   156      49.08 36       23.20
+msg_victim      pass   79,264    13       59.76 3        21.70
+msg_ack         pass   52,667    17       60.66 10       21.16
+msg_chain       pass   2,236,221 287      57.07 155      19.37
+msg_ack_chain   pass   46,345    11       54.18 11       31.82
+msg_purge       pass   130,425   13       52.26 9        32.08
+msg_purge_ack   pass   35,586    8        51.52 6        30.58
+msg_purge_drain pass   668,853   142      49.51 54       28.93
+pipe            pass   497,953   12       53.95 8        25.31
+=============== ====== ========= ======== ===== ======== =====
 
-The five time-outs are listed as failures. Each ran beside other runs of
-this table, and its state count is the last progress line printed before
-the limit (msg_retry printed none). Before the
-CompAck table and the wake events were added, and with the liveness
-check, msg_upgrade, msg_io, msg_atomic and msg_retry passed on an idle
-host within 94 s, and msg_chain in 170 s. They must be timed again
-on an idle host, and cut down further if they still exceed the limit.
+The margin to the 300 s limit shrinks with the load. msg_chain took 287 s
+at a load of 57, and in a run of an earlier text of the model with the
+same state counts msg_io, msg_atomic and msg_retry took 258, 291 and
+277 s at loads of 62 to 81. A load average above about 60 can therefore
+take these configurations past the limit, and ``make model`` then fails
+with a time-out.
 
-Every variant of section 6 reproduced its failure, all but one within
-16 s. ``chain_behind_binv`` took 153 s and 300,069 states.
-The multi-threaded search can reach a different failing check first, so
-the state count of a variant differs between runs.
+Two purge configurations were cut down after they stopped at the limit.
+msg_purge with three lines, two trackers and two requests, and then with
+two lines, two trackers and two requests, stopped at 300 s at loads of
+26 and 55, the second after more than 410,000 states. msg_purge_drain
+with silent drops of the offline core stopped at 300 s at a load of 67
+after more than 1,180,000 states. Both were cut to the sizes of section
+2.4.
+
+Every variant reproduced its failure in the ``make model`` run, as the
+table below shows. The multi-threaded search can reach a different
+failing check first, so the state count of a variant differs between
+runs.
+
+=========================== ========== ======= ======== =====
+Variant                     Result     States  Time (s) Load
+=========================== ========== ======= ======== =====
+no_coarse_cleanunique_rule  reproduced 578,868 58       51.07
+snponce_marks_clean         reproduced 14,811  1        58.12
+early_io_write_completion   reproduced 732     0        59.23
+chain_behind_binv           reproduced 367,621 53       59.23
+request_during_eviction     reproduced 7,407   1        68.09
+no_same_set_stall           reproduced 411     0        68.09
+pending_victim_edits_hidden reproduced 68,540  2        68.09
+ack_entry_drops_chain       reproduced 127     0        69.13
+ack_entry_drops_lock        reproduced 129     0        69.13
+ack_release_no_wake         reproduced 385     0        69.13
+ack_entry_drops_lock_pipe   reproduced 2,655   0        69.13
+ack_release_no_wake_pipe    reproduced 99,462  3        69.13
+clear_keeps_no_entry        reproduced 336,934 11       70.08
+wake_lost_in_pipeline       reproduced 52,658  2        69.95
+freeing_not_a_wake_event    reproduced 102,561 2        69.63
+purge_edits_draining        reproduced 179,691 31       69.63
+purge_refills_locked_way    reproduced 28,250  4        67.10
+=========================== ========== ======= ======== =====
 
 5. Rules for the specification
 ==============================
 
 Each rule below was needed by the models, or is a decision that the
-models had to make. Rules 5.1 to 5.5, 5.12 and 5.14 to 5.19 fail without
-the rule, as section 6 shows.
+models had to make. Rules 5.1 to 5.5, 5.12, 5.14 to 5.19 and 5.22 fail
+without the rule, as section 6 shows.
 
 5.1 A CleanUnique confirms the requester only by a pointer match (EX or
 SH). A COARSE entry counts as not listing the requester, so the flow is
@@ -372,13 +471,34 @@ with three trackers, three requests, the CompAck table and the victim
 directory disabled, so the literal rule does not hold for the design
 that the models describe.
 
+5.22 A way or victim entry that a purge operation leaves INV while a
+tracker or CompAck entry holds it locked stays locked. It is not filled,
+refilled or claimed by a lookup until the lock drops, and that lock drop
+is the wake event that makes it usable. Without the lock check on the
+refill, the purge moves the victim entry into the locked way, and the
+lock then names another line (section 6).
+
+5.23 A purge operation is not a wake event, even where it frees a way or
+a victim entry. A lookup that parks needs a location that a lock, a
+draining entry or a busy back-invalidation slot keeps from it, and each of
+these ends with a wake event of its own.
+
+5.24 A forwarding snoop that is not sent because its target is offline
+counts as SnpResp in I. The home reads memory and grants the state of
+rule 5.7, and the read keeps its tracker until CompAck, as rule 5.20
+gives for a forwarded read.
+
+5.25 A back-invalidation whose every target is offline sends no snoop and
+ends at once with its clear, which keeps the freed location for its
+owner (rule 5.17).
+
 6. Counterexamples
 ==================
 
 Each counterexample below was found by running the model with one rule
 taken out. The script applies the change to a copy and requires the
-named check to fail. Each becomes a directed test, as the table below
-shows.
+named check to fail. The table below gives the directed test of each.
+Counterexample 6.15 has none yet.
 
 ====================================== ==========================================
 Counterexample                         Directed test
@@ -401,6 +521,8 @@ Counterexample                         Directed test
 6.12 Wake event lost during a lookup   ``trk_flows`` (wake event between the
                                        acceptance and a PARK)
 6.13 Freed entry wakes nothing         ``dir_vic_wake_pnr``
+6.14 Purge edits a draining entry      ``top_vic_purge_draining`` (being written)
+6.15 Purge refills a locked way        none yet (section 6.15)
 ====================================== ==========================================
 
 6.1 CleanUnique on a COARSE entry (``no_coarse_cleanunique_rule``,
@@ -507,6 +629,41 @@ and its tracker completes without a lock. Failed check: parked operations
 are woken. With rule 5.19 the freeing decision wakes B1, which demotes B0
 into the freed entry.
 
+6.14 Purge edits a draining entry (``purge_edits_draining``,
+msg_purge_drain). Core 0 holds line 1 in M, and core 1 reads line 0,
+whose entry EX(1) is demoted into the victim entry when line 1 takes the
+way. A read of line 2 from core 0 needs the victim entry, marks it
+draining, sends SnpUnique to core 1 and parks as its owner. Core 1 drops
+the line and answers, and while its SnpResp is on its way core 1 is
+marked offline and purged. Without the draining rule of the purge
+(Malkoha-HN Interface Specification, section 11.2), the purge writes its
+copy of the entry back as valid, and EX(1) becomes INV and frees the
+entry. A ReadShared of line 0 from core 0 then misses, demotes line 1
+into the freed entry and takes the way while the back-invalidation of
+line 0 is still open. Failed check: one operation per line. This is the
+third case of review finding R2.
+
+6.15 Purge refills a locked way (``purge_refills_locked_way``,
+msg_purge). Core 0 reads line 1, which takes the way. Core 2 reads line
+0, which demotes line 1 into the victim entry and writes EX(2) in the
+way. Core 2 receives CompData, sends CompAck, drops the line without an
+Evict and is marked offline while its CompAck is on its way, so its
+tracker still locks the way. The purge leaves the way INV. Without rule
+5.22 it refills the way from the victim entry, and the lock then names a
+way that holds line 1. Failed check: lock locations hold their lines. No
+directed test drives a purge against a way that a tracker or CompAck
+entry still locks. The test that is needed is core 2 of this trace with
+the CompAck held back, checking that the way is neither refilled nor
+allocated before the CompAck.
+
+The purge configurations as a whole correspond to three directed tests.
+``top_purge_offline`` flushes a core with silent drops, marks it offline
+while the traffic pauses and purges it while the other cores run, and ``top_purge_promotion``
+purges a set while a write frees a way and a victim entry is promoted
+into it. ``top_purge_live`` (being written) keeps the traffic of the
+other cores running while the core is marked offline, as the models do.
+The rules 5.23 to 5.25 have no test of their own.
+
 The pipeline model also reproduces 6.9 (``ack_entry_drops_lock_pipe``:
 a miss demotes the way that a CompAck entry locks, failed check: lock
 locations hold their lines) and 6.10 (``ack_release_no_wake_pipe``: a
@@ -527,26 +684,28 @@ the time limit or is outside the protocol.
 * One configuration with every request type, more than two requests in
   flight, more than one in msg_victim, and more than three trackers.
 * The liveness check in msg_upgrade, msg_io, msg_atomic, msg_retry,
-  msg_victim and msg_chain. Its backward pass dominated the run time on
-  the shared host (section 4), and msg_victim with liveness stopped at the
-  time limit in that pass after 70,000 states. These configurations still
-  check every invariant, a stranded parked tracker included, and
-  deadlock. Liveness is checked only with the victim directory disabled
-  (msg_ack and msg_ack_chain).
-* Evict and WriteBackFull in msg_ack, msg_chain and msg_ack_chain.
+  msg_victim, msg_chain, msg_purge and msg_purge_drain. Its backward pass
+  dominated the run time on the shared host, and msg_victim with liveness
+  stopped at the time limit in that pass after 70,000 states. These
+  configurations still check every invariant, a stranded parked tracker
+  included, and deadlock. Liveness is checked only with the victim
+  directory disabled (msg_ack, msg_ack_chain and msg_purge_ack).
+* Evict and WriteBackFull in msg_ack, msg_chain, msg_ack_chain and
+  msg_purge_drain.
   Pending writebacks answering back-invalidation snoops are checked in
   msg_retry and msg_victim.
-* Line 1 used by cores 1, 2 and the I/O requester.
-* The CompAck table in msg_io, msg_atomic, msg_retry, msg_victim and
-  msg_chain. The table is checked with the upgrades (msg_upgrade), with
-  retry and in-place back-invalidation (msg_ack) and with chains of three
-  holders (msg_ack_chain), always with one entry. The victim enable toggle is not
-  checked together with the table, and neither is a full table beside a
-  free one.
-* More than one back-invalidation slot. A second back-invalidation can
-  only be wanted in msg_victim, with a draining victim entry and the
-  victim enable bit cleared, and its tracker then parks until the slot
-  frees. The ordering of a replay against the other parked trackers and
+* Lines above 0 used by cores 1, 2 and the I/O requester.
+* The CompAck table in msg_io, msg_atomic, msg_retry, msg_victim,
+  msg_chain, msg_purge and msg_purge_drain. The table is checked with the
+  upgrades (msg_upgrade), with retry and in-place back-invalidation
+  (msg_ack), with chains of three holders (msg_ack_chain) and with the
+  purge (msg_purge_ack), always with one entry. The victim enable toggle
+  is not checked together with the table, and neither is a full table
+  beside a free one.
+* More than one back-invalidation slot. A second back-invalidation can be
+  wanted in msg_victim (a draining victim entry with the victim enable bit
+  cleared) and in msg_purge_drain, and its tracker then parks until the
+  slot frees. The ordering of a replay against the other parked trackers and
   against new lookups is not modelled, so any parked tracker may replay
   first.
 * The clear operation through the pipeline. In the message model the
@@ -555,12 +714,21 @@ the time limit or is outside the protocol.
 * AtomicStore, AtomicSwap and AtomicCompare, which differ from AtomicLoad
   only in the final response. Operand values and the ALU are not
   modelled.
-* Silent drops of S copies. An Evict that leaves a COARSE entry
-  unchanged gives the same superset.
+* Silent drops of S and E copies, except by the offline core in msg_purge
+  and msg_purge_ack. An Evict that leaves a COARSE entry unchanged gives
+  the same superset. The offline core drops a line only while it has no
+  request for that line pending.
 * More than one write per ownership. A second store in M changes nothing
   in the freshness abstraction.
-* PLRU choice, retired ways, ECC, scrub, purge, offline cores, field-check
-  errors, AXI error responses, data-buffer reservation and the write-ID
+* In the purge: SH3, more than one offline core, a core brought back
+  online, the cancelling of owed and granted credits (the core goes
+  offline only with none), the purge registers with the refusal of a
+  start, the walk over more than one set, and the share of the directory
+  port that bounds the purge time. The purge operation is one step that
+  never waits, so "the purge ends" holds by construction in the model and
+  says nothing about that bound. Upgrades, I/O requests, atomics and the
+  victim enable toggle are not checked together with the purge.
+* PLRU choice, retired ways, ECC, scrub, field-check errors, AXI error responses, data-buffer reservation and the write-ID
   order in the AXI unit. A memory write takes effect when it is entered
   in the outstanding-write table, and a CompAck entry is claimed in the
   same step as the response that names it.
@@ -570,4 +738,6 @@ D3, the ordering of replays against new lookups, more than one victim
 entry (and with it the choice of another entry when the PLRU entry is
 matched in D1), more than two lookups, more than one CompAck entry, the
 victim enable bit with its in-place back-invalidation and pinned ways,
-and the uncorrectable way under a CompAck lock.
+the uncorrectable way under a CompAck lock, and the purge. The ordering of
+a purge operation against a promotion in D1 to D4 is therefore checked
+only at the message level, where each directory step is atomic.
