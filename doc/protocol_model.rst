@@ -521,7 +521,8 @@ Counterexample                         Directed test
 6.12 Wake event lost during a lookup   ``trk_flows`` (wake event between the
                                        acceptance and a PARK)
 6.13 Freed entry wakes nothing         ``dir_vic_wake_pnr``
-6.14 Purge edits a draining entry      ``top_vic_purge_draining`` (being written)
+6.14 Purge edits a draining entry      ``top_vic_purge_draining`` and
+                                       ``top_vic_purge_draining_race``
 6.15 Purge refills a locked way        none yet (section 6.15)
 ====================================== ==========================================
 
@@ -660,8 +661,9 @@ The purge configurations as a whole correspond to three directed tests.
 ``top_purge_offline`` flushes a core with silent drops, marks it offline
 while the traffic pauses and purges it while the other cores run, and ``top_purge_promotion``
 purges a set while a write frees a way and a victim entry is promoted
-into it. ``top_purge_live`` (being written) keeps the traffic of the
-other cores running while the core is marked offline, as the models do.
+into it. ``top_purge_live`` and ``top_purge_live_vic`` keep the traffic
+of the other cores running while the core is marked offline and purged,
+as the models do.
 The rules 5.23 to 5.25 have no test of their own.
 
 The pipeline model also reproduces 6.9 (``ack_entry_drops_lock_pipe``:
