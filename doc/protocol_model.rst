@@ -341,7 +341,8 @@ after more than 1,180,000 states. Both were cut to the sizes of section
 2.4.
 
 Every variant reproduced its failure in the ``make model`` run, as the
-table below shows. The multi-threaded search can reach a different
+table below shows. ``purge_keeps_way_pointer`` was added after that run
+and was run alone with ``scripts/run_models.sh``. The multi-threaded search can reach a different
 failing check first, so the state count of a variant differs between
 runs.
 
@@ -365,6 +366,7 @@ wake_lost_in_pipeline       reproduced 52,658  2        69.95
 freeing_not_a_wake_event    reproduced 102,561 2        69.63
 purge_edits_draining        reproduced 179,691 31       69.63
 purge_refills_locked_way    reproduced 28,250  4        67.10
+purge_keeps_way_pointer     reproduced 1,511   0        47.82
 =========================== ========== ======= ======== =====
 
 5. Rules for the specification
@@ -498,7 +500,8 @@ owner (rule 5.17).
 Each counterexample below was found by running the model with one rule
 taken out. The script applies the change to a copy and requires the
 named check to fail. The table below gives the directed test of each.
-Counterexample 6.15 has none yet.
+Counterexample 6.15 has none yet. Counterexample 6.16 takes out the
+purge edit itself and shows that the purge check is not vacuous.
 
 ====================================== ==========================================
 Counterexample                         Directed test
@@ -524,6 +527,7 @@ Counterexample                         Directed test
 6.14 Purge edits a draining entry      ``top_vic_purge_draining`` and
                                        ``top_vic_purge_draining_race``
 6.15 Purge refills a locked way        none yet (section 6.15)
+6.16 Purge leaves the way unchanged    ``top_purge_offline``
 ====================================== ==========================================
 
 6.1 CleanUnique on a COARSE entry (``no_coarse_cleanunique_rule``,
@@ -656,6 +660,12 @@ directed test drives a purge against a way that a tracker or CompAck
 entry still locks. The test that is needed is core 2 of this trace with
 the CompAck held back, checking that the way is neither refilled nor
 allocated before the CompAck.
+
+6.16 Purge leaves the way unchanged (``purge_keeps_way_pointer``,
+msg_purge). Core 2 reads line 0 with ReadUnique, which writes EX(2) in
+the way. Core 2 drops the line without an Evict, is marked offline and
+is purged, and the purge operation leaves the way as it is. Failed check:
+purged core left in no precise entry.
 
 The purge configurations as a whole correspond to three directed tests.
 ``top_purge_offline`` flushes a core with silent drops, marks it offline

@@ -56,6 +56,7 @@ variants=(
   "freeing_not_a_wake_event@pipe@/^function FreeingWakes/,/^end;/s/return true;/return false;/@parked operations are woken"
   "purge_edits_draining@msg_purge_drain@/^function PurgeSkipsDraining/,/^end;/s/return true;/return false;/@one operation per line|directory superset|lock locations|one directory"
   "purge_refills_locked_way@msg_purge@/^function PurgeRefillChecksLock/,/^end;/s/return true;/return false;/@lock locations"
+  "purge_keeps_way_pointer@msg_purge@/^procedure PurgeSet/,/^end;/s/way.entry := RemovePointer(way.entry, c);/way.entry := way.entry;/@purged core left in no precise entry"
 )
 
 # =============================================================================
