@@ -703,9 +703,8 @@ the time limit or is outside the protocol.
   included, and deadlock. Liveness is checked only with the victim
   directory disabled (msg_ack, msg_ack_chain and msg_purge_ack).
 * Evict and WriteBackFull in msg_ack, msg_chain, msg_ack_chain and
-  msg_purge_drain.
-  Pending writebacks answering back-invalidation snoops are checked in
-  msg_retry and msg_victim.
+  msg_purge_drain. Pending writebacks answering back-invalidation snoops
+  are checked in msg_retry and msg_victim.
 * Lines above 0 used by cores 1, 2 and the I/O requester.
 * The CompAck table in msg_io, msg_atomic, msg_retry, msg_victim,
   msg_chain, msg_purge and msg_purge_drain. The table is checked with the
@@ -717,9 +716,9 @@ the time limit or is outside the protocol.
 * More than one back-invalidation slot. A second back-invalidation can be
   wanted in msg_victim (a draining victim entry with the victim enable bit
   cleared) and in msg_purge_drain, and its tracker then parks until the
-  slot frees. The ordering of a replay against the other parked trackers and
-  against new lookups is not modelled, so any parked tracker may replay
-  first.
+  slot frees. The ordering of a replay against the other parked trackers
+  and against new lookups is not modelled, so any parked tracker may
+  replay first.
 * The clear operation through the pipeline. In the message model the
   freed location becomes free, and is kept for its owner, when the last
   snoop response arrives.
@@ -739,9 +738,13 @@ the time limit or is outside the protocol.
   port that bounds the purge time. The purge operation is one step that
   never waits, so "the purge ends" holds by construction in the model and
   says nothing about that bound. Upgrades, I/O requests, atomics and the
-  victim enable toggle are not checked together with the purge.
-* PLRU choice, retired ways, ECC, scrub, field-check errors, AXI error responses, data-buffer reservation and the write-ID
-  order in the AXI unit. A memory write takes effect when it is entered
+  victim enable toggle are not checked together with the purge. Silent
+  drops are checked with the purge only at one tracker and one request
+  (msg_purge and msg_purge_ack), and a draining entry only without silent
+  drops (msg_purge_drain).
+* PLRU choice, retired ways, ECC, scrub, field-check errors, AXI error
+  responses, data-buffer reservation and the write-ID order in the AXI
+  unit. A memory write takes effect when it is entered
   in the outstanding-write table, and a CompAck entry is claimed in the
   same step as the response that names it.
 
