@@ -342,7 +342,9 @@ after more than 1,180,000 states. Both were cut to the sizes of section
 
 Every variant reproduced its failure in the ``make model`` run, as the
 table below shows. ``purge_keeps_way_pointer`` was added after that run
-and was run alone with ``scripts/run_models.sh``. The multi-threaded search can reach a different
+and was run alone with ``scripts/run_models.sh``. A later ``make model``
+run with every configuration and variant, at loads of 16 to 38, passed
+every configuration (msg_chain in 144 s) and reproduced every variant. The multi-threaded search can reach a different
 failing check first, so the state count of a variant differs between
 runs.
 
