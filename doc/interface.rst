@@ -1492,8 +1492,10 @@ whole:
   lowest-numbered valid victim entry of set S that is not locked, and it moves in its purged form.
   If the purge leaves that entry INV, it is freed and no way is refilled. The refilled way is the
   only one that the purge touches in the PLRU.
+* A way or victim entry that the purge leaves INV while a tracker or CompAck entry holds it locked
+  is neither refilled nor allocated until that lock drops.
 
-A purge operation has no effect at the ports. It competes for the single directory port with the
+A purge operation has no effect at the ports, and it is no wake event for a parked lookup. It competes for the single directory port with the
 requests. While a purge operation waits, the port grants it after at most three grants to other
 operations, so a purge takes at least one port access in every four under full load. While no purge
 runs, the purge takes no port cycle and the request timing of section 13 is unchanged.

@@ -186,6 +186,7 @@ PARK                   Waits for the next wake event, then replays. A wake event
                        location, or a DONE response that moves the lock), a lock of the
                        CompAck table that is dropped, or a DONE response that frees a
                        location (``hit`` high and ``loc.valid`` low) or has ``vic_hit`` high.
+                       A purge operation is none.
 WAIT                   Waits for the CLEARED response of slot ``slot``, then replays.
 CLEARED                Only to a tracker named as owner, as above.
 ====================== ========================================================================
