@@ -23,7 +23,14 @@ module mhn_amo
     output logic [    AMO_WINDOW_W-1:0] out_new_data,
     output logic [    AMO_WINDOW_W-1:0] out_old_data,
     output logic [AMO_WINDOW_BYTES-1:0] out_old_be,
-    output logic                        out_match
+    output logic                        out_match,
+
+    // Partial results for a user that writes them in place
+    output logic [    AMO_WINDOW_W-1:0] merge_data,
+    output logic [AMO_WINDOW_BYTES-1:0] merge_be,
+    output logic                        arith_valid,
+    output logic [    AMO_WINDOW_W-1:0] arith_data,
+    output logic [AMO_WINDOW_BYTES-1:0] arith_be
 );
 
   // ==========================================================================
@@ -72,7 +79,7 @@ module mhn_amo
     arith_op_e        arith_op;
     logic             is_signed;
     logic             match;
-    window_mask_t     mask;
+    window_ofs_t      offset;
     window_t          merged;
     logic [HighW-1:0] old_high;
     arith_t           old_value;
@@ -99,6 +106,20 @@ module mhn_amo
     return extended;
   endfunction
 
+  // The 2^size bytes at the offset
+  function automatic window_mask_t addressed_bytes(amo_size_t size, window_ofs_t offset);
+    window_mask_t size_mask;
+    unique case (size)
+      Size1:   size_mask = WindowBytes'(16'h0001);
+      Size2:   size_mask = WindowBytes'(16'h0003);
+      Size4:   size_mask = WindowBytes'(16'h000f);
+      Size8:   size_mask = WindowBytes'(16'h00ff);
+      Size16:  size_mask = WindowBytes'(16'hffff);
+      default: size_mask = '0;
+    endcase
+    return size_mask << offset;
+  endfunction
+
   // A naturally aligned value copied into every aligned slot of the window
   function automatic window_t replicate(value_t value, amo_size_t size);
     window_t beat;
@@ -123,7 +144,6 @@ module mhn_amo
   logic         is_signed;
   logic         window_select;
   window_ofs_t  window_offset;
-  window_mask_t size_mask;
   window_mask_t addr_mask;
   window_t      old_bytes;
   beat_t        operand_beat;
@@ -171,17 +191,7 @@ module mhn_amo
   assign window_select = in_offset[BEAT_OFS_W-1];
   assign window_offset = in_offset[WindowOfsW-1:0];
 
-  always_comb begin
-    unique case (in_size)
-      Size1:   size_mask = WindowBytes'(16'h0001);
-      Size2:   size_mask = WindowBytes'(16'h0003);
-      Size4:   size_mask = WindowBytes'(16'h000f);
-      Size8:   size_mask = WindowBytes'(16'h00ff);
-      Size16:  size_mask = WindowBytes'(16'hffff);
-      default: size_mask = '0;
-    endcase
-    addr_mask = size_mask << window_offset;
-  end
+  assign addr_mask     = addressed_bytes(in_size, window_offset);
 
   // Operand bytes without their byte enable are read as zero, so a malformed
   // operand flit still gives a defined result.
@@ -244,12 +254,17 @@ module mhn_amo
     align_next.arith_op      = arith_op;
     align_next.is_signed     = is_signed;
     align_next.match         = (byte_op == BYTE_COMPARE) && compare_equal;
-    align_next.mask          = addr_mask;
+    align_next.offset        = window_offset;
     align_next.merged        = merged_bytes;
     align_next.old_high      = old_aligned[ValueW-1:ArithW];
     align_next.old_value     = extend(old_aligned[ArithW-1:0], in_size, is_signed);
     align_next.operand_value = extend(operand_aligned, in_size, is_signed);
   end
+
+  // The bytewise result in the cycle of the operation, which holds the old
+  // window unchanged for the arithmetic operations
+  assign merge_data   = merged_bytes;
+  assign merge_be     = addr_mask;
 
   assign align_enable = in_valid;
 
@@ -271,6 +286,7 @@ module mhn_amo
   // Stage 2: add or compare, placement, merge
   // ==========================================================================
 
+  window_mask_t  align_mask;
   arith_t        sum;
   logic          old_less;
   arith_t        arith_result;
@@ -280,6 +296,8 @@ module mhn_amo
   result_stage_t result_q;
   logic          result_valid_q;
   logic          result_enable;
+
+  assign align_mask = addressed_bytes(align_q.size, align_q.offset);
 
   // One 65-bit signed compare serves both signednesses, because the values
   // arrive zero-extended for UMAX and UMIN.
@@ -305,11 +323,11 @@ module mhn_amo
 
   always_comb begin
     result_next.match  = align_q.match;
-    result_next.old_be = align_q.mask;
+    result_next.old_be = align_mask;
     for (int b = 0; b < WindowBytes; b++) begin
       result_next.new_data[b] = align_q.merged[b];
       result_next.old_data[b] = '0;
-      if (align_q.mask[b]) begin
+      if (align_mask[b]) begin
         result_next.old_data[b] = old_placed[b];
         if (align_q.arith_op != ARITH_NONE) begin
           result_next.new_data[b] = arith_placed[b];
@@ -317,6 +335,11 @@ module mhn_amo
       end
     end
   end
+
+  // The arithmetic result in the second cycle, to be written over the addressed bytes
+  assign arith_valid   = align_valid_q && (align_q.arith_op != ARITH_NONE);
+  assign arith_data    = arith_placed;
+  assign arith_be      = align_mask;
 
   assign result_enable = align_valid_q;
 

@@ -79,7 +79,7 @@ module mhn_dat
   // Line state
   logic                                          alloc_fire;
   logic          [ NUM_DATBUF-1:0]               line_owned;
-  agent_t                                        line_owner             [NUM_DATBUF];
+  agent_t                                        line_owner           [NUM_DATBUF];
   logic          [ NUM_DATBUF-1:0]               line_operand;
   logic          [ NUM_DATBUF-1:0]               line_still;
   logic          [ NUM_DATBUF-1:0]               event_pending_next;
@@ -125,18 +125,22 @@ module mhn_dat
   logic          [      SlotW-1:0]               amo_operand_slot;
   logic          [     DATA_W-1:0]               amo_operand_data;
   logic          [       BE_W-1:0]               amo_operand_be;
-  logic                                          amo_write_valid;
-  logic          [      SlotW-1:0]               amo_write_old_slot;
-  logic          [      SlotW-1:0]               amo_write_operand_slot;
-  logic          [     DATA_W-1:0]               amo_write_new_data;
-  logic          [     DATA_W-1:0]               amo_write_old_data;
-  logic          [       BE_W-1:0]               amo_write_be;
+  logic                                          amo_run_valid;
+  logic          [      SlotW-1:0]               amo_run_old_slot;
+  logic          [      SlotW-1:0]               amo_run_operand_slot;
+  logic          [     DATA_W-1:0]               amo_run_new_data;
+  logic          [     DATA_W-1:0]               amo_run_old_data;
+  logic          [       BE_W-1:0]               amo_run_be;
+  logic                                          amo_arith_valid;
+  logic          [      SlotW-1:0]               amo_arith_slot;
+  logic          [     DATA_W-1:0]               amo_arith_data;
+  logic          [       BE_W-1:0]               amo_arith_be;
 
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [ SendCountW-1:0]               line_sends             [NUM_DATBUF];
-  logic          [WriteCountW-1:0]               line_writes            [NUM_DATBUF];
+  logic          [ SendCountW-1:0]               line_sends           [NUM_DATBUF];
+  logic          [WriteCountW-1:0]               line_writes          [NUM_DATBUF];
   logic          [ NUM_DATBUF-1:0][NumKinds-1:0] line_event;
   logic          [            1:0]               in_kind;
   logic                                          send_valid;
@@ -277,37 +281,41 @@ module mhn_dat
   mhn_dat_store #(
       .SLOT_W(SlotW)
   ) u_store (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .alloc_fire            (alloc_fire),
-      .alloc_line            (dat_trk_alloc_line),
-      .in_accept             (in_accept),
-      .in_line               (in_line),
-      .in_data_id            (dat_in_flit.data_id),
-      .in_write              (!in_snoop),
-      .in_be                 (dat_in_flit.be),
-      .in_data               (dat_in_flit.data),
-      .r_to_buffer           (r_to_buffer),
-      .r_line                (r_line),
-      .r_data_id             (r_data_id),
-      .r_data                (r_data),
-      .amo_write_valid       (amo_write_valid),
-      .amo_write_old_slot    (amo_write_old_slot),
-      .amo_write_operand_slot(amo_write_operand_slot),
-      .amo_write_new_data    (amo_write_new_data),
-      .amo_write_old_data    (amo_write_old_data),
-      .amo_write_be          (amo_write_be),
-      .send_slot             (send_slot),
-      .send_data             (send_data),
-      .send_be               (send_be),
-      .amo_old_slot          (amo_old_slot),
-      .amo_old_data          (amo_old_data),
-      .amo_operand_slot      (amo_operand_slot),
-      .amo_operand_data      (amo_operand_data),
-      .amo_operand_be        (amo_operand_be),
-      .w_slot                (w_slot),
-      .w_data                (w_data),
-      .w_strb                (w_strb)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .alloc_fire          (alloc_fire),
+      .alloc_line          (dat_trk_alloc_line),
+      .in_accept           (in_accept),
+      .in_line             (in_line),
+      .in_data_id          (dat_in_flit.data_id),
+      .in_write            (!in_snoop),
+      .in_be               (dat_in_flit.be),
+      .in_data             (dat_in_flit.data),
+      .r_to_buffer         (r_to_buffer),
+      .r_line              (r_line),
+      .r_data_id           (r_data_id),
+      .r_data              (r_data),
+      .amo_run_valid       (amo_run_valid),
+      .amo_run_old_slot    (amo_run_old_slot),
+      .amo_run_operand_slot(amo_run_operand_slot),
+      .amo_run_new_data    (amo_run_new_data),
+      .amo_run_old_data    (amo_run_old_data),
+      .amo_run_be          (amo_run_be),
+      .amo_arith_valid     (amo_arith_valid),
+      .amo_arith_slot      (amo_arith_slot),
+      .amo_arith_data      (amo_arith_data),
+      .amo_arith_be        (amo_arith_be),
+      .send_slot           (send_slot),
+      .send_data           (send_data),
+      .send_be             (send_be),
+      .amo_old_slot        (amo_old_slot),
+      .amo_old_data        (amo_old_data),
+      .amo_operand_slot    (amo_operand_slot),
+      .amo_operand_data    (amo_operand_data),
+      .amo_operand_be      (amo_operand_be),
+      .w_slot              (w_slot),
+      .w_data              (w_data),
+      .w_strb              (w_strb)
   );
 
   // ==========================================================================
@@ -328,12 +336,16 @@ module mhn_dat
       .amo_operand_slot      (amo_operand_slot),
       .amo_operand_data      (amo_operand_data),
       .amo_operand_be        (amo_operand_be),
-      .amo_write_valid       (amo_write_valid),
-      .amo_write_old_slot    (amo_write_old_slot),
-      .amo_write_operand_slot(amo_write_operand_slot),
-      .amo_write_new_data    (amo_write_new_data),
-      .amo_write_old_data    (amo_write_old_data),
-      .amo_write_be          (amo_write_be)
+      .amo_run_valid         (amo_run_valid),
+      .amo_run_old_slot      (amo_run_old_slot),
+      .amo_run_operand_slot  (amo_run_operand_slot),
+      .amo_run_new_data      (amo_run_new_data),
+      .amo_run_old_data      (amo_run_old_data),
+      .amo_run_be            (amo_run_be),
+      .amo_arith_valid       (amo_arith_valid),
+      .amo_arith_slot        (amo_arith_slot),
+      .amo_arith_data        (amo_arith_data),
+      .amo_arith_be          (amo_arith_be)
   );
 
   // ==========================================================================

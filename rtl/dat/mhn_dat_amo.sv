@@ -23,36 +23,47 @@ module mhn_dat_amo
     input  logic [DATA_W-1:0] amo_operand_data,
     input  logic [  BE_W-1:0] amo_operand_be,
 
-    // Line store writes
-    output logic              amo_write_valid,
-    output logic [SLOT_W-1:0] amo_write_old_slot,
-    output logic [SLOT_W-1:0] amo_write_operand_slot,
-    output logic [DATA_W-1:0] amo_write_new_data,
-    output logic [DATA_W-1:0] amo_write_old_data,
-    output logic [  BE_W-1:0] amo_write_be
+    // Line store writes in the cycle of the run
+    output logic              amo_run_valid,
+    output logic [SLOT_W-1:0] amo_run_old_slot,
+    output logic [SLOT_W-1:0] amo_run_operand_slot,
+    output logic [DATA_W-1:0] amo_run_new_data,
+    output logic [DATA_W-1:0] amo_run_old_data,
+    output logic [  BE_W-1:0] amo_run_be,
+
+    // Line store write of the arithmetic result, one cycle later
+    output logic              amo_arith_valid,
+    output logic [SLOT_W-1:0] amo_arith_slot,
+    output logic [DATA_W-1:0] amo_arith_data,
+    output logic [  BE_W-1:0] amo_arith_be
 );
 
-  localparam int Stages = 2;
   localparam int Windows = BE_W / AMO_WINDOW_BYTES;
 
   typedef struct packed {
     trk_idx_t          trk;
     logic [SLOT_W-1:0] old_slot;
-    logic [SLOT_W-1:0] operand_slot;
     logic              window;
   } tag_t;
 
-  tag_t                        tag_q        [Stages];
-  logic                        window;
-  logic [    AMO_WINDOW_W-1:0] old_window;
-  logic                        alu_valid;
-  logic [    AMO_WINDOW_W-1:0] alu_new_data;
-  logic [    AMO_WINDOW_W-1:0] alu_old_data;
-  logic [AMO_WINDOW_BYTES-1:0] alu_old_be;
+  tag_t                            tag_q;
+  trk_idx_t                        done_trk_q;
+  logic                            window;
+  logic     [    AMO_WINDOW_W-1:0] old_window;
+  logic                            alu_valid;
+  logic     [    AMO_WINDOW_W-1:0] alu_merge_data;
+  logic     [AMO_WINDOW_BYTES-1:0] alu_merge_be;
+  logic                            alu_arith_valid;
+  logic     [    AMO_WINDOW_W-1:0] alu_arith_data;
+  logic     [AMO_WINDOW_BYTES-1:0] alu_arith_be;
 
-  // Only the beat results are written back; the compare result needs no action
+  // The windowed results are not used, because the buffer lines hold both values.
+  // Synthesis removes the registers behind them.
   // verilator lint_off UNUSEDSIGNAL
-  logic                        alu_match;
+  logic     [    AMO_WINDOW_W-1:0] alu_new_data;
+  logic     [    AMO_WINDOW_W-1:0] alu_old_data;
+  logic     [AMO_WINDOW_BYTES-1:0] alu_old_be;
+  logic                            alu_match;
   // verilator lint_on UNUSEDSIGNAL
 
   // Beats of the addressed half
@@ -78,29 +89,48 @@ module mhn_dat_amo
       .out_new_data   (alu_new_data),
       .out_old_data   (alu_old_data),
       .out_old_be     (alu_old_be),
-      .out_match      (alu_match)
+      .out_match      (alu_match),
+      .merge_data     (alu_merge_data),
+      .merge_be       (alu_merge_be),
+      .arith_valid    (alu_arith_valid),
+      .arith_data     (alu_arith_data),
+      .arith_be       (alu_arith_be)
   );
 
-  // Slots and tracker follow the ALU stages
+  // ==========================================================================
+  // Run cycle
+  // ==========================================================================
+
+  // The bytewise result goes into the old line, and the old bytes, still at
+  // the read port, into the same bytes of the operand line. An arithmetic
+  // operation only rewrites the old bytes here.
+  assign amo_run_valid        = trk_dat_amo_valid;
+  assign amo_run_old_slot     = amo_old_slot;
+  assign amo_run_operand_slot = amo_operand_slot;
+  assign amo_run_new_data     = {Windows{alu_merge_data}};
+  assign amo_run_old_data     = amo_old_data;
+  assign amo_run_be           = BE_W'(alu_merge_be) << (window * AMO_WINDOW_BYTES);
+
+  // ==========================================================================
+  // Arithmetic cycle
+  // ==========================================================================
+
   always_ff @(posedge clk) begin
     if (trk_dat_amo_valid) begin
-      tag_q[0].trk          <= trk_dat_amo.trk;
-      tag_q[0].old_slot     <= amo_old_slot;
-      tag_q[0].operand_slot <= amo_operand_slot;
-      tag_q[0].window       <= window;
+      tag_q.trk      <= trk_dat_amo.trk;
+      tag_q.old_slot <= amo_old_slot;
+      tag_q.window   <= window;
     end
-    tag_q[1] <= tag_q[0];
+    done_trk_q <= tag_q.trk;
   end
 
-  // Results written back into their window
-  assign amo_write_valid        = alu_valid;
-  assign amo_write_old_slot     = tag_q[1].old_slot;
-  assign amo_write_operand_slot = tag_q[1].operand_slot;
-  assign amo_write_new_data     = {Windows{alu_new_data}};
-  assign amo_write_old_data     = {Windows{alu_old_data}};
-  assign amo_write_be           = BE_W'(alu_old_be) << (tag_q[1].window * AMO_WINDOW_BYTES);
+  assign amo_arith_valid = alu_arith_valid;
+  assign amo_arith_slot  = tag_q.old_slot;
+  assign amo_arith_data  = {Windows{alu_arith_data}};
+  assign amo_arith_be    = BE_W'(alu_arith_be) << (tag_q.window * AMO_WINDOW_BYTES);
 
-  // Done follows the write, so a send or memory write started on it reads the result
+  // Done keeps the latency of the windowed results, so a send or memory write
+  // started on it finds both lines written
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dat_trk_amo_done_valid <= 1'b0;
@@ -108,9 +138,32 @@ module mhn_dat_amo
     end else begin
       dat_trk_amo_done_valid <= alu_valid;
       if (alu_valid) begin
-        dat_trk_amo_done_trk <= tag_q[1].trk;
+        dat_trk_amo_done_trk <= done_trk_q;
       end
     end
   end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The old value is copied from the read port, which equals the windowed old
+  // result only for a legal, naturally aligned operation
+  a_run_aligned :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_amo_valid |-> (trk_dat_amo.offset & beat_ofs_t'((1 << trk_dat_amo.size) - 1)) == '0);
+  a_run_size :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_amo_valid |-> trk_dat_amo.size <= amo_size_t'(4) &&
+      (trk_dat_amo.size != amo_size_t'(4) || trk_dat_amo.opcode == REQ_ATOMIC_COMPARE));
+
+  // Runs in consecutive cycles never share a line, so the two writes never meet
+  a_lines_apart :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_amo_valid && alu_arith_valid |->
+      trk_dat_amo.old_line != tag_q.old_slot[SLOT_W-1:1] &&
+      trk_dat_amo.operand_line != tag_q.old_slot[SLOT_W-1:1]);
+`endif
 
 endmodule

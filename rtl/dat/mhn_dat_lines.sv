@@ -44,13 +44,14 @@ module mhn_dat_lines
 
   typedef logic [DATBUF_W-1:0] line_idx_t;
 
-  logic                          alloc_ready_q;
-  line_idx_t                     alloc_line_q;
-  line_idx_t                     alloc_line_next;
-  logic      [   NUM_DATBUF-1:0] line_owned_next;
-  logic      [ SEND_COUNT_W-1:0] line_sends_next [NUM_DATBUF];
-  logic      [WRITE_COUNT_W-1:0] line_writes_next[NUM_DATBUF];
-  logic      [   NUM_DATBUF-1:0] line_free_next;
+  logic                         alloc_ready_q;
+  line_idx_t                    alloc_line_q;
+  line_idx_t                    alloc_line_next;
+  logic      [  NUM_DATBUF-1:0] line_owned_next;
+  logic      [SEND_COUNT_W-1:0] line_sends_next    [NUM_DATBUF];
+  logic      [  NUM_DATBUF-1:0] write_pending;
+  logic      [  NUM_DATBUF-1:0] write_pending_next;
+  logic      [  NUM_DATBUF-1:0] line_free_next;
 
   assign dat_trk_alloc_ready = alloc_ready_q;
   assign dat_trk_alloc_line  = alloc_line_q;
@@ -62,9 +63,9 @@ module mhn_dat_lines
 
   always_comb begin
     for (int line = 0; line < NUM_DATBUF; line++) begin
-      line_owned_next[line]  = line_owned[line];
-      line_sends_next[line]  = line_sends[line];
-      line_writes_next[line] = line_writes[line];
+      line_owned_next[line] = line_owned[line];
+      line_sends_next[line] = line_sends[line];
+      write_pending_next[line] = write_pending[line];
 
       if (alloc_fire && alloc_line_q == line_idx_t'(line)) begin
         line_owned_next[line] = 1'b1;
@@ -83,11 +84,11 @@ module mhn_dat_lines
         line_sends_next[line] = line_sends_next[line] - 1'b1;
       end
 
-      if (wq_push && wq_push_line == line_idx_t'(line)) begin
-        line_writes_next[line] = line_writes_next[line] + 1'b1;
-      end
       if (wq_pop && wq_pop_line == line_idx_t'(line)) begin
-        line_writes_next[line] = line_writes_next[line] - 1'b1;
+        write_pending_next[line] = 1'b0;
+      end
+      if (wq_push && wq_push_line == line_idx_t'(line)) begin
+        write_pending_next[line] = 1'b1;
       end
     end
   end
@@ -95,7 +96,7 @@ module mhn_dat_lines
   // A line holds still for incoming data only while nothing reads it out
   always_comb begin
     for (int line = 0; line < NUM_DATBUF; line++) begin
-      line_still[line] = (line_sends[line] == '0) && (line_writes[line] == '0);
+      line_still[line] = (line_sends[line] == '0) && !write_pending[line];
     end
   end
 
@@ -107,7 +108,7 @@ module mhn_dat_lines
   always_comb begin
     for (int line = 0; line < NUM_DATBUF; line++) begin
       line_free_next[line] = !line_owned_next[line] && (line_sends_next[line] == '0) &&
-          (line_writes_next[line] == '0) && !event_pending_next[line];
+          !write_pending_next[line] && !event_pending_next[line];
     end
   end
 
@@ -125,20 +126,20 @@ module mhn_dat_lines
     if (!rst_n) begin
       line_owned    <= '0;
       line_operand  <= '0;
+      write_pending <= '0;
       alloc_ready_q <= 1'b0;
       alloc_line_q  <= '0;
       for (int line = 0; line < NUM_DATBUF; line++) begin
-        line_sends[line]  <= '0;
-        line_writes[line] <= '0;
-        line_owner[line]  <= '0;
+        line_sends[line] <= '0;
+        line_owner[line] <= '0;
       end
     end else begin
       line_owned    <= line_owned_next;
+      write_pending <= write_pending_next;
       alloc_ready_q <= |line_free_next;
       alloc_line_q  <= alloc_line_next;
       for (int line = 0; line < NUM_DATBUF; line++) begin
-        line_sends[line]  <= line_sends_next[line];
-        line_writes[line] <= line_writes_next[line];
+        line_sends[line] <= line_sends_next[line];
         if (alloc_fire && alloc_line_q == line_idx_t'(line)) begin
           line_owner[line]   <= trk_dat_alloc_agent;
           line_operand[line] <= trk_dat_alloc_operand;
@@ -146,5 +147,19 @@ module mhn_dat_lines
       end
     end
   end
+
+  // A line is entered for one memory write at a time, because a tracker
+  // enters its write once and a line is not reserved again until the write is out
+  always_comb begin
+    for (int line = 0; line < NUM_DATBUF; line++) begin
+      line_writes[line] = WRITE_COUNT_W'(write_pending[line]);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_write :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      wq_push |-> !write_pending[wq_push_line]);
+`endif
 
 endmodule

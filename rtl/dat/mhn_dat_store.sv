@@ -29,12 +29,16 @@ module mhn_dat_store
     input logic [AXI_DATA_W-1:0] r_data,
 
     // Atomic results
-    input logic              amo_write_valid,
-    input logic [SLOT_W-1:0] amo_write_old_slot,
-    input logic [SLOT_W-1:0] amo_write_operand_slot,
-    input logic [DATA_W-1:0] amo_write_new_data,
-    input logic [DATA_W-1:0] amo_write_old_data,
-    input logic [  BE_W-1:0] amo_write_be,
+    input logic              amo_run_valid,
+    input logic [SLOT_W-1:0] amo_run_old_slot,
+    input logic [SLOT_W-1:0] amo_run_operand_slot,
+    input logic [DATA_W-1:0] amo_run_new_data,
+    input logic [DATA_W-1:0] amo_run_old_data,
+    input logic [  BE_W-1:0] amo_run_be,
+    input logic              amo_arith_valid,
+    input logic [SLOT_W-1:0] amo_arith_slot,
+    input logic [DATA_W-1:0] amo_arith_data,
+    input logic [  BE_W-1:0] amo_arith_be,
 
     // Read ports, a beat each
     input  logic [SLOT_W-1:0] send_slot,
@@ -68,6 +72,7 @@ module mhn_dat_store
 
     logic            in_hit;
     logic            r_hit;
+    logic            arith_hit;
     logic            new_hit;
     logic            old_hit;
     logic            operand_hit;
@@ -76,9 +81,10 @@ module mhn_dat_store
 
     assign in_hit      = in_accept && in_line == SlotLine && in_data_id == SlotBeat;
     assign r_hit       = r_to_buffer && r_line == SlotLine && r_data_id == SlotBeat;
-    assign new_hit     = amo_write_valid && amo_write_old_slot == SLOT_W'(slot);
-    assign old_hit     = amo_write_valid && amo_write_operand_slot == SLOT_W'(slot);
-    assign operand_hit = amo_write_valid && amo_write_operand_slot[SLOT_W-1:1] == SlotLine;
+    assign arith_hit   = amo_arith_valid && amo_arith_slot == SLOT_W'(slot);
+    assign new_hit     = amo_run_valid && amo_run_old_slot == SLOT_W'(slot);
+    assign old_hit     = amo_run_valid && amo_run_operand_slot == SLOT_W'(slot);
+    assign operand_hit = amo_run_valid && amo_run_operand_slot[SLOT_W-1:1] == SlotLine;
 
     always_comb begin
       if (in_write) begin
@@ -100,7 +106,7 @@ module mhn_dat_store
         // The operand line now holds the old value for CompData, marked by its
         // byte valids alone, so its other beat is sent with be all zero.
         slot_full[slot]    <= 1'b0;
-        slot_written[slot] <= old_hit ? amo_write_be : '0;
+        slot_written[slot] <= old_hit ? amo_run_be : '0;
       end else begin
         if ((in_hit && !in_write) || r_hit) begin
           slot_full[slot] <= 1'b1;
@@ -114,10 +120,12 @@ module mhn_dat_store
     // Line data is not reset, because the full bits and byte valids say what it holds
     for (genvar byte_index = 0; byte_index < BE_W; byte_index++) begin : gen_byte
       always_ff @(posedge clk) begin
-        if (new_hit && amo_write_be[byte_index]) begin
-          slot_data[slot][byte_index*8+:8] <= amo_write_new_data[byte_index*8+:8];
-        end else if (old_hit && amo_write_be[byte_index]) begin
-          slot_data[slot][byte_index*8+:8] <= amo_write_old_data[byte_index*8+:8];
+        if (arith_hit && amo_arith_be[byte_index]) begin
+          slot_data[slot][byte_index*8+:8] <= amo_arith_data[byte_index*8+:8];
+        end else if (new_hit && amo_run_be[byte_index]) begin
+          slot_data[slot][byte_index*8+:8] <= amo_run_new_data[byte_index*8+:8];
+        end else if (old_hit && amo_run_be[byte_index]) begin
+          slot_data[slot][byte_index*8+:8] <= amo_run_old_data[byte_index*8+:8];
         end else if (in_bytes[byte_index]) begin
           slot_data[slot][byte_index*8+:8] <= in_data[byte_index*8+:8];
         end else if (r_bytes[byte_index]) begin
