@@ -106,7 +106,7 @@ module mhn_amo
     return extended;
   endfunction
 
-  // The 2^size bytes at the offset
+  // Addressed bytes of the window
   function automatic window_mask_t addressed_bytes(amo_size_t size, window_ofs_t offset);
     window_mask_t size_mask;
     unique case (size)
@@ -261,8 +261,7 @@ module mhn_amo
     align_next.operand_value = extend(operand_aligned, in_size, is_signed);
   end
 
-  // The bytewise result in the cycle of the operation, which holds the old
-  // window unchanged for the arithmetic operations
+  // Early bytewise result, the old window for arithmetic operations
   assign merge_data   = merged_bytes;
   assign merge_be     = addr_mask;
 
@@ -297,6 +296,7 @@ module mhn_amo
   logic          result_valid_q;
   logic          result_enable;
 
+  // Byte mask decoded again rather than carried in flip-flops
   assign align_mask = addressed_bytes(align_q.size, align_q.offset);
 
   // One 65-bit signed compare serves both signednesses, because the values
@@ -336,7 +336,7 @@ module mhn_amo
     end
   end
 
-  // The arithmetic result in the second cycle, to be written over the addressed bytes
+  // Early arithmetic result
   assign arith_valid   = align_valid_q && (align_q.arith_op != ARITH_NONE);
   assign arith_data    = arith_placed;
   assign arith_be      = align_mask;

@@ -148,8 +148,9 @@ module mhn_dat_lines
     end
   end
 
-  // A line is entered for one memory write at a time, because a tracker
-  // enters its write once and a line is not reserved again until the write is out
+  // Write counts for the bound checker. A line has at most one memory write
+  // entered, because its tracker enters the write once and the line is not
+  // reserved again until the write is out.
   always_comb begin
     for (int line = 0; line < NUM_DATBUF; line++) begin
       line_writes[line] = WRITE_COUNT_W'(write_pending[line]);
