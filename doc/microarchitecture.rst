@@ -408,6 +408,9 @@ DAT in flits find their line by agent: a line is owned by the agent that reserve
 carries the tracker index as DBID (write data) or the agent's snoop TxnID (snoop data). R beats find
 their line by ARID, the tracker index.
 A line is free once its tracker has given it up and no send or memory write of it is pending.
+A line is entered for at most one memory write at a time, because a tracker enters its write once
+and the line is not reserved again until the write is out, so the line state keeps one
+write-pending bit per line.
 A DAT in flit that matches no reserved line is reported on ``dat_csr_unexp`` and dropped.
 
 A DAT in flit is matched and written into its line in the cycle it arrives, and its report on
@@ -437,13 +440,28 @@ Net                        Direction Meaning
                                      (``dat_trk_amo_done_trk``).
 ========================== ========= ==============================================================
 
-A run reads beat PA[5] of both lines in its cycle and passes it to ``mhn_amo`` (section 8). Two
-cycles later the new value is written into the addressed bytes of the old line, and the old value
-into the same bytes of the operand line. The byte valids of the operand line are then set on exactly
-those bytes and cleared elsewhere, so a send of the operand line is the CompData of the atomic, with
-``be`` on the addressed bytes of beat PA[5] and all zero in the other flit. Every other send is of a
-full line and carries ``be`` all ones. The old line is then written to memory by ``trk_axi_aw`` with
-strobes all ones.
+A run reads beat PA[5] of both lines in its cycle and passes it to ``mhn_amo`` (section 8). The
+buffer lines serve as the result registers of the ALU, so no copy of either line is kept in the
+ALU. The writes of a run are listed in the table below.
+
+======= ========= ===================================================================================
+Cycle   Line      Write
+======= ========= ===================================================================================
+t       old       ``merge_data`` on ``merge_be``: the bytewise result of CLR, SET, EOR, AtomicSwap
+                  and AtomicCompare. The arithmetic operations write the old bytes back unchanged.
+t       operand   The old bytes, taken from the read port of the old line, on ``merge_be``. The byte
+                  valids of the line are set on exactly those bytes and cleared elsewhere.
+t+1     old       ``arith_data`` on ``arith_be`` while ``arith_valid`` is high (ADD, SMAX, SMIN,
+                  UMAX and UMIN).
+======= ========= ===================================================================================
+
+A send of the operand line is then the CompData of the atomic, with ``be`` on the addressed bytes of
+beat PA[5] and all zero in the other flit. Every other send is of a full line and carries ``be`` all
+ones. The old line is then written to memory by ``trk_axi_aw`` with strobes all ones. The windowed
+results of ``mhn_amo`` are left unconnected in the data buffer, and synthesis removes the registers
+behind them. The copy of the old bytes equals ``out_old_data`` only for a legal, naturally aligned
+operation, and runs in consecutive cycles must not share a line, so that the writes of cycles t and
+t+1 never meet in one line. ``mhn_dat_amo`` asserts both rules.
 
 The tracker must hold both lines, with both messages in them and no send or memory write of either
 pending, when it starts a run, and it may send, write or free the lines from the cycle of
@@ -558,9 +576,21 @@ Port                Dir Type         Meaning
                                      (2^\ ``in_size`` bytes, also for AtomicCompare).
 ``out_match``       out logic        High when an AtomicCompare matched. Low for every other
                                      opcode.
+``merge_data``      out [127:0]      Combinational, in the cycle of ``in_valid``: the window
+                                     with the bytewise result in the addressed bytes. Equal to
+                                     ``in_old_data`` for the arithmetic operations.
+``merge_be``        out [15:0]       Combinational, in the cycle of ``in_valid``: the addressed
+                                     bytes.
+``arith_valid``     out logic        Combinational, one cycle after ``in_valid``: the operation
+                                     is ADD, SMAX, SMIN, UMAX or UMIN.
+``arith_data``      out [127:0]      With ``arith_valid``: the arithmetic result copied into every
+                                     aligned slot of the window.
+``arith_be``        out [15:0]       With ``arith_valid``: the addressed bytes.
 =================== === ============ ===========================================================
 
-The result ports are defined in the cycle in which ``out_valid`` is high.
+The windowed result ports are defined in the cycle in which ``out_valid`` is high. The partial
+results (``merge_*`` and ``arith_*``) are the values that enter the two stage registers, so a user
+that writes them over the old window in cycles t and t+1 gets ``out_new_data`` one cycle early.
 
 8.2 Operation
 -------------
@@ -572,10 +602,11 @@ Cycle   Stage   Work
 ======= ======= =====================================================================================
 t       align   ``in_valid``. Decode and byte mask. CLR, SET, EOR, AtomicSwap and AtomicCompare are
                 done bytewise in place. The addressed value of ADD, SMAX, SMIN, UMAX and UMIN is
-                moved to byte 0 and sign- or zero-extended to 64 bits. Registered at the end of t.
-t+1     compute 64-bit add and 65-bit signed compare. The result and the old value are copied into
-                every aligned slot of the window and kept in the addressed bytes. Registered at the
-                end of t+1.
+                moved to byte 0 and sign- or zero-extended to 64 bits. Registered at the end of t,
+                with the byte offset in the window in place of the byte mask.
+t+1     compute Byte mask decoded again from size and offset. 64-bit add and 65-bit signed
+                compare. The result and the old value are copied into every aligned slot of the
+                window and kept in the addressed bytes. Registered at the end of t+1.
 t+2             ``out_valid`` and the results.
 ======= ======= =====================================================================================
 
@@ -596,7 +627,8 @@ The user of ``mhn_amo`` must keep to the rules below.
   a multiple of 2^\ ``in_size``.
 * Both results are taken in the cycle in which ``out_valid`` is high. ``out_new_data`` replaces
   window PA[4] of beat PA[5] of the line, and the rest of the line is written to memory unchanged.
-  The line is written also when ``out_match`` is low.
+  The line is written also when ``out_match`` is low. A user that keeps the old window unchanged
+  until cycle t+1 may write the partial results over it instead, as the data buffer does.
 * ``out_old_data`` and ``out_old_be``, placed in window PA[4], form the CompData flit whose
   ``data_id`` is PA[5]. The other flit carries ``be`` all zero.
 
@@ -604,7 +636,11 @@ The bound checker ``mhn_amo_chk`` asserts the first rule, the valid pipeline (``
 ``in_valid`` two cycles earlier), and these properties of each result: ``out_old_be`` covers the
 addressed bytes, ``out_old_data`` is the old window under ``out_old_be`` and zero elsewhere,
 ``out_new_data`` equals ``in_old_data`` outside ``out_old_be``, ``out_match`` is high only for
-AtomicCompare, and a compare that fails leaves the window unchanged.
+AtomicCompare, and a compare that fails leaves the window unchanged. Neither the checker nor the unit
+testbench looks at the partial results, which are checked only through the atomics of the data
+buffer tests and the top-level tests.
 
-The unit holds more flip-flops than its budget of 400 in the slice architecture. Most of them are
-the merged window of the first stage and the new and old windows of the second.
+Alone, the unit holds 606 flip-flops by the Yosys count of ``syn/flop_stat.tcl`` with ``mhn_amo``
+as the top, more than its budget of 400 in the slice architecture. Most of them are the merged
+window of the first stage and the new and old windows of the second. In the data buffer only the
+first stage's control and its two 64-bit arithmetic operands remain (section 5.1).
