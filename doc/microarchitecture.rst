@@ -77,6 +77,10 @@ DIR_RES_CLEARED  Answer to a clear operation. The location ``loc`` of slot ``slo
 ================ ===================================================================================
 
 ``flow`` is ``mhn_pkg::flow_decode(opcode, prior, src_id)``, the single flow table of the slice.
+A tracker does not register the flow fields it uses. It keeps its opcode and one of four variants
+(``trk_flow_var_e``, chosen by ``trk_flow_pack`` at the DONE response), and ``trk_flow_unpack``
+rebuilds the fields from the two while the tracker is in its flow. The variants are chosen so that
+the rebuilt fields equal those that ``trk_flow_keep`` takes from ``flow_decode``.
 Replays (after PARK, WAIT or CLEARED) and clear operations go ahead of new lookups at the port,
 clears first.
 
@@ -192,7 +196,8 @@ CLEARED                Only to a tracker named as owner, as above.
 
 Each tracker notes the wake events that come after its lookup is accepted. D3 decides on locks
 that D1 read, so such an event may not have been seen by the decision, and a PARK response after
-one sends the tracker straight back to the port. This can cost a replay but never loses a wake-up.
+one sends the tracker straight back to the port. A re-install (section 3.2) runs only within the
+flow, after the lookup, and uses the same flag. This can cost a replay but never loses a wake-up.
 A WAIT names a slot pinned on the lookup's own set, and the clear of that slot is ordered with the
 lookup in the pipeline, so a CLEARED of that slot in the four cycles before the WAIT is the only
 one that can have been missed, and it also sends the tracker back at once. Replays and woken chain
@@ -453,7 +458,9 @@ at most one atomic hold one of its two lines at a time.
 An atomic tracker takes its steps in the order below. Its flow comes from its lookup like any other
 (``flow_decode``). The operand size, operation and PA[5:0] are kept from allocation in the register
 that holds the state written for other requests (section 3.2), because an atomic writes INV, holds
-no lock and never re-installs.
+no lock and never re-installs. The progress that only an atomic makes (operand line needed, held
+and filled, its index, run started and run done) is kept in the spare bits of the same register
+(``trk_amo_state_t``).
 
 1. The old line is reserved, before the snoop job is sent when the owner may return data, and then
    the operand line. DBIDResp is sent once both are held.

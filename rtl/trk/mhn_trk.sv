@@ -217,6 +217,7 @@ module mhn_trk
   logic           [NUM_BINV-1:0] cleared_q;
   logic           [NUM_BINV-1:0] cleared_recent;
   trk_flow_t                     dir_flow;
+  trk_flow_var_e                 dir_flow_var;
   logic                          dir_done;
   logic                          dir_has_snoop;
   logic                          fast_ar_accepted;
@@ -351,6 +352,7 @@ module mhn_trk
   );
 
   assign dir_flow      = trk_flow_keep(dir_trk_rsp.flow);
+  assign dir_flow_var  = trk_flow_pack(dir_flow);
   assign dir_done      = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE);
   assign dir_has_snoop = (dir_trk_rsp.flow.snp_tgt != TGT_NONE);
 
@@ -550,6 +552,7 @@ module mhn_trk
         .dir_result           (dir_trk_rsp.result),
         .dir_loc              (dir_trk_rsp.loc),
         .dir_flow             (dir_flow),
+        .dir_flow_var         (dir_flow_var),
         .dir_has_snoop        (dir_has_snoop),
         .dir_binv_owner       (dir_trk_rsp.binv_owner),
         .dir_slot             (dir_trk_rsp.slot),

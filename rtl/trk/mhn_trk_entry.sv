@@ -29,7 +29,8 @@ module mhn_trk_entry
     input logic      dir_rsp_valid,
     input dir_res_e  dir_result,
     input loc_t      dir_loc,
-    input trk_flow_t dir_flow,
+    input trk_flow_t     dir_flow,
+    input trk_flow_var_e dir_flow_var,
     input logic      dir_has_snoop,
     input logic      dir_binv_owner,
     input binv_idx_t dir_slot,
@@ -125,15 +126,20 @@ module mhn_trk_entry
 
   trk_phase_e     phase_q;
   trk_phase_e     phase_next;
+  trk_flow_var_e  flow_var_q;
   trk_flow_t      flow_q;
-  trk_flow_t      flow_next;
   trk_prog_t      prog_q;
   trk_prog_t      prog_next;
+  trk_amo_prog_t  amo_q;
+  trk_amo_prog_t  amo_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // The pad bit only fills the state register
+  trk_amo_state_t amo_state;
+  // verilator lint_on UNUSEDSIGNAL
   loc_t           loc_q;
   loc_t           loc_next;
   binv_idx_t      wait_slot_q;
-  logic           woken_in_dir_q;
-  logic           woken_in_reinstall_q;
+  logic           woken_q;
   req_op_e        opcode_q;
   node_id_t       src_id_q;
   txn_id_t        txn_id_q;
@@ -142,6 +148,8 @@ module mhn_trk_entry
   trk_reinstall_e reinstall_next;
   logic           lost_hit;
   logic           lookup_done;
+  logic           lookup_sent;
+  logic           reinstall_sent;
   logic           reinstall_idle;
 
   logic           in_flow;
@@ -164,6 +172,10 @@ module mhn_trk_entry
   logic           operand_free_want;
   logic           amo_send_want;
 
+  if ($bits(trk_amo_state_t) != $bits(state_t)) begin : gen_amo_state_width
+    $error("mhn_trk_entry: the atomic fields do not fill the state register");
+  end
+
   // ==========================================================================
   // Flow conditions
   // ==========================================================================
@@ -176,6 +188,11 @@ module mhn_trk_entry
   assign dir_cleared = dir_rsp_valid && (dir_result == DIR_RES_CLEARED);
   assign atomic_q = op_is_atomic(opcode_q);
   assign dir_to_buffer = trk_flow_to_buffer(dir_flow);
+
+  // Flow fields and atomic progress are rebuilt from narrower registers
+  assign flow_q = in_flow ? trk_flow_unpack(opcode_q, flow_var_q) : trk_flow_refused();
+  assign amo_state = trk_amo_state_t'(state_q);
+  assign amo_q = atomic_q ? amo_state.prog : '0;
 
   assign snoop_finished = !prog_q.job_wait && !prog_q.snp_wait;
   assign to_buffer = trk_flow_to_buffer(flow_q) || (in_flow && atomic_q);
@@ -196,37 +213,37 @@ module mhn_trk_entry
   assign old_buf_want = in_flow && prog_q.buf_need &&
       (!prog_q.job_wait || (flow_q.snp_owner_data && job_at_head)) &&
       !(atomic_q && amo_partial_any);
-  assign operand_buf_want = in_flow && prog_q.operand_need && prog_q.buf_held;
+  assign operand_buf_want = in_flow && amo_q.operand_need && prog_q.buf_held;
   assign buf_want = old_buf_want || operand_buf_want;
   assign buf_operand = !prog_q.buf_need;
-  assign amo_partial = in_flow && prog_q.buf_held && prog_q.operand_need;
+  assign amo_partial = in_flow && prog_q.buf_held && amo_q.operand_need;
 
   // The old line of an atomic is read from memory into the buffer only
   assign ar_want = in_flow && prog_q.ar_need && (!atomic_q || prog_q.buf_held);
 
   // The ALU runs once every copy is gone and both lines are in
-  assign amo_want = in_flow && atomic_q && !prog_q.amo_sent && snoop_finished &&
-      prog_q.operand_held && prog_q.operand_in && prog_q.buf_held && prog_q.data_in;
+  assign amo_want = in_flow && atomic_q && !amo_q.amo_sent && snoop_finished &&
+      amo_q.operand_held && amo_q.operand_in && prog_q.buf_held && prog_q.data_in;
   assign amo_load = (opcode_q != REQ_ATOMIC_STORE);
 
   assign aw_want = in_flow && prog_q.buf_held && snoop_finished && prog_q.data_in &&
-      prog_q.dirty && !prog_q.aw_done && (!atomic_q || prog_q.amo_done);
+      prog_q.dirty && !prog_q.aw_done && (!atomic_q || amo_q.amo_done);
 
   // A line that is both written and sent goes to AXI first, so that the send
   // can always give the line up. The CompData of an atomic is its operand
   // line, which holds the old value after the run, and it follows the BRESP.
-  assign amo_send_want = in_flow && atomic_q && amo_load && prog_q.operand_held &&
-      prog_q.amo_done && prog_q.bresp_got;
+  assign amo_send_want = in_flow && atomic_q && amo_load && amo_q.operand_held &&
+      amo_q.amo_done && prog_q.bresp_got;
   assign send_want = (in_flow && prog_q.buf_held && snoop_finished && need_send &&
       prog_q.data_in && write_settled) || amo_send_want;
-  assign send_line = atomic_q ? prog_q.operand_line : prog_q.buf_line;
+  assign send_line = atomic_q ? amo_q.operand_line : prog_q.buf_line;
 
   assign old_free_want = in_flow && prog_q.buf_held && snoop_finished && !need_send &&
-      (prog_q.data_in ? write_settled : !data_expected) && (!atomic_q || prog_q.amo_done);
-  assign operand_free_want = in_flow && atomic_q && !amo_load && prog_q.operand_held &&
-      prog_q.amo_done;
+      (prog_q.data_in ? write_settled : !data_expected) && (!atomic_q || amo_q.amo_done);
+  assign operand_free_want = in_flow && atomic_q && !amo_load && amo_q.operand_held &&
+      amo_q.amo_done;
   assign free_want = old_free_want || operand_free_want;
-  assign free_line = old_free_want ? prog_q.buf_line : prog_q.operand_line;
+  assign free_line = old_free_want ? prog_q.buf_line : amo_q.operand_line;
 
   // Responses on RSP out
   always_comb begin
@@ -235,7 +252,7 @@ module mhn_trk_entry
       if (flow_q.first_rsp == RSP1_COMP) begin
         rsp1_want = snoop_finished;
       end else begin
-        rsp1_want = prog_q.buf_held && (!atomic_q || prog_q.operand_held);
+        rsp1_want = prog_q.buf_held && (!atomic_q || amo_q.operand_held);
       end
     end
   end
@@ -263,7 +280,7 @@ module mhn_trk_entry
 
   assign release_now = in_flow && reinstall_idle && prog_q.rsp1_done && prog_q.comp2_done && snoop_finished &&
       !prog_q.buf_need && !prog_q.buf_held && !prog_q.ar_need &&
-      !prog_q.operand_need && !prog_q.operand_held &&
+      !amo_q.operand_need && !amo_q.operand_held &&
       (!flow_q.wait_comp_ack || prog_q.comp_ack);
 
   assign expects_ack = in_flow && flow_q.wait_comp_ack && !prog_q.comp_ack;
@@ -324,7 +341,7 @@ module mhn_trk_entry
         end else if (dir_park && dir_binv_owner) begin
           phase_next = PH_PARK_OWNER;
         end else if (dir_park) begin
-          phase_next = (woken_in_dir_q || wake_event) ? PH_LOOKUP_REPLAY : PH_PARK_RETRY;
+          phase_next = (woken_q || wake_event) ? PH_LOOKUP_REPLAY : PH_PARK_RETRY;
         end else if (dir_wait) begin
           phase_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? PH_LOOKUP_REPLAY :
               PH_WAIT_SLOT;
@@ -384,7 +401,7 @@ module mhn_trk_entry
         end else if (dir_park && dir_binv_owner) begin
           reinstall_next = RI_OWNER;
         end else if (dir_park) begin
-          reinstall_next = (woken_in_reinstall_q || wake_event) ? RI_WANT : RI_RETRY;
+          reinstall_next = (woken_q || wake_event) ? RI_WANT : RI_RETRY;
         end else if (dir_wait) begin
           reinstall_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? RI_WANT :
               RI_SLOT;
@@ -417,22 +434,22 @@ module mhn_trk_entry
   // ==========================================================================
 
   always_comb begin
-    flow_next = flow_q;
     prog_next = prog_q;
+    amo_next  = amo_q;
     loc_next  = loc_q;
 
     // Allocation: the flow is set by the lookup
     if (alloc_valid) begin
-      flow_next            = trk_flow_refused();
       prog_next            = '0;
+      amo_next             = '0;
       prog_next.comp2_done = 1'b1;
       prog_next.err        = ERR_NDERR;
     end
 
     // Lookup done
     if (lookup_done) begin
-      flow_next = dir_flow;
       prog_next = '0;
+      amo_next  = '0;
       prog_next.job_wait = dir_has_snoop;
       prog_next.snp_wait = dir_has_snoop;
       prog_next.buf_need = dir_flow.snp_owner_data || dir_flow.data_from_req || dir_to_buffer;
@@ -441,7 +458,7 @@ module mhn_trk_entry
           (dir_flow.first_rsp == RSP1_FWD);
       prog_next.comp2_done = (dir_flow.first_rsp != RSP1_DBID);
       // An atomic with nothing to snoop reads its old line once the line is held
-      prog_next.operand_need = atomic_q;
+      amo_next.operand_need = atomic_q;
       prog_next.ar_need = prog_next.ar_need || (atomic_q && !dir_has_snoop);
       loc_next = dir_loc;
     end
@@ -468,9 +485,9 @@ module mhn_trk_entry
 
       // Buffer line
       if (buf_granted && !prog_q.buf_need) begin
-        prog_next.operand_need = 1'b0;
-        prog_next.operand_held = 1'b1;
-        prog_next.operand_line = buf_grant_line;
+        amo_next.operand_need = 1'b0;
+        amo_next.operand_held = 1'b1;
+        amo_next.operand_line = buf_grant_line;
       end else if (buf_granted) begin
         prog_next.buf_need = 1'b0;
         prog_next.buf_held = 1'b1;
@@ -484,7 +501,7 @@ module mhn_trk_entry
       // owner or from memory, and a failed read leaves nothing to write
       if (dat_evt_valid && atomic_q) begin
         unique case (dat_evt_kind)
-          DEV_WRITE_DATA: prog_next.operand_in = 1'b1;
+          DEV_WRITE_DATA: amo_next.operand_in = 1'b1;
           DEV_SNOOP_DATA: begin
             prog_next.data_in = 1'b1;
             prog_next.dirty   = 1'b1;
@@ -524,21 +541,21 @@ module mhn_trk_entry
       // The CompData of an atomic and the free of its old line can be
       // accepted in the same cycle, so both are taken
       if (atomic_q && send_accepted) begin
-        prog_next.operand_held = 1'b0;
+        amo_next.operand_held = 1'b0;
         prog_next.comp2_done   = 1'b1;
       end
       if ((send_accepted && !atomic_q) || (free_sent && old_free_want)) begin
         prog_next.buf_held = 1'b0;
       end else if (free_sent) begin
-        prog_next.operand_held = 1'b0;
+        amo_next.operand_held = 1'b0;
       end
 
       // Atomic run
       if (amo_accepted) begin
-        prog_next.amo_sent = 1'b1;
+        amo_next.amo_sent = 1'b1;
       end
       if (amo_finished) begin
-        prog_next.amo_done = 1'b1;
+        amo_next.amo_done = 1'b1;
         if (!prog_q.dirty) begin
           prog_next.bresp_got = 1'b1;
         end
@@ -573,6 +590,7 @@ module mhn_trk_entry
     // whose CompAck entry holds the lock from that cycle
     if (release_now || handed_over) begin
       prog_next = '0;
+      amo_next  = '0;
       loc_next  = '0;
     end
   end
@@ -586,46 +604,46 @@ module mhn_trk_entry
       phase_q     <= PH_IDLE;
       reinstall_q <= RI_IDLE;
       state_q     <= '0;
-      flow_q      <= '0;
+      flow_var_q  <= FV_PLAIN;
       prog_q      <= '0;
       loc_q       <= '0;
     end else begin
       phase_q     <= phase_next;
       reinstall_q <= reinstall_next;
-      // An atomic writes INV and holds no lock, so it can never re-install,
-      // and the register that keeps the state written carries its operand
-      // fields from allocation instead. This saves a register per tracker.
+      // An atomic keeps its operand and progress where other flows keep the
+      // state written
       if (alloc_valid) begin
         state_q <= state_t'(alloc_amo);
-      end else if (lookup_done && !atomic_q) begin
+      end else if (atomic_q) begin
+        state_q <= state_t'(trk_amo_state_t'{pad: '0, prog: amo_next, amo: amo_state.amo});
+      end else if (lookup_done) begin
         state_q <= dir_next;
       end
-      flow_q <= flow_next;
+      if (lookup_done) begin
+        flow_var_q <= dir_flow_var;
+      end
       prog_q <= prog_next;
       loc_q  <= loc_next;
     end
   end
 
-  // An event after the acceptance of the lookup may have come too late for
-  // the locks that D1 read, so a PARK after one replays at once
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      woken_in_dir_q <= 1'b0;
-    end else if (phase_next == PH_DIR && phase_q != PH_DIR) begin
-      woken_in_dir_q <= 1'b0;
-    end else if (phase_q == PH_DIR && wake_event) begin
-      woken_in_dir_q <= 1'b1;
-    end
-  end
+  // An event after the acceptance of a lookup or re-install may have come too
+  // late for the locks that D1 read, so a PARK after one replays at once. The
+  // lookup comes before the flow and the re-install within it, so one flag
+  // serves both.
+  assign lookup_sent = ((phase_q == PH_IDLE) && alloc_valid && !alloc_chained &&
+                        alloc_lookup_accepted) ||
+      (((phase_q == PH_LOOKUP_NEW) || (phase_q == PH_LOOKUP_WOKEN) ||
+        (phase_q == PH_LOOKUP_REPLAY)) && lookup_accepted);
+  assign reinstall_sent = (reinstall_q == RI_WANT) && lookup_accepted && !alloc_valid;
 
-  // The same holds for a re-install between its acceptance and its answer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      woken_in_reinstall_q <= 1'b0;
-    end else if (reinstall_next == RI_DIR && reinstall_q != RI_DIR) begin
-      woken_in_reinstall_q <= 1'b0;
-    end else if (reinstall_q == RI_DIR && wake_event) begin
-      woken_in_reinstall_q <= 1'b1;
+      woken_q <= 1'b0;
+    end else if (lookup_sent || reinstall_sent) begin
+      woken_q <= 1'b0;
+    end else if (((phase_q == PH_DIR) || (reinstall_q == RI_DIR)) && wake_event) begin
+      woken_q <= 1'b1;
     end
   end
 
@@ -662,7 +680,7 @@ module mhn_trk_entry
   assign data_err = prog_q.err;
   assign buf_held = prog_q.buf_held;
   assign buf_line = prog_q.buf_line;
-  assign operand_line = prog_q.operand_line;
+  assign operand_line = amo_q.operand_line;
   assign amo = trk_amo_t'(state_q[$bits(trk_amo_t)-1:0]);
   assign owner_data = flow_q.snp_owner_data;
   assign want_bresp = (flow_q.first_rsp == RSP1_DBID);

@@ -64,12 +64,6 @@ package mhn_trk_pkg;
     logic                bresp_got;
     logic                comp_ack;
     resp_err_e           err;
-    logic                operand_need;
-    logic                operand_held;
-    logic [DATBUF_W-1:0] operand_line;
-    logic                operand_in;
-    logic                amo_sent;
-    logic                amo_done;
   } trk_prog_t;
 
   // Operand of an atomic, kept from allocation
@@ -78,6 +72,34 @@ package mhn_trk_pkg;
     amo_size_t             size;
     amo_op_e               amo_op;
   } trk_amo_t;
+
+  // Progress that only an atomic makes
+  typedef struct packed {
+    logic                operand_need;
+    logic                operand_held;
+    logic [DATBUF_W-1:0] operand_line;
+    logic                operand_in;
+    logic                amo_sent;
+    logic                amo_done;
+  } trk_amo_prog_t;
+
+  // An atomic writes INV and holds no lock, so it never re-installs. The
+  // register that keeps the state written holds its operand and progress.
+  localparam int AMO_STATE_PAD_W = $bits(state_t) - $bits(trk_amo_prog_t) - $bits(trk_amo_t);
+
+  typedef struct packed {
+    logic [AMO_STATE_PAD_W-1:0] pad;
+    trk_amo_prog_t              prog;
+    trk_amo_t                   amo;
+  } trk_amo_state_t;
+
+  // Kept flow of a tracker: the opcode with one of four variants
+  typedef enum logic [1:0] {
+    FV_PLAIN  = 2'h0,
+    FV_FWD    = 2'h1,
+    FV_SHARED = 2'h2,
+    FV_OWNER  = 2'h3
+  } trk_flow_var_e;
 
   // Snoop job waiting for the snoop engine
   typedef struct packed {
@@ -121,6 +143,103 @@ package mhn_trk_pkg;
     flow.wait_comp_ack  = 1'b0;
     flow.data_from_req  = 1'b0;
     flow.snp_owner_data = 1'b0;
+    return flow;
+  endfunction
+
+  // The kept fields of every flow of flow_decode follow from the opcode and
+  // these four variants. A CleanUnique whose pointer lists the requester, an
+  // Evict and a MakeUnique answer with a plain Comp and share FV_OWNER.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic trk_flow_var_e trk_flow_pack(trk_flow_t flow);
+    if (flow.first_rsp == RSP1_FWD) begin
+      return FV_FWD;
+    end else if ((flow.mem_read == MRD_BUFFERED) || (flow.grant == ST_SC)) begin
+      return FV_SHARED;
+    end else if (flow.snp_owner_data || (flow.first_rsp == RSP1_COMP)) begin
+      return FV_OWNER;
+    end
+    return FV_PLAIN;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic trk_flow_t trk_flow_unpack(req_op_e opcode, trk_flow_var_e variant);
+    trk_flow_t flow;
+    flow = trk_flow_refused();
+    unique case (opcode)
+      REQ_READ_SHARED: begin
+        flow.wait_comp_ack = 1'b1;
+        flow.first_rsp     = RSP1_COMP_DATA;
+        flow.mem_read      = MRD_DIRECT;
+        flow.grant         = ST_UC;
+        if (variant == FV_FWD) begin
+          flow.snp_owner_data = 1'b1;
+          flow.mem_read       = MRD_IF_NODATA;
+          flow.grant          = ST_SC;
+          flow.first_rsp      = RSP1_FWD;
+        end else if (variant == FV_SHARED) begin
+          flow.grant = ST_SC;
+        end
+      end
+
+      REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: begin
+        flow.wait_comp_ack = 1'b1;
+        flow.grant         = ST_UC;
+        unique case (variant)
+          FV_FWD: begin
+            flow.mem_read  = MRD_IF_NODATA;
+            flow.first_rsp = RSP1_FWD;
+          end
+          FV_SHARED: begin
+            flow.mem_read  = MRD_BUFFERED;
+            flow.first_rsp = RSP1_COMP_DATA;
+          end
+          FV_OWNER: begin
+            flow.mem_read  = MRD_NONE;
+            flow.first_rsp = RSP1_COMP;
+          end
+          default: begin
+            flow.mem_read  = MRD_DIRECT;
+            flow.first_rsp = RSP1_COMP_DATA;
+          end
+        endcase
+      end
+
+      REQ_MAKE_UNIQUE: begin
+        flow.wait_comp_ack = 1'b1;
+        flow.grant         = ST_UC;
+      end
+
+      REQ_EVICT: ;
+
+      REQ_WRITE_BACK_FULL: begin
+        flow.first_rsp     = RSP1_COMP_DBID;
+        flow.data_from_req = 1'b1;
+      end
+
+      REQ_READ_ONCE: begin
+        flow.first_rsp = RSP1_COMP_DATA;
+        flow.mem_read  = MRD_DIRECT;
+        if (variant == FV_OWNER) begin
+          flow.snp_owner_data = 1'b1;
+          flow.mem_read       = MRD_IF_NODATA;
+        end
+      end
+
+      REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL: begin
+        flow.first_rsp      = RSP1_DBID;
+        flow.data_from_req  = 1'b1;
+        flow.snp_owner_data = (variant == FV_OWNER);
+      end
+
+      REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: begin
+        flow.first_rsp      = RSP1_DBID;
+        flow.data_from_req  = 1'b1;
+        flow.mem_read       = MRD_IF_NODATA;
+        flow.snp_owner_data = (variant == FV_OWNER);
+      end
+
+      default: ;
+    endcase
     return flow;
   endfunction
 
