@@ -25,16 +25,16 @@ module mhn_trk_entry
     input logic [NUM_BINV-1:0] cleared_recent,
 
     // Directory
-    input logic      lookup_accepted,
-    input logic      dir_rsp_valid,
-    input dir_res_e  dir_result,
-    input loc_t      dir_loc,
+    input logic          lookup_accepted,
+    input logic          dir_rsp_valid,
+    input dir_res_e      dir_result,
+    input loc_t          dir_loc,
     input trk_flow_t     dir_flow,
     input trk_flow_var_e dir_flow_var,
-    input logic      dir_has_snoop,
-    input logic      dir_binv_owner,
-    input binv_idx_t dir_slot,
-    input state_t    dir_next,
+    input logic          dir_has_snoop,
+    input logic          dir_binv_owner,
+    input binv_idx_t     dir_slot,
+    input state_t        dir_next,
 
     // Lost entries
     input logic         lost_valid,
@@ -449,7 +449,7 @@ module mhn_trk_entry
     // Lookup done
     if (lookup_done) begin
       prog_next = '0;
-      amo_next  = '0;
+      amo_next = '0;
       prog_next.job_wait = dir_has_snoop;
       prog_next.snp_wait = dir_has_snoop;
       prog_next.buf_need = dir_flow.snp_owner_data || dir_flow.data_from_req || dir_to_buffer;
@@ -542,7 +542,7 @@ module mhn_trk_entry
       // accepted in the same cycle, so both are taken
       if (atomic_q && send_accepted) begin
         amo_next.operand_held = 1'b0;
-        prog_next.comp2_done   = 1'b1;
+        prog_next.comp2_done  = 1'b1;
       end
       if ((send_accepted && !atomic_q) || (free_sent && old_free_want)) begin
         prog_next.buf_held = 1'b0;
