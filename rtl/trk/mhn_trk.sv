@@ -374,11 +374,30 @@ module mhn_trk
   logic      claim_valid;
   trk_idx_t  claim_trk;
   logic      handover_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker
   trk_idx_t  handover_trk;
+  // verilator lint_on UNUSEDSIGNAL
   trk_idx_t  rsp_sent_trk;
   trk_idx_t  send_accepted_trk;
-  state_t    handover_state;
   trk_lock_t ack_dir_lock      [NUM_ACK];
+
+  // What a tracker gives its CompAck entry at the hand-over. The entry keeps
+  // the state that the lookup wrote, for a re-install.
+  typedef struct packed {
+    line_t    line;
+    loc_t     loc;
+    state_t   state;
+    core_id_t core;
+    logic     tail;
+    trk_idx_t next;
+  } handover_t;
+
+  logic      [NUM_TRK-1:0] rid_here;
+  handover_t               rid_fields;
+  handover_t               rsp_fields;
+  handover_t               send_fields;
+  handover_t               handover_fields;
 
   // One claim and one hand-over a cycle. A Comp on RSP out goes first, then
   // CompData from the buffer, then the first beat of CompData streamed from
@@ -407,13 +426,42 @@ module mhn_trk
   assign handover_trk = stream_handover ? dat_trk_rid : claim_trk;
   assign handover_entry = stream_handover ? ack_stream_entry : ack_offer_entry;
 
+  // The fields of each of the three candidates are selected ahead of the
+  // claim decision, which arrives late behind the AXI R ID. RSP out and the
+  // buffer send each accept one tracker at most, so the masks are one-hot.
   always_comb begin
-    handover_here = '0;
-    handover_here[handover_trk] = handover_valid;
+    rid_here = '0;
+    rid_here[dat_trk_rid] = 1'b1;
   end
 
-  // The entry keeps the state that the lookup wrote, for a re-install
-  assign handover_state = entry_state[handover_trk];
+  assign handover_here = ({NUM_TRK{rsp_claim}} & rsp_sent) |
+      ({NUM_TRK{send_claim}} & send_accepted) | ({NUM_TRK{stream_handover}} & rid_here);
+
+  assign rid_fields = '{
+          line: haz_trk_line[dat_trk_rid],
+          loc: entry_loc[dat_trk_rid],
+          state: entry_state[dat_trk_rid],
+          core: entry_src_id[dat_trk_rid][CORE_W-1:0],
+          tail: haz_trk_tail[dat_trk_rid],
+          next: haz_trk_next[dat_trk_rid]
+      };
+  assign rsp_fields = '{
+          line: haz_trk_line[rsp_sent_trk],
+          loc: entry_loc[rsp_sent_trk],
+          state: entry_state[rsp_sent_trk],
+          core: entry_src_id[rsp_sent_trk][CORE_W-1:0],
+          tail: haz_trk_tail[rsp_sent_trk],
+          next: haz_trk_next[rsp_sent_trk]
+      };
+  assign send_fields = '{
+          line: haz_trk_line[send_accepted_trk],
+          loc: entry_loc[send_accepted_trk],
+          state: entry_state[send_accepted_trk],
+          core: entry_src_id[send_accepted_trk][CORE_W-1:0],
+          tail: haz_trk_tail[send_accepted_trk],
+          next: haz_trk_next[send_accepted_trk]
+      };
+  assign handover_fields = rsp_claim ? rsp_fields : (send_claim ? send_fields : rid_fields);
 
   // Streamed CompData: both beats carry the DBID chosen at the first
   always_comb begin
@@ -448,12 +496,12 @@ module mhn_trk
       .ack_trk_stream_entry        (ack_stream_entry),
       .trk_ack_handover_valid      (handover_valid),
       .trk_ack_handover_entry      (handover_entry),
-      .trk_ack_handover_line       (haz_trk_line[handover_trk]),
-      .trk_ack_handover_loc        (entry_loc[handover_trk]),
-      .trk_ack_handover_state      (handover_state),
-      .trk_ack_handover_core       (entry_src_id[handover_trk][CORE_W-1:0]),
-      .trk_ack_handover_tail       (haz_trk_tail[handover_trk]),
-      .trk_ack_handover_next       (haz_trk_next[handover_trk]),
+      .trk_ack_handover_line       (handover_fields.line),
+      .trk_ack_handover_loc        (handover_fields.loc),
+      .trk_ack_handover_state      (handover_fields.state),
+      .trk_ack_handover_core       (handover_fields.core),
+      .trk_ack_handover_tail       (handover_fields.tail),
+      .trk_ack_handover_next       (handover_fields.next),
       .haz_ack_append_valid        (haz_ack_append_valid),
       .haz_ack_append_entry        (haz_ack_append_entry),
       .haz_ack_append_trk          (haz_ack_append_trk),
