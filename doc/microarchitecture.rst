@@ -196,8 +196,8 @@ CLEARED                Only to a tracker named as owner, as above.
 
 Each tracker notes the wake events that come after its lookup is accepted. D3 decides on locks
 that D1 read, so such an event may not have been seen by the decision, and a PARK response after
-one sends the tracker straight back to the port. A re-install (section 3.2) runs only within the
-flow, after the lookup, and uses the same flag. This can cost a replay but never loses a wake-up.
+one sends the tracker straight back to the port. This can cost a replay but never loses a wake-up.
+A re-install (section 3.2) runs only within the flow, after the lookup, and uses the same flag.
 A WAIT names a slot pinned on the lookup's own set, and the clear of that slot is ordered with the
 lookup in the pipeline, so a CLEARED of that slot in the four cycles before the WAIT is the only
 one that can have been missed, and it also sends the tracker back at once. Replays and woken chain
