@@ -188,8 +188,9 @@ PARK with binv_owner   Waits for the CLEARED response that names it. It holds ``
 PARK                   Waits for the next wake event, then replays. A wake event is a CLEARED
                        response, a tracker lock that is dropped (completion with a valid
                        location, or a DONE response that moves the lock), a lock of the
-                       CompAck table that is dropped, or a DONE response that frees a
-                       location (``hit`` high and ``loc.valid`` low) or has ``vic_hit`` high.
+                       CompAck table that is dropped or moved by a re-install, or a DONE
+                       response that frees a location (``hit`` high and ``loc.valid`` low)
+                       or has ``vic_hit`` high.
 WAIT                   Waits for the CLEARED response of slot ``slot``, then replays.
 CLEARED                Only to a tracker named as owner, as above.
 ====================== ========================================================================
@@ -469,8 +470,9 @@ and filled, its index, run started and run done) is kept in the spare bits of th
 3. Once every snoop response is in and both messages are in their lines, the run is started.
 4. After the run the old line is written to memory with ``want_bresp`` set and then given up. A
    failed memory read skips the write and counts as its BRESP.
-5. After the BRESP, AtomicStore sends Comp and gives the operand line up, and the other atomics send
-   the operand line as CompData. Both carry the read or write error. The tracker then completes.
+5. AtomicStore gives the operand line up once the run is done and sends Comp after the BRESP. The
+   other atomics send the operand line as CompData after the BRESP. Both carry the read or write
+   error. The tracker then completes.
 
 6 Trackers to memory master
 ===========================

@@ -261,6 +261,8 @@ module mhn_trk
   localparam int WakeWindow = 3;
 
   logic                dir_freed;
+  logic                ack_lock_moved;
+  loc_t                ack_answer_loc;
   logic [NUM_BINV-1:0] cleared_history[WakeWindow];
 
   assign dir_cleared = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED);
@@ -269,7 +271,8 @@ module mhn_trk
   // entry, frees a location without any lock drop, so it wakes as well
   assign dir_freed = dir_done && ((dir_trk_rsp.hit && !dir_trk_rsp.loc.valid) ||
       dir_trk_rsp.vic_hit);
-  assign wake_now = dir_cleared || dir_freed || (|entry_lock_dropped) || ack_lock_dropped;
+  assign wake_now = dir_cleared || dir_freed || (|entry_lock_dropped) || ack_lock_dropped ||
+      ack_lock_moved;
 
   always_comb begin
     cleared_now = '0;
@@ -535,6 +538,12 @@ module mhn_trk
   // and WAIT send it again at once, and a PARK that started one waits for the
   // CLEARED that names the entry as owner.
   assign ack_answer = dir_trk_rsp_valid && dir_trk_rsp.client_ack;
+
+  // A re-install DONE that moves an entry's lock frees the lost way, so it
+  // wakes parked trackers as a tracker's moved lock does
+  assign ack_answer_loc = ack_dir_lock[ack_idx_t'(dir_trk_rsp.trk)].loc;
+  assign ack_lock_moved = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE) &&
+      ack_answer_loc.valid && (dir_trk_rsp.loc != ack_answer_loc);
   assign ack_reinstall_done = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE);
   assign ack_reinstall_retry = ack_answer &&
       (((dir_trk_rsp.result == DIR_RES_PARK) && !dir_trk_rsp.binv_owner) ||

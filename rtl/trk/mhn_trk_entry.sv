@@ -463,8 +463,9 @@ module mhn_trk_entry
       loc_next = dir_loc;
     end
 
-    // The location freed by a back-invalidation is kept for its owner
-    if (dir_cleared) begin
+    // The location freed by a back-invalidation is kept for its owner, and a
+    // re-install moves the lock to where the line now lives
+    if (dir_cleared || (dir_done && in_flow && (reinstall_q == RI_DIR))) begin
       loc_next = dir_loc;
     end
 
