@@ -131,6 +131,18 @@ module mhn_trk_chk
       (entry_phase[dir_trk_rsp.trk] == PH_PARK_OWNER) ||
       (entry_reinstall[dir_trk_rsp.trk] == RI_OWNER));
 
+  // A tracker keeps only its opcode and a flow variant, so the flow of every
+  // lookup DONE must come back whole from the two
+  a_flow_variant :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && !dir_trk_rsp.client_ack && (dir_trk_rsp.result == DIR_RES_DONE) &&
+      (entry_phase[dir_trk_rsp.trk] == PH_DIR) |->
+      trk_flow_unpack(
+      entry_opcode[dir_trk_rsp.trk], trk_flow_pack(trk_flow_keep(dir_trk_rsp.flow))
+  ) == trk_flow_keep(
+      dir_trk_rsp.flow
+  ));
+
   // A tracker re-installs only the entry it holds, during its flow, and the
   // directory answers a re-install with no snoop or memory read
   a_reinstall_held :
