@@ -15,14 +15,25 @@ module mhn_rr_arb #(
     output logic [INDEX_WIDTH-1:0] grant_index
 );
 
-  logic [          N-1:0] priority_mask;
-  logic [          N-1:0] masked_request;
-  logic [          N-1:0] masked_grant;
-  logic [          N-1:0] plain_grant;
-  logic [INDEX_WIDTH-1:0] masked_index;
-  logic [INDEX_WIDTH-1:0] plain_index;
+  // The pointer reaches N after a grant to the last index, and every request
+  // then waits for the plain search
+  localparam int PointerWidth = $clog2(N + 1);
+
+  logic [PointerWidth-1:0] pointer;
+  logic [           N-1:0] priority_mask;
+  logic [           N-1:0] masked_request;
+  logic [           N-1:0] masked_grant;
+  logic [           N-1:0] plain_grant;
+  logic [ INDEX_WIDTH-1:0] masked_index;
+  logic [ INDEX_WIDTH-1:0] plain_index;
 
   // Requests at or above the pointer go first
+  always_comb begin
+    for (int position = 0; position < N; position++) begin
+      priority_mask[position] = PointerWidth'(position) >= pointer;
+    end
+  end
+
   assign masked_request = request & priority_mask;
 
   always_comb begin
@@ -54,9 +65,9 @@ module mhn_rr_arb #(
   // Pointer moves past the granted requester
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      priority_mask <= '1;
+      pointer <= '0;
     end else if (advance && grant_valid) begin
-      priority_mask <= ~((grant << 1) - 1'b1);
+      pointer <= PointerWidth'(grant_index) + PointerWidth'(1);
     end
   end
 
