@@ -77,6 +77,10 @@ DIR_RES_CLEARED  Answer to a clear operation. The location ``loc`` of slot ``slo
 ================ ===================================================================================
 
 ``flow`` is ``mhn_pkg::flow_decode(opcode, prior, src_id)``, the single flow table of the slice.
+A tracker does not register the flow fields it uses. It keeps its opcode and one of four variants
+(``trk_flow_var_e``, chosen by ``trk_flow_pack`` at the DONE response), and ``trk_flow_unpack``
+rebuilds the fields from the two while the tracker is in its flow. The variants are chosen so that
+the rebuilt fields equal those that ``trk_flow_keep`` takes from ``flow_decode``.
 Replays (after PARK, WAIT or CLEARED) and clear operations go ahead of new lookups at the port,
 clears first.
 
@@ -184,8 +188,9 @@ PARK with binv_owner   Waits for the CLEARED response that names it. It holds ``
 PARK                   Waits for the next wake event, then replays. A wake event is a CLEARED
                        response, a tracker lock that is dropped (completion with a valid
                        location, or a DONE response that moves the lock), a lock of the
-                       CompAck table that is dropped, or a DONE response that frees a
-                       location (``hit`` high and ``loc.valid`` low) or has ``vic_hit`` high.
+                       CompAck table that is dropped or moved by a re-install, or a DONE
+                       response that frees a location (``hit`` high and ``loc.valid`` low)
+                       or has ``vic_hit`` high.
                        A purge operation is none.
 WAIT                   Waits for the CLEARED response of slot ``slot``, then replays.
 CLEARED                Only to a tracker named as owner, as above.
@@ -194,6 +199,7 @@ CLEARED                Only to a tracker named as owner, as above.
 Each tracker notes the wake events that come after its lookup is accepted. D3 decides on locks
 that D1 read, so such an event may not have been seen by the decision, and a PARK response after
 one sends the tracker straight back to the port. This can cost a replay but never loses a wake-up.
+A re-install (section 3.2) runs only within the flow, after the lookup, and uses the same flag.
 A WAIT names a slot pinned on the lookup's own set, and the clear of that slot is ordered with the
 lookup in the pipeline, so a CLEARED of that slot in the four cycles before the WAIT is the only
 one that can have been missed, and it also sends the tracker back at once. Replays and woken chain
@@ -472,7 +478,9 @@ at most one atomic hold one of its two lines at a time.
 An atomic tracker takes its steps in the order below. Its flow comes from its lookup like any other
 (``flow_decode``). The operand size, operation and PA[5:0] are kept from allocation in the register
 that holds the state written for other requests (section 3.2), because an atomic writes INV, holds
-no lock and never re-installs.
+no lock and never re-installs. The progress that only an atomic makes (operand line needed, held
+and filled, its index, run started and run done) is kept in the spare bits of the same register
+(``trk_amo_state_t``).
 
 1. The old line is reserved, before the snoop job is sent when the owner may return data, and then
    the operand line. DBIDResp is sent once both are held.
@@ -481,8 +489,9 @@ no lock and never re-installs.
 3. Once every snoop response is in and both messages are in their lines, the run is started.
 4. After the run the old line is written to memory with ``want_bresp`` set and then given up. A
    failed memory read skips the write and counts as its BRESP.
-5. After the BRESP, AtomicStore sends Comp and gives the operand line up, and the other atomics send
-   the operand line as CompData. Both carry the read or write error. The tracker then completes.
+5. AtomicStore gives the operand line up once the run is done and sends Comp after the BRESP. The
+   other atomics send the operand line as CompData after the BRESP. Both carry the read or write
+   error. The tracker then completes.
 
 6 Trackers to memory master
 ===========================

@@ -217,6 +217,7 @@ module mhn_trk
   logic           [NUM_BINV-1:0] cleared_q;
   logic           [NUM_BINV-1:0] cleared_recent;
   trk_flow_t                     dir_flow;
+  trk_flow_var_e                 dir_flow_var;
   logic                          dir_done;
   logic                          dir_has_snoop;
   logic                          fast_ar_accepted;
@@ -260,6 +261,8 @@ module mhn_trk
   localparam int WakeWindow = 3;
 
   logic                dir_freed;
+  logic                ack_lock_moved;
+  loc_t                ack_answer_loc;
   logic [NUM_BINV-1:0] cleared_history[WakeWindow];
 
   assign dir_cleared = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED);
@@ -268,7 +271,8 @@ module mhn_trk
   // entry, frees a location without any lock drop, so it wakes as well
   assign dir_freed = dir_done && ((dir_trk_rsp.hit && !dir_trk_rsp.loc.valid) ||
       dir_trk_rsp.vic_hit);
-  assign wake_now = dir_cleared || dir_freed || (|entry_lock_dropped) || ack_lock_dropped;
+  assign wake_now = dir_cleared || dir_freed || (|entry_lock_dropped) || ack_lock_dropped ||
+      ack_lock_moved;
 
   always_comb begin
     cleared_now = '0;
@@ -351,6 +355,7 @@ module mhn_trk
   );
 
   assign dir_flow      = trk_flow_keep(dir_trk_rsp.flow);
+  assign dir_flow_var  = trk_flow_pack(dir_flow);
   assign dir_done      = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE);
   assign dir_has_snoop = (dir_trk_rsp.flow.snp_tgt != TGT_NONE);
 
@@ -372,11 +377,30 @@ module mhn_trk
   logic      claim_valid;
   trk_idx_t  claim_trk;
   logic      handover_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker
   trk_idx_t  handover_trk;
+  // verilator lint_on UNUSEDSIGNAL
   trk_idx_t  rsp_sent_trk;
   trk_idx_t  send_accepted_trk;
-  state_t    handover_state;
   trk_lock_t ack_dir_lock      [NUM_ACK];
+
+  // What a tracker gives its CompAck entry at the hand-over. The entry keeps
+  // the state that the lookup wrote, for a re-install.
+  typedef struct packed {
+    line_t    line;
+    loc_t     loc;
+    state_t   state;
+    core_id_t core;
+    logic     tail;
+    trk_idx_t next;
+  } handover_t;
+
+  logic      [NUM_TRK-1:0] rid_here;
+  handover_t               rid_fields;
+  handover_t               rsp_fields;
+  handover_t               send_fields;
+  handover_t               handover_fields;
 
   // One claim and one hand-over a cycle. A Comp on RSP out goes first, then
   // CompData from the buffer, then the first beat of CompData streamed from
@@ -405,13 +429,42 @@ module mhn_trk
   assign handover_trk = stream_handover ? dat_trk_rid : claim_trk;
   assign handover_entry = stream_handover ? ack_stream_entry : ack_offer_entry;
 
+  // The fields of each of the three candidates are selected ahead of the
+  // claim decision, which arrives late behind the AXI R ID. RSP out and the
+  // buffer send each accept one tracker at most, so the masks are one-hot.
   always_comb begin
-    handover_here = '0;
-    handover_here[handover_trk] = handover_valid;
+    rid_here = '0;
+    rid_here[dat_trk_rid] = 1'b1;
   end
 
-  // The entry keeps the state that the lookup wrote, for a re-install
-  assign handover_state = entry_state[handover_trk];
+  assign handover_here = ({NUM_TRK{rsp_claim}} & rsp_sent) |
+      ({NUM_TRK{send_claim}} & send_accepted) | ({NUM_TRK{stream_handover}} & rid_here);
+
+  assign rid_fields = '{
+          line: haz_trk_line[dat_trk_rid],
+          loc: entry_loc[dat_trk_rid],
+          state: entry_state[dat_trk_rid],
+          core: entry_src_id[dat_trk_rid][CORE_W-1:0],
+          tail: haz_trk_tail[dat_trk_rid],
+          next: haz_trk_next[dat_trk_rid]
+      };
+  assign rsp_fields = '{
+          line: haz_trk_line[rsp_sent_trk],
+          loc: entry_loc[rsp_sent_trk],
+          state: entry_state[rsp_sent_trk],
+          core: entry_src_id[rsp_sent_trk][CORE_W-1:0],
+          tail: haz_trk_tail[rsp_sent_trk],
+          next: haz_trk_next[rsp_sent_trk]
+      };
+  assign send_fields = '{
+          line: haz_trk_line[send_accepted_trk],
+          loc: entry_loc[send_accepted_trk],
+          state: entry_state[send_accepted_trk],
+          core: entry_src_id[send_accepted_trk][CORE_W-1:0],
+          tail: haz_trk_tail[send_accepted_trk],
+          next: haz_trk_next[send_accepted_trk]
+      };
+  assign handover_fields = rsp_claim ? rsp_fields : (send_claim ? send_fields : rid_fields);
 
   // Streamed CompData: both beats carry the DBID chosen at the first
   always_comb begin
@@ -446,12 +499,12 @@ module mhn_trk
       .ack_trk_stream_entry        (ack_stream_entry),
       .trk_ack_handover_valid      (handover_valid),
       .trk_ack_handover_entry      (handover_entry),
-      .trk_ack_handover_line       (haz_trk_line[handover_trk]),
-      .trk_ack_handover_loc        (entry_loc[handover_trk]),
-      .trk_ack_handover_state      (handover_state),
-      .trk_ack_handover_core       (entry_src_id[handover_trk][CORE_W-1:0]),
-      .trk_ack_handover_tail       (haz_trk_tail[handover_trk]),
-      .trk_ack_handover_next       (haz_trk_next[handover_trk]),
+      .trk_ack_handover_line       (handover_fields.line),
+      .trk_ack_handover_loc        (handover_fields.loc),
+      .trk_ack_handover_state      (handover_fields.state),
+      .trk_ack_handover_core       (handover_fields.core),
+      .trk_ack_handover_tail       (handover_fields.tail),
+      .trk_ack_handover_next       (handover_fields.next),
       .haz_ack_append_valid        (haz_ack_append_valid),
       .haz_ack_append_entry        (haz_ack_append_entry),
       .haz_ack_append_trk          (haz_ack_append_trk),
@@ -485,6 +538,12 @@ module mhn_trk
   // and WAIT send it again at once, and a PARK that started one waits for the
   // CLEARED that names the entry as owner.
   assign ack_answer = dir_trk_rsp_valid && dir_trk_rsp.client_ack;
+
+  // A re-install DONE that moves an entry's lock frees the lost way, so it
+  // wakes parked trackers as a tracker's moved lock does
+  assign ack_answer_loc = ack_dir_lock[ack_idx_t'(dir_trk_rsp.trk)].loc;
+  assign ack_lock_moved = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE) &&
+      ack_answer_loc.valid && (dir_trk_rsp.loc != ack_answer_loc);
   assign ack_reinstall_done = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE);
   assign ack_reinstall_retry = ack_answer &&
       (((dir_trk_rsp.result == DIR_RES_PARK) && !dir_trk_rsp.binv_owner) ||
@@ -550,6 +609,7 @@ module mhn_trk
         .dir_result           (dir_trk_rsp.result),
         .dir_loc              (dir_trk_rsp.loc),
         .dir_flow             (dir_flow),
+        .dir_flow_var         (dir_flow_var),
         .dir_has_snoop        (dir_has_snoop),
         .dir_binv_owner       (dir_trk_rsp.binv_owner),
         .dir_slot             (dir_trk_rsp.slot),
