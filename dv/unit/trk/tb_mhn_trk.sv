@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_mhn_trk.sv : Flow, order and release test of mhn_trk
+// tb_mhn_trk.sv : Flow, order, CompAck and atomic test of mhn_trk
 // ============================================================================
 
 module tb_mhn_trk;
@@ -10,7 +10,8 @@ module tb_mhn_trk;
   // Settings
   // ==========================================================================
 
-  localparam int Slots = 10;
+  localparam int Slots = 28;
+  localparam int RandomSlots = 10;
   localparam int RandomCycles = 40000;
   localparam int ResetCycle = 22000;
   localparam int WatchdogLimit = 3000;
@@ -22,6 +23,15 @@ module tb_mhn_trk;
   localparam int RetryIdleLimit = 2;
   localparam int VictimLines = 12;
   localparam int Never = 32'h7fff_ffff;
+  localparam int AckMark = 1000;
+  localparam int AckFreeLimit = 6;
+  localparam int AmoLatency = 3;
+
+  // Results forced on the next re-install
+  localparam int ForceNone = 0;
+  localparam int ForceParkOwner = 1;
+  localparam int ForceParkRetry = 2;
+  localparam int ForceWait = 3;
 
   // Park kinds of a tracker
   localparam int ParkNone = 0;
@@ -73,13 +83,16 @@ module tb_mhn_trk;
   snp_trk_done_t                  snp_trk_done;
   logic                           trk_dat_alloc_valid;
   agent_t                         trk_dat_alloc_agent;
-  // The atomic flow is not modelled here, so no atomic is issued and these
-  // outputs must stay low, which the monitor checks
   logic                           lost_valid;
   dir_ecc_log_t                   lost;
   logic                           trk_dat_alloc_operand;
   logic                           trk_dat_amo_valid;
   trk_dat_amo_t                   trk_dat_amo;
+  logic                           amo_done_valid;
+  trk_idx_t                       amo_done_trk;
+  logic                           stream_last;
+  logic                           stream_beat;
+  dbid_t                          stream_dbid;
   logic                           dat_trk_alloc_ready;
   logic            [DATBUF_W-1:0] dat_trk_alloc_line;
   logic                           trk_dat_send_valid;
@@ -150,14 +163,14 @@ module tb_mhn_trk;
       .dat_trk_evt_valid     (dat_trk_evt_valid),
       .dat_trk_evt           (dat_trk_evt),
       .dat_trk_rid           (dat_trk_rid),
-      .dat_trk_rlast         (1'b0),
+      .dat_trk_rlast         (stream_last),
       .trk_dat_rhdr          (trk_dat_rhdr),
-      .trk_dat_rdbid         (),
-      .dat_trk_rbeat_valid   (1'b0),
+      .trk_dat_rdbid         (stream_dbid),
+      .dat_trk_rbeat_valid   (stream_beat),
       .trk_dat_amo_valid     (trk_dat_amo_valid),
       .trk_dat_amo           (trk_dat_amo),
-      .dat_trk_amo_done_valid(1'b0),
-      .dat_trk_amo_done_trk  ('0),
+      .dat_trk_amo_done_valid(amo_done_valid),
+      .dat_trk_amo_done_trk  (amo_done_trk),
       .trk_axi_ar_valid      (trk_axi_ar_valid),
       .trk_axi_ar            (trk_axi_ar),
       .axi_trk_ar_ready      (axi_trk_ar_ready),
@@ -234,11 +247,57 @@ module tb_mhn_trk;
     bit          ack_sent;
     int          ok_cycle;
     int          alloc_cycle;
+    bit          handed;
+    bit          slack;
+    int          handed_cycle;
+    int          entry;
+    int          stream_entry;
+    bit          lost_owed;
+    bit          reinstall;
+    int          reinstall_count;
+    bit          old_held;
+    bit          old_used;
+    int          old_line;
+    bit          old_in;
+    bit          operand_held;
+    bit          operand_used;
+    int          operand_line;
+    bit          operand_in;
+    bit          amo_run;
+    bit          amo_done;
+    bit          write_skipped;
+    resp_err_e   read_err;
+    bit          final_sent;
+    logic [5:0]  offset;
+    amo_size_t   size;
+    amo_op_e     amo_op;
   } rec_t;
 
-  rec_t  rec      [NUM_TRK];
-  line_t slot_line[  Slots];
-  int    chain    [  Slots] [$];
+  // Model of each CompAck entry. An entry is claimed by the response that
+  // carries its DBID and holds the line once its tracker has been seen free.
+  typedef struct {
+    bit       claimed;
+    bit       held;
+    int       trk;
+    int       slot;
+    loc_t     loc;
+    loc_t     lock_prev;
+    int       lock_from;
+    node_id_t src;
+    state_t   state;
+    bit       acked;
+    int       ack_cycle;
+    bit       lost_owed;
+    bit       in_dir;
+    int       settle_cycle;
+    int       idle_ports;
+  } entry_rec_t;
+
+  entry_rec_t ack_entry[NUM_ACK];
+
+  rec_t       rec      [NUM_TRK];
+  line_t      slot_line[  Slots];
+  int         chain    [  Slots] [$];
 
   // Model of each back-invalidation slot. A slot on a line of the tracker
   // pool records when it held that line, for the order of arrivals.
@@ -270,7 +329,8 @@ module tb_mhn_trk;
   int        hold_end        [      Slots] [$];
   int        hold_slot       [      Slots] [$];
   int        last_wake_cycle;
-  loc_t      lock_seen       [    NUM_TRK];
+  loc_t      lock_seen       [   NUM_LOCK];
+  bit        lock_wrong      [   NUM_LOCK];
 
   // Delayed stimulus
   typedef struct {
@@ -281,6 +341,8 @@ module tb_mhn_trk;
     line_t    line;
     bit       clear;
     int       slot;
+    bit       reinstall;
+    bit       client_ack;
   } dir_op_t;
 
   typedef struct {
@@ -315,23 +377,29 @@ module tb_mhn_trk;
   } rsp_item_t;
 
   typedef struct {
+    int       due;
+    trk_idx_t trk;
+  } amo_item_t;
+
+  typedef struct {
     int due;
     int line;
   } drain_item_t;
 
-  dir_op_t      dir_pipe             [         $];
-  evt_item_t    evt_queue            [         $];
-  done_item_t   done_queue           [         $];
-  beat_item_t   beat_queue           [         $];
-  b_item_t      b_queue              [         $];
-  rsp_item_t    rsp_in_queue         [         $];
-  drain_item_t  drain_queue          [         $];
-  req_rsp_t     intake_queue         [         $];
+  dir_op_t      dir_pipe                       [         $];
+  evt_item_t    evt_queue                      [         $];
+  done_item_t   done_queue                     [         $];
+  beat_item_t   beat_queue                     [         $];
+  b_item_t      b_queue                        [         $];
+  rsp_item_t    rsp_in_queue                   [         $];
+  drain_item_t  drain_queue                    [         $];
+  req_rsp_t     intake_queue                   [         $];
+  amo_item_t    amo_queue                      [         $];
 
   // Buffer lines: -1 free, -2 draining, else the owning tracker, or
   // NUM_TRK plus the owning slot
-  int           line_owner           [NUM_DATBUF];
-  int           line_pending         [NUM_DATBUF];
+  int           line_owner                     [NUM_DATBUF];
+  int           line_pending                   [NUM_DATBUF];
 
   // Scoreboard state
   int           cycle;
@@ -366,9 +434,22 @@ module tb_mhn_trk;
   bit           owners_only;
   bit           force_retry_park;
   int           max_delay;
+  bit           ways_only;
+  bit           hold_entry_acks;
+  int           atomic_percent;
+  int           lost_percent;
+  int           owner_data_mode;
+  resp_err_e    forced_read_err;
+  resp_err_e    forced_write_err;
+  int           forced_result;
+  int           forced_slot;
+
+  // Test selection
+  string        test_name;
+  bit           table_on;
 
   // Coverage of the flow table and of the races
-  int           cov_flow             [       Ops] [PriorKinds];
+  int           cov_flow                       [       Ops] [PriorKinds];
   int           cov_fwd_owner_gone;
   int           cov_fwd_dirty;
   int           cov_data_to_home;
@@ -394,6 +475,25 @@ module tb_mhn_trk;
   int           cov_buffer_full;
   int           cov_same_cycle;
   int           released_count;
+  int           cov_handover_comp;
+  int           cov_handover_send;
+  int           cov_handover_stream;
+  int           cov_table_full;
+  int           cov_behind_entry;
+  int           cov_entry_ack;
+  int           cov_atomic                     [         4];
+  int           cov_atomic_snoop_data;
+  int           cov_atomic_read;
+  int           cov_atomic_read_err;
+  int           cov_atomic_write_err;
+  int           cov_atomic_requester_snooped;
+  int           cov_lost_trk;
+  int           cov_lost_entry;
+  int           cov_reinstall_done;
+  int           cov_reinstall_park;
+  int           cov_reinstall_wait;
+  int           cov_reinstall_owner;
+  int           cov_entry_ack_before_reinstall;
 
   // ==========================================================================
   // Flow table of the architecture
@@ -503,6 +603,21 @@ module tb_mhn_trk;
           flow.snp_tgt = TGT_ALL;
         end
       end
+      REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: begin
+        flow.first_rsp     = RSP1_DBID;
+        flow.data_from_req = 1'b1;
+        flow.mem_write     = 1'b1;
+        flow.mem_read      = MRD_IF_NODATA;
+        // The requester's own copy is snooped too
+        if (prior.fmt == FMT_EX) begin
+          flow.snp_op         = SNP_UNIQUE;
+          flow.snp_tgt        = TGT_OWNER;
+          flow.snp_owner_data = 1'b1;
+        end else if (present) begin
+          flow.snp_op  = SNP_INVALIDATE;
+          flow.snp_tgt = TGT_ALL;
+        end
+      end
       default:   ;
     endcase
     return flow;
@@ -571,8 +686,9 @@ module tb_mhn_trk;
     rec_t r;
     bit   buffer_over;
     r = rec[index];
-    if (r.atomic) return r.rsp1_seen;
-    if (!r.looked_up) return 1'b0;
+    if (r.atomic) return r.final_sent && !r.old_held && !r.operand_held;
+    if (!r.looked_up || r.lost_owed) return 1'b0;
+    if (r.handed) return 1'b1;
     buffer_over = !r.buf_held && (!r.needs_buf || r.buf_used);
     case (r.op)
       REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE:
@@ -594,9 +710,21 @@ module tb_mhn_trk;
 
   function automatic rec_t empty_rec();
     return
-    '{default: 0, op: REQ_READ_SHARED, bresp_err: ERR_OK, data_err: ERR_OK, behind_slot: -1}
+    '{
+        default: 0,
+        op: REQ_READ_SHARED,
+        bresp_err: ERR_OK,
+        data_err: ERR_OK,
+        read_err: ERR_OK,
+        amo_op: AMO_ADD,
+        behind_slot: -1,
+        entry: -1,
+        stream_entry: -1
+    }
     ;
   endfunction
+
+  int trace_trk = -1;
 
   function automatic void fail(string text);
     $error("cycle %0d: %s", cycle, text);
@@ -609,6 +737,86 @@ module tb_mhn_trk;
 
   function automatic set_idx_t set_of(int index);
     return line_set(slot_line[rec[index].slot]);
+  endfunction
+
+  function automatic int find_by_txn(node_id_t source, txn_id_t txn);
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (rec[index].busy && rec[index].src == source && rec[index].txn == txn) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit txn_taken(int index);
+    for (int other = 0; other < NUM_TRK; other++) begin
+      if (other != index && rec[other].busy && rec[other].src == rec[index].src &&
+          rec[other].txn == rec[index].txn) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int free_entries();
+    int count;
+    count = 0;
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (!ack_entry[entry].claimed && !ack_entry[entry].held) count++;
+    end
+    return count;
+  endfunction
+
+  // Why tracker index may not hand over with the response formed now, or
+  // an empty string when it may
+  function automatic string claim_problem(int index);
+    if (index < 0 || !rec[index].busy || rec[index].atomic || !rec[index].looked_up) begin
+      return "no read flow";
+    end
+    if (!rec[index].flow.wait_comp_ack) return "no CompAck is wanted";
+    if (rec[index].flow.first_rsp == RSP1_FWD) return "a forwarded read";
+    if (!snoop_over(index)) return "snoop responses outstanding";
+    if (rec[index].dirty && !rec[index].aw_done) return "dirty data not yet written";
+    if (rec[index].lost_owed) return "a re-install owed";
+    if (rec[index].handed || rec[index].stream_entry >= 0) return "a second claim";
+    return "";
+  endfunction
+
+  // The response of tracker index carries the DBID of entry
+  function automatic void claim(int index, dbid_t dbid, string what);
+    int    entry;
+    string problem;
+    entry   = dbid - ACK_DBID_BASE;
+    problem = claim_problem(index);
+    if (problem != "") begin
+      fail($sformatf(
+           "%s of tracker %0d claims CompAck entry %0d with %s", what, index, entry, problem));
+      return;
+    end
+    if (ack_entry[entry].claimed || ack_entry[entry].held) begin
+      fail($sformatf("%s of tracker %0d claims CompAck entry %0d, which is busy", what, index, entry
+           ));
+      return;
+    end
+    ack_entry[entry] = '{
+        default: 0,
+        claimed: 1'b1,
+        trk: index,
+        slot: rec[index].slot,
+        loc: rec[index].lock_loc,
+        lock_prev: '0,
+        src: rec[index].src,
+        state: rec[index].flow.next
+    };
+    rec[index].entry = entry;
+  endfunction
+
+  function automatic void hand_over(int index, int when);
+    rec[index].handed       = 1'b1;
+    rec[index].handed_cycle = when;
+  endfunction
+
+  // A response that could have claimed went out with the tracker index
+  function automatic void note_no_claim(int index);
+    if (claim_problem(index) == "" && free_entries() == 0) cov_table_full++;
   endfunction
 
   // ==========================================================================
@@ -637,9 +845,15 @@ module tb_mhn_trk;
   // line against a back-invalidation
   function automatic bit line_locked(line_t line);
     for (int index = 0; index < NUM_TRK; index++) begin
-      if (!rec[index].busy || rec[index].atomic) continue;
+      if (!rec[index].busy) continue;
       if (slot_line[rec[index].slot] != line) continue;
       if (rec[index].looked_up || rec[index].in_dir || rec[index].reserved) return 1'b1;
+    end
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if ((ack_entry[entry].claimed || ack_entry[entry].held) &&
+          slot_line[ack_entry[entry].slot] == line) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -662,9 +876,9 @@ module tb_mhn_trk;
     end
     if ($urandom_range(1) == 0 && !slot_first) begin
       int first;
-      first = $urandom_range(Slots - 1);
-      for (int offset = 0; offset < Slots; offset++) begin
-        pool = (first + offset) % Slots;
+      first = $urandom_range(RandomSlots - 1);
+      for (int offset = 0; offset < RandomSlots; offset++) begin
+        pool = (first + offset) % RandomSlots;
         line = slot_line[pool];
         if (busy_slot_of(line) < 0 && !line_locked(line)) return pool;
       end
@@ -682,6 +896,7 @@ module tb_mhn_trk;
     for (int index = 0; index < NUM_TRK; index++) begin
       if (index != parking && rec[index].busy && rec[index].lock_loc.valid) return 1'b1;
     end
+    for (int entry = 0; entry < NUM_ACK; entry++) if (ack_entry[entry].held) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -689,6 +904,7 @@ module tb_mhn_trk;
   // was accepted before it may retry, and those whose lookup read the locks
   // before it must.
   function automatic void note_wake(int when);
+    if (trace_trk >= 0) $display("T %0d wake event of cycle %0d", cycle, when);
     if (when > last_wake_cycle) last_wake_cycle = when;
     for (int index = 0; index < NUM_TRK; index++) begin
       if (!rec[index].busy) continue;
@@ -704,10 +920,14 @@ module tb_mhn_trk;
     end
   endfunction
 
+  // A tracker lock drops the cycle after the completion that is the wake
+  // event, and a table lock in the cycle of its wake pulse. A hand-over
+  // moves the lock to the entry and frees nothing, so it wakes no one.
   task automatic observe_wakes();
-    for (int index = 0; index < NUM_TRK; index++) begin
+    for (int index = 0; index < NUM_LOCK; index++) begin
       if (lock_seen[index].valid && trk_dir_lock[index].loc != lock_seen[index]) begin
-        note_wake(cycle - 1);
+        if (index >= NUM_TRK) note_wake(cycle);
+        else if (!(rec[index].handed && !trk_dir_lock[index].loc.valid)) note_wake(cycle - 1);
       end
       lock_seen[index] = trk_dir_lock[index].loc;
     end
@@ -717,20 +937,40 @@ module tb_mhn_trk;
     rsp_item_t item;
     if (!rec[index].flow.wait_comp_ack || rec[index].ack_queued) return;
     rec[index].ack_queued = 1'b1;
-    item.due              = delay();
-    item.unexpected       = 1'b0;
-    item.flit             = '0;
-    item.flit.tgt_id      = HomeId;
-    item.flit.src_id      = rec[index].src;
-    item.flit.txn_id      = rec[index].txn;
-    item.flit.opcode      = RSP_COMP_ACK;
-    item.flit.dbid        = dbid_t'(index);
+    item.due = delay();
+    item.unexpected = 1'b0;
+    item.flit = '0;
+    item.flit.tgt_id = HomeId;
+    item.flit.src_id = rec[index].src;
+    item.flit.txn_id = rec[index].txn;
+    item.flit.opcode = RSP_COMP_ACK;
+    item.flit.dbid = rec[index].handed ? ack_dbid(ack_idx_t'(rec[index].entry)) : dbid_t'(index);
     rsp_in_queue.push_back(item);
+  endfunction
+
+  // The CompAck of a handed-over response goes to the entry, whose tracker
+  // may already serve another request
+  function automatic void queue_entry_ack(int entry, txn_id_t txn);
+    rsp_item_t item;
+    item.due         = delay();
+    item.unexpected  = 1'b0;
+    item.flit        = '0;
+    item.flit.tgt_id = HomeId;
+    item.flit.src_id = ack_entry[entry].src;
+    item.flit.txn_id = txn;
+    item.flit.opcode = RSP_COMP_ACK;
+    item.flit.dbid   = ack_dbid(ack_idx_t'(entry));
+    rsp_in_queue.push_back(item);
+  endfunction
+
+  function automatic resp_err_e final_err(int index);
+    return (rec[index].read_err != ERR_OK) ? rec[index].read_err : rec[index].bresp_err;
   endfunction
 
   function automatic void queue_event(int index, dat_evt_e kind, cstate_e resp, bit pass_dirty,
                                       bit fwded, resp_err_e err, int due);
     evt_item_t item;
+    if (index == trace_trk) $display("T %0d queue event %s due %0d", cycle, kind.name(), due);
     item.due = due;
     item.evt.agent = (index >= NUM_TRK) ? agent_of_binv(binv_idx_t'(index - NUM_TRK)) :
         agent_of_trk(trk_idx_t'(index));
@@ -751,10 +991,12 @@ module tb_mhn_trk;
   endfunction
 
   function automatic void clear_models();
-    for (int index = 0; index < NUM_TRK; index++) begin
-      rec[index]       = empty_rec();
-      lock_seen[index] = '0;
+    for (int index = 0; index < NUM_TRK; index++) rec[index] = empty_rec();
+    for (int index = 0; index < NUM_LOCK; index++) lock_seen[index] = '0;
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      ack_entry[entry] = '{default: 0, loc: '0, lock_prev: '0, state: '0, src: '0};
     end
+    amo_queue.delete();
     for (int slot = 0; slot < Slots; slot++) begin
       chain[slot].delete();
       hold_start[slot].delete();
@@ -811,11 +1053,29 @@ module tb_mhn_trk;
           fail($sformatf("tracker %0d released but is not head of its line", index));
         end else begin
           void'(chain[rec[index].slot].pop_front());
+          if (rec[index].handed) chain[rec[index].slot].push_front(AckMark + rec[index].entry);
         end
-        if (rec[index].buf_held) fail($sformatf("tracker %0d released holding a line", index));
+        if (rec[index].buf_held || rec[index].old_held || rec[index].operand_held) begin
+          fail($sformatf("tracker %0d released holding a line", index));
+        end
+        if (rec[index].handed) begin
+          if (cycle != rec[index].handed_cycle + 1 &&
+              !(rec[index].slack && cycle == rec[index].handed_cycle + 2)) begin
+            fail($sformatf(
+                 "tracker %0d freed %0d cycles after its hand-over",
+                 index,
+                 cycle - rec[index].handed_cycle - 1
+                 ));
+          end
+          ack_entry[rec[index].entry].held      = 1'b1;
+          ack_entry[rec[index].entry].lock_from = 0;
+        end
         rec[index].busy = 1'b0;
         released_count++;
         idle_cycles = 0;
+      end else if (rec[index].busy && rec[index].handed &&
+                   cycle == rec[index].handed_cycle + 2 + rec[index].slack) begin
+        fail($sformatf("tracker %0d not freed in its hand-over cycle", index));
       end else if (rec[index].busy && may_release(index)) begin
         if (rec[index].ok_cycle < 0) rec[index].ok_cycle = cycle;
         else if (cycle - rec[index].ok_cycle > ReleaseLatency) begin
@@ -827,6 +1087,9 @@ module tb_mhn_trk;
                ));
           rec[index].ok_cycle = cycle;
         end
+      end else if (rec[index].busy) begin
+        // A lost entry can take a tracker back from its release point
+        rec[index].ok_cycle = -1;
       end
     end
   endtask
@@ -840,18 +1103,68 @@ module tb_mhn_trk;
       if (rec[index].busy) begin
         expected = (cycle >= rec[index].lock_from) ? rec[index].lock_loc : rec[index].lock_prev;
       end
+      // A wrong lock is reported once until it is right again
       if (trk_dir_lock[index].loc !== expected) begin
-        fail($sformatf(
-             "lock of tracker %0d is %p, expected %p", index, trk_dir_lock[index].loc, expected));
-      end else if (expected.valid && trk_dir_lock[index].set !== line_set(
-              slot_line[rec[index].slot]
-          )) begin
+        if (!lock_wrong[index]) begin
+          fail($sformatf(
+               "lock of tracker %0d is %p, expected %p", index, trk_dir_lock[index].loc, expected));
+        end
+        lock_wrong[index] = 1'b1;
+        continue;
+      end
+      lock_wrong[index] = 1'b0;
+      if (expected.valid && trk_dir_lock[index].set !== line_set(slot_line[rec[index].slot])) begin
         fail($sformatf("lock set of tracker %0d is wrong", index));
       end
     end
-    for (int index = NUM_TRK; index < NUM_LOCK; index++) begin
-      if (trk_dir_lock[index].loc.valid !== 1'b0) begin
-        fail($sformatf("CompAck lock %0d is valid", index));
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      loc_t seen;
+      bit   may_drop;
+      seen     = trk_dir_lock[NUM_TRK+entry].loc;
+      expected = '0;
+      if (ack_entry[entry].held) begin
+        expected = (cycle >= ack_entry[entry].lock_from) ? ack_entry[entry].loc :
+            ack_entry[entry].lock_prev;
+      end
+      may_drop = ack_entry[entry].held && ack_entry[entry].acked && !ack_entry[entry].lost_owed &&
+          !ack_entry[entry].in_dir;
+      // The location of an invalid entry lock is not defined
+      if ((expected.valid ? (seen !== expected) : (seen.valid !== 1'b0)) &&
+          !(may_drop && seen.valid === 1'b0)) begin
+        if (!lock_wrong[NUM_TRK+entry]) begin
+          fail($sformatf("lock of CompAck entry %0d is %p, expected %p", entry, seen, expected));
+        end
+        lock_wrong[NUM_TRK+entry] = 1'b1;
+        continue;
+      end
+      lock_wrong[NUM_TRK+entry] = 1'b0;
+      if (seen.valid && trk_dir_lock[NUM_TRK+entry].set !== line_set(
+              slot_line[ack_entry[entry].slot]
+          )) begin
+        fail($sformatf("lock set of CompAck entry %0d is wrong", entry));
+      end
+    end
+  endtask
+
+  // An acknowledged entry frees once no re-install is owed, which shows as
+  // its lock going invalid, and its chain successor becomes head
+  task automatic observe_entries();
+    int slot;
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (!ack_entry[entry].held || !ack_entry[entry].acked) continue;
+      if (ack_entry[entry].lost_owed || ack_entry[entry].in_dir) continue;
+      slot = ack_entry[entry].slot;
+      if (trk_dir_lock[NUM_TRK+entry].loc.valid === 1'b0) begin
+        if (chain[slot].size() == 0 || chain[slot][0] != AckMark + entry) begin
+          fail($sformatf("CompAck entry %0d freed but is not head of its line", entry));
+        end else begin
+          void'(chain[slot].pop_front());
+        end
+        ack_entry[entry] = '{default: 0, loc: '0, lock_prev: '0, state: '0, src: '0};
+        cov_entry_ack++;
+        idle_cycles = 0;
+      end else if (cycle - ack_entry[entry].settle_cycle == AckFreeLimit) begin
+        fail($sformatf("CompAck entry %0d still holds its line after its CompAck", entry));
       end
     end
   endtask
@@ -902,6 +1215,7 @@ module tb_mhn_trk;
     pending_alloc = 1'b0;
     slot    = rec[pending_alloc_trk].slot;
     chained = (chain[slot].size() != 0);
+    if (chained && chain[slot][$] >= AckMark) cov_behind_entry++;
     // A CLEARED response seen in this cycle has already woken the arrival
     if (!chained && slot_held(slot, cycle - 1) >= 0) begin
       chained = 1'b1;
@@ -928,9 +1242,14 @@ module tb_mhn_trk;
     end
     last_accept = 1'b0;
     index = last_accept_req.trk;
+    if (last_accept_req.op == DIR_OP_REINSTALL) begin
+      if (trk_dir_kill) fail($sformatf("re-install of client %0d cancelled", index));
+      return;
+    end
     if (trk_dir_kill) begin
       for (int position = 0; position < dir_pipe.size(); position++) begin
-        if (!dir_pipe[position].clear && dir_pipe[position].trk == last_accept_req.trk) begin
+        if (!dir_pipe[position].clear && !dir_pipe[position].reinstall &&
+            dir_pipe[position].trk == last_accept_req.trk) begin
           dir_pipe.delete(position);
           break;
         end
@@ -956,9 +1275,12 @@ module tb_mhn_trk;
       check_clear_request();
       return;
     end
+    if (trk_dir_req.op == DIR_OP_REINSTALL) begin
+      check_reinstall_request();
+      return;
+    end
     index = trk_dir_req.trk;
     if (trk_dir_req.op != DIR_OP_LOOKUP) fail("directory operation other than a lookup or clear");
-    if (rec[index].atomic) fail($sformatf("lookup of atomic tracker %0d", index));
     if (rec[index].in_dir) fail($sformatf("second lookup of tracker %0d in flight", index));
     if (rec[index].looked_up) fail($sformatf("lookup of tracker %0d after its flow began", index));
     if (trk_dir_req.replay != rec[index].parked) begin
@@ -993,7 +1315,162 @@ module tb_mhn_trk;
     op.line                 = trk_dir_req.line;
     op.clear                = 1'b0;
     op.slot                 = 0;
+    op.reinstall            = 1'b0;
+    op.client_ack           = 1'b0;
     dir_pipe.push_back(op);
+  endtask
+
+  // A re-install names its client and carries the state that the client's
+  // lookup wrote
+  task automatic check_reinstall_request();
+    dir_op_t op;
+    int      index;
+    int      entry;
+    index = trk_dir_req.trk;
+    entry = trk_dir_req.trk[ACK_W-1:0];
+    if (trk_dir_req.client_ack) begin
+      if (!ack_entry[entry].held || !ack_entry[entry].lost_owed || ack_entry[entry].in_dir) begin
+        fail($sformatf("re-install of CompAck entry %0d, which owes none", entry));
+      end else if (trk_dir_req.line != slot_line[ack_entry[entry].slot] ||
+                   trk_dir_req.state != ack_entry[entry].state) begin
+        fail($sformatf("re-install fields of CompAck entry %0d are wrong", entry));
+      end
+      ack_entry[entry].in_dir = 1'b1;
+    end else begin
+      if (!rec[index].busy || !rec[index].lost_owed || rec[index].in_dir) begin
+        fail($sformatf("re-install of tracker %0d, which owes none", index));
+      end else if (trk_dir_req.line != slot_line[rec[index].slot] ||
+                   trk_dir_req.state != rec[index].flow.next) begin
+        fail($sformatf("re-install fields of tracker %0d are wrong", index));
+      end
+      if (rec[index].parked && !rec[index].wake_allowed) begin
+        fail($sformatf(
+             "re-install of tracker %0d (park kind %0d) before its wake event",
+             index,
+             rec[index].park_kind
+             ));
+      end
+      rec[index].in_dir       = 1'b1;
+      rec[index].parked       = 1'b0;
+      rec[index].park_kind    = ParkNone;
+      rec[index].woken        = 1'b0;
+      rec[index].wake_allowed = (last_wake_cycle >= cycle);
+      rec[index].accept_cycle = cycle;
+      rec[index].reinstall_count++;
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (binv[slot].busy && !binv[slot].clear_sent && binv[slot].ready_cycle >= 0 &&
+          cycle > binv[slot].ready_cycle + 2) begin
+        fail($sformatf("re-install went ahead of the clear of slot %0d", slot));
+      end
+    end
+    last_accept      = 1'b1;
+    last_accept_req  = trk_dir_req;
+    last_accept_fast = 1'b0;
+    op.due           = cycle + DirLatency;
+    op.trk           = trk_dir_req.trk;
+    op.opcode        = trk_dir_req.opcode;
+    op.src_id        = trk_dir_req.src_id;
+    op.line          = trk_dir_req.line;
+    op.clear         = 1'b0;
+    op.slot          = 0;
+    op.reinstall     = 1'b1;
+    op.client_ack    = trk_dir_req.client_ack;
+    dir_pipe.push_back(op);
+  endtask
+
+  // Locks that name the lost way in the pulse cycle owe a re-install. A
+  // tracker that hands over in that cycle passes the debt to its entry.
+  task automatic observe_lost();
+    loc_t loc;
+    int   entry;
+    if (!lost_valid) return;
+    for (int index = 0; index < NUM_LOCK; index++) begin
+      loc = trk_dir_lock[index].loc;
+      if (!(loc.valid === 1'b1 && !loc.in_vic && trk_dir_lock[index].set == lost.set &&
+            loc.index == lost.way)) begin
+        continue;
+      end
+      if (index >= NUM_TRK) begin
+        entry = index - NUM_TRK;
+        ack_entry[entry].lost_owed = 1'b1;
+        ack_entry[entry].idle_ports = 0;
+        cov_lost_entry++;
+      end else if (rec[index].handed && rec[index].handed_cycle == cycle) begin
+        ack_entry[rec[index].entry].lost_owed  = 1'b1;
+        ack_entry[rec[index].entry].idle_ports = 0;
+        cov_lost_entry++;
+      end else if (rec[index].busy && !rec[index].lost_owed) begin
+        rec[index].lost_owed    = 1'b1;
+        rec[index].parked       = 1'b1;
+        rec[index].park_kind    = ParkNone;
+        rec[index].woken        = 1'b1;
+        rec[index].wake_allowed = 1'b1;
+        rec[index].wake_cycle   = cycle;
+        rec[index].idle_ports   = 0;
+        rec[index].lost_ports   = 0;
+        cov_lost_trk++;
+      end
+    end
+  endtask
+
+  // An entry that owes a re-install takes the port ahead of the trackers
+  task automatic check_entry_port();
+    bit port_idle;
+    port_idle = dir_trk_req_ready && !trk_dir_req_valid && u_dut.u_lookup.budget_ok;
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (!ack_entry[entry].lost_owed || ack_entry[entry].in_dir) continue;
+      if (port_idle) ack_entry[entry].idle_ports++;
+      if (ack_entry[entry].idle_ports > RetryIdleLimit + 1) begin
+        fail($sformatf("CompAck entry %0d did not ask for its re-install", entry));
+        ack_entry[entry].idle_ports = 0;
+      end
+    end
+  endtask
+
+  // A lost pulse now and then, on a way that exactly one lock names
+  task automatic drive_lost();
+    int   choice[$];
+    int   pick;
+    loc_t loc;
+    lost_valid <= 1'b0;
+    lost       <= '0;
+    if (!traffic_on || lost_percent == 0 || $urandom_range(999) >= lost_percent) return;
+    for (int index = 0; index < NUM_TRK; index++) begin
+      loc = trk_dir_lock[index].loc;
+      if (!rec[index].busy || rec[index].atomic || !rec[index].looked_up || rec[index].in_dir ||
+          rec[index].parked || rec[index].lost_owed || rec[index].handed ||
+          rec[index].stream_entry >= 0 || !loc.valid || loc.in_vic ||
+          cycle < rec[index].lock_from + 1 || loc != rec[index].lock_loc) begin
+        continue;
+      end
+      choice.push_back(index);
+    end
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      loc = trk_dir_lock[NUM_TRK+entry].loc;
+      if (!ack_entry[entry].held || ack_entry[entry].acked || ack_entry[entry].lost_owed ||
+          ack_entry[entry].in_dir || !loc.valid || loc.in_vic ||
+          cycle < ack_entry[entry].lock_from + 1) begin
+        continue;
+      end
+      choice.push_back(NUM_TRK + entry);
+    end
+    if (choice.size() == 0) return;
+    pick = choice[$urandom_range(choice.size()-1)];
+    drive_lost_on(pick);
+  endtask
+
+  task automatic drive_lost_on(int pick);
+    for (int index = 0; index < NUM_LOCK; index++) begin
+      if (index != pick && trk_dir_lock[index].loc.valid && !trk_dir_lock[index].loc.in_vic &&
+          trk_dir_lock[index].set == trk_dir_lock[pick].set &&
+          trk_dir_lock[index].loc.index == trk_dir_lock[pick].loc.index) begin
+        return;
+      end
+    end
+    lost_valid <= 1'b1;
+    lost.set   <= trk_dir_lock[pick].set;
+    lost.way   <= trk_dir_lock[pick].loc.index[WAY_W-1:0];
   endtask
 
   // A clear follows every snoop response and the entry of any write, and
@@ -1073,6 +1550,8 @@ module tb_mhn_trk;
     int              pool;
     line_t           line;
     bit              slot_path;
+    bit              force_owner;
+    bit              force_retry;
     dir_trk_rsp_valid    <= 1'b0;
     dir_trk_rsp          <= '0;
     dir_binv_start_valid <= 1'b0;
@@ -1083,15 +1562,23 @@ module tb_mhn_trk;
       drive_cleared(op);
       return;
     end
+    if (op.reinstall && op.client_ack) begin
+      drive_entry_reinstall(op);
+      return;
+    end
     index = op.trk;
-    if (op.opcode != rec[index].op || op.src_id != rec[index].src ||
-        op.line != slot_line[rec[index].slot]) begin
+    if (!op.reinstall && (op.opcode != rec[index].op || op.src_id != rec[index].src ||
+                          op.line != slot_line[rec[index].slot])) begin
       fail($sformatf("lookup fields of tracker %0d are wrong", index));
     end
+    force_owner       = op.reinstall && (forced_result == ForceParkOwner);
+    force_retry       = op.reinstall && (forced_result == ForceParkRetry);
     rec[index].in_dir = 1'b0;
     response          = '0;
     response.trk      = op.trk;
     slot              = busy_slot_of(op.line);
+    if (op.reinstall && forced_result == ForceWait && binv[forced_slot].busy) slot = forced_slot;
+    if (op.reinstall) forced_result = ForceNone;
 
     if (slot >= 0) begin
       response.result         = DIR_RES_WAIT;
@@ -1102,11 +1589,13 @@ module tb_mhn_trk;
       rec[index].wake_allowed = (binv[slot].cleared_cycle >= rec[index].accept_cycle);
       rec[index].woken        = 1'b0;
       cov_wait++;
-    end else if (!rec[index].reserved && ($urandom_range(99) < park_percent)) begin
+    end else if (!rec[index].reserved && (($urandom_range(
+            99
+        ) < park_percent) || force_owner || force_retry)) begin
       slot = pick_free_slot();
       pool = pick_victim(line);
-      slot_path = ($urandom_range(2) != 0) || (forced_victim >= 0) || slot_first;
-      if (slot >= 0 && pool != -2 && slot_path && !force_retry_park) begin
+      slot_path = ($urandom_range(2) != 0) || (forced_victim >= 0) || slot_first || force_owner;
+      if (slot >= 0 && pool != -2 && slot_path && !force_retry_park && !force_retry) begin
         // A back-invalidation for this tracker, started in the same cycle
         start.slot       = binv_idx_t'(slot);
         start.in_place   = $urandom_range(1);
@@ -1146,7 +1635,7 @@ module tb_mhn_trk;
         rec[index].park_kind = ParkOwner;
         rec[index].woken     = 1'b0;
         cov_park_owner++;
-      end else if (wake_coming(index) || force_retry_park) begin
+      end else if (wake_coming(index) || force_retry_park || force_retry) begin
         response.result      = DIR_RES_PARK;
         rec[index].parked    = 1'b1;
         rec[index].park_kind = ParkRetry;
@@ -1156,8 +1645,33 @@ module tb_mhn_trk;
       end
       if (response.result == DIR_RES_PARK) cov_park++;
     end
+    if (op.reinstall && rec[index].parked) begin
+      case (rec[index].park_kind)
+        ParkOwner: cov_reinstall_owner++;
+        ParkWait:  cov_reinstall_wait++;
+        default:   cov_reinstall_park++;
+      endcase
+    end
 
-    if (!rec[index].parked) begin
+    // A re-install is written where a miss would go, and moves the lock there
+    if (!rec[index].parked && op.reinstall) begin
+      if (rec[index].reserved) begin
+        rec[index].loc = rec[index].lock_loc;
+      end else begin
+        rec[index].loc.valid  = 1'b1;
+        rec[index].loc.in_vic = $urandom_range(1);
+        rec[index].loc.index  = $urandom_range(NUM_WAYS - 1);
+      end
+      rec[index].lock_prev = rec[index].lock_loc;
+      rec[index].lock_loc  = rec[index].loc;
+      rec[index].lock_from = cycle + 2;
+      rec[index].reserved  = 1'b0;
+      rec[index].lost_owed = 1'b0;
+      response.result      = DIR_RES_DONE;
+      response.loc         = rec[index].loc;
+      response.flow.next   = rec[index].flow.next;
+      cov_reinstall_done++;
+    end else if (!rec[index].parked) begin
       rec[index].looked_up = 1'b1;
       rec[index].prior = make_prior(rec[index].prior_kind, rec[index].src);
       rec[index].flow = expected_flow(rec[index].op, rec[index].prior, rec[index].src);
@@ -1165,13 +1679,20 @@ module tb_mhn_trk;
         rec[index].loc = rec[index].lock_loc;
       end else begin
         rec[index].loc.valid  = ($urandom_range(7) != 0);
-        rec[index].loc.in_vic = $urandom_range(1);
+        rec[index].loc.in_vic = $urandom_range(1) && !ways_only;
         rec[index].loc.index  = $urandom_range(NUM_WAYS - 1);
       end
-      // I/O writes leave the line INV, and so do some other updates
-      if (!rec[index].loc.valid || rec[index].op inside {REQ_WRITE_UNIQUE_FULL,
-                                                         REQ_WRITE_UNIQUE_PTL}) begin
+      // Reads allocate while the table is on, so that every entry holds a lock
+      if (table_on && rec[index].flow.wait_comp_ack) rec[index].loc.valid = 1'b1;
+
+      // I/O writes and atomics leave the line INV, and so do some other updates
+      if (!rec[index].loc.valid || rec[index].atomic ||
+          rec[index].op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL}) begin
         rec[index].loc = '0;
+      end
+      if (table_on) begin
+        rec[index].flow.next = rec[index].loc.valid ?
+            make_prior($urandom_range(1, PriorKinds - 1), rec[index].src) : '0;
       end
       rec[index].done_cycle = cycle + 1;
       rec[index].lock_prev = rec[index].lock_loc;
@@ -1179,9 +1700,13 @@ module tb_mhn_trk;
       rec[index].lock_from = cycle + 2;
       rec[index].reserved = 1'b0;
       rec[index].has_snoop = (rec[index].flow.snp_tgt != TGT_NONE);
-      rec[index].to_buffer = read_to_buffer(rec[index].flow);
+      rec[index].to_buffer = read_to_buffer(rec[index].flow) || rec[index].atomic;
       rec[index].needs_buf  = rec[index].flow.snp_owner_data || rec[index].flow.data_from_req ||
           rec[index].to_buffer;
+      if (rec[index].atomic && (rec[index].prior_kind == PriorShListed ||
+                                rec[index].prior_kind == PriorExOwn)) begin
+        cov_atomic_requester_snooped++;
+      end
       response.result = DIR_RES_DONE;
       response.hit = (rec[index].prior.fmt != FMT_INV);
       response.loc = rec[index].loc;
@@ -1192,6 +1717,41 @@ module tb_mhn_trk;
       // A line left INV after a hit frees its location, which wakes parked trackers
       if (response.hit && !response.loc.valid) note_wake(cycle + 1);
     end
+    dir_trk_rsp_valid <= 1'b1;
+    dir_trk_rsp       <= response;
+  endtask
+
+  // An entry sends its re-install again at once after PARK or WAIT
+  task automatic drive_entry_reinstall(dir_op_t op);
+    dir_trk_rsp_t response;
+    int           entry;
+    entry                   = op.trk[ACK_W-1:0];
+    ack_entry[entry].in_dir = 1'b0;
+    response                = '0;
+    response.trk            = op.trk;
+    response.client_ack     = 1'b1;
+    if (forced_result == ForceWait && binv[forced_slot].busy) begin
+      response.result = DIR_RES_WAIT;
+      response.slot   = binv_idx_t'(forced_slot);
+      cov_reinstall_wait++;
+    end else if (forced_result == ForceParkRetry) begin
+      response.result = DIR_RES_PARK;
+      cov_reinstall_park++;
+    end else begin
+      response.result               = DIR_RES_DONE;
+      response.loc.valid            = 1'b1;
+      response.loc.in_vic           = $urandom_range(1);
+      response.loc.index            = $urandom_range(NUM_WAYS - 1);
+      response.flow.next            = ack_entry[entry].state;
+      ack_entry[entry].lock_prev    = ack_entry[entry].loc;
+      ack_entry[entry].loc          = response.loc;
+      ack_entry[entry].lock_from    = cycle + 2;
+      ack_entry[entry].lost_owed    = 1'b0;
+      ack_entry[entry].settle_cycle = cycle + 2;
+      cov_reinstall_done++;
+    end
+    forced_result = ForceNone;
+    ack_entry[entry].idle_ports = 0;
     dir_trk_rsp_valid <= 1'b1;
     dir_trk_rsp       <= response;
   endtask
@@ -1292,7 +1852,8 @@ module tb_mhn_trk;
     end
     if (rec[index].job_sent) fail($sformatf("second snoop job of tracker %0d", index));
     if (jobs_active >= NUM_SNP_JOBS) fail("snoop job sent with no free job slot");
-    if (rec[index].flow.snp_owner_data && !rec[index].buf_held) begin
+    if (rec[index].flow.snp_owner_data && !(rec[index].atomic ? rec[index].old_held :
+                                                                rec[index].buf_held)) begin
       fail($sformatf("snoop of tracker %0d may return data but no line is reserved", index));
     end
     if (trk_snp_job.snp_op != rec[index].flow.snp_op ||
@@ -1333,8 +1894,10 @@ module tb_mhn_trk;
         end
       end
       SNP_ONCE, SNP_UNIQUE: begin
-        item.data  = (roll < 70);
+        item.data = (roll < 70);
+        if (rec[index].atomic && owner_data_mode != 0) item.data = (owner_data_mode == 1);
         item.dirty = item.data && ($urandom_range(3) == 0);
+        if (rec[index].atomic && item.data) cov_atomic_snoop_data++;
       end
       default: ;
     endcase
@@ -1407,6 +1970,11 @@ module tb_mhn_trk;
       return;
     end
     index = agent_trk(trk_dat_alloc_agent);
+    if (rec[index].busy && rec[index].atomic) begin
+      check_atomic_alloc(index, line);
+      return;
+    end
+    if (trk_dat_alloc_operand) fail($sformatf("operand line for tracker %0d", index));
     if (!rec[index].busy || !rec[index].looked_up || !rec[index].needs_buf ||
         rec[index].buf_used) begin
       fail($sformatf("buffer line for tracker %0d that needs none", index));
@@ -1425,12 +1993,47 @@ module tb_mhn_trk;
     rec[index].buf_line = line;
   endtask
 
+  // The old line comes first, before a snoop that may return data, then
+  // the operand line
+  task automatic check_atomic_alloc(int index, int line);
+    if (line_owner[line] != -1) fail($sformatf("line %0d given while not free", line));
+    line_owner[line] = index;
+    if (!rec[index].looked_up)
+      fail($sformatf("atomic tracker %0d reserved before its lookup", index));
+    if (!trk_dat_alloc_operand) begin
+      if (rec[index].old_used) fail($sformatf("second old line for atomic tracker %0d", index));
+      if (rec[index].flow.snp_owner_data && rec[index].job_sent) begin
+        fail($sformatf("atomic tracker %0d reserved its old line after its snoop", index));
+      end
+      rec[index].old_held = 1'b1;
+      rec[index].old_used = 1'b1;
+      rec[index].old_line = line;
+    end else begin
+      if (!rec[index].old_used || rec[index].operand_used) begin
+        fail($sformatf("operand line of atomic tracker %0d out of order", index));
+      end
+      rec[index].operand_held = 1'b1;
+      rec[index].operand_used = 1'b1;
+      rec[index].operand_line = line;
+    end
+  endtask
+
   task automatic check_send();
     int index;
+    bit claimed;
     if (!(trk_dat_send_valid && dat_trk_send_ready)) return;
-    index = -1;
-    for (int candidate = 0; candidate < NUM_TRK; candidate++) begin
-      if (dbid_t'(candidate) == trk_dat_send.dbid) index = candidate;
+    claimed = dbid_is_ack(trk_dat_send.dbid);
+    index   = -1;
+    if (claimed) begin
+      index = find_by_txn(trk_dat_send.tgt_id, trk_dat_send.txn_id);
+    end else begin
+      for (int candidate = 0; candidate < NUM_TRK; candidate++) begin
+        if (dbid_t'(candidate) == trk_dat_send.dbid) index = candidate;
+      end
+    end
+    if (index >= 0 && rec[index].busy && rec[index].atomic) begin
+      check_atomic_send(index, claimed);
+      return;
     end
     if (index < 0 || !rec[index].busy || !rec[index].buf_held) begin
       fail("CompData send from a tracker with no line");
@@ -1448,10 +2051,42 @@ module tb_mhn_trk;
         trk_dat_send.err != rec[index].data_err || !trk_dat_send.free_line) begin
       fail($sformatf("CompData header of tracker %0d is wrong", index));
     end
+    if (claimed) begin
+      claim(index, trk_dat_send.dbid, "CompData");
+      if (rec[index].entry >= 0) begin
+        hand_over(index, cycle);
+        cov_handover_send++;
+      end
+    end else begin
+      note_no_claim(index);
+    end
     rec[index].buf_held  = 1'b0;
     rec[index].delivered = 1'b1;
     give_up_line(rec[index].buf_line);
     queue_ack(index);
+  endtask
+
+  // The operand line, with the old value in it, is the CompData of an atomic
+  task automatic check_atomic_send(int index, bit claimed);
+    if (claimed) fail($sformatf("atomic tracker %0d sends with a CompAck DBID", index));
+    if (rec[index].op == REQ_ATOMIC_STORE || !rec[index].operand_held || rec[index].final_sent ||
+        !rec[index].operand_in ||
+        !(rec[index].bresp_done || rec[index].read_err != ERR_OK) || !snoop_over(
+            index
+        ) || (rec[index].read_err == ERR_OK && !rec[index].amo_done)) begin
+      fail($sformatf("CompData of atomic tracker %0d not expected", index));
+    end
+    if (trk_dat_send.line != rec[index].operand_line || trk_dat_send.tgt_id != rec[index].src ||
+        trk_dat_send.txn_id != rec[index].txn || trk_dat_send.resp != ST_I ||
+        trk_dat_send.err != final_err(
+            index
+        ) || !trk_dat_send.free_line) begin
+      fail($sformatf("CompData header of atomic tracker %0d is wrong: %p", index, trk_dat_send));
+    end
+    rec[index].final_sent   = 1'b1;
+    rec[index].operand_held = 1'b0;
+    give_up_line(rec[index].operand_line);
+    cov_atomic[rec[index].op-REQ_ATOMIC_STORE]++;
   endtask
 
   task automatic check_free();
@@ -1468,6 +2103,10 @@ module tb_mhn_trk;
       check_slot_free(index - NUM_TRK, line);
       return;
     end
+    if (rec[index].atomic) begin
+      check_atomic_free(index, line);
+      return;
+    end
     if (needs_send(index) && (rec[index].data_in || rec[index].to_buffer)) begin
       fail($sformatf("tracker %0d gave up a line that it must send", index));
     end
@@ -1481,6 +2120,31 @@ module tb_mhn_trk;
       fail($sformatf("tracker %0d gave up its line before the snoop ended", index));
     end
     rec[index].buf_held = 1'b0;
+    give_up_line(line);
+  endtask
+
+  // The old line goes once it is written, or unwritten after a failed read.
+  // Only AtomicStore gives its operand line up, which it no longer needs
+  // once the run is done.
+  task automatic check_atomic_free(int index, int line);
+    bit aborted;
+    aborted = (rec[index].read_err != ERR_OK);
+    if (rec[index].old_held && line == rec[index].old_line) begin
+      if (!(rec[index].aw_done || (aborted && rec[index].old_in &&
+                                   (!rec[index].amo_run || rec[index].amo_done)))) begin
+        fail($sformatf("atomic tracker %0d gave up its old line before its write", index));
+      end
+      rec[index].old_held = 1'b0;
+    end else if (rec[index].operand_held && line == rec[index].operand_line) begin
+      if (rec[index].op != REQ_ATOMIC_STORE || (rec[index].amo_run && !rec[index].amo_done) ||
+          !rec[index].operand_in ||
+          !(rec[index].amo_done || aborted)) begin
+        fail($sformatf("atomic tracker %0d gave up its operand line too early", index));
+      end
+      rec[index].operand_held = 1'b0;
+    end else begin
+      fail($sformatf("atomic tracker %0d gave up line %0d, which it does not hold", index, line));
+    end
     give_up_line(line);
   endtask
 
@@ -1506,6 +2170,20 @@ module tb_mhn_trk;
     index = trk_axi_ar.trk;
     if (!rec[index].busy || !rec[index].looked_up) begin
       fail($sformatf("read for tracker %0d with no flow", index));
+      return;
+    end
+    if (rec[index].atomic) begin
+      if (!rec[index].old_held || !snoop_over(
+              index
+          ) || rec[index].snp_data || rec[index].ar_done) begin
+        fail($sformatf("read of atomic tracker %0d not expected", index));
+      end
+      if (trk_axi_ar.line != slot_line[rec[index].slot]) fail("read line is wrong");
+      rec[index].ar_done = 1'b1;
+      item.trk = trk_axi_ar.trk;
+      item.beat = 0;
+      item.due = delay() + 4;
+      beat_queue.push_back(item);
       return;
     end
     case (rec[index].flow.mem_read)
@@ -1534,6 +2212,10 @@ module tb_mhn_trk;
       return;
     end
     index = agent_trk(trk_axi_aw.agent);
+    if (rec[index].busy && rec[index].atomic) begin
+      check_atomic_write(index);
+      return;
+    end
     if (!rec[index].busy || !rec[index].buf_held || !rec[index].data_in || !rec[index].dirty ||
         rec[index].aw_done || !snoop_over(
             index
@@ -1554,6 +2236,28 @@ module tb_mhn_trk;
       item.due   = delay() + 4;
       b_queue.push_back(item);
     end
+  endtask
+
+  // The old line, with the new value in it, is written after the run
+  task automatic check_atomic_write(int index);
+    b_item_t item;
+    if (!rec[index].amo_done || rec[index].aw_done || rec[index].read_err != ERR_OK ||
+        !rec[index].old_held) begin
+      fail($sformatf("memory write of atomic tracker %0d not expected", index));
+    end
+    if (trk_axi_aw.line != slot_line[rec[index].slot] ||
+        trk_axi_aw.buf_line != rec[index].old_line || !trk_axi_aw.want_bresp) begin
+      fail($sformatf("memory write fields of atomic tracker %0d are wrong", index));
+    end
+    rec[index].aw_done = 1'b1;
+    line_pending[rec[index].old_line]++;
+    item.agent = trk_axi_aw.agent;
+    item.err   = ($urandom_range(9) == 0) ? ERR_DERR : ERR_OK;
+    if (forced_write_err != ERR_OK) item.err = forced_write_err;
+    forced_write_err = ERR_OK;
+    if (item.err != ERR_OK) cov_atomic_write_err++;
+    item.due = delay() + 4;
+    b_queue.push_back(item);
   endtask
 
   // Dirty snoop data of a slot goes to memory with no BRESP wanted
@@ -1577,9 +2281,25 @@ module tb_mhn_trk;
   // R beats: a streamed beat carries the CompData header, a buffered beat
   // names the reserved line
   task automatic check_beat();
-    int index;
+    int        index;
+    resp_err_e err;
     if (!ar_beat_now) return;
     index = ar_beat_trk;
+    if (rec[index].atomic) begin
+      if (!trk_dat_rhdr.to_buffer || trk_dat_rhdr.line != rec[index].old_line) begin
+        fail($sformatf("R beat of atomic tracker %0d does not go to its old line", index));
+      end
+      if (ar_beat_number == 1) begin
+        err = ($urandom_range(9) == 0) ? (($urandom_range(1) == 0) ? ERR_DERR : ERR_NDERR) : ERR_OK;
+        if (forced_read_err != ERR_OK) err = forced_read_err;
+        forced_read_err = ERR_OK;
+        if (err != ERR_OK) cov_atomic_read_err++;
+        cov_atomic_read++;
+        queue_event(index, DEV_MEM_DATA, ST_I, 1'b0, 1'b0, err, cycle + 1);
+      end
+      return;
+    end
+    if (table_on && !rec[index].to_buffer) check_stream_dbid(index);
     if (trk_dat_rhdr.to_buffer != rec[index].to_buffer) begin
       fail($sformatf("R beat of tracker %0d: to_buffer %b", index, trk_dat_rhdr.to_buffer));
     end else if (rec[index].to_buffer) begin
@@ -1599,6 +2319,38 @@ module tb_mhn_trk;
     end
   endtask
 
+  // A streamed read claims its entry at the first beat and hands over at
+  // the last, and both beats carry the same DBID
+  task automatic check_stream_dbid(int index);
+    dbid_t expected;
+    if (ar_beat_number == 0) begin
+      if (dbid_is_ack(stream_dbid)) begin
+        if (rec[index].buf_held) fail($sformatf("tracker %0d hands over holding a line", index));
+        claim(index, stream_dbid, "streamed CompData");
+        rec[index].stream_entry = rec[index].entry;
+      end else if (stream_dbid != dbid_t'(index)) begin
+        fail($sformatf("first streamed beat of tracker %0d carries DBID %0d", index, stream_dbid));
+      end else begin
+        note_no_claim(index);
+      end
+      return;
+    end
+    expected = (rec[index].stream_entry >= 0) ? ack_dbid(ack_idx_t'(rec[index].stream_entry)) :
+        dbid_t'(index);
+    if (stream_dbid != expected) begin
+      fail($sformatf(
+           "last streamed beat of tracker %0d carries DBID %0d, expected %0d",
+           index,
+           stream_dbid,
+           expected
+           ));
+    end
+    if (rec[index].stream_entry >= 0) begin
+      hand_over(index, cycle);
+      cov_handover_stream++;
+    end
+  endtask
+
   // ==========================================================================
   // RSP out
   // ==========================================================================
@@ -1612,6 +2364,7 @@ module tb_mhn_trk;
     cstate_e   resp;
     resp_err_e err;
     bit        first;
+    bit        claimed;
     first           = rsp_out_valid && rsp_out_taken_q;
     rsp_out_taken_q = !rsp_out_valid || rsp_out_ready;
     if (rsp_out_valid && rsp_out_ready && rsp_reaction >= 0) begin
@@ -1628,21 +2381,37 @@ module tb_mhn_trk;
       void'(intake_queue.pop_front());
       return;
     end
-    index = rsp_out_flit.dbid;
-    if (index >= NUM_TRK || !rec[index].busy) begin
-      fail($sformatf("RSP out %s for no tracker", rsp_out_flit.opcode.name()));
+    claimed = dbid_is_ack(rsp_out_flit.dbid);
+    index   = claimed ? find_by_txn(rsp_out_flit.tgt_id, rsp_out_flit.txn_id) : rsp_out_flit.dbid;
+    if (index < 0 || index >= NUM_TRK || !rec[index].busy) begin
+      fail($sformatf(
+           "RSP out %s with DBID %0d for no tracker", rsp_out_flit.opcode.name(), rsp_out_flit.dbid
+           ));
       return;
     end
     resp = ST_I;
     err  = ERR_OK;
     if (rec[index].atomic) begin
-      opcode = RSP_COMP;
-      err    = ERR_NDERR;
-      if (rec[index].rsp1_seen) fail("second Comp of a refused atomic");
-      if (chain[rec[index].slot].size() == 0 || chain[rec[index].slot][0] != index) begin
-        fail($sformatf("atomic tracker %0d answered before it became head", index));
+      if (claimed) fail($sformatf("atomic tracker %0d answers with a CompAck DBID", index));
+      if (!rec[index].rsp1_seen) begin
+        opcode = RSP_DBID;
+        if (!rec[index].old_held || !rec[index].operand_held) begin
+          fail($sformatf("DBIDResp of atomic tracker %0d before both lines are held", index));
+        end
+        rec[index].rsp1_seen = 1'b1;
+        rsp_reaction = index;
+      end else begin
+        opcode = RSP_COMP;
+        err    = final_err(index);
+        if (rec[index].op != REQ_ATOMIC_STORE || rec[index].final_sent || !rec[index].operand_in ||
+            !(rec[index].bresp_done || rec[index].read_err != ERR_OK) || !snoop_over(
+                index
+            )) begin
+          fail($sformatf("Comp of atomic tracker %0d not expected", index));
+        end
+        rec[index].final_sent = 1'b1;
+        cov_atomic[rec[index].op-REQ_ATOMIC_STORE]++;
       end
-      rec[index].rsp1_seen = 1'b1;
     end else if (!rec[index].looked_up) begin
       fail($sformatf("RSP out for tracker %0d before its lookup", index));
       return;
@@ -1673,6 +2442,22 @@ module tb_mhn_trk;
       if (rec[index].rsp1_seen) fail($sformatf("second response of tracker %0d", index));
       rec[index].rsp1_seen = 1'b1;
       rsp_reaction = index;
+
+      // A Comp hands over in the cycle it is loaded, the one before it shows
+      if (claimed && rec[index].flow.first_rsp != RSP1_COMP) begin
+        fail($sformatf("%s of tracker %0d carries a CompAck DBID", opcode.name(), index));
+      end else if (claimed) begin
+        if (rec[index].buf_held) fail($sformatf("tracker %0d hands over holding a line", index));
+        claim(index, rsp_out_flit.dbid, "Comp");
+        if (rec[index].entry >= 0) begin
+          hand_over(index, cycle - 1);
+          rec[index].slack = 1'b1;
+          rsp_reaction     = AckMark + rec[index].entry;
+          cov_handover_comp++;
+        end
+      end else if (opcode == RSP_COMP) begin
+        note_no_claim(index);
+      end
     end
     if (rsp_out_flit.opcode != opcode || rsp_out_flit.tgt_id != rec[index].src ||
         rsp_out_flit.txn_id != rec[index].txn || rsp_out_flit.resp != resp ||
@@ -1688,6 +2473,18 @@ module tb_mhn_trk;
 
   // The requester answers a Comp with CompAck and a DBID with its data
   function automatic void react_to_rsp(int index, rsp_op_e opcode);
+    if (index >= AckMark) begin
+      queue_entry_ack(index - AckMark, rsp_out_flit.txn_id);
+      return;
+    end
+
+    // An Evict may complete, and its tracker be taken again, before its
+    // Comp leaves
+    if (rec[index].src != rsp_out_flit.tgt_id || rec[index].txn != rsp_out_flit.txn_id) return;
+    if (rec[index].atomic) begin
+      queue_event(index, DEV_WRITE_DATA, ST_I, 1'b0, 1'b0, ERR_OK, delay());
+      return;
+    end
     if (opcode == RSP_COMP) begin
       queue_ack(index);
       return;
@@ -1794,6 +2591,10 @@ module tb_mhn_trk;
         return;
       end
       index = agent_trk(evt.agent);
+      if (rec[index].atomic) begin
+        atomic_event(index, evt);
+        return;
+      end
       if (!rec[index].buf_held) fail($sformatf("data for tracker %0d with no line", index));
       case (evt.kind)
         DEV_SNOOP_DATA: begin
@@ -1811,6 +2612,75 @@ module tb_mhn_trk;
         default: rec[index].data_in = 1'b1;
       endcase
     end
+  endtask
+
+  // Write data goes to the operand line, snoop data and memory data to the old line
+  function automatic void atomic_event(int index, dat_trk_evt_t evt);
+    case (evt.kind)
+      DEV_WRITE_DATA: begin
+        if (!rec[index].operand_held)
+          fail($sformatf("operand for tracker %0d with no line", index));
+        rec[index].operand_in = 1'b1;
+      end
+      DEV_SNOOP_DATA: begin
+        if (!rec[index].old_held) fail($sformatf("snoop data for tracker %0d with no line", index));
+        rec[index].snp_data_sent = 1'b1;
+        rec[index].old_in        = 1'b1;
+      end
+      default: begin
+        if (!rec[index].old_held) fail($sformatf("read data for tracker %0d with no line", index));
+        rec[index].old_in   = 1'b1;
+        rec[index].read_err = evt.err;
+      end
+    endcase
+  endfunction
+
+  // The run starts once both messages are in and every snoop has answered
+  task automatic check_amo_run();
+    int        index;
+    amo_item_t item;
+    int        holding_one;
+    holding_one = 0;
+    for (int candidate = 0; candidate < NUM_TRK; candidate++) begin
+      if (rec[candidate].busy && rec[candidate].atomic && rec[candidate].old_held &&
+          !rec[candidate].operand_used) begin
+        holding_one++;
+      end
+    end
+    if (holding_one > 1) fail($sformatf("%0d atomics hold one of their two lines", holding_one));
+    if (!trk_dat_amo_valid) return;
+    index = trk_dat_amo.trk;
+    if (!rec[index].busy || !rec[index].atomic || rec[index].amo_run) begin
+      fail($sformatf("atomic run of tracker %0d not expected", index));
+      return;
+    end
+    if (!rec[index].old_held || !rec[index].operand_held || !rec[index].old_in ||
+        !rec[index].operand_in || !snoop_over(
+            index
+        )) begin
+      fail($sformatf("atomic run of tracker %0d before its data is in", index));
+    end
+    if (trk_dat_amo.old_line != rec[index].old_line ||
+        trk_dat_amo.operand_line != rec[index].operand_line ||
+        trk_dat_amo.opcode != rec[index].op || trk_dat_amo.size != rec[index].size ||
+        trk_dat_amo.amo_op != rec[index].amo_op || trk_dat_amo.data_id != rec[index].offset[5] ||
+        trk_dat_amo.offset != rec[index].offset[4:0]) begin
+      fail($sformatf("atomic run fields of tracker %0d are wrong: %p", index, trk_dat_amo));
+    end
+    rec[index].amo_run = 1'b1;
+    item.trk = trk_idx_t'(index);
+    item.due = cycle + AmoLatency;
+    amo_queue.push_back(item);
+  endtask
+
+  task automatic drive_amo_done();
+    amo_done_valid <= 1'b0;
+    amo_done_trk   <= '0;
+    if (amo_queue.size() == 0 || amo_queue[0].due != cycle + 1) return;
+    amo_done_valid <= 1'b1;
+    amo_done_trk   <= amo_queue[0].trk;
+    rec[amo_queue[0].trk].amo_done = 1'b1;
+    void'(amo_queue.pop_front());
   endtask
 
   task automatic drive_beat();
@@ -1860,6 +2730,7 @@ module tb_mhn_trk;
     rsp_in_valid <= 1'b0;
     chosen = -1;
     for (int position = 0; position < rsp_in_queue.size(); position++) begin
+      if (hold_entry_acks && dbid_is_ack(rsp_in_queue[position].flit.dbid)) continue;
       if (rsp_in_queue[position].due <= cycle) begin
         chosen = position;
         break;
@@ -1882,6 +2753,8 @@ module tb_mhn_trk;
         1: begin
           item.flit.opcode = RSP_COMP_ACK;
           item.flit.dbid   = dbid_t'($urandom_range(NUM_TRK, 255));
+          // Entries are hit only by the directed CompAck cases
+          if (table_on && dbid_is_ack(item.flit.dbid)) item.flit.dbid = 8'hff;
         end
         2: begin
           int index;
@@ -1906,7 +2779,14 @@ module tb_mhn_trk;
       rsp_in_valid <= 1'b1;
       rsp_in_flit  <= item.flit;
       if (item.flit.opcode == RSP_COMP_ACK && !item.unexpected) begin
-        rec[item.flit.dbid].ack_sent = 1'b1;
+        if (dbid_is_ack(item.flit.dbid)) begin
+          ack_entry[dbid_ack_entry(item.flit.dbid)].acked        = 1'b1;
+          ack_entry[dbid_ack_entry(item.flit.dbid)].ack_cycle    = cycle;
+          ack_entry[dbid_ack_entry(item.flit.dbid)].settle_cycle = cycle;
+          if (ack_entry[dbid_ack_entry(item.flit.dbid)].lost_owed) cov_entry_ack_before_reinstall++;
+        end else begin
+          rec[item.flit.dbid].ack_sent = 1'b1;
+        end
       end
       if (item.unexpected) begin
         unexp_driven            = 1'b1;
@@ -1988,10 +2868,16 @@ module tb_mhn_trk;
         choice--;
       end
     end
-    issue_alloc(index, pick_op(), $urandom_range(Slots - 1), $urandom_range(PriorKinds - 1));
+
+    // With the table on, more lines are in use, so that held entries can fill it
+    issue_alloc(index, pick_op(), $urandom_range((table_on ? Slots : RandomSlots) - 1),
+                $urandom_range(PriorKinds - 1));
   endtask
 
   function automatic req_op_e pick_op();
+    if (atomic_percent > 0 && $urandom_range(99) < atomic_percent) begin
+      return req_op_e'(REQ_ATOMIC_STORE + $urandom_range(3));
+    end
     case ($urandom_range(
         19
     ))
@@ -2011,9 +2897,11 @@ module tb_mhn_trk;
   // Drive an allocation for the next cycle and record its transaction
   task automatic issue_alloc(int index, req_op_e op, int slot, int prior_kind);
     node_id_t source;
-    if (op_is_io(op) && !op_is_atomic(op))
+    if (op_is_io(op) || (op_is_atomic(op) && $urandom_range(3) == 0)) begin
       source = node_id_t'($urandom_range(NUM_CORES, NUM_REQ - 1));
-    else source = node_id_t'($urandom_range(NUM_CORES - 1));
+    end else begin
+      source = node_id_t'($urandom_range(NUM_CORES - 1));
+    end
     if (source >= NUM_CORES && (prior_kind == PriorShListed || prior_kind == PriorExOwn)) begin
       prior_kind = PriorShOther;
     end
@@ -2028,6 +2916,19 @@ module tb_mhn_trk;
     rec[index].ok_cycle    = -1;
     rec[index].alloc_cycle = cycle + 1;
     rec[index].park_cycle  = 0;
+    if (rec[index].atomic) begin
+      rec[index].size   = (op == REQ_ATOMIC_COMPARE) ? $urandom_range(1, 4) : $urandom_range(3);
+      rec[index].offset = 6'($urandom_range(63) >> rec[index].size) << rec[index].size;
+      rec[index].amo_op = amo_op_e'($urandom_range(7));
+    end
+
+    // TxnIDs stay unique among busy trackers, which the CompAck DBIDs rely on
+    while (txn_taken(
+        index
+    )) begin
+      txn_counter++;
+      rec[index].txn = txn_id_t'(txn_counter % 8'hc0);
+    end
     txn_counter++;
     req_trk_alloc.valid  <= 1'b1;
     req_trk_alloc.trk    <= trk_idx_t'(index);
@@ -2035,9 +2936,9 @@ module tb_mhn_trk;
     req_trk_alloc.src_id <= source;
     req_trk_alloc.txn_id <= rec[index].txn;
     req_trk_alloc.line   <= slot_line[slot];
-    req_trk_alloc.offset <= '0;
-    req_trk_alloc.size   <= '0;
-    req_trk_alloc.amo_op <= AMO_ADD;
+    req_trk_alloc.offset <= rec[index].offset;
+    req_trk_alloc.size   <= rec[index].size;
+    req_trk_alloc.amo_op <= rec[index].amo_op;
     idle_cycles = 0;
   endtask
 
@@ -2052,16 +2953,50 @@ module tb_mhn_trk;
   // Cycle
   // ==========================================================================
 
+  // The buffer streams a beat that is not for a buffer line
+  assign stream_beat = table_on && ar_beat_now && !trk_dat_rhdr.to_buffer;
+  assign stream_last = table_on && ar_beat_now && (ar_beat_number == 1);
+
+  // One tracker's port traffic, with +trace=N
+  task automatic trace_cycle();
+    if (dir_trk_rsp_valid && dir_trk_rsp.trk == trace_trk)
+      $display("T %0d dir rsp %p", cycle, dir_trk_rsp);
+    if (trk_dir_req_valid && dir_trk_req_ready && trk_dir_req.trk == trace_trk)
+      $display("T %0d dir req %p", cycle, trk_dir_req);
+    if (trk_dat_free_valid && line_owner[trk_dat_free_line] == trace_trk)
+      $display("T %0d free line %0d", cycle, trk_dat_free_line);
+    if (trk_dat_alloc_valid && dat_trk_alloc_ready && agent_trk(trk_dat_alloc_agent) == trace_trk)
+      $display("T %0d alloc line %0d operand %b", cycle, dat_trk_alloc_line, trk_dat_alloc_operand);
+    if (rsp_out_valid && rsp_out_flit.txn_id == rec[trace_trk].txn)
+      $display("T %0d rsp out %p", cycle, rsp_out_flit);
+    if (trk_axi_aw_valid && axi_trk_aw_ready && agent_trk(trk_axi_aw.agent) == trace_trk)
+      $display("T %0d aw %p", cycle, trk_axi_aw);
+    if (axi_trk_b_valid && agent_trk(axi_trk_b.agent) == trace_trk)
+      $display("T %0d bresp %p", cycle, axi_trk_b);
+    if (trk_dat_amo_valid && trk_dat_amo.trk == trace_trk) $display("T %0d amo run", cycle);
+    if (amo_done_valid && amo_done_trk == trace_trk) $display("T %0d amo done", cycle);
+    if (dat_trk_evt_valid && agent_trk(dat_trk_evt.agent) == trace_trk)
+      $display("T %0d evt %p", cycle, dat_trk_evt);
+    if (trk_req_free[trace_trk]) $display("T %0d free", cycle);
+    for (int index = 0; index < NUM_LOCK; index++) begin
+      if (lock_seen[index].valid && trk_dir_lock[index].loc != lock_seen[index])
+        $display(
+            "T %0d lock %0d changes from %p to %p",
+            cycle,
+            index,
+            lock_seen[index],
+            trk_dir_lock[index].loc
+        );
+    end
+    $display("T %0d lock %p", cycle, trk_dir_lock[trace_trk]);
+  endtask
+
   bit alloc_now;
   trk_idx_t alloc_now_trk;
 
   always @(posedge clk) begin
     cycle++;
     idle_cycles++;
-    if (rst_n && (trk_dat_amo_valid !== 1'b0 ||
-                  (trk_dat_alloc_valid && trk_dat_alloc_operand !== 1'b0))) begin
-      fail("atomic run or operand line with no atomic issued");
-    end
     if (idle_cycles > WatchdogLimit) begin
       $fatal(1, "watchdog: no allocation or release for %0d cycles", WatchdogLimit);
     end
@@ -2072,15 +3007,20 @@ module tb_mhn_trk;
       alloc_now_trk = req_trk_alloc.trk;
 
       // Observe the cycle that ends here
+      if (trace_trk >= 0) trace_cycle();
+      check_rsp_out();
+      observe_lost();
       observe_wakes();
       check_slots();
       observe_cleared();
       check_releases();
+      observe_entries();
       settle_alloc();
       settle_lookup();
       check_locks();
       check_dir_request();
       check_wakes();
+      check_entry_port();
       check_fast_read();
       check_snoop_job();
       check_buffer_alloc();
@@ -2089,7 +3029,7 @@ module tb_mhn_trk;
       check_free();
       check_read();
       check_write();
-      check_rsp_out();
+      check_amo_run();
       check_unexpected();
       if (alloc_now) begin
         pending_alloc     = 1'b1;
@@ -2101,6 +3041,8 @@ module tb_mhn_trk;
 
       // Drive the next cycle
       drive_dir_response();
+      drive_lost();
+      drive_amo_done();
       drive_snoop();
       drive_event();
       drive_beat();
@@ -2117,7 +3059,6 @@ module tb_mhn_trk;
   // ==========================================================================
 
   task automatic quiet_inputs();
-    // No entry is lost here; re-install is not modelled by this testbench
     lost_valid           <= 1'b0;
     lost                 <= '0;
     req_trk_alloc        <= '0;
@@ -2145,6 +3086,8 @@ module tb_mhn_trk;
     axi_trk_aw_ready     <= 1'b0;
     axi_trk_b_valid      <= 1'b0;
     axi_trk_b            <= '0;
+    amo_done_valid       <= 1'b0;
+    amo_done_trk         <= '0;
   endtask
 
   task automatic apply_reset(int cycles);
@@ -2166,10 +3109,14 @@ module tb_mhn_trk;
       busy = 1'b0;
       for (int index = 0; index < NUM_TRK; index++) busy |= rec[index].busy;
       for (int slot = 0; slot < NUM_BINV; slot++) busy |= binv[slot].busy;
+      for (int entry = 0; entry < NUM_ACK; entry++) begin
+        busy |= ack_entry[entry].claimed || ack_entry[entry].held;
+      end
       if (!busy && dir_pipe.size() == 0) break;
       @(posedge clk);
       waited++;
     end
+    #1;
   endtask
 
   // Zero-load ReadShared miss: the read request is in D3, four cycles after
@@ -2241,10 +3188,13 @@ module tb_mhn_trk;
     wait_idle(20000);
   endtask
 
-  // This testbench checks the trackers with the tracker index as DBID, so no
-  // CompAck entry is ever offered. The table has its own testbench, and the
-  // hand-over is covered by the top-level tests.
-  initial force u_dut.u_ack.offer_valid_q = 1'b0;
+  // The flows test keeps every response on the tracker index by holding the
+  // table's offer low, so that the fallback path runs under full load
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "flows";
+    table_on = (test_name != "flows");
+    if (!table_on) force u_dut.u_ack.offer_valid_q = 1'b0;
+  end
 
   // Every slot busy at once, each owner parked, with slow snoop answers
   task automatic directed_all_slots();
@@ -2268,7 +3218,7 @@ module tb_mhn_trk;
       for (int slot = 0; slot < NUM_BINV; slot++) if (binv[slot].busy) busy_count++;
       for (int index = 20; index < 40; index++) begin
         if (!rec[index].busy && trk_req_free[index]) begin
-          issue_alloc(index, REQ_READ_SHARED, index % Slots, PriorInv);
+          issue_alloc(index, REQ_READ_SHARED, index % RandomSlots, PriorInv);
           break;
         end
       end
@@ -2315,6 +3265,399 @@ module tb_mhn_trk;
     wait_idle(20000);
   endtask
 
+  // Cases each test must reach
+  task automatic check_coverage();
+    bit table_ok;
+    bit atomic_ok;
+    bit reinstall_ok;
+    if (test_name == "flows" || test_name == "mix") begin
+      for (int op = 1; op <= 9; op++) begin
+        for (int kind = 0; kind < PriorKinds; kind++) begin
+          if (op >= 7 && (kind == PriorShListed || kind == PriorExOwn)) continue;
+          if (cov_flow[op][kind] == 0)
+            fail($sformatf("flow of opcode %0d with prior kind %0d never ran", op, kind));
+        end
+      end
+      if (cov_fwd_dirty == 0 || cov_fwd_owner_gone == 0 || cov_data_to_home == 0 ||
+          cov_wb_clean == 0 || cov_wb_dirty == 0 || cov_ack_before_snoop == 0 || cov_park == 0 ||
+          cov_kill == 0 || cov_unexp == 0 || cov_buffer_full == 0 || cov_park_owner == 0 ||
+          cov_park_retry == 0 || cov_wait == 0 || cov_binv_done == 0 || cov_binv_dirty == 0 ||
+          cov_behind_slot == 0 || cov_side_slot == 0 || cov_wake == 0 || cov_free_pair == 0 ||
+          cov_slot_peak < NUM_BINV || cov_free_wake == 0) begin
+        fail("a race or corner case was not reached");
+      end
+    end
+    table_ok = (cov_handover_comp != 0) && (cov_handover_send != 0) && (cov_handover_stream != 0) &&
+        (cov_entry_ack != 0) && (cov_behind_entry != 0);
+    if (table_on && !table_ok) fail("a CompAck table case was not reached");
+    if ((test_name == "ack" || test_name == "mix") && cov_table_full == 0) begin
+      fail("no response met a full CompAck table");
+    end
+    atomic_ok = (cov_atomic[0] != 0) && (cov_atomic[1] != 0) && (cov_atomic[2] != 0) &&
+        (cov_atomic[3] != 0);
+    if (test_name == "atomic") begin
+      atomic_ok &= (cov_atomic_snoop_data != 0) && (cov_atomic_read != 0) &&
+          (cov_atomic_read_err != 0) && (cov_atomic_write_err != 0) &&
+          (cov_atomic_requester_snooped != 0);
+    end
+    if ((test_name == "atomic" || test_name == "mix") && !atomic_ok) begin
+      fail("an atomic case was not reached");
+    end
+    reinstall_ok = (cov_lost_trk != 0) && (cov_reinstall_done != 0);
+    if (test_name == "reinstall") begin
+      reinstall_ok &= (cov_lost_entry != 0) && (cov_reinstall_park != 0) &&
+          (cov_reinstall_wait != 0) && (cov_reinstall_owner != 0) &&
+          (cov_entry_ack_before_reinstall != 0);
+    end
+    if ((test_name == "reinstall" || test_name == "mix") && !reinstall_ok) begin
+      fail("a re-install case was not reached");
+    end
+  endtask
+
+  task automatic wait_for(string what, int limit, ref bit flag);
+    int waited;
+    waited = 0;
+    while (!flag && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!flag) fail($sformatf("directed: %s did not happen within %0d cycles", what, limit));
+  endtask
+
+  task automatic quiet_directed();
+    traffic_on    = 1'b0;
+    ready_percent = 100;
+    wait_idle(20000);
+    alloc_percent = 0;
+    park_percent  = 0;
+    max_delay     = 8;
+    traffic_on    = 1'b1;
+    @(posedge clk);
+    #1;
+  endtask
+
+  // ==========================================================================
+  // Random traffic
+  // ==========================================================================
+
+  task automatic random_phases(int cycles);
+    for (int phase = 0; phase * 1000 < cycles; phase++) begin
+      alloc_percent = $urandom_range(5, 90);
+      ready_percent = $urandom_range(30, 100);
+      park_percent  = $urandom_range(0, 8);
+
+      // Every fourth phase parks often, so that many slots finish together
+      owners_only   = 1'b0;
+      if (phase % 4 == 3) begin
+        owners_only   = $urandom_range(1);
+        park_percent  = $urandom_range(30, 70);
+        alloc_percent = $urandom_range(60, 90);
+        max_delay     = $urandom_range(30, 60);
+      end
+      max_delay = $urandom_range(2, 40);
+      traffic_on = 1'b1;
+
+      // Now and then the CompAcks to the table are held, so that it fills
+      hold_entry_acks = table_on && (phase % 5 == 2);
+      if (phase * 1000 == ResetCycle) begin
+        // Reset in mid-traffic, then an allocation in the first cycle after it
+        apply_reset(3);
+        issue_alloc(7, REQ_READ_UNIQUE, 2, PriorShOther);
+      end
+      repeat (300) @(posedge clk);
+      hold_entry_acks = 1'b0;
+      repeat (700) @(posedge clk);
+    end
+  endtask
+
+  // ==========================================================================
+  // CompAck table
+  // ==========================================================================
+
+  task automatic directed_ack();
+    bit flag;
+    int handovers;
+    int full_before;
+    quiet_directed();
+
+    // A streamed miss hands over to the lowest entry, and a request for the
+    // same line waits for the CompAck
+    hold_entry_acks = 1'b1;
+    issue_alloc(3, REQ_READ_SHARED, 10, PriorInv);
+    flag = 1'b0;
+    fork
+      begin
+        while (!ack_entry[0].held) @(posedge clk);
+        flag = 1'b1;
+      end
+    join_none
+    wait_for("hand-over of a streamed read to entry 0", 200, flag);
+    disable fork;
+    @(posedge clk);
+    #1;
+    issue_alloc(4, REQ_READ_UNIQUE, 10, PriorShOther);
+    repeat (80) @(posedge clk);
+    if (rec[4].looked_up || rec[4].in_dir) fail("directed: a lookup went past a held entry");
+    if (!ack_entry[0].held) fail("directed: entry 0 let its line go before its CompAck");
+    hold_entry_acks = 1'b0;
+    wait_idle(2000);
+
+    // Comp hand-overs, and a forwarded read that keeps the tracker index
+    handovers = cov_handover_comp;
+    issue_alloc(5, REQ_CLEAN_UNIQUE, 11, PriorShListed);
+    @(posedge clk);
+    #1;
+    issue_alloc(6, REQ_MAKE_UNIQUE, 12, PriorInv);
+    @(posedge clk);
+    #1;
+    issue_alloc(7, REQ_READ_SHARED, 13, PriorExOther);
+    @(posedge clk);
+    #1;
+    issue_alloc(8, REQ_READ_UNIQUE, 14, PriorCoarse);
+    wait_idle(2000);
+    if (cov_handover_comp < handovers + 2) fail("directed: a Comp did not hand over");
+
+    // Table full: every entry holds a line, so the next read keeps its
+    // tracker until its own CompAck
+    hold_entry_acks = 1'b1;
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      issue_alloc(20 + entry, REQ_READ_SHARED, 10 + entry, PriorInv);
+      @(posedge clk);
+      #1;
+    end
+    flag = 1'b0;
+    fork
+      begin
+        while (free_entries() != 0) @(posedge clk);
+        flag = 1'b1;
+      end
+    join_none
+    wait_for("a full CompAck table", 2000, flag);
+    disable fork;
+    full_before = cov_table_full;
+    @(posedge clk);
+    #1;
+    issue_alloc(50, REQ_READ_UNIQUE, 10 + NUM_ACK, PriorInv);
+    flag = 1'b0;
+    fork
+      begin
+        while (rec[50].busy) @(posedge clk);
+        flag = 1'b1;
+      end
+    join_none
+    wait_for("release of a read on its own CompAck", 2000, flag);
+    disable fork;
+    if (cov_table_full == full_before) fail("directed: no response met a full table");
+    if (rec[50].handed) fail("directed: a read handed over to a full table");
+    hold_entry_acks = 1'b0;
+    wait_idle(4000);
+  endtask
+
+  // ==========================================================================
+  // Atomics
+  // ==========================================================================
+
+  task automatic directed_atomic();
+    int kinds [6] = '{PriorInv, PriorShListed, PriorShOther, PriorExOwn, PriorExOther, PriorCoarse};
+    int count;
+    quiet_directed();
+    count = 0;
+
+    // Every opcode against every prior state, the owner answering with and
+    // without data
+    for (int op = 0; op < 4; op++) begin
+      for (int kind = 0; kind < 6; kind++) begin
+        for (int mode = 1; mode <= 2; mode++) begin
+          owner_data_mode = mode;
+          issue_alloc(count % NUM_TRK, req_op_e'(REQ_ATOMIC_STORE + op), 10 + (count % 8),
+                      kinds[kind]);
+          count++;
+          wait_idle(2000);
+          if (kinds[kind] != PriorExOwn && kinds[kind] != PriorExOther) break;
+        end
+      end
+    end
+    owner_data_mode = 0;
+
+    // Read errors abort without a write, and a write error reaches the response
+    forced_read_err = ERR_DERR;
+    issue_alloc(1, REQ_ATOMIC_LOAD, 11, PriorInv);
+    wait_idle(2000);
+    forced_read_err = ERR_NDERR;
+    issue_alloc(2, REQ_ATOMIC_STORE, 12, PriorShOther);
+    wait_idle(2000);
+    owner_data_mode = 2;
+    forced_read_err = ERR_DERR;
+    issue_alloc(3, REQ_ATOMIC_COMPARE, 13, PriorExOther);
+    wait_idle(2000);
+    owner_data_mode  = 0;
+    forced_write_err = ERR_DERR;
+    issue_alloc(4, REQ_ATOMIC_SWAP, 14, PriorInv);
+    wait_idle(2000);
+    forced_write_err = ERR_NDERR;
+    issue_alloc(5, REQ_ATOMIC_STORE, 15, PriorExOwn);
+    wait_idle(2000);
+
+    // A read of the line right behind an atomic, with slow write responses
+    max_delay = 60;
+    issue_alloc(6, REQ_ATOMIC_LOAD, 16, PriorExOther);
+    @(posedge clk);
+    #1;
+    issue_alloc(7, REQ_READ_SHARED, 16, PriorInv);
+    @(posedge clk);
+    #1;
+    issue_alloc(8, REQ_ATOMIC_SWAP, 16, PriorInv);
+    @(posedge clk);
+    #1;
+    issue_alloc(9, REQ_WRITE_UNIQUE_PTL, 16, PriorInv);
+    wait_idle(4000);
+    max_delay = 8;
+
+    // Several atomics at once compete for buffer lines
+    for (int index = 30; index < 42; index++) begin
+      issue_alloc(index, req_op_e'(REQ_ATOMIC_STORE + index % 4), 10 + index % 12, $urandom_range(
+                  PriorKinds - 1));
+      @(posedge clk);
+      #1;
+    end
+    wait_idle(8000);
+  endtask
+
+  // ==========================================================================
+  // Re-install
+  // ==========================================================================
+
+  task automatic wait_lock(int index);
+    int waited;
+    waited = 0;
+    while (!(rec[index].looked_up && rec[index].lock_loc.valid && !rec[index].lock_loc.in_vic &&
+             cycle > rec[index].lock_from) && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 500) fail($sformatf("directed: tracker %0d never held a way", index));
+    #1;
+  endtask
+
+  task automatic wait_reinstalled(int index);
+    int waited;
+    waited = 0;
+    while ((rec[index].lost_owed || rec[index].reinstall_count == 0) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 2000) fail($sformatf("directed: tracker %0d never re-installed", index));
+  endtask
+
+  task automatic directed_reinstall();
+    int slot;
+    int entry;
+    int waited;
+    quiet_directed();
+
+    // DONE moves the lock, and a request behind waits for the re-install
+    ways_only = 1'b1;
+    max_delay = 120;
+    issue_alloc(3, REQ_READ_UNIQUE, 10, PriorShOther);
+    wait_lock(3);
+    drive_lost_on(3);
+    @(posedge clk);
+    #1;
+    issue_alloc(4, REQ_READ_SHARED, 10, PriorInv);
+    wait_reinstalled(3);
+    wait_idle(4000);
+
+    // PARK without a slot, woken by another tracker's lock drop
+    issue_alloc(5, REQ_READ_UNIQUE, 11, PriorShOther);
+    wait_lock(5);
+    forced_result = ForceParkRetry;
+    drive_lost_on(5);
+    repeat (20) @(posedge clk);
+    #1;
+    max_delay = 8;
+    issue_alloc(6, REQ_READ_SHARED, 12, PriorInv);
+    wait_reinstalled(5);
+    wait_idle(4000);
+
+    // WAIT on a slot, then the CLEARED of that slot
+    max_delay = 120;
+    issue_alloc(7, REQ_READ_UNIQUE, 13, PriorShOther);
+    wait_lock(7);
+    park_percent  = 100;
+    forced_victim = 5;
+    issue_alloc(8, REQ_READ_SHARED, 14, PriorInv);
+    waited = 0;
+    while (busy_slot_of(
+        slot_line[5]
+    ) < 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    #1;
+    park_percent  = 0;
+    forced_victim = -1;
+    slot          = busy_slot_of(slot_line[5]);
+    if (slot < 0) begin
+      fail("directed: no slot started for the WAIT case");
+    end else begin
+      forced_result = ForceWait;
+      forced_slot   = slot;
+      drive_lost_on(7);
+    end
+    wait_reinstalled(7);
+    wait_idle(4000);
+
+    // PARK with a slot of its own, then the reserved location
+    issue_alloc(9, REQ_READ_UNIQUE, 15, PriorShOther);
+    wait_lock(9);
+    forced_result = ForceParkOwner;
+    drive_lost_on(9);
+    wait_reinstalled(9);
+    wait_idle(4000);
+    max_delay = 8;
+
+    // An entry re-installs, also after its CompAck has come
+    for (int round = 0; round < 3; round++) begin
+      hold_entry_acks = 1'b1;
+      issue_alloc(11 + round, REQ_READ_SHARED, 16 + round, PriorInv);
+      waited = 0;
+      entry  = -1;
+      while (entry < 0 && waited < 300) begin
+        @(posedge clk);
+        waited++;
+        if (rec[11+round].handed && ack_entry[rec[11+round].entry].held &&
+            cycle > ack_entry[rec[11+round].entry].lock_from + 1) begin
+          entry = rec[11+round].entry;
+        end
+      end
+      #1;
+      if (entry < 0) begin
+        fail("directed: no entry took the read");
+        continue;
+      end
+      if (trk_dir_lock[NUM_TRK+entry].loc.in_vic) begin
+        hold_entry_acks = 1'b0;
+        wait_idle(2000);
+        continue;
+      end
+      if (round == 1) forced_result = ForceParkRetry;
+      if (round == 2) hold_entry_acks = 1'b0;
+      drive_lost_on(NUM_TRK + entry);
+      repeat (30) @(posedge clk);
+      #1;
+      if (ack_entry[entry].held && ack_entry[entry].lost_owed) begin
+        fail($sformatf("directed: entry %0d never re-installed", entry));
+      end
+      hold_entry_acks = 1'b0;
+      wait_idle(2000);
+    end
+    ways_only = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
   initial begin
     error_count      = 0;
     forced_victim    = -1;
@@ -2328,7 +3671,18 @@ module tb_mhn_trk;
     ready_percent    = 80;
     park_percent     = 3;
     max_delay        = 12;
-    for (int slot = 0; slot < Slots; slot++) begin
+    hold_entry_acks  = 1'b0;
+    ways_only        = 1'b0;
+    atomic_percent   = 0;
+    lost_percent     = 0;
+    owner_data_mode  = 0;
+    forced_read_err  = ERR_OK;
+    forced_write_err = ERR_OK;
+    forced_result    = ForceNone;
+    forced_slot      = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "flows";
+    void'($value$plusargs("trace=%d", trace_trk));
+    for (int slot = 0; slot < RandomSlots; slot++) begin
       slot_line[slot] = line_t'({$urandom, $urandom});
     end
     // Two slots share a set, so their locks differ only by tag
@@ -2336,41 +3690,48 @@ module tb_mhn_trk;
     for (int line = 0; line < VictimLines; line++) begin
       victim_line[line] = line_t'({$urandom, $urandom});
     end
+    for (int slot = RandomSlots; slot < Slots; slot++) begin
+      slot_line[slot] = line_t'({$urandom, $urandom});
+    end
     clear_models();
     rst_n = 1'b0;
     quiet_inputs();
     repeat (4) @(posedge clk);
     apply_reset(2);
 
-    zero_load_read();
-
-    // Random traffic in phases
-    for (int phase = 0; phase * 1000 < RandomCycles; phase++) begin
-      alloc_percent = $urandom_range(5, 90);
-      ready_percent = $urandom_range(30, 100);
-      park_percent  = $urandom_range(0, 8);
-
-      // Every fourth phase parks often, so that many slots finish together
-      owners_only   = 1'b0;
-      if (phase % 4 == 3) begin
-        owners_only   = $urandom_range(1);
-        park_percent  = $urandom_range(30, 70);
-        alloc_percent = $urandom_range(60, 90);
-        max_delay     = $urandom_range(30, 60);
+    case (test_name)
+      "flows": begin
+        zero_load_read();
+        random_phases(RandomCycles);
+        directed_behind_slot();
+        directed_all_slots();
+        directed_free_wake();
       end
-      max_delay  = $urandom_range(2, 40);
-      traffic_on = 1'b1;
-      if (phase * 1000 == ResetCycle) begin
-        // Reset in mid-traffic, then an allocation in the first cycle after it
-        apply_reset(3);
-        issue_alloc(7, REQ_READ_UNIQUE, 2, PriorShOther);
+      "mix": begin
+        atomic_percent = 5;
+        lost_percent   = 4;
+        zero_load_read();
+        random_phases(RandomCycles);
+        directed_behind_slot();
+        directed_all_slots();
+        directed_free_wake();
       end
-      repeat (1000) @(posedge clk);
-    end
-
-    directed_behind_slot();
-    directed_all_slots();
-    directed_free_wake();
+      "ack": begin
+        directed_ack();
+        random_phases(8000);
+      end
+      "atomic": begin
+        directed_atomic();
+        atomic_percent = 25;
+        random_phases(8000);
+      end
+      "reinstall": begin
+        directed_reinstall();
+        lost_percent = 20;
+        random_phases(8000);
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
 
     // Drain
     owners_only   = 1'b0;
@@ -2416,21 +3777,21 @@ module tb_mhn_trk;
              cov_binv_done, cov_binv_dirty, cov_behind_slot, cov_side_slot);
     $display("cycles with two slots giving their lines up %0d, most slots busy %0d", cov_free_pair,
              cov_slot_peak);
-    for (int op = 1; op <= 9; op++) begin
-      for (int kind = 0; kind < PriorKinds; kind++) begin
-        if (op >= 7 && (kind == PriorShListed || kind == PriorExOwn)) continue;
-        if (cov_flow[op][kind] == 0)
-          fail($sformatf("flow of opcode %0d with prior kind %0d never ran", op, kind));
-      end
-    end
-    if (cov_fwd_dirty == 0 || cov_fwd_owner_gone == 0 || cov_data_to_home == 0 ||
-        cov_wb_clean == 0 || cov_wb_dirty == 0 || cov_ack_before_snoop == 0 || cov_park == 0 ||
-        cov_kill == 0 || cov_unexp == 0 || cov_buffer_full == 0 || cov_park_owner == 0 ||
-        cov_park_retry == 0 || cov_wait == 0 || cov_binv_done == 0 || cov_binv_dirty == 0 ||
-        cov_behind_slot == 0 || cov_side_slot == 0 || cov_wake == 0 || cov_free_pair == 0 ||
-        cov_slot_peak < NUM_BINV || cov_free_wake == 0) begin
-      fail("a race or corner case was not reached");
-    end
+    $display("hand-overs: Comp %0d, buffer CompData %0d, streamed CompData %0d", cov_handover_comp,
+             cov_handover_send, cov_handover_stream);
+    $display(
+        "CompAcks to entries %0d, responses meeting a full table %0d, arrivals behind an entry %0d",
+        cov_entry_ack, cov_table_full, cov_behind_entry);
+    $display("atomics Store %0d Load %0d Swap %0d Compare %0d, snoop data %0d, reads %0d",
+             cov_atomic[0], cov_atomic[1], cov_atomic[2], cov_atomic[3], cov_atomic_snoop_data,
+             cov_atomic_read);
+    $display("atomic read errors %0d, write errors %0d, requester snooped %0d",
+             cov_atomic_read_err, cov_atomic_write_err, cov_atomic_requester_snooped);
+    $display("lost: trackers %0d, entries %0d; re-install DONE %0d, PARK %0d, WAIT %0d, owner %0d",
+             cov_lost_trk, cov_lost_entry, cov_reinstall_done, cov_reinstall_park,
+             cov_reinstall_wait, cov_reinstall_owner);
+    $display("CompAcks to an entry that owed a re-install %0d", cov_entry_ack_before_reinstall);
+    check_coverage();
     if (error_count == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", error_count);
     $finish;
