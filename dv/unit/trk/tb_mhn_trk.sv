@@ -481,6 +481,7 @@ module tb_mhn_trk;
   int           cov_table_full;
   int           cov_behind_entry;
   int           cov_entry_ack;
+  int           cov_stray_entry_ack;
   int           cov_atomic                     [         4];
   int           cov_atomic_snoop_data;
   int           cov_atomic_read;
@@ -2730,7 +2731,11 @@ module tb_mhn_trk;
     rsp_in_valid <= 1'b0;
     chosen = -1;
     for (int position = 0; position < rsp_in_queue.size(); position++) begin
-      if (hold_entry_acks && dbid_is_ack(rsp_in_queue[position].flit.dbid)) continue;
+      if (hold_entry_acks && dbid_is_ack(
+              rsp_in_queue[position].flit.dbid
+          ) && !rsp_in_queue[position].unexpected) begin
+        continue;
+      end
       if (rsp_in_queue[position].due <= cycle) begin
         chosen = position;
         break;
@@ -3374,6 +3379,20 @@ module tb_mhn_trk;
   // CompAck table
   // ==========================================================================
 
+  task automatic stray_ack(int entry, node_id_t source);
+    rsp_item_t item;
+    item.due         = cycle;
+    item.unexpected  = 1'b1;
+    item.flit        = '0;
+    item.flit.tgt_id = HomeId;
+    item.flit.src_id = source;
+    item.flit.txn_id = txn_id_t'($urandom);
+    item.flit.opcode = RSP_COMP_ACK;
+    item.flit.dbid   = ack_dbid(ack_idx_t'(entry));
+    rsp_in_queue.push_back(item);
+    cov_stray_entry_ack++;
+  endtask
+
   task automatic directed_ack();
     bit flag;
     int handovers;
@@ -3396,6 +3415,13 @@ module tb_mhn_trk;
     @(posedge clk);
     #1;
     issue_alloc(4, REQ_READ_UNIQUE, 10, PriorShOther);
+
+    // CompAcks that the table must drop: one from another node to the held
+    // entry, one to a free entry
+    stray_ack(0, rec[3].src ^ node_id_t'(1));
+    repeat (3) @(posedge clk);
+    #1;
+    stray_ack(NUM_ACK - 1, rec[3].src);
     repeat (80) @(posedge clk);
     if (rec[4].looked_up || rec[4].in_dir) fail("directed: a lookup went past a held entry");
     if (!ack_entry[0].held) fail("directed: entry 0 let its line go before its CompAck");
