@@ -293,11 +293,12 @@ module tb_mhn_trk;
     int       idle_ports;
   } entry_rec_t;
 
-  entry_rec_t ack_entry[NUM_ACK];
+  entry_rec_t ack_entry       [NUM_ACK];
+  int         entry_free_since[NUM_ACK];
 
-  rec_t       rec      [NUM_TRK];
-  line_t      slot_line[  Slots];
-  int         chain    [  Slots] [$];
+  rec_t       rec             [NUM_TRK];
+  line_t      slot_line       [  Slots];
+  int         chain           [  Slots] [$];
 
   // Model of each back-invalidation slot. A slot on a line of the tracker
   // pool records when it held that line, for the order of arrivals.
@@ -781,8 +782,10 @@ module tb_mhn_trk;
     return "";
   endfunction
 
-  // The response of tracker index carries the DBID of entry
-  function automatic void claim(int index, dbid_t dbid, string what);
+  // The response of tracker index, formed in cycle when, carries the DBID of
+  // entry. The table offers its lowest free entry, registered, so an entry
+  // freed in the two cycles before may still be passed over.
+  function automatic void claim(int index, dbid_t dbid, string what, int when);
     int    entry;
     string problem;
     entry   = dbid - ACK_DBID_BASE;
@@ -796,6 +799,19 @@ module tb_mhn_trk;
       fail($sformatf("%s of tracker %0d claims CompAck entry %0d, which is busy", what, index, entry
            ));
       return;
+    end
+    for (int lower = 0; lower < entry; lower++) begin
+      if (!ack_entry[lower].claimed && !ack_entry[lower].held &&
+          entry_free_since[lower] <= when - 2) begin
+        fail($sformatf(
+             "%s of tracker %0d claims CompAck entry %0d while entry %0d is free",
+             what,
+             index,
+             entry,
+             lower
+             ));
+        break;
+      end
     end
     ack_entry[entry] = '{
         default: 0,
@@ -995,7 +1011,8 @@ module tb_mhn_trk;
     for (int index = 0; index < NUM_TRK; index++) rec[index] = empty_rec();
     for (int index = 0; index < NUM_LOCK; index++) lock_seen[index] = '0;
     for (int entry = 0; entry < NUM_ACK; entry++) begin
-      ack_entry[entry] = '{default: 0, loc: '0, lock_prev: '0, state: '0, src: '0};
+      ack_entry[entry]        = '{default: 0, loc: '0, lock_prev: '0, state: '0, src: '0};
+      entry_free_since[entry] = cycle;
     end
     amo_queue.delete();
     for (int slot = 0; slot < Slots; slot++) begin
@@ -1161,7 +1178,8 @@ module tb_mhn_trk;
         end else begin
           void'(chain[slot].pop_front());
         end
-        ack_entry[entry] = '{default: 0, loc: '0, lock_prev: '0, state: '0, src: '0};
+        ack_entry[entry]        = '{default: 0, loc: '0, lock_prev: '0, state: '0, src: '0};
+        entry_free_since[entry] = cycle;
         cov_entry_ack++;
         idle_cycles = 0;
       end else if (cycle - ack_entry[entry].settle_cycle == AckFreeLimit) begin
@@ -2053,7 +2071,7 @@ module tb_mhn_trk;
       fail($sformatf("CompData header of tracker %0d is wrong", index));
     end
     if (claimed) begin
-      claim(index, trk_dat_send.dbid, "CompData");
+      claim(index, trk_dat_send.dbid, "CompData", cycle);
       if (rec[index].entry >= 0) begin
         hand_over(index, cycle);
         cov_handover_send++;
@@ -2327,7 +2345,7 @@ module tb_mhn_trk;
     if (ar_beat_number == 0) begin
       if (dbid_is_ack(stream_dbid)) begin
         if (rec[index].buf_held) fail($sformatf("tracker %0d hands over holding a line", index));
-        claim(index, stream_dbid, "streamed CompData");
+        claim(index, stream_dbid, "streamed CompData", cycle);
         rec[index].stream_entry = rec[index].entry;
       end else if (stream_dbid != dbid_t'(index)) begin
         fail($sformatf("first streamed beat of tracker %0d carries DBID %0d", index, stream_dbid));
@@ -2449,7 +2467,7 @@ module tb_mhn_trk;
         fail($sformatf("%s of tracker %0d carries a CompAck DBID", opcode.name(), index));
       end else if (claimed) begin
         if (rec[index].buf_held) fail($sformatf("tracker %0d hands over holding a line", index));
-        claim(index, rsp_out_flit.dbid, "Comp");
+        claim(index, rsp_out_flit.dbid, "Comp", cycle - 1);
         if (rec[index].entry >= 0) begin
           hand_over(index, cycle - 1);
           rec[index].slack = 1'b1;
@@ -3477,6 +3495,22 @@ module tb_mhn_trk;
     if (rec[50].handed) fail("directed: a read handed over to a full table");
     hold_entry_acks = 1'b0;
     wait_idle(4000);
+
+    // Reset empties the table, and a CompAck to an entry of before is dropped
+    hold_entry_acks = 1'b1;
+    for (int index = 0; index < 6; index++) begin
+      issue_alloc(20 + index, REQ_READ_SHARED, 10 + index, PriorInv);
+      @(posedge clk);
+      #1;
+    end
+    repeat (150) @(posedge clk);
+    if (free_entries() == NUM_ACK) fail("directed: no entry held a line at the reset");
+    apply_reset(3);
+    hold_entry_acks = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    stray_ack(0, node_id_t'(5));
+    wait_idle(2000);
   endtask
 
   // ==========================================================================
