@@ -496,6 +496,8 @@ module tb_mhn_trk;
   int           cov_reinstall_wait;
   int           cov_reinstall_owner;
   int           cov_entry_ack_before_reinstall;
+  int           cov_entry_wait;
+  int           cov_entry_park;
 
   // ==========================================================================
   // Flow table of the architecture
@@ -1753,9 +1755,11 @@ module tb_mhn_trk;
       response.result = DIR_RES_WAIT;
       response.slot   = binv_idx_t'(forced_slot);
       cov_reinstall_wait++;
+      cov_entry_wait++;
     end else if (forced_result == ForceParkRetry) begin
       response.result = DIR_RES_PARK;
       cov_reinstall_park++;
+      cov_entry_park++;
     end else begin
       response.result               = DIR_RES_DONE;
       response.loc.valid            = 1'b1;
@@ -3327,6 +3331,7 @@ module tb_mhn_trk;
       fail("an atomic case was not reached");
     end
     reinstall_ok = (cov_lost_trk != 0) && (cov_reinstall_done != 0);
+    if (test_name == "reinstall") reinstall_ok &= (cov_entry_wait != 0) && (cov_entry_park != 0);
     if (test_name == "reinstall") begin
       reinstall_ok &= (cov_lost_entry != 0) && (cov_reinstall_park != 0) &&
           (cov_reinstall_wait != 0) && (cov_reinstall_owner != 0) &&
@@ -3676,8 +3681,9 @@ module tb_mhn_trk;
     wait_idle(4000);
     max_delay = 8;
 
-    // An entry re-installs, also after its CompAck has come
-    for (int round = 0; round < 3; round++) begin
+    // An entry re-installs after DONE, PARK and WAIT, also after its
+    // CompAck has come
+    for (int round = 0; round < 4; round++) begin
       hold_entry_acks = 1'b1;
       issue_alloc(11 + round, REQ_READ_SHARED, 16 + round, PriorInv);
       waited = 0;
@@ -3702,6 +3708,24 @@ module tb_mhn_trk;
       end
       if (round == 1) forced_result = ForceParkRetry;
       if (round == 2) hold_entry_acks = 1'b0;
+      if (round == 3) begin
+        park_percent  = 100;
+        forced_victim = 6;
+        issue_alloc(30, REQ_READ_SHARED, 20, PriorInv);
+        waited = 0;
+        while (busy_slot_of(
+            slot_line[6]
+        ) < 0 && waited < 200) begin
+          @(posedge clk);
+          waited++;
+        end
+        #1;
+        park_percent  = 0;
+        forced_victim = -1;
+        forced_slot   = busy_slot_of(slot_line[6]);
+        if (forced_slot < 0) fail("directed: no slot started for the entry's WAIT case");
+        else forced_result = ForceWait;
+      end
       drive_lost_on(NUM_TRK + entry);
       repeat (30) @(posedge clk);
       #1;
