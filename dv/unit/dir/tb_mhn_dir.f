@@ -1,6 +1,7 @@
 rtl/mhn_pkg.sv
 -f rtl/common.f
 -f rtl/dir/mhn_dir.f
+-f rtl/csr/mhn_csr.f
 dv/chk/mhn_sp_ram_chk.sv
 dv/chk/mhn_dir_chk.sv
 dv/chk/mhn_vic_chk.sv

@@ -5,6 +5,7 @@
 module tb_mhn_dir;
 
   import mhn_pkg::*;
+  import mhn_csr_regs_pkg::*;
 
   // ==========================================================================
   // Settings
@@ -17,6 +18,7 @@ module tb_mhn_dir;
   localparam int HammingW = ECC_W - 1;
   localparam int RowCheckDelay = 4;
   localparam int ClaimWindow = 12;
+  localparam int PurgeShare = 4;
 
   // Tracker states of the testbench
   localparam int TrkIdle = 0;
@@ -39,6 +41,12 @@ module tb_mhn_dir;
   localparam int FaultSingle = 1;
   localparam int FaultDouble = 2;
   localparam int FaultReserved = 3;
+
+  // Re-install stages of a testbench CompAck entry
+  localparam int AckIdle = 0;
+  localparam int AckWant = 1;
+  localparam int AckInflight = 2;
+  localparam int AckOwner = 3;
 
   // Victim entry states of the model
   localparam int VicFree = 0;
@@ -69,6 +77,32 @@ module tb_mhn_dir;
   logic                           dir_csr_vic_hit;
   logic                           dir_csr_binv_ovf;
   logic                           dir_csr_binv_other;
+  logic                           dir_trk_lost_valid;
+  dir_ecc_log_t                   dir_trk_lost;
+  logic                           csr_dir_purge_valid;
+  set_idx_t                       csr_dir_purge_set;
+  core_id_t                       csr_dir_purge_core;
+  logic                           dir_csr_purge_ready;
+  logic                           dir_csr_purge_done;
+  retire_mask_t                   dir_csr_retire_valid;
+  dir_ecc_log_t                   dir_csr_retire        [NUM_RETIRE];
+  logic                           dir_csr_retire_ovf;
+  retire_mask_t                   csr_dir_retire_free;
+
+  // Registers, for the purge walker and its status
+  logic                           apb_psel;
+  logic                           apb_penable;
+  logic                           apb_pwrite;
+  logic            [APB_ADDR_W-1:0] apb_paddr;
+  logic            [APB_DATA_W-1:0] apb_pwdata;
+  logic            [APB_DATA_W/8-1:0] apb_pstrb;
+  logic                           apb_pready;
+  logic            [APB_DATA_W-1:0] apb_prdata;
+  logic                           apb_pslverr;
+  logic                           irq_err;
+  logic                           csr_req_open;
+  logic            [NUM_CORES-1:0] csr_offline_mask;
+  logic                           csr_victim_enable_reg;
 
   mhn_dir u_dut (
       .clk                  (clk),
@@ -90,7 +124,70 @@ module tb_mhn_dir;
       .dir_csr_ecc          (dir_csr_ecc),
       .dir_csr_vic_hit      (dir_csr_vic_hit),
       .dir_csr_binv_ovf     (dir_csr_binv_ovf),
-      .dir_csr_binv_other   (dir_csr_binv_other)
+      .dir_csr_binv_other   (dir_csr_binv_other),
+      .dir_trk_lost_valid   (dir_trk_lost_valid),
+      .dir_trk_lost         (dir_trk_lost),
+      .csr_dir_purge_valid  (csr_dir_purge_valid),
+      .csr_dir_purge_set    (csr_dir_purge_set),
+      .csr_dir_purge_core   (csr_dir_purge_core),
+      .dir_csr_purge_ready  (dir_csr_purge_ready),
+      .dir_csr_purge_done   (dir_csr_purge_done),
+      .dir_csr_retire_valid (dir_csr_retire_valid),
+      .dir_csr_retire       (dir_csr_retire),
+      .dir_csr_retire_ovf   (dir_csr_retire_ovf),
+      .csr_dir_retire_free  (csr_dir_retire_free)
+  );
+
+  // The victim enable of the registers is left unused: the testbench drives
+  // the directory's own input, so that it can change in any cycle
+  mhn_csr u_csr (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .strap_slice_idx      ('0),
+      .strap_node_id        ('0),
+      .apb_psel             (apb_psel),
+      .apb_penable          (apb_penable),
+      .apb_pwrite           (apb_pwrite),
+      .apb_paddr            (apb_paddr),
+      .apb_pwdata           (apb_pwdata),
+      .apb_pstrb            (apb_pstrb),
+      .apb_pprot            (3'b000),
+      .apb_pready           (apb_pready),
+      .apb_prdata           (apb_prdata),
+      .apb_pslverr          (apb_pslverr),
+      .irq_err              (irq_err),
+      .csr_req_open         (csr_req_open),
+      .csr_offline_mask     (csr_offline_mask),
+      .csr_dir_victim_enable(csr_victim_enable_reg),
+      .req_csr_accept       (1'b0),
+      .req_csr_retry        (1'b0),
+      .req_csr_err_valid    (1'b0),
+      .req_csr_err          ('0),
+      .trk_csr_unexp_valid  (1'b0),
+      .trk_csr_unexp        ('0),
+      .snp_csr_unexp_valid  (1'b0),
+      .snp_csr_unexp        ('0),
+      .dat_csr_unexp_valid  (1'b0),
+      .dat_csr_unexp        ('0),
+      .axi_csr_werr_valid   (1'b0),
+      .axi_csr_werr_addr    ('0),
+      .axi_csr_werr_resp    ('0),
+      .dir_csr_scrub_done   (dir_csr_scrub_done),
+      .dir_csr_ecc_valid    (dir_csr_ecc_valid),
+      .dir_csr_ecc          (dir_csr_ecc),
+      .dir_csr_vic_hit      (dir_csr_vic_hit),
+      .dir_csr_binv_ovf     (dir_csr_binv_ovf),
+      .dir_csr_binv_other   (dir_csr_binv_other),
+      .trk_csr_active       ('0),
+      .csr_dir_purge_valid  (csr_dir_purge_valid),
+      .csr_dir_purge_set    (csr_dir_purge_set),
+      .csr_dir_purge_core   (csr_dir_purge_core),
+      .dir_csr_purge_ready  (dir_csr_purge_ready),
+      .dir_csr_purge_done   (dir_csr_purge_done),
+      .dir_csr_retire_valid (dir_csr_retire_valid),
+      .dir_csr_retire       (dir_csr_retire),
+      .dir_csr_retire_ovf   (dir_csr_retire_ovf),
+      .csr_dir_retire_free  (csr_dir_retire_free)
   );
 
   initial begin
@@ -140,6 +237,7 @@ module tb_mhn_dir;
     line_t    line;
     bit       owner_valid;
     int       owner;
+    bit       owner_ack;
     int       clear_due;
     bit       clear_sent;
     bit       clear_hold;
@@ -148,6 +246,12 @@ module tb_mhn_dir;
   // Operation accepted by the port and not yet answered
   typedef struct {
     bit                clear;
+    bit                purge;
+    bit                reinstall;
+    bit                client_ack;
+    int                client;
+    int                core;
+    state_t            state;
     int                trk;
     line_t             line;
     req_op_e           opcode;
@@ -168,7 +272,7 @@ module tb_mhn_dir;
   // Location that an answered operation holds before its lock is visible
   typedef struct {
     int cycle;
-    int trk;
+    int client;
     int set;
     bit in_vic;
     int index;
@@ -208,6 +312,9 @@ module tb_mhn_dir;
   int                      retired_way    [       $];
   int                      expect_ecc_set [       $];
   int                      expect_ecc_way [       $];
+  int                      expect_lost_set[       $];
+  int                      expect_lost_way[       $];
+  int                      expect_lost_due[       $];
 
   op_t                     inflight       [       $];
   claim_t                  claims         [       $];
@@ -506,7 +613,11 @@ module tb_mhn_dir;
   int                      trk_responses    [NUM_TRK];
   int                      trk_wake_seen    [NUM_TRK];
   trk_lock_t               lock_drive       [NUM_LOCK];
+  bit                      trk_reinstall    [NUM_TRK];
+  holders_t                trk_written      [NUM_TRK];
   line_t                   ack_line         [NUM_ACK];
+  int                      ack_stage        [NUM_ACK];
+  holders_t                ack_written      [NUM_ACK];
   int                      ack_timer        [NUM_ACK];
   bit                      ack_hold_forever [NUM_ACK];
 
@@ -514,6 +625,7 @@ module tb_mhn_dir;
   int                      set_quiet_after  [NUM_SETS];
 
   int                      presented_trk;
+  int                      presented_ack;
   int                      presented_slot;
   int                      present_pointer;
   int                      kill_percent;
@@ -527,6 +639,26 @@ module tb_mhn_dir;
   int                      accepted_count;
   int                      first_accept_cycle;
   int                      last_accept_cycle;
+  bit                      reinstall_on;
+  bit                      traffic_stop;
+  int                      focus_core;
+  int                      fault_kinds;
+  int                      lost_count;
+  int                      last_lost_cycle;
+  bit                      lost_valid_q;
+  dir_ecc_log_t            lost_q;
+  int                      offline_core;
+
+  // Purge walker as the registers should run it
+  bit                      purge_running;
+  bit                      purge_finished;
+  int                      purge_core;
+  int                      purge_next_set;
+  int                      purge_done_count;
+  int                      purge_finish_cycle;
+  int                      purge_waited_grants;
+  int                      purge_most_waited;
+  int                      purge_count;
 
   function automatic bit line_busy(line_t line);
     for (int index = 0; index < NUM_TRK; index++) begin
@@ -573,6 +705,23 @@ module tb_mhn_dir;
     return -1;
   endfunction
 
+  // A way that holds the written entry of a client, not a location kept free
+  function automatic bit held_entry(int client);
+    if (!lock_drive[client].loc.valid || lock_drive[client].loc.in_vic) return 1'b0;
+    if (client < NUM_TRK) return trk_state[client] == TrkLocked;
+    return ack_stage[client-NUM_TRK] == AckIdle;
+  endfunction
+
+  function automatic bit way_held(int set, int way);
+    for (int client = 0; client < NUM_LOCK; client++) begin
+      if (lock_drive[client].loc.valid && !lock_drive[client].loc.in_vic &&
+          int'(lock_drive[client].set) == set && int'(lock_drive[client].loc.index) == way) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int lowest_free_slot();
     for (int slot = 0; slot < NUM_BINV; slot++) if (!slots[slot].busy) return slot;
     return -1;
@@ -591,7 +740,7 @@ module tb_mhn_dir;
     op.vic_locks = '0;
     for (int index = 0; index < NUM_LOCK; index++) begin
       if (!trk_dir_lock[index].loc.valid) continue;
-      if (!op.clear && index == op.trk) continue;
+      if (index == op.client) continue;
       if (trk_dir_lock[index].loc.in_vic) begin
         op.vic_locks[trk_dir_lock[index].loc.index] = 1'b1;
       end else if (trk_dir_lock[index].set == line_set(op.line)) begin
@@ -779,7 +928,12 @@ module tb_mhn_dir;
     prior = holders_none();
     if (hit_way >= 0) prior = row.ways[hit_way].holders;
     else if (hit_vic >= 0) prior = vic.entries[hit_vic].holders;
-    next          = model_flow(op.opcode, prior, op.source);
+    if (op.reinstall) begin
+      bit well_formed;
+      next = holders_from_state(op.state, well_formed);
+    end else begin
+      next = model_flow(op.opcode, prior, op.source);
+    end
     next_valid    = (next.fmt != FMT_INV);
     result.hit    = (hit_way >= 0) || (hit_vic >= 0);
     result.prior  = prior;
@@ -927,6 +1081,7 @@ module tb_mhn_dir;
 
     problems = "";
     if (int'(rsp.trk) != op.trk) problems = {problems, $sformatf(" trk %0d", rsp.trk)};
+    if (rsp.client_ack != op.client_ack) problems = {problems, $sformatf(" client_ack %0d", rsp.client_ack)};
     if (rsp.result != result.result) begin
       problems = {problems, $sformatf(" result %s, expected %s", rsp.result.name(),
                                       result.result.name())};
@@ -951,8 +1106,14 @@ module tb_mhn_dir;
           problems = {problems, $sformatf(" new %s, expected %s", holders_text(seen_next),
                                           holders_text(result.next))};
         end
-        flow = flow_decode(op.opcode, rsp.prior, node_id_t'(op.source));
-        if (rsp.flow != flow) problems = {problems, " flow differs from the flow table"};
+        if (op.reinstall) begin
+          flow      = '0;
+          flow.next = rsp.flow.next;
+          if (rsp.flow != flow) problems = {problems, " flow of a re-install is not zero"};
+        end else begin
+          flow = flow_decode(op.opcode, rsp.prior, node_id_t'(op.source));
+          if (rsp.flow != flow) problems = {problems, " flow differs from the flow table"};
+        end
         if (rsp.loc.valid != result.loc_valid) begin
           problems = {problems, $sformatf(" loc.valid %0d", rsp.loc.valid)};
         end else if (result.loc_valid && (rsp.loc.in_vic != result.loc_in_vic ||
@@ -995,7 +1156,8 @@ module tb_mhn_dir;
           int'(dir_binv_start.loc.index) != result.start_index ||
           dir_binv_start.line != result.start_line || !holders_equal(seen_next,
                                                                         result.start_holders) ||
-          !dir_binv_start.owner_valid || int'(dir_binv_start.owner) != op.trk) begin
+          !dir_binv_start.owner_valid || int'(dir_binv_start.owner) != op.trk ||
+          dir_binv_start.owner_ack != op.client_ack) begin
         problems = {problems, $sformatf(
             " binv start slot %0d in_place %0d %s %0d line %h owner %0d, expected slot %0d in_place %0d index %0d line %h owner %0d",
             dir_binv_start.slot, dir_binv_start.in_place,
@@ -1023,6 +1185,11 @@ module tb_mhn_dir;
       return $sformatf("clear slot %0d %s %0d line %h owner %0d", op.slot,
                        op.loc_in_vic ? "entry" : "way", op.loc_index, op.line, op.trk);
     end
+    if (op.purge) return $sformatf("purge of set %0d for core %0d", line_set(op.line), op.core);
+    if (op.reinstall) begin
+      return $sformatf("%s %0d re-install line %h (set %0d)", op.client_ack ? "entry" : "tracker",
+                       op.trk, op.line, line_set(op.line));
+    end
     return $sformatf("tracker %0d %s from %0d line %h (set %0d)%s", op.trk, op.opcode.name(),
                      op.source, op.line, line_set(op.line), op.replay ? " replay" : "");
   endfunction
@@ -1044,17 +1211,96 @@ module tb_mhn_dir;
     end
   endfunction
 
+  function automatic void set_lock(int client, int set, bit in_vic, int index);
+    lock_drive[client].loc.valid  = 1'b1;
+    lock_drive[client].loc.in_vic = in_vic;
+    lock_drive[client].loc.index  = $bits(lock_drive[client].loc.index)'(index);
+    lock_drive[client].set        = set_idx_t'(set);
+  endfunction
+
+  // D3 answers are at least two cycles apart, and a lookup whose D2 meets
+  // the commit of a corrected row is held there for one cycle
+  function automatic void answer_time(op_t op, output bit slow, output bit [NUM_WAYS-1:0] bad);
+    int set;
+    int expected_cycle;
+    set  = int'(line_set(op.line));
+    slow = 1'b0;
+    bad  = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (fault_kind[set][way] != 0) slow = 1'b1;
+      if (fault_kind[set][way] == FaultDouble || fault_kind[set][way] == FaultReserved) begin
+        bad[way] = 1'b1;
+      end
+    end
+    expected_cycle = op.accept_cycle + FastLatency + int'(slow);
+    if (last_answer_cycle + 2 > expected_cycle) begin
+      expected_cycle = last_answer_cycle + 2;
+      count_event("held_behind_corrected");
+    end
+    if (cycle_count != expected_cycle) begin
+      fail($sformatf("%s answered after %0d cycles, expected %0d", op_text(op),
+                     cycle_count - op.accept_cycle, expected_cycle - op.accept_cycle));
+    end
+    last_answer_cycle = cycle_count;
+    if (slow != op.expect_slow) fail("fault state changed while an operation was in flight");
+    if (!op.sampled) fail($sformatf("%s was never in D1", op_text(op)));
+  endfunction
+
+  // Locks seen in D1 and the claims answered since, without the own client
+  function automatic void decision_locks(op_t op, output bit [NUM_WAYS-1:0] way_locks,
+                                         output bit [63:0] vic_locks);
+    int set;
+    set       = int'(line_set(op.line));
+    way_locks = op.way_locks;
+    vic_locks = op.vic_locks;
+    foreach (claims[index]) begin
+      if (claims[index].cycle < op.accept_cycle + 2 || claims[index].cycle >= cycle_count) continue;
+      if (claims[index].client == op.client) continue;
+      if (claims[index].in_vic) vic_locks[claims[index].index] = 1'b1;
+      else if (claims[index].set == set) way_locks[claims[index].index] = 1'b1;
+    end
+  endfunction
+
+  // The second pass writes the corrected row back, whatever the result. Each
+  // uncorrectable way is reported to the clients one cycle after the answer,
+  // one way a cycle, and to the registers one cycle later.
+  function automatic void finish_answer(int set, bit slow, bit [NUM_WAYS-1:0] bad);
+    if (slow) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (bad[way]) begin
+          bit present;
+          present = 1'b0;
+          foreach (retired_set[index]) begin
+            if (retired_set[index] == set && retired_way[index] == way) present = 1'b1;
+          end
+          if (!present && retired_set.size() < NUM_RETIRE) begin
+            retired_set.push_back(set);
+            retired_way.push_back(way);
+          end
+          expect_ecc_set.push_back(set);
+          expect_ecc_way.push_back(way);
+          expect_lost_set.push_back(set);
+          expect_lost_way.push_back(way);
+          expect_lost_due.push_back(cycle_count + 1);
+        end
+        fault_kind[set][way] = 0;
+      end
+    end
+    set_inflight[set]--;
+    set_quiet_after[set] = cycle_count + 3;
+    row_check_set.push_back(set);
+    row_check_due.push_back(cycle_count + RowCheckDelay);
+  endfunction
+
   function automatic void check_response(dir_trk_rsp_t rsp);
     op_t                        op;
     int                         set;
-    int                         latency;
     bit       [NUM_WAYS-1:0]    bad;
     bit       [NUM_WAYS-1:0]    way_locks;
     bit       [      63:0]      vic_locks;
     bit                         slow;
     bit                         enable;
     bit       [      63:0]      inflight_locks;
-    int                         expected_cycle;
     model_set_t                 row;
     model_victim_t              vic;
     expect_t                    result;
@@ -1069,44 +1315,16 @@ module tb_mhn_dir;
     end
     op  = inflight.pop_front();
     set = int'(line_set(op.line));
-
-    slow = 1'b0;
-    bad  = '0;
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      if (fault_kind[set][way] != 0) slow = 1'b1;
-      if (fault_kind[set][way] == FaultDouble || fault_kind[set][way] == FaultReserved) begin
-        bad[way] = 1'b1;
-      end
+    if (op.purge) begin
+      fail($sformatf("tracker response while the purge of set %0d was due", set));
+      return;
     end
-    // D3 answers are at least two cycles apart, and a lookup whose D2 meets
-    // the commit of a corrected row is held there for one cycle
-    latency        = cycle_count - op.accept_cycle;
-    expected_cycle = op.accept_cycle + FastLatency + int'(slow);
-    if (last_answer_cycle + 2 > expected_cycle) begin
-      expected_cycle = last_answer_cycle + 2;
-      count_event("held_behind_corrected");
-    end
-    if (cycle_count != expected_cycle) begin
-      fail($sformatf("%s answered after %0d cycles, expected %0d", op_text(op), latency,
-                     expected_cycle - op.accept_cycle));
-    end
-    last_answer_cycle = cycle_count;
-    if (slow != op.expect_slow) fail("fault state changed while an operation was in flight");
-    if (!op.sampled) fail($sformatf("%s was never in D1", op_text(op)));
-
-    // Locks seen in D1, claims answered since, and entries matched in flight
-    way_locks = op.way_locks;
-    vic_locks = op.vic_locks;
-    foreach (claims[index]) begin
-      if (claims[index].cycle < op.accept_cycle + 2 || claims[index].cycle >= cycle_count) continue;
-      if (!op.clear && claims[index].trk == op.trk) continue;
-      if (claims[index].in_vic) vic_locks[claims[index].index] = 1'b1;
-      else if (claims[index].set == set) way_locks[claims[index].index] = 1'b1;
-    end
+    answer_time(op, slow, bad);
+    decision_locks(op, way_locks, vic_locks);
     inflight_locks = '0;
     foreach (inflight[index]) begin
       int entry;
-      if (cycle_count - inflight[index].accept_cycle < 2) continue;
+      if (inflight[index].purge || cycle_count - inflight[index].accept_cycle < 2) continue;
       entry = victim_match(inflight[index].line);
       if (entry >= 0) inflight_locks[entry] = 1'b1;
     end
@@ -1156,48 +1374,29 @@ module tb_mhn_dir;
       slots[result.slot].line        = result.start_line;
       slots[result.slot].owner_valid = 1'b1;
       slots[result.slot].owner       = op.trk;
+      slots[result.slot].owner_ack   = op.client_ack;
       slots[result.slot].clear_due   = cycle_count + clear_delay_min +
           $urandom_range(clear_delay_max - clear_delay_min);
       slots[result.slot].clear_sent  = 1'b0;
       slots[result.slot].clear_hold  = hold_clears;
     end
 
-    // The second pass writes the corrected row back, whatever the result
-    if (slow) begin
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        if (bad[way]) begin
-          bit present;
-          present = 1'b0;
-          foreach (retired_set[index]) begin
-            if (retired_set[index] == set && retired_way[index] == way) present = 1'b1;
-          end
-          if (!present && retired_set.size() < NUM_RETIRE) begin
-            retired_set.push_back(set);
-            retired_way.push_back(way);
-          end
-          expect_ecc_set.push_back(set);
-          expect_ecc_way.push_back(way);
-        end
-        fault_kind[set][way] = 0;
-      end
-    end
-
-    set_inflight[set]--;
-    set_quiet_after[set] = cycle_count + 3;
-    row_check_set.push_back(set);
-    row_check_due.push_back(cycle_count + RowCheckDelay);
+    finish_answer(set, slow, bad);
 
     // Testbench trackers and slots act on what the model expected
     trk = op.trk;
     if (op.clear) begin
       slots[op.slot].busy = 1'b0;
-      if (op.owner_valid) begin
+      if (op.owner_valid && op.client_ack) begin
+        claims.push_back('{cycle_count, NUM_TRK + trk, int'(line_set(ack_line[trk])),
+                           op.loc_in_vic, op.loc_index});
+        set_lock(NUM_TRK + trk, int'(line_set(ack_line[trk])), op.loc_in_vic, op.loc_index);
+        if (ack_stage[trk] != AckOwner) fail($sformatf("CompAck owner %0d was not parked", trk));
+        ack_stage[trk] = AckWant;
+      end else if (op.owner_valid) begin
         claims.push_back('{cycle_count, trk, int'(line_set(trk_line[trk])), op.loc_in_vic,
                            op.loc_index});
-        lock_drive[trk].loc.valid  = 1'b1;
-        lock_drive[trk].loc.in_vic = op.loc_in_vic;
-        lock_drive[trk].loc.index  = $bits(lock_drive[trk].loc.index)'(op.loc_index);
-        lock_drive[trk].set        = line_set(trk_line[trk]);
+        set_lock(trk, int'(line_set(trk_line[trk])), op.loc_in_vic, op.loc_index);
         if (trk_state[trk] != TrkParkOwner) fail($sformatf("owner %0d was not parked", trk));
         trk_state[trk]       = TrkWaiting;
         trk_replay[trk]      = 1'b1;
@@ -1215,6 +1414,12 @@ module tb_mhn_dir;
       return;
     end
 
+    if (op.client_ack) begin
+      ack_answer(op, result, set);
+      return;
+    end
+    if (op.reinstall) count_event($sformatf("reinstall_%s", result.result.name()));
+
     trk_responses[trk]++;
     trk_last_slot[trk] = result.slot;
     case (result.result)
@@ -1223,12 +1428,11 @@ module tb_mhn_dir;
         trk_last_result[trk]  = ResDone;
         trk_last_in_vic[trk]  = result.loc_in_vic;
         trk_last_index[trk]   = result.loc_valid ? result.loc_index : -1;
+        trk_reinstall[trk]    = 1'b0;
         if (result.loc_valid) begin
           claims.push_back('{cycle_count, trk, set, result.loc_in_vic, result.loc_index});
-          lock_drive[trk].loc.valid  = 1'b1;
-          lock_drive[trk].loc.in_vic = result.loc_in_vic;
-          lock_drive[trk].loc.index  = $bits(lock_drive[trk].loc.index)'(result.loc_index);
-          lock_drive[trk].set        = set_idx_t'(set);
+          set_lock(trk, set, result.loc_in_vic, result.loc_index);
+          trk_written[trk]           = result.next;
           trk_state[trk]             = TrkLocked;
           trk_timer[trk]             = $urandom_range(lock_hold_max);
         end else begin
@@ -1256,6 +1460,260 @@ module tb_mhn_dir;
         trk_wait_slot[trk]   = result.slot;
       end
     endcase
+  endfunction
+
+  // ==========================================================================
+  // Re-install clients
+  // ==========================================================================
+
+  // Pointers go into the slots in core order
+  function automatic state_t state_from_holders(holders_t holders);
+    state_t state;
+    int     slot;
+    state.fmt     = holders.fmt;
+    state.sharers = '0;
+    slot          = 0;
+    if (holders.fmt == FMT_COARSE) begin
+      state.sharers[15:0] = holders.groups;
+    end else begin
+      for (int core = 0; core < 64; core++) begin
+        if (holders.cores[core]) begin
+          state.sharers[slot*6+:6] = 6'(core);
+          slot++;
+        end
+      end
+    end
+    return state;
+  endfunction
+
+  function automatic void ack_answer(op_t op, expect_t result, int set);
+    int entry;
+    entry = op.trk;
+    count_event($sformatf("ack_reinstall_%s", result.result.name()));
+    if (!op.reinstall || ack_stage[entry] != AckInflight) begin
+      fail($sformatf("answer for CompAck entry %0d, which sent no re-install", entry));
+      return;
+    end
+    case (result.result)
+      DIR_RES_DONE: begin
+        last_progress     = cycle_count;
+        ack_stage[entry]  = AckIdle;
+        ack_written[entry] = result.next;
+        claims.push_back('{cycle_count, NUM_TRK + entry, set, result.loc_in_vic, result.loc_index});
+        set_lock(NUM_TRK + entry, set, result.loc_in_vic, result.loc_index);
+      end
+      DIR_RES_PARK: ack_stage[entry] = result.binv_owner ? AckOwner : AckWant;
+      default: ack_stage[entry] = AckWant;
+    endcase
+  endfunction
+
+  // A client whose lock names the reported way in the pulse cycle has lost
+  // its entry and must write it again before it completes
+  function automatic void lost_pulse();
+    int set;
+    int way;
+    int expected_cycle;
+    lost_count++;
+    check_count++;
+    if (expect_lost_set.size() == 0) begin
+      fail($sformatf("lost entry set %0d way %0d with no uncorrectable way due", dir_trk_lost.set,
+                     dir_trk_lost.way));
+      return;
+    end
+    set = expect_lost_set.pop_front();
+    way = expect_lost_way.pop_front();
+    expected_cycle = expect_lost_due.pop_front();
+    if (last_lost_cycle + 1 > expected_cycle) expected_cycle = last_lost_cycle + 1;
+    last_lost_cycle = cycle_count;
+    if (int'(dir_trk_lost.set) != set || int'(dir_trk_lost.way) != way) begin
+      fail($sformatf("lost entry set %0d way %0d, expected set %0d way %0d", dir_trk_lost.set,
+                     dir_trk_lost.way, set, way));
+    end
+    if (cycle_count != expected_cycle) begin
+      fail($sformatf("lost entry set %0d way %0d reported %0d cycles late", set, way,
+                     cycle_count - expected_cycle));
+    end
+    for (int client = 0; client < NUM_LOCK; client++) begin
+      if (!trk_dir_lock[client].loc.valid || trk_dir_lock[client].loc.in_vic ||
+          int'(trk_dir_lock[client].set) != set ||
+          int'(trk_dir_lock[client].loc.index) != way) continue;
+      if (trace) $display("cycle %0d: client %0d lost set %0d way %0d", cycle_count, client, set, way);
+      if (!reinstall_on) continue;
+      if (client < NUM_TRK) begin
+        if (trk_state[client] != TrkLocked) begin
+          fail($sformatf("tracker %0d lost a way it holds while not idle", client));
+          continue;
+        end
+        count_event("lost_tracker");
+        trk_state[client]     = TrkWaiting;
+        trk_reinstall[client] = 1'b1;
+        trk_replay[client]    = 1'b1;
+      end else begin
+        if (ack_stage[client-NUM_TRK] != AckIdle) continue;
+        count_event("lost_ack");
+        ack_stage[client-NUM_TRK] = AckWant;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Purge
+  // ==========================================================================
+
+  // The purge edits the row and the valid victim entries of one set in D3.
+  // Only the lowest freed way that nobody holds locked is refilled, from the
+  // lowest valid unlocked entry of the set as it was read.
+  function automatic void decide_purge(op_t op, bit [NUM_WAYS-1:0] way_locks,
+                                       bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
+                                       ref model_set_t row, ref model_victim_t vic,
+                                       ref string notes[$]);
+    int                set;
+    int                candidate;
+    int                way;
+    int                pin_slot [NUM_WAYS];
+    bit [NUM_WAYS-1:0] pinned;
+    bit [NUM_WAYS-1:0] freed;
+    holders_t          after;
+    set    = int'(line_set(op.line));
+    pinned = pinned_ways(set, pin_slot);
+    freed  = '0;
+
+    for (int index = 0; index < NUM_WAYS; index++) begin
+      if (bad[index]) begin
+        row.ways[index].valid   = 1'b0;
+        row.ways[index].tag     = '0;
+        row.ways[index].holders = holders_none();
+      end
+    end
+
+    candidate = -1;
+    for (int entry = 0; entry < NUM_VIC; entry++) begin
+      if (candidate < 0 && vic.entries[entry].vstate == VicValid && !vic_locks[entry] &&
+          int'(line_set(vic.entries[entry].line)) == set) candidate = entry;
+    end
+
+    for (int index = 0; index < NUM_WAYS; index++) begin
+      if (!row.ways[index].valid) continue;
+      if (row.ways[index].holders.fmt == FMT_COARSE) begin
+        if (row.ways[index].holders.groups[op.core/4]) notes.push_back("purge_keep_coarse");
+        continue;
+      end
+      if (!row.ways[index].holders.cores[op.core]) continue;
+      if (pinned[index]) begin
+        notes.push_back("purge_skip_pinned");
+        continue;
+      end
+      after = holders_remove(row.ways[index].holders, op.core);
+      if (after.fmt == FMT_INV) begin
+        row.ways[index].valid = 1'b0;
+        freed[index]          = 1'b1;
+        notes.push_back(way_locks[index] ? "purge_free_locked_way" : "purge_free_way");
+      end else begin
+        notes.push_back("purge_shrink_way");
+      end
+      row.ways[index].holders = after;
+    end
+
+    for (int entry = 0; entry < NUM_VIC; entry++) begin
+      if (vic.entries[entry].vstate == VicFree ||
+          int'(line_set(vic.entries[entry].line)) != set) continue;
+      if (vic.entries[entry].holders.fmt == FMT_COARSE) begin
+        if (vic.entries[entry].holders.groups[op.core/4]) notes.push_back("purge_keep_coarse");
+        continue;
+      end
+      if (!vic.entries[entry].holders.cores[op.core]) continue;
+      if (vic.entries[entry].vstate == VicDraining) begin
+        notes.push_back("purge_skip_draining");
+        continue;
+      end
+      after = holders_remove(vic.entries[entry].holders, op.core);
+      vic.entries[entry].holders = after;
+      if (after.fmt == FMT_INV) begin
+        vic.entries[entry].vstate = VicFree;
+        notes.push_back("purge_free_entry");
+      end else begin
+        notes.push_back("purge_shrink_entry");
+      end
+    end
+
+    way = lowest_set(64'(freed & ~way_locks), NUM_WAYS);
+    if (way < 0) return;
+    if (candidate < 0) begin
+      notes.push_back("purge_no_candidate");
+    end else if (vic.entries[candidate].vstate != VicValid) begin
+      notes.push_back("purge_candidate_emptied");
+    end else begin
+      row.ways[way].valid       = 1'b1;
+      row.ways[way].tag         = line_tag(vic.entries[candidate].line);
+      row.ways[way].holders     = vic.entries[candidate].holders;
+      row.plru                  = tree_touch(row.plru, NUM_WAYS, way);
+      vic.entries[candidate].vstate = VicFree;
+      notes.push_back("purge_refill");
+    end
+  endfunction
+
+  function automatic void check_purge_done();
+    op_t               op;
+    int                set;
+    bit                slow;
+    bit [NUM_WAYS-1:0] bad;
+    bit [NUM_WAYS-1:0] way_locks;
+    bit [      63:0]   vic_locks;
+    string             notes[$];
+    check_count++;
+    if (inflight.size() == 0 || !inflight[0].purge) begin
+      fail("purge done with no purge operation due");
+      return;
+    end
+    op  = inflight.pop_front();
+    set = int'(line_set(op.line));
+    answer_time(op, slow, bad);
+    decision_locks(op, way_locks, vic_locks);
+    if (dir_binv_start_valid || dir_csr_binv_ovf || dir_csr_binv_other || dir_csr_vic_hit) begin
+      fail("back-invalidation start or counter pulse with a purge");
+    end
+    decide_purge(op, way_locks, vic_locks, bad, model[set], victim, notes);
+    check_model_invariant(set);
+    if (trace) begin
+      $display("cycle %0d: done %s", cycle_count, op_text(op));
+      foreach (notes[index]) $display("    %s", notes[index]);
+    end
+    foreach (notes[index]) count_event(notes[index]);
+    finish_answer(set, slow, bad);
+    purge_done_count++;
+    last_progress = cycle_count;
+    if (purge_done_count == NUM_SETS) begin
+      purge_running      = 1'b0;
+      purge_finished     = 1'b1;
+      purge_finish_cycle = cycle_count;
+    end
+    // The purge is not a wake event of the trackers. Waking them anyway only
+    // adds replays, and keeps a directed test from parking on room it freed.
+    wake_parked();
+  endfunction
+
+  // No way and no valid victim entry may point at the purged core, apart
+  // from coarse entries, pinned ways and draining entries
+  function automatic void check_purged(int core);
+    int pin_slot[NUM_WAYS];
+    check_count++;
+    for (int set = 0; set < NUM_SETS; set++) begin
+      bit [NUM_WAYS-1:0] pinned;
+      pinned = pinned_ways(set, pin_slot);
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (model[set].ways[way].valid && model[set].ways[way].holders.fmt != FMT_COARSE &&
+            model[set].ways[way].holders.cores[core] && !pinned[way]) begin
+          fail($sformatf("set %0d way %0d still holds core %0d after the purge", set, way, core));
+        end
+      end
+    end
+    for (int entry = 0; entry < NUM_VIC; entry++) begin
+      if (victim.entries[entry].vstate == VicValid &&
+          victim.entries[entry].holders.fmt != FMT_COARSE &&
+          victim.entries[entry].holders.cores[core]) begin
+        fail($sformatf("entry %0d still holds core %0d after the purge", entry, core));
+      end
+    end
   endfunction
 
   // ==========================================================================
@@ -1394,6 +1852,7 @@ module tb_mhn_dir;
     for (int slot = 0; slot < NUM_BINV; slot++) begin
       if (slots[slot].busy && !slots[slot].clear_hold) return 1'b1;
     end
+    for (int index = 0; index < NUM_ACK; index++) if (ack_stage[index] != AckIdle) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1422,16 +1881,67 @@ module tb_mhn_dir;
       end
     end
 
-    if (rst_n && dir_trk_rsp_valid) begin
+    // Lost entries, and their copy to the registers one cycle later
+    if (rst_n) begin
+      check_count++;
+      if (dir_csr_ecc_valid != lost_valid_q || (lost_valid_q && dir_csr_ecc != lost_q)) begin
+        fail("ECC report is not the lost entry of the previous cycle");
+      end
+      lost_valid_q = dir_trk_lost_valid;
+      lost_q       = dir_trk_lost;
+      if (dir_trk_lost_valid) lost_pulse();
+    end
+
+    if (rst_n && dir_csr_purge_done) begin
+      if (dir_trk_rsp_valid) fail("purge done and a response in one cycle");
+      check_purge_done();
+    end else if (rst_n && dir_trk_rsp_valid) begin
       check_response(dir_trk_rsp);
     end else if (rst_n && (dir_binv_start_valid || dir_csr_binv_ovf || dir_csr_binv_other ||
                            dir_csr_vic_hit)) begin
       fail("back-invalidation start or counter pulse without a response");
     end
 
+    if (rst_n && csr_dir_purge_valid && dir_csr_purge_ready) begin
+      op_t op;
+      if (trk_dir_req_valid && dir_trk_req_ready) fail("purge and tracker operation accepted together");
+      if (!purge_running) fail("purge operation while no purge runs");
+      if (int'(csr_dir_purge_set) != purge_next_set || int'(csr_dir_purge_core) != purge_core) begin
+        fail($sformatf("purge of set %0d core %0d, expected set %0d core %0d", csr_dir_purge_set,
+                       csr_dir_purge_core, purge_next_set, purge_core));
+      end
+      op              = '{default: 0};
+      op.purge        = 1'b1;
+      op.client       = -1;
+      op.core         = int'(csr_dir_purge_core);
+      op.line         = make_line(int'(csr_dir_purge_set), 0);
+      op.accept_cycle = cycle_count;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (fault_kind[int'(csr_dir_purge_set)][way] != 0) op.expect_slow = 1'b1;
+      end
+      inflight.push_back(op);
+      if (trace) $display("cycle %0d: accept %s", cycle_count, op_text(op));
+      set_inflight[int'(csr_dir_purge_set)]++;
+      set_touched[int'(csr_dir_purge_set)] = 1'b1;
+      purge_next_set++;
+      purge_count++;
+      purge_waited_grants = 0;
+    end else if (rst_n && csr_dir_purge_valid) begin
+      // A waiting purge is granted after at most PurgeShare - 1 other grants
+      if (trk_dir_req_valid && dir_trk_req_ready) purge_waited_grants++;
+      if (purge_waited_grants > purge_most_waited) purge_most_waited = purge_waited_grants;
+      if (purge_waited_grants > PurgeShare - 1) begin
+        fail($sformatf("purge waited behind %0d grants", purge_waited_grants));
+      end
+    end
+
     if (rst_n && trk_dir_req_valid && dir_trk_req_ready) begin
       op_t op;
+      op              = '{default: 0};
       op.clear        = (presented_slot >= 0);
+      op.reinstall    = (trk_dir_req.op == DIR_OP_REINSTALL);
+      op.client_ack   = trk_dir_req.client_ack;
+      op.state        = trk_dir_req.state;
       op.sampled      = 1'b0;
       op.way_locks    = '0;
       op.vic_locks    = '0;
@@ -1445,6 +1955,7 @@ module tb_mhn_dir;
       op.loc_in_vic   = trk_dir_req.loc.in_vic;
       op.loc_index    = int'(trk_dir_req.loc.index);
       op.owner_valid  = trk_dir_req.owner_valid;
+      op.client       = op.clear ? -1 : (op.client_ack ? NUM_TRK + op.trk : op.trk);
       op.expect_slow  = 1'b0;
       op.enable_seen  = '{1'b0, 1'b0};
       for (int way = 0; way < NUM_WAYS; way++) begin
@@ -1458,6 +1969,9 @@ module tb_mhn_dir;
       if (op.clear) begin
         slots[presented_slot].clear_sent = 1'b1;
         kill_next = 1'b0;
+      end else if (op.client_ack) begin
+        ack_stage[presented_ack] = AckInflight;
+        kill_next = 1'b0;
       end else begin
         trk_state[presented_trk]     = TrkInflight;
         trk_wake_seen[presented_trk] = wake_count;
@@ -1465,7 +1979,7 @@ module tb_mhn_dir;
         if (first_accept_cycle < 0) first_accept_cycle = cycle_count;
         last_accept_cycle = cycle_count;
         if (!op.replay) last_progress = cycle_count;
-        kill_next = !op.replay && ($urandom_range(99) < kill_percent);
+        kill_next = !op.replay && !op.reinstall && ($urandom_range(99) < kill_percent);
       end
     end
 
@@ -1498,6 +2012,7 @@ module tb_mhn_dir;
     if (entry >= 0) begin
       lock_drive[NUM_TRK+entry] = lock_drive[trk];
       ack_line[entry]           = trk_line[trk];
+      ack_written[entry]        = trk_written[trk];
       ack_timer[entry]          = $urandom_range(ack_hold_max);
       ack_hold_forever[entry]   = 1'b0;
       lock_drive[trk]           = '0;
@@ -1530,7 +2045,8 @@ module tb_mhn_dir;
       end
     end
     for (int index = 0; index < NUM_ACK; index++) begin
-      if (lock_drive[NUM_TRK+index].loc.valid && !ack_hold_forever[index]) begin
+      if (lock_drive[NUM_TRK+index].loc.valid && !ack_hold_forever[index] &&
+          ack_stage[index] == AckIdle) begin
         if (ack_timer[index] > 0) ack_timer[index]--;
         else drop_lock(NUM_TRK + index);
       end
@@ -1553,6 +2069,7 @@ module tb_mhn_dir;
     trk_dir_req       = '0;
     presented_trk     = -1;
     presented_slot    = -1;
+    presented_ack     = -1;
     for (int slot = 0; slot < NUM_BINV; slot++) begin
       if (slots[slot].busy && !slots[slot].clear_sent && !slots[slot].clear_hold &&
           slots[slot].clear_due <= cycle_count && presented_slot < 0) begin
@@ -1571,6 +2088,20 @@ module tb_mhn_dir;
       trk_dir_req.loc.in_vic  = !slot.in_place;
       trk_dir_req.loc.index   = $bits(trk_dir_req.loc.index)'(slot.index);
       trk_dir_req.owner_valid = slot.owner_valid;
+      trk_dir_req.client_ack  = slot.owner_ack;
+      return;
+    end
+    presented_ack = -1;
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (ack_stage[index] == AckWant && presented_ack < 0) presented_ack = index;
+    end
+    if (presented_ack >= 0) begin
+      trk_dir_req_valid      = 1'b1;
+      trk_dir_req.op         = DIR_OP_REINSTALL;
+      trk_dir_req.trk        = trk_idx_t'(presented_ack);
+      trk_dir_req.client_ack = 1'b1;
+      trk_dir_req.line       = ack_line[presented_ack];
+      trk_dir_req.state      = state_from_holders(ack_written[presented_ack]);
       return;
     end
     for (int pass = 0; pass < 2 && presented_trk < 0; pass++) begin
@@ -1586,12 +2117,13 @@ module tb_mhn_dir;
     if (presented_trk >= 0) begin
       present_pointer    = (presented_trk + 1) % NUM_TRK;
       trk_dir_req_valid  = 1'b1;
-      trk_dir_req.op     = DIR_OP_LOOKUP;
+      trk_dir_req.op     = trk_reinstall[presented_trk] ? DIR_OP_REINSTALL : DIR_OP_LOOKUP;
       trk_dir_req.trk    = trk_idx_t'(presented_trk);
+      trk_dir_req.state  = state_from_holders(trk_written[presented_trk]);
       trk_dir_req.opcode = trk_opcode[presented_trk];
       trk_dir_req.src_id = trk_src[presented_trk];
       trk_dir_req.line   = trk_line[presented_trk];
-      trk_dir_req.replay = trk_replay[presented_trk];
+      trk_dir_req.replay = trk_replay[presented_trk] && !trk_reinstall[presented_trk];
     end
   endfunction
 
@@ -1748,6 +2280,7 @@ module tb_mhn_dir;
     @(negedge clk);
     lock_drive[NUM_TRK+entry] = lock_drive[trk];
     ack_line[entry]           = trk_line[trk];
+    ack_written[entry]        = trk_written[trk];
     ack_hold_forever[entry]   = 1'b1;
     lock_drive[trk]           = '0;
     trk_hold_forever[trk]     = 1'b0;
@@ -1771,7 +2304,8 @@ module tb_mhn_dir;
         if (trk_state[index] != TrkIdle && trk_state[index] != TrkLocked) busy = 1'b1;
       end
       for (int slot = 0; slot < NUM_BINV; slot++) if (slots[slot].busy) busy = 1'b1;
-      if (inflight.size() > 0) busy = 1'b1;
+      for (int index = 0; index < NUM_ACK; index++) if (ack_stage[index] != AckIdle) busy = 1'b1;
+      if (inflight.size() > 0 || purge_running) busy = 1'b1;
       if (cycle_count - start > 40 * WatchdogCycles) $fatal(1, "drain did not finish");
     end while (busy);
     repeat (8) cycle();
@@ -1808,6 +2342,7 @@ module tb_mhn_dir;
     endcase
     row.ways[way] = coded;
     write_row(set, row);
+    if (trace) $display("cycle %0d: fault %0d in set %0d way %0d", cycle_count, kind, set, way);
     fault_kind[set][way] = kind;
     fault_raw[set][way]  = coded;
     set_touched[set]     = 1'b1;
@@ -2429,6 +2964,299 @@ module tb_mhn_dir;
   endtask
 
   // ==========================================================================
+  // Purge tests
+  // ==========================================================================
+
+  localparam int PurgeCore = 5;
+  localparam int OtherCore = 9;
+  localparam int ThirdCore = 13;
+
+  // Builds one line with a given sharer pattern around the purged core:
+  // EX(C), SH2(C,D), SH3(D,C,E), SH1(C), COARSE over C's group, EX(D)
+  task automatic make_pattern_line(int trk, int set, int tag, int kind);
+    case (kind % 6)
+      0: op(trk, set, tag, REQ_READ_SHARED, PurgeCore);
+      1: begin
+        op(trk, set, tag, REQ_READ_SHARED, PurgeCore);
+        op(trk, set, tag, REQ_READ_SHARED, OtherCore);
+      end
+      2: begin
+        op(trk, set, tag, REQ_READ_SHARED, OtherCore);
+        op(trk, set, tag, REQ_READ_SHARED, PurgeCore);
+        op(trk, set, tag, REQ_READ_SHARED, ThirdCore);
+      end
+      3: begin
+        op(trk, set, tag, REQ_READ_SHARED, OtherCore);
+        op(trk, set, tag, REQ_READ_SHARED, PurgeCore);
+        op(trk, set, tag, REQ_EVICT, OtherCore);
+      end
+      4: begin
+        op(trk, set, tag, REQ_READ_SHARED, 0);
+        op(trk, set, tag, REQ_READ_SHARED, 20);
+        op(trk, set, tag, REQ_READ_SHARED, 40);
+        op(trk, set, tag, REQ_READ_SHARED, PurgeCore);
+      end
+      default: op(trk, set, tag, REQ_READ_SHARED, OtherCore);
+    endcase
+  endtask
+
+  task automatic test_purge();
+    int set_a;
+    int set_b;
+    int set_c;
+    int set_d;
+    int set_e;
+    set_e = 204 % NUM_SETS;
+    set_a = 200 % NUM_SETS;
+    set_b = 201 % NUM_SETS;
+    set_c = 202 % NUM_SETS;
+    set_d = 203 % NUM_SETS;
+    $display("purge: a start during the scrub is refused");
+    reset_and_scrub(3, 1'b0, 1'b1);
+
+    $display("purge: ways and victim entries of set %0d in every format", set_a);
+    for (int tag = 0; tag < NUM_WAYS + 6; tag++) make_pattern_line(0, set_a, 100 + tag, tag);
+    op(1, set_a, 130, REQ_READ_UNIQUE, PurgeCore, 1'b1);
+    $display("purge: set %0d, whose lowest victim entry keeps a holder", set_d);
+    for (int tag = 0; tag < NUM_WAYS + 4; tag++) make_pattern_line(0, set_d, 100 + tag, tag + 5);
+
+    $display("purge: set %0d, whose lowest victim entry is emptied", set_e);
+    for (int tag = 0; tag <= NUM_WAYS; tag++) make_pattern_line(0, set_e, 100 + tag, 0);
+
+    $display("purge: draining entries");
+    fill(0, set_c, 400, NUM_WAYS);
+    for (int index = 0; free_entries() > 0; index++) begin
+      make_pattern_line(0, set_c, 500 + index, index % 4);
+    end
+    hold_clears = 1'b1;
+    for (int index = 0; index < NUM_BINV / 2; index++) begin
+      op(2 + index, set_c, 600 + index, REQ_READ_SHARED, 1, 1'b0, ResParkOwner);
+    end
+
+    $display("purge: a way pinned in place in set %0d", set_b);
+    for (int tag = 0; tag < NUM_WAYS; tag++) make_pattern_line(0, set_b, 100 + tag, tag % 4);
+    set_enable(1'b0);
+    op(10, set_b, 700, REQ_READ_SHARED, 1, 1'b0, ResParkOwner);
+
+    $display("purge: core %0d", PurgeCore);
+    start_purge(PurgeCore);
+    repeat (20) cycle();
+    check_status();
+    $display("purge: a second start and a new target while it runs");
+    start_purge(OtherCore);
+    wait_purge();
+    check_purged(PurgeCore);
+    check_victim();
+    check_rows(1'b1);
+    expect_event("purge_free_way");
+    expect_event("purge_shrink_way");
+    expect_event("purge_free_entry");
+    expect_event("purge_shrink_entry");
+    expect_event("purge_keep_coarse");
+    expect_event("purge_skip_pinned");
+    expect_event("purge_skip_draining");
+    expect_event("purge_free_locked_way");
+    expect_event("purge_refill");
+    expect_event("purge_candidate_emptied");
+    expect_event("purge_refused_busy");
+
+    $display("purge: back-invalidations finish, then core %0d", OtherCore);
+    set_enable(1'b1);
+    release_all();
+    drain();
+    start_purge(OtherCore);
+    wait_purge();
+    check_purged(OtherCore);
+    drain();
+    check_rows(1'b1);
+  endtask
+
+  // Traffic from every core, then the purged core stops and the purge runs
+  // under lookups from the others, which hold the port whenever they can
+  task automatic test_purge_random(int operations, int hot_sets);
+    int core;
+    core        = $urandom_range(63);
+    fault_kinds = 1;
+    focus_core  = core;
+    $display("purge random: warm-up around core %0d", core);
+    test_random(operations / 2, hot_sets, 1'b1, 1'b0);
+    focus_core   = -1;
+    offline_core = core;
+    for (int index = 0; index < NUM_TRK; index++) begin
+      while (trk_state[index] != TrkIdle && trk_state[index] != TrkLocked &&
+             int'(trk_src[index]) == core) cycle();
+    end
+    fork
+      test_random(100 * operations, hot_sets, 1'b1, 1'b0);
+      begin
+        start_purge(core);
+        wait_purge();
+        check_purged(core);
+        traffic_stop = 1'b1;
+      end
+    join
+    traffic_stop = 1'b0;
+    if (purge_most_waited < PurgeShare - 1) begin
+      $display("purge random: the purge never waited behind %0d grants", PurgeShare - 1);
+    end
+    kill_percent = 0;
+    drain();
+    release_all();
+    drain();
+    check_rows(1'b1);
+  endtask
+
+  // ==========================================================================
+  // Re-install tests
+  // ==========================================================================
+
+  // Breaks the way that a tracker holds, and lets a lookup of another line of
+  // the set find it
+  task automatic lose_way(int holder, int finder, int set, int tag, req_op_e opcode, int source);
+    int way;
+    way = int'(lock_drive[holder].loc.index);
+    if (!lock_drive[holder].loc.valid || lock_drive[holder].loc.in_vic) begin
+      fail($sformatf("tracker %0d holds no way", holder));
+      return;
+    end
+    inject(set, way, FaultDouble);
+    op(finder, set, tag, opcode, source, 1'b0, ResNone);
+  endtask
+
+  task automatic await_reinstall(int trk);
+    int start;
+    start = cycle_count;
+    do begin
+      cycle();
+      if (cycle_count - start > WatchdogCycles) $fatal(1, "tracker %0d never re-installed", trk);
+    end while (trk_reinstall[trk] || trk_state[trk] != TrkLocked);
+  endtask
+
+  task automatic test_reinstall();
+    int    set;
+    int    way;
+    int    lost_before;
+    reinstall_on = 1'b1;
+
+    set = 300;
+    $display("reinstall: a free way in set %0d", set);
+    for (int tag = 0; tag < 3; tag++) op(0, set, 100 + tag, REQ_READ_SHARED, tag);
+    op(5, set, 101, REQ_READ_SHARED, 7, 1'b1);
+    way = int'(lock_drive[5].loc.index);
+    lost_before = lost_count;
+    lose_way(5, 6, set, 120, REQ_READ_SHARED, 8);
+    await_reinstall(5);
+    if (lost_count != lost_before + 1) fail("no lost entry reported");
+    expect_result(5, ResDone, 0);
+    if (trk_last_index[5] == way) fail("the re-install took its retired way");
+    release_all();
+    drain();
+    check_rows(1'b1);
+
+    set = 301;
+    $display("reinstall: a full set, with demotion");
+    fill(0, set, 100, NUM_WAYS);
+    op(7, set, 105, REQ_READ_UNIQUE, 3, 1'b1);
+    way = int'(lock_drive[7].loc.index);
+    lose_way(7, 8, set, 110, REQ_READ_SHARED, 4);
+    await_reinstall(7);
+    expect_result(7, ResDone, 0);
+    if (trk_last_index[7] == way) fail("the re-install took its retired way");
+    expect_event("demote");
+    release_all();
+    drain();
+    check_rows(1'b1);
+
+    set = 302;
+    $display("reinstall: every way locked, the line goes to a victim entry");
+    for (int index = 0; index < NUM_WAYS; index++) op(10 + index, set, 100 + index, REQ_READ_SHARED, index, 1'b1);
+    lose_way(12, 30, set, 200, REQ_READ_SHARED, 20);
+    await_reinstall(12);
+    expect_result(12, ResDone, 1);
+    release_all();
+    drain();
+    check_rows(1'b1);
+
+    set = 303;
+    $display("reinstall: victim directory full, a back-invalidation for the re-install");
+    fill(0, set, 1000, NUM_WAYS + free_entries());
+    if (free_entries() != 0) fail("the victim directory is not full");
+    op(31, set, 1000 + NUM_WAYS + free_entries(), REQ_READ_SHARED, 1, 1'b1);
+    begin
+      int tag;
+      tag = -1;
+      for (int index = 0; index < NUM_WAYS; index++) begin
+        if (model[set].ways[index].valid && !(lock_drive[31].loc.valid &&
+            !lock_drive[31].loc.in_vic && int'(lock_drive[31].loc.index) == index)) begin
+          tag = int'(model[set].ways[index].tag);
+        end
+      end
+      if (lock_drive[31].loc.in_vic) begin
+        // The line came from a victim entry: take a line that sits in a way
+        op(31, set, tag, REQ_READ_SHARED, 2, 1'b1);
+        for (int index = 0; index < NUM_WAYS; index++) begin
+          if (model[set].ways[index].valid && int'(model[set].ways[index].tag) != tag) begin
+            tag = int'(model[set].ways[index].tag);
+          end
+        end
+      end
+      hold_clears = 1'b1;
+      lose_way(31, 32, set, tag, REQ_READ_SHARED, 3);
+    end
+    while (!trk_reinstall[31]) cycle();
+    while (trk_reinstall[31] && trk_state[31] != TrkParkOwner) cycle();
+    expect_result(31, ResParkOwner);
+    release_all();
+    trk_hold_forever[31] = 1'b1;
+    await_reinstall(31);
+    expect_result(31, ResDone);
+    release_all();
+    drain();
+    check_rows(1'b1);
+
+    set = 304;
+    $display("reinstall: victim directory off and every way locked, the re-install parks");
+    set_enable(1'b0);
+    for (int index = 0; index < NUM_WAYS; index++) op(33 + index, set, 100 + index, REQ_READ_SHARED, index, 1'b1);
+    inject(set, int'(lock_drive[35].loc.index), FaultDouble);
+    start(49, set, 300, REQ_READ_SHARED, 30);
+    while (!(trk_reinstall[35] && trk_last_result[35] == ResPark)) cycle();
+    expect_event("reinstall_DIR_RES_PARK");
+    $display("reinstall: a lock drops, the parked re-install comes back");
+    release_lock(40);
+    repeat (100) cycle();
+    release_all();
+    trk_hold_forever[35] = 1'b1;
+    await_reinstall(35);
+    release_all();
+    drain();
+    set_enable(1'b1);
+    check_rows(1'b1);
+
+    set = 305;
+    $display("reinstall: a CompAck entry re-installs its line");
+    for (int tag = 0; tag < 4; tag++) op(0, set, 100 + tag, REQ_READ_SHARED, tag);
+    op(50, set, 102, REQ_READ_SHARED, 9, 1'b1);
+    way = int'(lock_drive[50].loc.index);
+    hand_to_ack(50, 0);
+    inject(set, way, FaultDouble);
+    op(51, set, 130, REQ_READ_SHARED, 10);
+    while (ack_stage[0] != AckIdle || !lock_drive[NUM_TRK].loc.valid) cycle();
+    repeat (4) cycle();
+    while (ack_stage[0] != AckIdle) cycle();
+    expect_event("lost_ack");
+    expect_event("ack_reinstall_DIR_RES_DONE");
+    if (!lock_drive[NUM_TRK].loc.valid || int'(lock_drive[NUM_TRK].loc.index) == way) begin
+      fail("the CompAck entry did not move its lock");
+    end
+    release_ack(0);
+    drain();
+    check_rows(1'b1);
+    expect_event("lost_tracker");
+    reinstall_on = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
 
@@ -2452,7 +3280,7 @@ module tb_mhn_dir;
     clear_delay_min = 4;
     clear_delay_max = 80;
     next_toggle   = cycle_count + 500 + $urandom_range(1500);
-    while (issued < operations) begin
+    while (issued < operations && !traffic_stop) begin
       int trk;
       cycle();
 
@@ -2467,11 +3295,35 @@ module tb_mhn_dir;
         continue;
       end
 
-      // Occasional faults in quiet sets
+      // Occasional faults in quiet sets. With re-install on, a double error
+      // goes into a way that a tracker or CompAck entry holds locked, and no
+      // other way that a client holds is touched.
       if (fault_percent > 0 && $urandom_range(399) < fault_percent) begin
         int set;
+        int way;
         set = set_pool[$urandom_range(hot_sets - 1)];
-        if (set_quiet(set)) inject(set, $urandom_range(NUM_WAYS - 1), 1 + $urandom_range(2));
+        way = $urandom_range(NUM_WAYS - 1);
+        if (set_quiet(set) && !(reinstall_on && way_held(set, way))) begin
+          inject(set, way, 1 + $urandom_range(fault_kinds - 1));
+        end
+      end
+      if (reinstall_on && $urandom_range(399) < fault_percent) begin
+        int first;
+        first = $urandom_range(NUM_LOCK - 1);
+        for (int step = 0; step < NUM_LOCK; step++) begin
+          int client;
+          client = (first + step) % NUM_LOCK;
+          bit hot;
+          hot = 1'b0;
+          for (int index = 0; index < hot_sets; index++) begin
+            if (int'(lock_drive[client].set) == set_pool[index]) hot = 1'b1;
+          end
+          if (hot && held_entry(client) && set_quiet(int'(lock_drive[client].set))) begin
+            inject(int'(lock_drive[client].set), int'(lock_drive[client].loc.index), FaultDouble);
+            count_event("fault_on_held_way");
+            break;
+          end
+        end
       end
 
       if ($urandom_range(99) < 60) begin
@@ -2491,6 +3343,7 @@ module tb_mhn_dir;
         if (line_busy(line)) continue;
         pick   = $urandom_range(99);
         source = $urandom_range(63);
+        if (focus_core >= 0 && $urandom_range(1) == 0) source = (focus_core + $urandom_range(5)) % 64;
         if (pick < 40) opcode = REQ_READ_SHARED;
         else if (pick < 55) opcode = REQ_READ_UNIQUE;
         else if (pick < 59) opcode = REQ_CLEAN_UNIQUE;
@@ -2512,11 +3365,13 @@ module tb_mhn_dir;
           line_t known;
           int    holder;
           holder = known_holder(set, known);
-          if (holder >= 0) begin
+          if (holder >= 0 && holder != offline_core) begin
             line   = known;
             source = holder;
           end
         end
+        // An offline core sends nothing
+        if (source == offline_core) source = (source + 1) % 64;
         start_job(trk, line, opcode, source, 1'b0);
         issued++;
       end
@@ -2527,6 +3382,105 @@ module tb_mhn_dir;
     release_all();
     drain();
     check_rows(1'b1);
+  endtask
+
+  // ==========================================================================
+  // Registers and purge starts
+  // ==========================================================================
+
+  localparam logic [APB_ADDR_W-1:0] CtrlOffset = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] StatusOffset = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] IrqStatusOffset = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] PurgeTargetOffset = 12'h020;
+
+  int apb_cycle;
+
+  // PREADY is waited for, because it is low in the first cycle after reset
+  task automatic apb_access(bit write, logic [APB_ADDR_W-1:0] offset, logic [31:0] data,
+                            output logic [31:0] read_data);
+    @(negedge clk);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = write;
+    apb_paddr   = offset;
+    apb_pwdata  = data;
+    apb_pstrb   = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    do @(posedge clk); while (apb_pready !== 1'b1);
+    read_data = apb_prdata;
+    apb_cycle = cycle_count;
+    if (apb_pslverr !== 1'b0) fail("PSLVERR set");
+    @(negedge clk);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic apb_write(logic [APB_ADDR_W-1:0] offset, logic [31:0] data);
+    logic [31:0] ignored;
+    apb_access(1'b1, offset, data, ignored);
+  endtask
+
+  task automatic apb_read(logic [APB_ADDR_W-1:0] offset, output logic [31:0] data);
+    apb_access(1'b0, offset, '0, data);
+  endtask
+
+  // STATUS against the walker model. A read within a cycle of the last purge
+  // answer may see either side of it.
+  task automatic check_status();
+    logic [31:0] value;
+    apb_read(StatusOffset, value);
+    check_count++;
+    if (apb_cycle - purge_finish_cycle >= -1 && apb_cycle - purge_finish_cycle <= 1) return;
+    if (value[STATUS_PURGE_BUSY_LSB] != purge_running ||
+        value[STATUS_PURGE_DONE_LSB] != (purge_finished && !purge_running)) begin
+      fail($sformatf("STATUS %h, expected busy %0d done %0d", value, purge_running,
+                     purge_finished && !purge_running));
+    end
+  endtask
+
+  // A start while a purge runs is refused and leaves the running one as it is
+  task automatic start_purge(int core);
+    logic [31:0] value;
+    bit          accept;
+    apb_write(PurgeTargetOffset, 32'(core));
+    accept = !purge_running;
+    apb_write(CtrlOffset, 32'h3);
+    if (accept) begin
+      purge_running    = 1'b1;
+      purge_finished   = 1'b0;
+      purge_core       = core;
+      purge_next_set   = 0;
+      purge_done_count = 0;
+      purge_count      = 0;
+      purge_most_waited = 0;
+      count_event("purge_started");
+    end
+    apb_read(IrqStatusOffset, value);
+    check_count++;
+    if (value[IRQ_PURGE_REFUSED_LSB] == accept) begin
+      fail($sformatf("purge start %s, expected %s", accept ? "refused" : "taken",
+                     accept ? "taken" : "refused"));
+    end
+    if (!accept) begin
+      apb_write(IrqStatusOffset, 32'(1) << IRQ_PURGE_REFUSED_LSB);
+      count_event("purge_refused_busy");
+    end
+  endtask
+
+  task automatic wait_purge();
+    int start;
+    start = cycle_count;
+    while (purge_running) begin
+      repeat (50) cycle();
+      check_status();
+      if (cycle_count - start > 20 * NUM_SETS * PurgeShare) $fatal(1, "purge did not finish");
+    end
+    repeat (2) cycle();
+    check_status();
+    if (purge_count != NUM_SETS) fail($sformatf("purge made %0d operations", purge_count));
+    $display("purge of core %0d: %0d sets in %0d cycles, at most %0d grants waited", purge_core,
+             purge_count, cycle_count - start, purge_most_waited);
   endtask
 
   // ==========================================================================
@@ -2553,6 +3507,28 @@ module tb_mhn_dir;
     retired_way.delete();
     expect_ecc_set.delete();
     expect_ecc_way.delete();
+    expect_lost_set.delete();
+    expect_lost_way.delete();
+    expect_lost_due.delete();
+    last_lost_cycle     = -10;
+    lost_valid_q        = 1'b0;
+    lost_q              = '0;
+    offline_core        = -1;
+    focus_core          = -1;
+    traffic_stop        = 1'b0;
+    purge_running       = 1'b0;
+    purge_finished      = 1'b0;
+    purge_core          = 0;
+    purge_next_set      = 0;
+    purge_done_count    = 0;
+    purge_finish_cycle  = -10;
+    purge_waited_grants = 0;
+    apb_psel            = 1'b0;
+    apb_penable         = 1'b0;
+    apb_pwrite          = 1'b0;
+    apb_paddr           = '0;
+    apb_pwdata          = '0;
+    apb_pstrb           = '0;
     inflight.delete();
     claims.delete();
     row_check_set.delete();
@@ -2587,6 +3563,8 @@ module tb_mhn_dir;
       trk_responses[index]    = 0;
       trk_replay[index]       = 1'b0;
       trk_last_result[index]  = ResNone;
+      trk_reinstall[index]    = 1'b0;
+      trk_written[index]      = holders_none();
     end
     for (int index = 0; index < NUM_LOCK; index++) begin
       lock_drive[index]   = '0;
@@ -2595,12 +3573,15 @@ module tb_mhn_dir;
     for (int index = 0; index < NUM_ACK; index++) begin
       ack_hold_forever[index] = 1'b0;
       ack_timer[index]        = 0;
+      ack_stage[index]        = AckIdle;
+      ack_written[index]      = holders_none();
     end
   endtask
 
   // The scrub owns the port after reset and writes every row once. A request
-  // may be offered from the first cycle after reset and must wait for it.
-  task automatic reset_and_scrub(int reset_cycles, bit offer_request);
+  // may be offered from the first cycle after reset and must wait for it, and
+  // a purge started then must be refused.
+  task automatic reset_and_scrub(int reset_cycles, bit offer_request, bit start_purge = 1'b0);
     int scrub_cycles;
     @(negedge clk);
     engine_on         = 1'b0;
@@ -2612,6 +3593,11 @@ module tb_mhn_dir;
     repeat (reset_cycles) @(negedge clk);
     rst_n              = 1'b1;
     scrub_cycles       = 0;
+    if (start_purge) begin
+      fork
+        apb_write(CtrlOffset, 32'h3);
+      join_none
+    end
     trk_dir_req_valid  = offer_request;
     trk_dir_req.op     = DIR_OP_LOOKUP;
     trk_dir_req.opcode = REQ_READ_SHARED;
@@ -2629,6 +3615,19 @@ module tb_mhn_dir;
     trk_dir_req_valid = 1'b0;
     trk_dir_req       = '0;
     if (scrub_cycles != NUM_SETS) fail($sformatf("scrub took %0d cycles", scrub_cycles));
+    if (start_purge) begin
+      logic [31:0] value;
+      apb_read(IrqStatusOffset, value);
+      check_count++;
+      if (!value[IRQ_PURGE_REFUSED_LSB]) fail("a purge start during the scrub was not refused");
+      apb_read(StatusOffset, value);
+      if (value[STATUS_PURGE_BUSY_LSB] || value[STATUS_PURGE_DONE_LSB] ||
+          !value[STATUS_SCRUB_DONE_LSB]) begin
+        fail($sformatf("STATUS %h after a refused start", value));
+      end
+      apb_write(IrqStatusOffset, 32'(1) << IRQ_PURGE_REFUSED_LSB);
+      count_event("purge_refused_in_scrub");
+    end
     check_rows(1'b0);
     last_progress = cycle_count;
     engine_on     = 1'b1;
@@ -2655,6 +3654,8 @@ module tb_mhn_dir;
     if (!$value$plusargs("fault_percent=%d", fault_percent)) fault_percent = 1;
     if (!$value$plusargs("lock_hold=%d", random_lock_hold)) random_lock_hold = 200;
     if (!$value$plusargs("ack_hold=%d", random_ack_hold)) random_ack_hold = 60;
+    if (!$value$plusargs("fault_kinds=%d", fault_kinds)) fault_kinds = 3;
+    reinstall_on = $test$plusargs("reinstall");
 
     rst_n                 = 1'b0;
     trk_dir_req_valid     = 1'b0;
@@ -2702,6 +3703,17 @@ module tb_mhn_dir;
       "vic_wake": test_wake_pnr();
       "vic_stall": test_stall();
       "vic_random": test_random(operations, hot_sets, 1'b1, 1'b1);
+      "purge": test_purge();
+      "purge_random": test_purge_random(operations, hot_sets);
+      "reinstall": begin
+        needs_full_build(test_name);
+        test_reinstall();
+      end
+      "reinstall_random": begin
+        test_random(operations, hot_sets, 1'b1, 1'b1);
+        expect_event("lost_tracker");
+        expect_event("reinstall_DIR_RES_DONE");
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     release_all();
@@ -2715,6 +3727,7 @@ module tb_mhn_dir;
 
     $display("checks %0d, responses %0d, kills %0d, reports %0d, enable toggles %0d", check_count,
              response_count, kill_count, ecc_count, toggle_count);
+    $display("lost entries %0d, purge operations %0d", lost_count, purge_count);
     foreach (events[name]) $display("  %s %0d", name, events[name]);
     if (error_count == 0 && check_count > 0) begin
       $display("TEST PASSED");
