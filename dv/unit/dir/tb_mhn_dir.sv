@@ -1081,7 +1081,9 @@ module tb_mhn_dir;
 
     problems = "";
     if (int'(rsp.trk) != op.trk) problems = {problems, $sformatf(" trk %0d", rsp.trk)};
-    if (rsp.client_ack != op.client_ack) problems = {problems, $sformatf(" client_ack %0d", rsp.client_ack)};
+    if (rsp.client_ack != op.client_ack) begin
+      problems = {problems, $sformatf(" client_ack %0d", rsp.client_ack)};
+    end
     if (rsp.result != result.result) begin
       problems = {problems, $sformatf(" result %s, expected %s", rsp.result.name(),
                                       result.result.name())};
@@ -1418,7 +1420,10 @@ module tb_mhn_dir;
       ack_answer(op, result, set);
       return;
     end
-    if (op.reinstall) count_event($sformatf("reinstall_%s", result.result.name()));
+    if (op.reinstall) begin
+      count_event($sformatf("reinstall_%s", result.result.name()));
+      foreach (result.events[index]) count_event({"reinstall_", result.events[index]});
+    end
 
     trk_responses[trk]++;
     trk_last_slot[trk] = result.slot;
@@ -1537,7 +1542,9 @@ module tb_mhn_dir;
       if (!trk_dir_lock[client].loc.valid || trk_dir_lock[client].loc.in_vic ||
           int'(trk_dir_lock[client].set) != set ||
           int'(trk_dir_lock[client].loc.index) != way) continue;
-      if (trace) $display("cycle %0d: client %0d lost set %0d way %0d", cycle_count, client, set, way);
+      if (trace) begin
+        $display("cycle %0d: client %0d lost set %0d way %0d", cycle_count, client, set, way);
+      end
       if (!reinstall_on) continue;
       if (client < NUM_TRK) begin
         if (trk_state[client] != TrkLocked) begin
@@ -1904,7 +1911,7 @@ module tb_mhn_dir;
 
     if (rst_n && csr_dir_purge_valid && dir_csr_purge_ready) begin
       op_t op;
-      if (trk_dir_req_valid && dir_trk_req_ready) fail("purge and tracker operation accepted together");
+      if (trk_dir_req_valid && dir_trk_req_ready) fail("purge and tracker operation in one cycle");
       if (!purge_running) fail("purge operation while no purge runs");
       if (int'(csr_dir_purge_set) != purge_next_set || int'(csr_dir_purge_core) != purge_core) begin
         fail($sformatf("purge of set %0d core %0d, expected set %0d core %0d", csr_dir_purge_set,
@@ -3123,6 +3130,26 @@ module tb_mhn_dir;
     op(finder, set, tag, opcode, source, 1'b0, ResNone);
   endtask
 
+  // The line of a client is where its lock points, with the state it wrote
+  function automatic void check_tracked(int client, line_t line, holders_t written);
+    int index;
+    int set;
+    check_count++;
+    index = int'(lock_drive[client].loc.index);
+    set   = int'(line_set(line));
+    if (!lock_drive[client].loc.valid) begin
+      fail($sformatf("client %0d holds no location for line %h", client, line));
+    end else if (lock_drive[client].loc.in_vic) begin
+      if (victim.entries[index].vstate != VicValid || victim.entries[index].line != line ||
+          !holders_equal(victim.entries[index].holders, written)) begin
+        fail($sformatf("line %h of client %0d is not in entry %0d", line, client, index));
+      end
+    end else if (!model[set].ways[index].valid || model[set].ways[index].tag != line_tag(line) ||
+                 !holders_equal(model[set].ways[index].holders, written)) begin
+      fail($sformatf("line %h of client %0d is not in way %0d", line, client, index));
+    end
+  endfunction
+
   task automatic await_reinstall(int trk);
     int start;
     start = cycle_count;
@@ -3130,6 +3157,7 @@ module tb_mhn_dir;
       cycle();
       if (cycle_count - start > WatchdogCycles) $fatal(1, "tracker %0d never re-installed", trk);
     end while (trk_reinstall[trk] || trk_state[trk] != TrkLocked);
+    check_tracked(trk, trk_line[trk], trk_written[trk]);
   endtask
 
   task automatic test_reinstall();
@@ -3169,7 +3197,9 @@ module tb_mhn_dir;
 
     set = 302;
     $display("reinstall: every way locked, the line goes to a victim entry");
-    for (int index = 0; index < NUM_WAYS; index++) op(10 + index, set, 100 + index, REQ_READ_SHARED, index, 1'b1);
+    for (int index = 0; index < NUM_WAYS; index++) begin
+      op(10 + index, set, 100 + index, REQ_READ_SHARED, index, 1'b1);
+    end
     lose_way(12, 30, set, 200, REQ_READ_SHARED, 20);
     await_reinstall(12);
     expect_result(12, ResDone, 1);
@@ -3217,7 +3247,9 @@ module tb_mhn_dir;
     set = 304;
     $display("reinstall: victim directory off and every way locked, the re-install parks");
     set_enable(1'b0);
-    for (int index = 0; index < NUM_WAYS; index++) op(33 + index, set, 100 + index, REQ_READ_SHARED, index, 1'b1);
+    for (int index = 0; index < NUM_WAYS; index++) begin
+      op(33 + index, set, 100 + index, REQ_READ_SHARED, index, 1'b1);
+    end
     inject(set, int'(lock_drive[35].loc.index), FaultDouble);
     start(49, set, 300, REQ_READ_SHARED, 30);
     while (!(trk_reinstall[35] && trk_last_result[35] == ResPark)) cycle();
@@ -3246,6 +3278,7 @@ module tb_mhn_dir;
     while (ack_stage[0] != AckIdle) cycle();
     expect_event("lost_ack");
     expect_event("ack_reinstall_DIR_RES_DONE");
+    check_tracked(NUM_TRK, ack_line[0], ack_written[0]);
     if (!lock_drive[NUM_TRK].loc.valid || int'(lock_drive[NUM_TRK].loc.index) == way) begin
       fail("the CompAck entry did not move its lock");
     end
@@ -3343,7 +3376,9 @@ module tb_mhn_dir;
         if (line_busy(line)) continue;
         pick   = $urandom_range(99);
         source = $urandom_range(63);
-        if (focus_core >= 0 && $urandom_range(1) == 0) source = (focus_core + $urandom_range(5)) % 64;
+        if (focus_core >= 0 && $urandom_range(1) == 0) begin
+          source = (focus_core + $urandom_range(5)) % 64;
+        end
         if (pick < 40) opcode = REQ_READ_SHARED;
         else if (pick < 55) opcode = REQ_READ_UNIQUE;
         else if (pick < 59) opcode = REQ_CLEAN_UNIQUE;
