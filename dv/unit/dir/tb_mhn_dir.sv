@@ -1935,7 +1935,10 @@ module tb_mhn_dir;
       purge_waited_grants = 0;
     end else if (rst_n && csr_dir_purge_valid) begin
       // A waiting purge is granted after at most PurgeShare - 1 other grants
-      if (trk_dir_req_valid && dir_trk_req_ready) purge_waited_grants++;
+      if (trk_dir_req_valid && dir_trk_req_ready) begin
+        purge_waited_grants++;
+        if (purge_waited_grants == PurgeShare - 1) count_event("purge_waited_full_share");
+      end
       if (purge_waited_grants > purge_most_waited) purge_most_waited = purge_waited_grants;
       if (purge_waited_grants > PurgeShare - 1) begin
         fail($sformatf("purge waited behind %0d grants", purge_waited_grants));
@@ -3377,7 +3380,7 @@ module tb_mhn_dir;
         pick   = $urandom_range(99);
         source = $urandom_range(63);
         if (focus_core >= 0 && $urandom_range(1) == 0) begin
-          source = (focus_core + $urandom_range(5)) % 64;
+          source = focus_core;
         end
         if (pick < 40) opcode = REQ_READ_SHARED;
         else if (pick < 55) opcode = REQ_READ_UNIQUE;
