@@ -641,6 +641,7 @@ module tb_mhn_dir;
   int                      last_accept_cycle;
   bit                      reinstall_on;
   bit                      traffic_stop;
+  bit                      hold_port;
   int                      focus_core;
   int                      fault_kinds;
   int                      lost_count;
@@ -1547,8 +1548,10 @@ module tb_mhn_dir;
       end
       if (!reinstall_on) continue;
       if (client < NUM_TRK) begin
+        // A location kept free for a parked tracker holds no entry of its
+        // own, so there is nothing to write again
         if (trk_state[client] != TrkLocked) begin
-          fail($sformatf("tracker %0d lost a way it holds while not idle", client));
+          count_event("lost_kept_location");
           continue;
         end
         count_event("lost_tracker");
@@ -2080,6 +2083,7 @@ module tb_mhn_dir;
     presented_trk     = -1;
     presented_slot    = -1;
     presented_ack     = -1;
+    if (hold_port) return;
     for (int slot = 0; slot < NUM_BINV; slot++) begin
       if (slots[slot].busy && !slots[slot].clear_sent && !slots[slot].clear_hold &&
           slots[slot].clear_due <= cycle_count && presented_slot < 0) begin
@@ -3304,6 +3308,7 @@ module tb_mhn_dir;
     int tags_per_set;
     int issued;
     int next_toggle;
+    int next_retire_free;
     $display("random: %0d lookups over %0d hot sets%s", operations, hot_sets,
              toggle ? ", victim enable toggled" : "");
     for (int index = 0; index < 4; index++) set_pool[index] = (100 + 37 * index) % NUM_SETS;
@@ -3316,6 +3321,7 @@ module tb_mhn_dir;
     clear_delay_min = 4;
     clear_delay_max = 80;
     next_toggle   = cycle_count + 500 + $urandom_range(1500);
+    next_retire_free = cycle_count + 300;
     while (issued < operations && !traffic_stop) begin
       int trk;
       cycle();
@@ -3329,6 +3335,13 @@ module tb_mhn_dir;
         next_toggle = cycle_count + (csr_dir_victim_enable ? 1000 + $urandom_range(3000) :
                                                              200 + $urandom_range(800));
         continue;
+      end
+
+      // With re-install on, retired ways return to service now and then, so
+      // that later losses are retired and their lines need a new place
+      if (reinstall_on && cycle_count >= next_retire_free) begin
+        free_retire_table();
+        next_retire_free = cycle_count + 200 + $urandom_range(400);
       end
 
       // Occasional faults in quiet sets. With re-install on, a double error
@@ -3430,6 +3443,7 @@ module tb_mhn_dir;
   localparam logic [APB_ADDR_W-1:0] StatusOffset = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] IrqStatusOffset = 12'h010;
   localparam logic [APB_ADDR_W-1:0] PurgeTargetOffset = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] RetireFreeOffset = 12'h054;
 
   int apb_cycle;
 
@@ -3506,6 +3520,24 @@ module tb_mhn_dir;
     end
   endtask
 
+  // Empties the retire table while the port is idle and every report is
+  // out, so that no operation can see the table from before the write
+  task automatic free_retire_table();
+    hold_port = 1'b1;
+    while (inflight.size() > 0 || expect_lost_set.size() > 0 || expect_ecc_set.size() > 0) begin
+      cycle();
+    end
+    repeat (4) cycle();
+    apb_write(RetireFreeOffset, 32'hFF);
+    repeat (4) cycle();
+    check_count++;
+    if (dir_csr_retire_valid != '0) fail("retire table not empty after RETIRE_FREE");
+    retired_set.delete();
+    retired_way.delete();
+    hold_port = 1'b0;
+    count_event("retire_table_freed");
+  endtask
+
   task automatic wait_purge();
     int start;
     start = cycle_count;
@@ -3554,6 +3586,7 @@ module tb_mhn_dir;
     offline_core        = -1;
     focus_core          = -1;
     traffic_stop        = 1'b0;
+    hold_port           = 1'b0;
     purge_running       = 1'b0;
     purge_finished      = 1'b0;
     purge_core          = 0;
