@@ -138,8 +138,8 @@ module tb_mhn_dir;
       .csr_dir_retire_free  (csr_dir_retire_free)
   );
 
-  // The victim enable of the registers is left unused: the testbench drives
-  // the directory's own input, so that it can change in any cycle
+  // The victim enable of the registers is left unused, because the testbench
+  // drives the directory's own input and changes it in any cycle
   mhn_csr u_csr (
       .clk                  (clk),
       .rst_n                (rst_n),
