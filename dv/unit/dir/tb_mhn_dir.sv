@@ -2732,6 +2732,43 @@ module tb_mhn_dir;
     check_rows(1'b1);
   endtask
 
+  // Back-invalidations started by operations whose row is corrected, so that
+  // the start and its counter pulse come in the second D3 cycle
+  task automatic test_binv_corrected();
+    int set;
+    set = 57;
+    $display("binv corrected: a full set and victim directory, then a corrected miss");
+    fill(0, set, 1000, NUM_WAYS + free_entries());
+    if (free_entries() != 0) fail("the victim directory is not full");
+    hold_clears = 1'b1;
+    for (int index = 0; index < 3; index++) begin
+      inject(set, index, FaultSingle);
+      op(1 + index, set, 3000 + index, REQ_READ_SHARED, index, 1'b0, ResParkOwner);
+    end
+    $display("binv corrected: a corrected miss right behind another lookup");
+    inject(set, 5, FaultSingle);
+    start(4, set + 1, 3100, REQ_READ_SHARED, 4);
+    start(5, set, 3101, REQ_READ_SHARED, 5);
+    wait_tracker(4);
+    wait_tracker(5);
+    release_all();
+    drain();
+
+    $display("binv corrected: victim directory off, in-place starts from corrected rows");
+    set_enable(1'b0);
+    hold_clears = 1'b1;
+    for (int index = 0; index < 3; index++) begin
+      inject(set, 8 + index, FaultSingle);
+      op(6 + index, set, 3200 + index, REQ_READ_SHARED, index, 1'b0, ResParkOwner);
+    end
+    set_enable(1'b1);
+    release_all();
+    drain();
+    expect_event("binv_victim");
+    expect_event("binv_in_place");
+    check_rows(1'b1);
+  endtask
+
   // Victim directory disabled: in-place back-invalidation, pins and clears
   task automatic test_disabled();
     int    set;
@@ -3773,6 +3810,7 @@ module tb_mhn_dir;
       "vic_full": test_full_pnr();
       "vic_wake": test_wake_pnr();
       "vic_stall": test_stall();
+      "vic_binv_corrected": test_binv_corrected();
       "vic_random": test_random(operations, hot_sets, 1'b1, 1'b1);
       "purge": test_purge();
       "purge_random": test_purge_random(operations, hot_sets);
