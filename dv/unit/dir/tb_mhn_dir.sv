@@ -2769,6 +2769,34 @@ module tb_mhn_dir;
     check_rows(1'b1);
   endtask
 
+  // A corrected miss accepted two cycles after the clear of a victim entry
+  // that is kept for its owner. The entry is then only known from the claim
+  // of the clear, and it must stay kept through the extra D3 cycle.
+  task automatic test_claim_corrected();
+    int first_set;
+    int second_set;
+    first_set  = 61;
+    second_set = 62;
+    $display("claim corrected: both sets full, the victim directory full");
+    fill(0, second_set, 1000, NUM_WAYS);
+    fill(0, first_set, 1000, NUM_WAYS + free_entries());
+    if (free_entries() != 0) fail("the victim directory is not full");
+    hold_clears = 1'b1;
+    op(1, first_set, 3000, REQ_READ_SHARED, 1, 1'b0, ResParkOwner);
+    inject(second_set, 0, FaultSingle);
+    $display("claim corrected: the clear and a corrected miss two cycles apart");
+    @(negedge clk);
+    slots[0].clear_hold = 1'b0;
+    slots[0].clear_due  = 0;
+    hold_clears         = 1'b0;
+    start_job(2, make_line(second_set, 3100), REQ_READ_SHARED, 2, 1'b0);
+    wait_tracker(2);
+    await_answer(1, ResDone);
+    release_all();
+    drain();
+    check_rows(1'b1);
+  endtask
+
   // Victim directory disabled: in-place back-invalidation, pins and clears
   task automatic test_disabled();
     int    set;
@@ -3811,6 +3839,7 @@ module tb_mhn_dir;
       "vic_wake": test_wake_pnr();
       "vic_stall": test_stall();
       "vic_binv_corrected": test_binv_corrected();
+      "vic_claim_corrected": test_claim_corrected();
       "vic_random": test_random(operations, hot_sets, 1'b1, 1'b1);
       "purge": test_purge();
       "purge_random": test_purge_random(operations, hot_sets);
