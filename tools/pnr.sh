@@ -228,6 +228,12 @@ if has_step eq; then
     # are timed in layout, so a clock edge never meets the release of a clear
     # (race: hold). An x of the reference may take any value only where the
     # reader found one.
+    #
+    # ASAP7 flip-flops hold the complement of what synthesis stores in them,
+    # so the synchronizer stage behind every clear has no partner of its own
+    # polarity and the control rule cannot decide. The rule is off, and the
+    # candidate's clocks and clears must instead be plain: clears only from
+    # rst_n or from the end of the synchronizer, through buffers and inverters.
     golden_x=free
     if grep -q -E '^(x|undriven|full_case|parallel_case)[[:space:]]' "$eqdir/in/ref.findings"; then
       golden_x=dont_care
@@ -246,6 +252,8 @@ race: hold
 reset: {$reset_port: 0}
 reset_cycles: 4
 coarse_cells: true
+control_rule: off
+controls: plain
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: ${PNR_EQ_LIMIT:-1800}
@@ -257,6 +265,7 @@ JOB
     (cd "$eqdir" && eqcheck --config job.yaml > eqcheck.out 2>&1)
     eq_status=$?
     record "equivalence golden_x" "$golden_x"
+    record "equivalence control rule" "off, controls plain"
     case $eq_status in
       0) record equivalence "PASS" ;;
       1) fail equivalence "not equivalent, see $eqdir/eqcheck.out" ;;
