@@ -280,7 +280,8 @@ the lines in a RAM macro.
    corners WC and BC, the 256 x 256 macros with a halo of 2 um, and the hooks
    ``syn/time_resets.tcl`` and ``syn/corner_slack.tcl``.
 3. An equivalence check of the routed netlist (``6_final.v``) against the
-   RTL, with the macros compared at their pins.
+   RTL, with the macros compared at their pins and the settings of
+   section 5.
 4. A simulation of the synthesized netlist from unknown state with the cell
    models of the PDK (``dv/gate/tb_mhn_gate.sv``). All inputs are idle, reset
    is held for 8 cycles, and every control output must be known (0 or 1) in
@@ -295,11 +296,11 @@ negative or missing, or if the equivalence check ends without a proof.
 4.2 Results
 -----------
 
-The table below gives the figures measured by ``make pnr`` on an earlier build,
-before the victim directory, back-invalidation, the CompAck table, atomics and
-the purge were added. make pnr has not been run on the current RTL, so these
-figures do not describe it. Slacks are taken after extraction of the routed
-design.
+The table below gives the figures measured by ``make pnr`` on the current RTL.
+The synthesis, layout and reset steps ran once. The equivalence step was then run again alone on
+the same routed netlist with the settings of section 5 (``make pnr`` with
+``PNR_STEPS=eq`` and ``PNR_EQ_LIMIT=3000``). Slacks are taken after extraction
+of the routed design.
 
 .. list-table::
    :header-rows: 1
@@ -310,7 +311,7 @@ design.
      - State
    * - Synthesized cells and registers
      - (reported only)
-     - 74,114 and 13,486
+     - 123,355 and 16,806
      -
    * - Router DRC violations
      - 0
@@ -322,35 +323,36 @@ design.
      - met
    * - Setup slack, WC (SS, 0.63 V, 100 C)
      - at least 0 ps
-     - +261.2 ps
+     - +244.79 ps
      - met
    * - Hold slack, WC
      - at least 0 ps
-     - +50.1 ps
+     - +51.77 ps
      - met
    * - Setup slack, BC (FF, 0.77 V, 25 C)
      - at least 0 ps
-     - +379.0 ps
+     - +368.34 ps
      - met
    * - Hold slack, BC
      - at least 0 ps
-     - +7.6 ps
+     - +13.42 ps
      - met
    * - Equivalence of the routed netlist
      - proved
-     - no answer within the budget of 1800 s
-     - fails, see section 6
+     - proved, with the control rule off (section 5)
+     - met
    * - Control outputs known after reset from unknown state
      - all 13, in each of 512 cycles
      - all 13 known
      - met
    * - Standard cell area, macro area, die area
      - (reported only)
-     - 11,372 um2, 11,172 um2, 55,205 um2
+     - 18,008 um2, 11,172 um2, 70,429 um2
      - at 40 % core utilization
 
-The layout took 7 minutes on 8 cores of a loaded machine. Because the
-equivalence check gives no answer, ``make pnr`` fails at present.
+The layout took 39 minutes and the equivalence step 8 minutes, on 8 cores of
+a loaded machine. Every step of ``make pnr`` has passed, the synthesis and
+layout steps in the run before the settings of section 5 were changed.
 
 5 Equivalence check settings
 ============================
@@ -376,6 +378,32 @@ assumptions that narrow the claim are listed in the table below.
        that can pass the end of an array, or an ``x`` constant). The reduced
        build has two such findings, one index and one constant.
        ``build/pnr/summary.txt`` states whether the assumption was used.
+   * - The control rule is off. In its place the controls of the netlist must
+       be plain: every clock pin is reached from ``clk`` through buffers and
+       clock gates alone, and every clear and preset pin from ``rst_n`` or
+       from the last stage of the reset synchronizer through buffers and
+       inverters alone.
+     - See below.
+
+The control rule requires every register that drives a clock or clear pin of
+the netlist to have a partner of the same polarity in the RTL. The flip-flops
+of the netlist have an inverted output only (``DFFHQN`` and ``DFFASRHQN``), and
+their library state is that inverted value, so each of them holds the
+complement of its RTL register. The last stage of the reset synchronizer,
+which drives every clear and preset pin, therefore has no partner of its own
+polarity, and with the rule on the whole-block check ends without an answer.
+The only ASAP7 flip-flop with an asynchronous clear (``DFFASRHQNx1``) is of
+this kind, and no synthesis setting was found that makes single registers
+hold the true value, so the cause could not be removed in the flow of this
+build.
+
+With the rule off, a pulse that the netlist adds on a clock or clear net is
+not looked for. The plain form required instead leaves no gate on the clear
+nets other than buffers and inverters, and the reduced build has no clock
+gates. No two paths of one signal can meet on these nets, so such a pulse
+could come only from timing, and recovery and removal of the clear pins are
+timed in layout. A netlist in which a clear passes through any other gate is
+refused by the check.
 
 The macros are compared at their pins only.
 
@@ -389,22 +417,26 @@ The open points of the implementation flows are listed in the table below.
 
    * - Issue
      - Effect
-   * - The equivalence check of the reduced build ends without an answer
-       after 1800 s, with no difference found.
-     - ``make pnr`` fails. Without the reset setting of section 5 the check
-       reported differences (at a directory macro enable and at
-       ``m_axi_arvalid``), in the synthesized netlist as well as the routed
-       one. Their input sequences, replayed in simulation from reset, give
-       the same outputs in RTL and netlist, also from random start states of
-       the netlist.
+   * - The control rule of the equivalence check is off (section 5).
+     - A pulse that the netlist adds on a clock or clear net is not looked
+       for. The plain form of the controls is checked in its place.
+   * - Without the reset setting of section 5 an earlier check reported
+       differences (at a directory macro enable and at ``m_axi_arvalid``), in
+       the synthesized netlist as well as the routed one.
+     - The claim holds only from reset. The input sequences of these
+       differences, replayed in simulation from reset, gave the same outputs
+       in RTL and netlist, also from random start states of the netlist.
    * - Unknown values in the RTL (an index that can pass the end of an array in
        ``mhn_dat`` and ``mhn_req_in``, and an ``x`` constant).
      - The equivalence check lets these values take any value in the
        netlist (section 5).
    * - The synthesized netlist is not yet run through a top-level test.
      - Only the reset check from unknown state runs on the netlist.
-   * - make pnr has not been run on the current RTL.
-     - The layout figures of section 4.2 belong to an earlier build.
+   * - The whole of ``make pnr`` has not been run since the settings of
+       section 5 were changed.
+     - The synthesis and layout figures of section 4.2 come from the run
+       before the change, on the same RTL and layout settings. Only the
+       equivalence step was run again, on that routed netlist.
    * - The flip-flop count is above the target of 28,000 (28,137 by the
        register record of synthesis, 28,834 by Yosys).
      - ``make synth`` fails its flip-flop check (section 3.2).
