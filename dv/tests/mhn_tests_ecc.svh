@@ -1557,6 +1557,422 @@ class test_ecc_retire_fill extends mhn_ecc_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// Purge of a way that a held CompAck still locks
+// ----------------------------------------------------------------------------
+
+class test_purge_locked_way extends mhn_ecc_test;
+  localparam int Target = 11;
+  localparam int FirstHolder = 20;
+  localparam int FirstProber = 44;
+  localparam int AckMargin = 200;
+
+  // The CompAck of the target's read is held on the mesh for this many
+  // cycles, which must cover both purges and the misses that follow them
+  int          ack_hold;
+
+  int          purge_set   [TB_SLICES];
+  line_addr_t  locked_line [TB_SLICES];
+  int          locked_way  [TB_SLICES];
+  line_addr_t  demoted_line[TB_SLICES];
+  int          victim_index[TB_SLICES];
+  int unsigned ack_due;
+  bit          watching;
+  int          refill_seen;
+
+  function new(mhn_env env);
+    super.new(env);
+    ack_hold = 10000;
+    void'($value$plusargs("ack_hold=%d", ack_hold));
+  endfunction
+
+  function bit lock_held();
+    return mhn_log::cycle + AckMargin < ack_due;
+  endfunction
+
+  task expect_lock_held(string when);
+    if (!lock_held()) begin
+      mhn_log::fatal($sformatf(
+                     "CompAck due at %0d, too close at cycle %0d %s (raise +ack_hold)",
+                     ack_due,
+                     mhn_log::cycle,
+                     when
+                     ));
+    end
+  endtask
+
+  // Victim entry of the slice that holds the line, or -1
+  task find_victim(int slice, line_addr_t line, output int found);
+    vic_entry_t entry;
+    found = -1;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      dir_access.read_victim(slice, index, entry);
+      if (entry.vstate != VIC_FREE && mhn_scoreboard::victim_line(entry.line, slice) == line) begin
+        found = index;
+      end
+    end
+  endtask
+
+  // Fills the set with lines of other cores, then the target's read of a new
+  // line demotes one of them and takes its way
+  task build_set(int slice);
+    line_addr_t  lines  [$];
+    int          holders[$] [$];
+    line_addr_t  held   [$];
+    mhn_core_req handle;
+    for (int index = 0; index < NUM_WAYS; index++) begin
+      lines.push_back(fresh_line(slice, purge_set[slice]));
+      holders.push_back('{FirstHolder + index});
+    end
+    build_lines(lines, holders);
+
+    locked_line[slice] = fresh_line(slice, purge_set[slice]);
+    env.xbar.add_rule(1'b0, Target, HOME_NODE_BASE + slice, int'(RSP_COMP_ACK), ack_hold, 1);
+    handle = env.cores[Target].queue_request(REQ_READ_UNIQUE, locked_line[slice]);
+    env.wait_done(handle);
+    expect_grant(handle, ST_UC);
+    if (slice == 0 || handle.done_cycle + ack_hold < ack_due)
+      ack_due = handle.done_cycle + ack_hold;
+
+    find_way(slice, locked_line[slice], locked_way[slice]);
+    if (locked_way[slice] < 0) begin
+      show_set(slice, purge_set[slice]);
+      mhn_log::fatal($sformatf(
+                     "slice %0d: %s of core %0d is in no way of set %0d",
+                     slice,
+                     mhn_addr::str(
+                         locked_line[slice]
+                     ),
+                     Target,
+                     purge_set[slice]
+                     ));
+    end
+    held.delete();
+    foreach (lines[index]) begin
+      int found;
+      find_victim(slice, lines[index], found);
+      if (found >= 0) begin
+        held.push_back(lines[index]);
+        victim_index[slice] = found;
+      end
+    end
+    if (held.size() != 1) begin
+      show_set(slice, purge_set[slice]);
+      mhn_log::fatal($sformatf(
+                     "slice %0d: %0d victim entries in set %0d after %0d lines, expected 1",
+                     slice,
+                     held.size(),
+                     purge_set[slice],
+                     NUM_WAYS + 1
+                     ));
+    end
+    demoted_line[slice] = held[0];
+  endtask
+
+  // The locked way stays INV until the CompAck is due, sampled every cycle
+  task watch_locked_ways();
+    while (watching) begin
+      @(negedge env.vifs[0].clk);
+      if (!lock_held()) break;
+      for (int slice = 0; slice < TB_SLICES; slice++) begin
+        dir_row_t row;
+        row_read(slice, purge_set[slice], row);
+        if (row.ways[locked_way[slice]].entry.fmt == FMT_EX && mhn_scoreboard::victim_line(
+                {row.ways[locked_way[slice]].entry.tag, set_idx_t'(purge_set[slice])}, slice
+            ) == locked_line[slice]) begin
+          continue;
+        end
+        if (row.ways[locked_way[slice]].entry.fmt != FMT_INV && refill_seen < 4) begin
+          refill_seen++;
+          mhn_log::error($sformatf(
+                         "slice %0d set %0d way %0d holds %s while the CompAck of %s is held",
+                         slice,
+                         purge_set[slice],
+                         locked_way[slice],
+                         mhn_addr::str(
+                             mhn_scoreboard::victim_line(
+                                 {
+                                   row.ways[locked_way[slice]].entry.tag,
+                                   set_idx_t'(purge_set[slice])
+                                 },
+                                 slice)
+                         ),
+                         mhn_addr::str(
+                             locked_line[slice]
+                         )
+                         ));
+        end
+      end
+    end
+  endtask
+
+  task purge_both(output int cycles);
+    bit [31:0] status;
+    int unsigned start;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      write_reg(slice, REG_PURGE_TARGET, Target);
+      write_reg(slice, REG_CTRL, 32'h3);
+    end
+    start = mhn_log::cycle;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      do begin
+        read_reg(slice, REG_STATUS, status);
+        if (mhn_log::cycle - start > 30000) mhn_log::fatal("purge busy after 30000 cycles");
+      end while (status[1]);
+      if (!status[2])
+        mhn_log::error($sformatf("slice %0d: PURGE_DONE clear after the purge", slice));
+    end
+    cycles = mhn_log::cycle - start;
+  endtask
+
+  // Only the locked way changes: it becomes INV, the other ways, the PLRU
+  // and the victim entry are as before
+  task check_purged_row(int slice, dir_row_t row_before, vic_entry_t victim_before);
+    dir_row_t   row_after;
+    vic_entry_t victim_after;
+    row_read(slice, purge_set[slice], row_after);
+    dir_access.read_victim(slice, victim_index[slice], victim_after);
+    if (row_after.ways[locked_way[slice]].entry.fmt != FMT_INV) begin
+      mhn_log::error($sformatf(
+                     "slice %0d: locked way %0d of set %0d not INV after the purge",
+                     slice,
+                     locked_way[slice],
+                     purge_set[slice]
+                     ));
+    end
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (way == locked_way[slice] || row_after.ways[way] == row_before.ways[way]) continue;
+      mhn_log::error(
+          $sformatf(
+          "slice %0d: way %0d of set %0d changed by the purge", slice, way, purge_set[slice]));
+    end
+    if (row_after.plru != row_before.plru) begin
+      mhn_log::error($sformatf(
+                     "slice %0d: PLRU of set %0d changed from %h to %h with no refill",
+                     slice,
+                     purge_set[slice],
+                     row_before.plru,
+                     row_after.plru
+                     ));
+    end
+    if (victim_after != victim_before) begin
+      mhn_log::error($sformatf(
+                     "slice %0d: victim entry %0d of %s changed from %h to %h by the purge",
+                     slice,
+                     victim_index[slice],
+                     mhn_addr::str(
+                         demoted_line[slice]
+                     ),
+                     victim_before,
+                     victim_after
+                     ));
+    end
+  endtask
+
+  // Replacement walk over the set's PLRU tree in heap order, with every way
+  // but the excluded one eligible. Only a child that covers one way can have
+  // no eligible way below it.
+  function int plru_way(logic [PLRU_W-1:0] plru, int excluded);
+    int node;
+    int first;
+    int span;
+    node  = 0;
+    first = 0;
+    span  = NUM_WAYS;
+    while (span > 1) begin
+      bit upper;
+      upper = plru[node];
+      if (span == 2 && first + int'(upper) == excluded) upper = !upper;
+      node  = 2 * node + (upper ? 2 : 1);
+      span  = span / 2;
+      first = upper ? first + span : first;
+    end
+    return first;
+  endfunction
+
+  // A miss of another core lands in a way and where the victim line is
+  task probe(int slice, int core, output line_addr_t line, output int way, output int victim);
+    mhn_core_req handle;
+    line   = fresh_line(slice, purge_set[slice]);
+    handle = env.cores[core].queue_request(REQ_READ_UNIQUE, line);
+    env.wait_done(handle);
+    expect_grant(handle, ST_UC);
+    find_way(slice, line, way);
+    find_victim(slice, demoted_line[slice], victim);
+  endtask
+
+  task run();
+    dir_row_t   rows_before   [TB_SLICES];
+    vic_entry_t victims_before[TB_SLICES];
+    line_addr_t probe_line;
+    int         probe_way;
+    int         victim_now;
+    int         purge_cycles;
+    int         listing;
+    int         total_listing;
+    no_backpressure();
+    boot();
+
+    // Line A of the target locked in a way of set S, beside a victim entry
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      purge_set[slice] = $urandom_range(NUM_SETS - 1, 0);
+      build_set(slice);
+      mhn_log::info($sformatf(
+                    "slice %0d: %s in way %0d of set %0d, %s in victim entry %0d",
+                    slice,
+                    mhn_addr::str(
+                        locked_line[slice]
+                    ),
+                    locked_way[slice],
+                    purge_set[slice],
+                    mhn_addr::str(
+                        demoted_line[slice]
+                    ),
+                    victim_index[slice]
+                    ));
+    end
+
+    // Silent drop and offline with both CompAcks still on the mesh
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      env.cores[Target].drop_line(locked_line[slice]);
+    end
+    mark_offline(Target);
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      row_read(slice, purge_set[slice], rows_before[slice]);
+      dir_access.read_victim(slice, victim_index[slice], victims_before[slice]);
+    end
+    expect_lock_held("before the purge");
+
+    watching    = 1'b1;
+    refill_seen = 0;
+    fork
+      watch_locked_ways();
+    join_none
+    purge_both(purge_cycles);
+    for (int slice = 0; slice < TB_SLICES; slice++) env.model.apply_purge(slice, Target);
+    expect_lock_held("after the purge");
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      check_purged_row(slice, rows_before[slice], victims_before[slice]);
+    end
+
+    // A miss while the lock is held demotes the PLRU eligible way instead
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      dir_row_t   row;
+      int         expected_way;
+      line_addr_t displaced;
+      int         displaced_entry;
+      row_read(slice, purge_set[slice], row);
+      expected_way = plru_way(row.plru, locked_way[slice]);
+      displaced = mhn_scoreboard::victim_line({row.ways[expected_way].entry.tag,
+                                               set_idx_t'(purge_set[slice])}, slice);
+      probe(slice, FirstProber + slice, probe_line, probe_way, victim_now);
+      find_victim(slice, displaced, displaced_entry);
+      if (probe_way != expected_way || displaced_entry < 0) begin
+        mhn_log::error($sformatf(
+                       "slice %0d: miss %s in way %0d, expected PLRU way %0d with %s demoted (victim entry %0d)",
+                       slice,
+                       mhn_addr::str(
+                           probe_line
+                       ),
+                       probe_way,
+                       expected_way,
+                       mhn_addr::str(
+                           displaced
+                       ),
+                       displaced_entry
+                       ));
+      end
+      mhn_log::info($sformatf(
+                    "slice %0d: miss %s during the lock in way %0d",
+                    slice,
+                    mhn_addr::str(
+                        probe_line
+                    ),
+                    probe_way
+                    ));
+      if (probe_way < 0 || probe_way == locked_way[slice]) begin
+        show_set(slice, purge_set[slice]);
+        mhn_log::error($sformatf(
+                       "slice %0d: miss %s in way %0d during the lock of way %0d",
+                       slice,
+                       mhn_addr::str(
+                           probe_line
+                       ),
+                       probe_way,
+                       locked_way[slice]
+                       ));
+      end
+      if (victim_now != victim_index[slice]) begin
+        mhn_log::error($sformatf(
+                       "slice %0d: %s in victim entry %0d, was %0d",
+                       slice,
+                       mhn_addr::str(
+                           demoted_line[slice]
+                       ),
+                       victim_now,
+                       victim_index[slice]
+                       ));
+      end
+    end
+    expect_lock_held("after the misses");
+    watching = 1'b0;
+
+    // Once the CompAck is in, the way is the set's only free way
+    while (mhn_log::cycle < ack_due + AckMargin) env.wait_cycles(1);
+    env.wait_quiet();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      probe(slice, FirstProber + TB_SLICES + slice, probe_line, probe_way, victim_now);
+      mhn_log::info($sformatf(
+                    "slice %0d: miss %s after the CompAck in way %0d",
+                    slice,
+                    mhn_addr::str(
+                        probe_line
+                    ),
+                    probe_way
+                    ));
+      if (probe_way != locked_way[slice]) begin
+        show_set(slice, purge_set[slice]);
+        mhn_log::error($sformatf(
+                       "slice %0d: miss %s after the CompAck in way %0d, expected free way %0d",
+                       slice,
+                       mhn_addr::str(
+                           probe_line
+                       ),
+                       probe_way,
+                       locked_way[slice]
+                       ));
+      end
+      if (victim_now != victim_index[slice]) begin
+        mhn_log::error($sformatf(
+                       "slice %0d: %s in victim entry %0d after the CompAck, was %0d",
+                       slice,
+                       mhn_addr::str(
+                           demoted_line[slice]
+                       ),
+                       victim_now,
+                       victim_index[slice]
+                       ));
+      end
+    end
+
+    checkpoint();
+    total_listing = 0;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      count_listing(slice, Target, "after the purge", listing);
+      total_listing += listing;
+    end
+    env.finish($sformatf(
+               "purge of core %0d in %0d cycles with its CompAcks held %0d cycles, sets %0d and %0d, %0d entries still list it",
+               Target,
+               purge_cycles,
+               ack_hold,
+               purge_set[0],
+               purge_set[1],
+               total_listing
+               ));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Selection by +test=NAME
 // ----------------------------------------------------------------------------
 
@@ -1566,6 +1982,7 @@ function automatic mhn_test mhn_ecc_test_create(string name, mhn_env env);
   test_purge_live         live_test;
   test_purge_ecc          purge_ecc_test;
   test_ecc_retire_fill    retire_fill_test;
+  test_purge_locked_way   locked_way_test;
   case (name)
     "ecc_traffic": begin
       traffic_test = new(env);
@@ -1586,6 +2003,10 @@ function automatic mhn_test mhn_ecc_test_create(string name, mhn_env env);
     "ecc_retire_fill": begin
       retire_fill_test = new(env);
       return retire_fill_test;
+    end
+    "purge_locked_way": begin
+      locked_way_test = new(env);
+      return locked_way_test;
     end
     default: return null;
   endcase
