@@ -502,8 +502,8 @@ owner (rule 5.17).
 Each counterexample below was found by running the model with one rule
 taken out. The script applies the change to a copy and requires the
 named check to fail. The table below gives the directed test of each.
-Counterexample 6.15 has none yet. Counterexample 6.16 takes out the
-purge edit itself and shows that the purge check is not vacuous.
+Counterexample 6.16 takes out the purge edit itself and shows that the
+purge check is not vacuous.
 
 ====================================== ==========================================
 Counterexample                         Directed test
@@ -528,7 +528,8 @@ Counterexample                         Directed test
 6.13 Freed entry wakes nothing         ``dir_vic_wake_pnr``
 6.14 Purge edits a draining entry      ``top_vic_purge_draining`` and
                                        ``top_vic_purge_draining_race``
-6.15 Purge refills a locked way        none yet (section 6.15)
+6.15 Purge refills a locked way        ``top_purge_locked_way`` and
+                                       ``top_purge_locked_way_s2``
 6.16 Purge leaves the way unchanged    ``top_purge_offline``
 ====================================== ==========================================
 
@@ -657,11 +658,18 @@ way. Core 2 receives CompData, sends CompAck, drops the line without an
 Evict and is marked offline while its CompAck is on its way, so its
 tracker still locks the way. The purge leaves the way INV. Without rule
 5.22 it refills the way from the victim entry, and the lock then names a
-way that holds line 1. Failed check: lock locations hold their lines. No
-directed test drives a purge against a way that a tracker or CompAck
-entry still locks. The test that is needed is core 2 of this trace with
-the CompAck held back, checking that the way is neither refilled nor
-allocated before the CompAck.
+way that holds line 1. Failed check: lock locations hold their lines.
+``top_purge_locked_way`` drives this trace on both slices with the
+victim directory enabled. Core 11 reads a new line into a full set,
+which demotes one line into a victim entry, and its CompAck is held on
+the mesh for 10,000 cycles while the core drops the line, is marked
+offline and is purged. The test samples the way every cycle until the
+CompAck is due and requires it to stay INV, with the other ways, the
+PLRU bits and the victim entry unchanged by the purge. A miss from
+another core during the lock must take the PLRU eligible way and demote
+its line, and a miss after the CompAck must take the freed way. Only a
+locked way is covered. A victim entry that the purge leaves INV under a
+lock is not driven by any directed test.
 
 6.16 Purge leaves the way unchanged (``purge_keeps_way_pointer``,
 msg_purge). Core 2 reads line 0 with ReadUnique, which writes EX(2) in
