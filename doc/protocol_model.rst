@@ -528,8 +528,9 @@ Counterexample                         Directed test
 6.13 Freed entry wakes nothing         ``dir_vic_wake_pnr``
 6.14 Purge edits a draining entry      ``top_vic_purge_draining`` and
                                        ``top_vic_purge_draining_race``
-6.15 Purge refills a locked way        ``top_purge_locked_way`` and
-                                       ``top_purge_locked_way_s2``
+6.15 Purge refills a locked way        ``top_purge_locked_way``,
+                                       ``top_purge_locked_way_s2`` and
+                                       ``top_purge_locked_way_pnr``
 6.16 Purge leaves the way unchanged    ``top_purge_offline``
 ====================================== ==========================================
 
@@ -660,7 +661,7 @@ tracker still locks the way. The purge leaves the way INV. Without rule
 5.22 it refills the way from the victim entry, and the lock then names a
 way that holds line 1. Failed check: lock locations hold their lines.
 ``top_purge_locked_way`` drives this trace on both slices with the
-victim directory enabled. Core 11 reads a new line into a full set,
+victim directory enabled, in both configurations. Core 11 reads a new line into a full set,
 which demotes one line into a victim entry, and its CompAck is held on
 the mesh for 10,000 cycles while the core drops the line, is marked
 offline and is purged. The test samples the way every cycle until the
