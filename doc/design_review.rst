@@ -42,7 +42,8 @@ R4   60% occupancy with uniform lines. Demoted    high     Refill of a freed way
 R5   A read miss holds a tracker 105 to 120       medium   Release points as early as correctness      ``top_throughput``, which
      cycles, so the mean occupancy is 41 to 47             allows. The throughput test states its      reports the accepted rate, RetryAck
      trackers and the tail reaches 64, giving              mesh latency and outstanding limit.         count and TRK_HWM (target missed on
-     RetryAcks at 0.45 requests per cycle.                                                             four seeds of five, known issue)
+     RetryAcks at 0.45 requests per cycle.                                                             two paced seeds of four and with
+                                                                                                       random arrivals, known issue)
 R6   Three rows in the pipeline, 137 bits per     high     Two rows in the pipeline, old sharers       make synth with a flip-flop count per
      tracker, and operand and slot storage come            passed to the snoop engine, and a budget    unit
      to about 27,100 of 28,000 flip-flops.                 counted from the fields

@@ -9,7 +9,8 @@ The slice is implemented on ASAP7 with one clock, ``clk``, at 384 MHz. Two
 builds of the same RTL are taken through the implementation flows. The full
 configuration is synthesized and timed at the slow corner. The reduced build
 (define ``MHN_CFG_PNR``) is small enough to be placed and routed on every
-release, and its routed netlist is proved equal to the RTL.
+release, and its routed netlist is checked for equivalence with the RTL under
+the settings of section 5.
 
 The builds are listed in the table below.
 
@@ -142,126 +143,88 @@ The table below gives the figures measured by ``make synth``.
      - State
    * - Flip-flops outside the macros, register record of synthesis
      - at most 28,000
-     - 28,137
-     - missed
+     - 26,034
+     - met
    * - Flip-flops outside the macros, Yosys ``stat``
      - at most 28,000
-     - 28,834
-     - missed
+     - 26,730
+     - met
    * - Worst setup slack at the slow corner, layout estimate of synthesis
      - at least 0 ps
-     - +69 ps
+     - +72 ps
      - met
    * - Worst setup slack at the slow corner, ideal clocks, wires by fan-out
      - (reported only)
-     - -1,097 ps
+     - -978 ps
      - before any repair
    * - Cells
      - (reported only)
-     - 227,197
+     - 244,310
      -
 
-The flip-flops of each unit instance, by the register record of synthesis, are given in the
-table below.
+The flip-flops of each unit instance are given in the table below, with the architecture's budget
+for the units inside each instance.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
-     - Flip-flops
+     - Register record
+     - Yosys
+     - Budget
    * - ``u_trk`` (trackers, ``mhn_haz``, ``mhn_binv``, CompAck table)
-     - 12,240
+     - 10,675
+     - 11,316
+     - 9,900
    * - ``u_dir`` (pipeline, retire table, ``mhn_vic``)
      - 6,486
+     - 6,486
+     - 6,300
    * - ``u_dat`` (with ``mhn_amo``)
-     - 6,013
+     - 5,483
+     - 5,488
+     - 5,100
    * - ``u_axi``
      - 1,408
+     - 1,408
+     - 1,600
    * - ``u_snp``
-     - 919
+     - 911
+     - 955
+     - 1,000
    * - ``u_req_in``
      - 605
+     - 605
+     - 500
    * - ``u_csr``
      - 464
+     - 470
+     - 800
    * - ``u_rst_sync``
      - 2
+     - 2
+     -
    * - Total
-     - 28,137
+     - 26,034
+     - 26,730
+     - 26,700
+
+The slice meets the target, while the trackers, the directory with the victim directory, the data
+buffer and the intake are above their unit budgets. Three changes brought the count down from
+28,137 (register record) and 28,834 (Yosys). Each tracker keeps its opcode and a two-bit flow
+variant in place of its flow fields and keeps the progress of an atomic in spare bits of its state,
+which saved 1,088. The round-robin arbiters keep their last grant as a pointer instead of a mask,
+which saved 504, 477 of them in ``u_trk``. The atomic ALU writes its results straight into the
+buffer lines instead of into its own window registers, and each buffer line keeps one
+write-pending bit, which saved 511 in ``u_dat``. The line store of the data buffer (16 beats of 256
+bits with byte valids) takes 4,624 of ``u_dat``, so its budget cannot be met while the lines stay
+in flip-flops.
 
 The slack by ideal clocks is measured before timing repair and without a
 clock tree, so only the slack of the layout estimate is judged. The
 unrepaired figure is listed because it shows the longest logic. The latest path
-of the layout estimate runs from ``m_axi_rid`` through the tracker header
-lookup and the CompAck claim of a streamed read to the wake flag of a tracker
-in ``u_trk``.
-
-3.3 Data buffer alone
----------------------
-
-The figures above were measured before the data buffer was split into its
-seven files. The data buffer was then counted alone, with ``mhn_dat`` as the
-top. No make target counts one unit, so the count was taken by running Yosys
-on ``syn/flop_stat.tcl`` as the synth target does, with ``FLOP_STAT_TOP`` set
-to ``mhn_dat``, ``FLOP_STAT_LIST`` naming ``rtl/mhn_pkg.sv``, the files of
-``rtl/common.f`` and those of ``rtl/dat/mhn_dat.f``, and ``FLOP_STAT_DEFINES``
-empty (full configuration).
-
-The count before the split is given by instance in the table below. It is
-taken on the version with agent-typed lines and events (owners one bit wider).
-It is 52 above the ``u_dat`` figure of section 3.2, which counts the earlier
-version inside the top level by the register record of synthesis, so the two
-are not the same measurement.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instance in ``mhn_dat``
-     - Flip-flops
-   * - (``mhn_dat`` itself: line store, DAT in and DAT out registers, line state)
-     - 5,650
-   * - ``u_r_skid`` (two-entry AXI R skid)
-     - 533
-   * - ``u_send_fifo``
-     - 69
-   * - ``u_wq``
-     - 35
-   * - ``u_event_arb``
-     - 24
-   * - Total
-     - 6,311
-
-The count after the split is given by file in the table below. The DAT in and
-DAT out flit registers (328 bits each) and the per-ID beat toggles (64) are
-gone. The R path keeps one register for the beat and its tracker header in
-place of the two-entry skid.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instance in ``mhn_dat``
-     - Flip-flops
-   * - ``u_store``: 16 beats of 256 bits, byte valids, full bits
-     - 4,624
-   * - ``u_read``: AXI R register with the tracker header
-     - 289
-   * - ``u_msg``: beats seen, headers, events and their arbiter
-     - 201
-   * - ``u_lines``: reservation and use counts
-     - 116
-   * - ``u_send``: send queue and DAT out choice
-     - 71
-   * - ``u_write``: AXI W queue
-     - 36
-   * - ``u_intake``: DAT in ready and the unexpected-flit log
-     - 21
-   * - Total
-     - 5,358
-
-The architecture's budget for the data buffer is 4,700, so 658 flip-flops
-remain above it. The line store alone takes 4,624, and the R register brings
-the floor to 4,913 before any other control state. The budget cannot be met
-without a change of architecture, such as dropping the byte valids or keeping
-the lines in a RAM macro.
+of the layout estimate runs from the phase register of a tracker to the
+chain link of a CompAck entry in ``u_trk``.
 
 4 Layout of the reduced build
 =============================
