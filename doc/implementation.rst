@@ -259,11 +259,9 @@ negative or missing, or if the equivalence check ends without a proof.
 4.2 Results
 -----------
 
-The table below gives the figures measured by ``make pnr`` on the current RTL.
-The synthesis, layout and reset steps ran once. The equivalence step was then run again alone on
-the same routed netlist with the settings of section 5 (``make pnr`` with
-``PNR_STEPS=eq`` and ``PNR_EQ_LIMIT=3000``). Slacks are taken after extraction
-of the routed design.
+The table below gives the figures measured by ``make pnr`` on the current RTL,
+with every step in one run. Slacks are taken after extraction of the routed
+design.
 
 .. list-table::
    :header-rows: 1
@@ -274,7 +272,7 @@ of the routed design.
      - State
    * - Synthesized cells and registers
      - (reported only)
-     - 123,355 and 16,806
+     - 126,775 and 15,887
      -
    * - Router DRC violations
      - 0
@@ -286,19 +284,19 @@ of the routed design.
      - met
    * - Setup slack, WC (SS, 0.63 V, 100 C)
      - at least 0 ps
-     - +244.79 ps
+     - +105.33 ps
      - met
    * - Hold slack, WC
      - at least 0 ps
-     - +51.77 ps
+     - +50.54 ps
      - met
    * - Setup slack, BC (FF, 0.77 V, 25 C)
      - at least 0 ps
-     - +368.34 ps
+     - +300.73 ps
      - met
    * - Hold slack, BC
      - at least 0 ps
-     - +13.42 ps
+     - +13.27 ps
      - met
    * - Equivalence of the routed netlist
      - proved
@@ -308,14 +306,13 @@ of the routed design.
      - all 13, in each of 512 cycles
      - all 13 known
      - met
-   * - Standard cell area, macro area, die area
+   * - Design area (cells and macros), die
      - (reported only)
-     - 18,008 um2, 11,172 um2, 70,429 um2
-     - at 40 % core utilization
+     - 29,468 um2 at 42 % utilization, die 266.56 um x 266.56 um
+     -
 
-The layout took 39 minutes and the equivalence step 8 minutes, on 8 cores of
-a loaded machine. Every step of ``make pnr`` has passed, the synthesis and
-layout steps in the run before the settings of section 5 were changed.
+The layout took 13 minutes on 8 cores, and the whole of ``make pnr`` about
+20 minutes.
 
 5 Equivalence check settings
 ============================
@@ -395,14 +392,6 @@ The open points of the implementation flows are listed in the table below.
        netlist (section 5).
    * - The synthesized netlist is not yet run through a top-level test.
      - Only the reset check from unknown state runs on the netlist.
-   * - The whole of ``make pnr`` has not been run since the settings of
-       section 5 were changed.
-     - The synthesis and layout figures of section 4.2 come from the run
-       before the change, on the same RTL and layout settings. Only the
-       equivalence step was run again, on that routed netlist.
-   * - The flip-flop count is above the target of 28,000 (28,137 by the
-       register record of synthesis, 28,834 by Yosys).
-     - ``make synth`` fails its flip-flop check (section 3.2).
    * - The minimum output delay is 0 % of the period on every output.
      - Hold at the receiving side is not budgeted beyond the clock
        uncertainty.
