@@ -1,6 +1,6 @@
-==========================================
+=============================================
 Malkoha-HN Microarchitecture: Unit Interfaces
-==========================================
+=============================================
 
 1 Overview
 ==========
