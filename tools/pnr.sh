@@ -294,6 +294,8 @@ if has_step gate; then
       echo "-nospecify"
       for name in "${defines[@]}"; do echo "+define+$name"; done
       echo "$root/rtl/mhn_pkg.sv"
+      echo "$root/rtl/mhn_flow_pkg.sv"
+      echo "$root/rtl/mhn_if_pkg.sv"
       ls "$models"/asap7sc7p5t_*_RVT_TT_*.v
       ls "$root"/rtl/macros/*.sv
       echo "$netlist"
