@@ -39,7 +39,8 @@ def expand(filelist, root):
 
 
 def unit_sources(unit, root):
-    return ["rtl/mhn_pkg.sv"] + expand("rtl/common.f", root) + \
+    return ["rtl/mhn_pkg.sv", "rtl/mhn_flow_pkg.sv", "rtl/mhn_if_pkg.sv"] + \
+        expand("rtl/common.f", root) + \
         expand(f"rtl/{unit}/mhn_{unit}.f", root)
 
 

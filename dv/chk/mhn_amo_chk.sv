@@ -4,6 +4,8 @@
 
 module mhn_amo_chk
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 (
     input logic                             clk,
     input logic                             rst_n,

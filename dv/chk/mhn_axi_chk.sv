@@ -4,6 +4,8 @@
 
 module mhn_axi_chk
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 #(
     parameter int NumIds = NUM_WID,
     parameter int IdW    = $clog2(NUM_WID)

@@ -4,6 +4,8 @@
 
 module mhn_csr_chk
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 #(
     parameter int NUM_IRQ = 6
 ) (

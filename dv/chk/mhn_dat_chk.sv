@@ -4,6 +4,8 @@
 
 module mhn_dat_chk
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 #(
     parameter int NumLines    = NUM_DATBUF,
     parameter int NumKinds    = 3,

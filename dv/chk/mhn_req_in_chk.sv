@@ -4,6 +4,8 @@
 
 module mhn_req_in_chk
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 #(
     parameter int COUNT_WIDTH   = TRK_W + 1,
     parameter int OWED_WIDTH    = 4,

@@ -4,6 +4,8 @@
 
 module mhn_snp_chk
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 #(
     parameter int COUNT_WIDTH = $clog2(NUM_CORES + 1)
 ) (

@@ -4,6 +4,8 @@
 
 module mhn_top_chk
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 #(
     parameter int WriteDepth = 16,
     parameter int DatSlots   = NUM_TRK

@@ -4,6 +4,8 @@
 
 module mhn_trk_chk
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
   import mhn_trk_pkg::*;
 (
     input logic                            clk,

@@ -18,6 +18,8 @@
 module mhn_dir_backdoor;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
   import mhn_env_pkg::*;
 
   class access extends mhn_dir_access;

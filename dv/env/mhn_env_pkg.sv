@@ -6,6 +6,8 @@ package mhn_env_pkg;
 
   // Types and constants only; expected values never come from the design
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   typedef class mhn_axi_mem;
 

@@ -4,6 +4,8 @@
 
 interface mhn_port_if
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 (
     input logic clk
 );

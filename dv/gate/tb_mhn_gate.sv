@@ -5,6 +5,8 @@
 module tb_mhn_gate;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   localparam int ResetCycles = 8;
   localparam int CheckCycles = 512;

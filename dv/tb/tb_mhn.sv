@@ -5,6 +5,8 @@
 module tb_mhn;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
   import mhn_env_pkg::*;
   import mhn_tests_pkg::*;
 

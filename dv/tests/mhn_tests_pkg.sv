@@ -5,6 +5,8 @@
 package mhn_tests_pkg;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
   import mhn_env_pkg::*;
 
   `include "mhn_test_base.svh"

@@ -4,6 +4,8 @@
 
 module mhn_csr
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
   import mhn_csr_regs_pkg::*;
 (
     input  logic                            clk,

@@ -4,6 +4,8 @@
 
 module mhn_dat_lines
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 #(
     parameter int SEND_COUNT_W  = 2,
     parameter int WRITE_COUNT_W = $clog2(NUM_DATBUF + 1)

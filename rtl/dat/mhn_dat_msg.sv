@@ -4,6 +4,8 @@
 
 module mhn_dat_msg
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 #(
     parameter int NUM_KINDS = 3
 ) (

@@ -4,6 +4,8 @@
 
 module mhn_dat_send
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 #(
     parameter int SEND_DEPTH = 2,
     parameter int SLOT_W     = DATBUF_W + 1

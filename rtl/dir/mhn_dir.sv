@@ -4,6 +4,8 @@
 
 module mhn_dir
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
   import mhn_dir_pkg::*;
 (
     input logic clk,

@@ -5,6 +5,8 @@
 package mhn_dir_pkg;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   typedef logic [VIC_W-1:0] vic_idx_t;
 

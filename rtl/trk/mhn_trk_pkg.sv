@@ -5,6 +5,8 @@
 package mhn_trk_pkg;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   // ==========================================================================
   // Tracker phase

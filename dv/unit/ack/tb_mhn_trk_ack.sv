@@ -5,6 +5,8 @@
 module tb_mhn_trk_ack;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   localparam int NumLines = 24;
   localparam int RandomCycles = 40000;

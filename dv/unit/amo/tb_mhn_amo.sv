@@ -5,6 +5,8 @@
 module tb_mhn_amo;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   localparam int Latency = 2;
   localparam int WatchdogLimit = 64;

@@ -4,6 +4,8 @@
 
 module tb_mhn_axi;
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   localparam int RandomCycles = 16000;
   localparam int ResetCycle = 6000;

@@ -4,6 +4,8 @@
 
 module tb_mhn_dat;
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   localparam int NumLines = NUM_DATBUF;
   localparam int RandomJobs = 700;

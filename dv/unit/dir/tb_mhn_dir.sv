@@ -5,6 +5,8 @@
 module tb_mhn_dir;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
   import mhn_csr_regs_pkg::*;
 
   // ==========================================================================

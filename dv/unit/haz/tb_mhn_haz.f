@@ -1,4 +1,6 @@
 rtl/mhn_pkg.sv
+rtl/mhn_flow_pkg.sv
+rtl/mhn_if_pkg.sv
 -f rtl/haz/mhn_haz.f
 dv/chk/mhn_haz_chk.sv
 dv/unit/haz/tb_mhn_haz.sv

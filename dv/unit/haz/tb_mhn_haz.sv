@@ -5,6 +5,8 @@
 module tb_mhn_haz;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   localparam int Lines = 4;
   localparam int RandomCycles = 20000;

@@ -5,6 +5,8 @@
 module tb_mhn_req_in;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   localparam slice_idx_t SliceIndex = 5'd13;
   localparam node_id_t NodeId = 7'd109;

@@ -5,6 +5,8 @@
 module tb_mhn_snp;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   localparam slice_idx_t SliceIndex = 5'd7;
   localparam node_id_t NodeId = 7'd103;

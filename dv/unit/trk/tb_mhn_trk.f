@@ -1,4 +1,6 @@
 rtl/mhn_pkg.sv
+rtl/mhn_flow_pkg.sv
+rtl/mhn_if_pkg.sv
 rtl/common/mhn_rr_arb.sv
 rtl/common/mhn_fifo.sv
 -f rtl/trk/mhn_trk.f

@@ -5,6 +5,8 @@
 module tb_mhn_trk;
 
   import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
 
   // ==========================================================================
   // Settings
