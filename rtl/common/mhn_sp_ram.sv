@@ -25,11 +25,21 @@ module mhn_sp_ram #(
   localparam bit UseFlops = (DEPTH * WIDTH) < FlopLimitBits;
   localparam bit UseDeepMacro = !UseFlops && (DEPTH == 2048);
   localparam bit UseWideMacro = !UseFlops && (DEPTH == 256);
-  localparam int TileWidth = UseDeepMacro ? 39 : (UseWideMacro ? 256 : WIDTH);
-  localparam int Tiles = (WIDTH + TileWidth - 1) / TileWidth;
-  localparam int PaddedWidth = Tiles * TileWidth;
+  localparam bit UseShortMacro = !UseFlops && (DEPTH == 128);
 
-  if (!UseFlops && !UseDeepMacro && !UseWideMacro) begin : gen_unsupported
+  // Tiles are placed from bit 0 up. A 256-row array takes 256-bit macros and
+  // fills the rest of its width with 34-bit ones.
+  localparam int WideWidth = 256;
+  localparam int NarrowWidth = 34;
+  localparam int WideTiles = UseWideMacro ? (WIDTH / WideWidth) : 0;
+  localparam int RestWidth = WIDTH - WideTiles * WideWidth;
+  localparam int TileWidth = UseDeepMacro ? 39 : (UseWideMacro ? NarrowWidth :
+      (UseShortMacro ? 64 : WIDTH));
+  localparam int RestTiles = (RestWidth + TileWidth - 1) / TileWidth;
+  localparam int Tiles = WideTiles + RestTiles;
+  localparam int PaddedWidth = WideTiles * WideWidth + RestTiles * TileWidth;
+
+  if (!UseFlops && !UseDeepMacro && !UseWideMacro && !UseShortMacro) begin : gen_unsupported
     $error("mhn_sp_ram: no macro tiling for DEPTH %0d x WIDTH %0d", DEPTH, WIDTH);
   end
 
@@ -145,45 +155,98 @@ module mhn_sp_ram #(
 `endif
   end else begin : gen_macros
     for (genvar tile = 0; tile < Tiles; tile++) begin : gen_tile
-      if (UseDeepMacro) begin : gen_deep
-        fakeram7_2048x39 u_macro (
+      localparam bit IsWide = (tile < WideTiles);
+      localparam int Width = IsWide ? WideWidth : TileWidth;
+      localparam int Offset = IsWide ? tile * WideWidth :
+          (WideTiles * WideWidth + (tile - WideTiles) * TileWidth);
+
+      logic [Width-1:0] tile_read_data;
+      logic [Width-1:0] tile_write_data;
+
+      assign tile_write_data                 = padded_write_data[Offset+:Width];
+      assign padded_read_data[Offset+:Width] = tile_read_data;
+
+      if (IsWide) begin : gen_wide
+        fakeram7_256x256 u_macro (
             .clk    (clk),
-            .rd_out (padded_read_data[tile*TileWidth+:TileWidth]),
+            .rd_out (tile_read_data),
             .we_in  (array_write),
             .ce_in  (array_enable),
             .addr_in(array_address),
-            .wd_in  (padded_write_data[tile*TileWidth+:TileWidth])
+            .wd_in  (tile_write_data)
         );
 
 `ifndef SYNTHESIS
         always @(backdoor_write_event) begin
-          u_macro.mem[backdoor_row] = backdoor_data[tile*TileWidth+:TileWidth];
+          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
           backdoor_done++;
         end
 
         always @(backdoor_read_event) begin
-          backdoor_data[tile*TileWidth+:TileWidth] = u_macro.mem[backdoor_row];
+          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
           backdoor_done++;
         end
 `endif
-      end else begin : gen_wide
-        fakeram7_256x256 u_macro (
+      end else if (UseDeepMacro) begin : gen_deep
+        fakeram7_2048x39 u_macro (
             .clk    (clk),
-            .rd_out (padded_read_data[tile*TileWidth+:TileWidth]),
+            .rd_out (tile_read_data),
             .we_in  (array_write),
             .ce_in  (array_enable),
             .addr_in(array_address),
-            .wd_in  (padded_write_data[tile*TileWidth+:TileWidth])
+            .wd_in  (tile_write_data)
         );
 
 `ifndef SYNTHESIS
         always @(backdoor_write_event) begin
-          u_macro.mem[backdoor_row] = backdoor_data[tile*TileWidth+:TileWidth];
+          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
           backdoor_done++;
         end
 
         always @(backdoor_read_event) begin
-          backdoor_data[tile*TileWidth+:TileWidth] = u_macro.mem[backdoor_row];
+          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
+          backdoor_done++;
+        end
+`endif
+      end else if (UseWideMacro) begin : gen_narrow
+        fakeram7_256x34 u_macro (
+            .clk    (clk),
+            .rd_out (tile_read_data),
+            .we_in  (array_write),
+            .ce_in  (array_enable),
+            .addr_in(array_address),
+            .wd_in  (tile_write_data)
+        );
+
+`ifndef SYNTHESIS
+        always @(backdoor_write_event) begin
+          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
+          backdoor_done++;
+        end
+
+        always @(backdoor_read_event) begin
+          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
+          backdoor_done++;
+        end
+`endif
+      end else begin : gen_short
+        fakeram7_128x64 u_macro (
+            .clk    (clk),
+            .rd_out (tile_read_data),
+            .we_in  (array_write),
+            .ce_in  (array_enable),
+            .addr_in(array_address),
+            .wd_in  (tile_write_data)
+        );
+
+`ifndef SYNTHESIS
+        always @(backdoor_write_event) begin
+          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
+          backdoor_done++;
+        end
+
+        always @(backdoor_read_event) begin
+          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
           backdoor_done++;
         end
 `endif
