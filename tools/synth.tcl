@@ -24,6 +24,8 @@ foreach lib {
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
   fakeram7_2048x39.lib
   fakeram7_256x256.lib
+  fakeram7_256x34.lib
+  fakeram7_128x64.lib
 } {
   read_liberty $lib_dir/$lib
 }
