@@ -289,7 +289,6 @@ endmodule
 
 bind mhn_trk mhn_trk_perf u_mhn_trk_perf (
     .*,
-    .ack_active   (u_ack.ack_csr_active),
     .axi_r_valid  (mhn_top.m_axi_rvalid),
     .axi_r_ready  (mhn_top.m_axi_rready),
     .axi_r_id     (mhn_top.m_axi_rid),

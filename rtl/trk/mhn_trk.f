@@ -6,4 +6,8 @@ rtl/trk/mhn_trk_lookup.sv
 rtl/trk/mhn_trk_mem.sv
 rtl/trk/mhn_trk_rsp.sv
 rtl/trk/mhn_trk_ack.sv
+rtl/trk/mhn_trk_wake.sv
+rtl/trk/mhn_trk_handover.sv
+rtl/trk/mhn_trk_jobs.sv
+rtl/trk/mhn_trk_rsp_in.sv
 rtl/trk/mhn_trk.sv

@@ -188,16 +188,8 @@ module mhn_trk
   logic                          reinstall_valid;
   ack_idx_t                      reinstall_entry;
   line_t                         reinstall_line;
-  // verilator lint_off UNUSEDSIGNAL
-  // The directory finds the lost location from the line
-  loc_t                          reinstall_loc;
-  // verilator lint_on UNUSEDSIGNAL
   state_t                        reinstall_state;
   logic                          reinstall_ready;
-  logic                          ack_offer_valid;
-  ack_idx_t                      ack_offer_entry;
-  logic                          ack_stream_hit;
-  ack_idx_t                      ack_stream_entry;
   line_t                         ack_haz_line          [ NUM_ACK];
   logic           [ NUM_ACK-1:0] ack_haz_tail;
   logic           [ NUM_TRK-1:0] ack_haz_woken;
@@ -213,9 +205,7 @@ module mhn_trk
   logic                          alloc_lookup_accepted;
   logic                          dir_cleared;
   logic                          ack_lock_dropped;
-  logic                          wake_now;
   logic                          wake_q;
-  logic           [NUM_BINV-1:0] cleared_now;
   logic           [NUM_BINV-1:0] cleared_q;
   logic           [NUM_BINV-1:0] cleared_recent;
   trk_flow_t                     dir_flow;
@@ -260,53 +250,26 @@ module mhn_trk
   // Wake events of parked and waiting trackers
   // ==========================================================================
 
-  localparam int WakeWindow = 3;
+  logic ack_lock_moved;
 
-  logic                dir_freed;
-  logic                ack_lock_moved;
-  loc_t                ack_answer_loc;
-  logic [NUM_BINV-1:0] cleared_history[WakeWindow];
-
-  assign dir_cleared = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED);
-
-  // A DONE that leaves its line INV after a hit, or that moves a victim
-  // entry, frees a location without any lock drop, so it wakes as well
-  assign dir_freed = dir_done && ((dir_trk_rsp.hit && !dir_trk_rsp.loc.valid) ||
-      dir_trk_rsp.vic_hit);
-  assign wake_now = dir_cleared || dir_freed || (|entry_lock_dropped) || ack_lock_dropped ||
-      ack_lock_moved;
-
-  always_comb begin
-    cleared_now = '0;
-    cleared_now[dir_trk_rsp.slot] = dir_cleared;
-  end
-
-  // Each tracker notes the wake events since its lookup was accepted. A WAIT
-  // names a slot that D1 saw pinned on the lookup's own set, whose clear is
-  // ordered with the lookup, so a short history of CLEARED slots suffices.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_q    <= 1'b0;
-      cleared_q <= '0;
-      for (int age = 0; age < WakeWindow; age++) begin
-        cleared_history[age] <= '0;
-      end
-    end else begin
-      wake_q             <= wake_now;
-      cleared_q          <= cleared_now;
-      cleared_history[0] <= cleared_q;
-      for (int age = 1; age < WakeWindow; age++) begin
-        cleared_history[age] <= cleared_history[age-1];
-      end
-    end
-  end
-
-  always_comb begin
-    cleared_recent = '0;
-    for (int age = 0; age < WakeWindow; age++) begin
-      cleared_recent = cleared_recent | cleared_history[age];
-    end
-  end
+  mhn_trk_wake u_wake (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dir_rsp_valid     (dir_trk_rsp_valid),
+      .dir_rsp_result    (dir_trk_rsp.result),
+      .dir_rsp_hit       (dir_trk_rsp.hit),
+      .dir_rsp_loc_valid (dir_trk_rsp.loc.valid),
+      .dir_rsp_vic_hit   (dir_trk_rsp.vic_hit),
+      .dir_rsp_slot      (dir_trk_rsp.slot),
+      .dir_done          (dir_done),
+      .entry_lock_dropped(entry_lock_dropped),
+      .ack_lock_dropped  (ack_lock_dropped),
+      .ack_lock_moved    (ack_lock_moved),
+      .dir_cleared       (dir_cleared),
+      .wake_q            (wake_q),
+      .cleared_q         (cleared_q),
+      .cleared_recent    (cleared_recent)
+  );
 
   // ==========================================================================
   // Directory lookups
@@ -371,186 +334,68 @@ module mhn_trk
   // CompAck entries
   // ==========================================================================
 
-  logic      ack_in;
-  logic      rsp_claim;
-  logic      send_claim;
-  logic      stream_claim;
-  logic      stream_handover;
-  logic      claim_valid;
-  trk_idx_t  claim_trk;
-  logic      handover_valid;
+  logic                 ack_in;
   // verilator lint_off UNUSEDSIGNAL
-  // Read by the bound checker
-  trk_idx_t  handover_trk;
-  // verilator lint_on UNUSEDSIGNAL
-  trk_idx_t  rsp_sent_trk;
-  trk_idx_t  send_accepted_trk;
-  trk_lock_t ack_dir_lock      [NUM_ACK];
-
-  // What a tracker gives its CompAck entry at the hand-over. The entry keeps
-  // the state that the lookup wrote, for a re-install.
-  typedef struct packed {
-    line_t    line;
-    loc_t     loc;
-    state_t   state;
-    core_id_t core;
-    logic     tail;
-    trk_idx_t next;
-  } handover_t;
-
-  logic      [NUM_TRK-1:0] rid_here;
-  handover_t               rid_fields;
-  handover_t               rsp_fields;
-  handover_t               send_fields;
-  handover_t               handover_fields;
-
-  // One claim and one hand-over a cycle. A Comp on RSP out goes first, then
-  // CompData from the buffer, then the first beat of CompData streamed from
-  // memory; a response that loses keeps its tracker index as DBID. A stream
-  // that hands over at its last beat keeps the other two off the table.
-  assign stream_handover = dat_trk_rbeat_valid && dat_trk_rlast && ack_stream_hit;
-  assign rsp_claim = ack_offer_valid && !stream_handover && |(rsp_sent & entry_handover_ready);
-  assign send_claim = ack_offer_valid && !stream_handover && !rsp_claim &&
-      |(send_accepted & entry_handover_ready);
-  assign stream_claim = ack_offer_valid && !rsp_claim && !send_claim && dat_trk_rbeat_valid &&
-      !dat_trk_rlast && entry_stream_ready[dat_trk_rid];
-
-  always_comb begin
-    rsp_sent_trk      = '0;
-    send_accepted_trk = '0;
-    for (int index = 0; index < NUM_TRK; index++) begin
-      if (rsp_sent[index]) rsp_sent_trk = trk_idx_t'(index);
-      if (send_accepted[index]) send_accepted_trk = trk_idx_t'(index);
-    end
-  end
-
-  assign claim_valid = rsp_claim || send_claim || stream_claim;
-  assign claim_trk = rsp_claim ? rsp_sent_trk : (send_claim ? send_accepted_trk : dat_trk_rid);
-
-  assign handover_valid = rsp_claim || send_claim || stream_handover;
-  assign handover_trk = stream_handover ? dat_trk_rid : claim_trk;
-  assign handover_entry = stream_handover ? ack_stream_entry : ack_offer_entry;
-
-  // The fields of each of the three candidates are selected ahead of the
-  // claim decision, which arrives late behind the AXI R ID. RSP out and the
-  // buffer send each accept one tracker at most, so the masks are one-hot.
-  always_comb begin
-    rid_here = '0;
-    rid_here[dat_trk_rid] = 1'b1;
-  end
-
-  assign handover_here = ({NUM_TRK{rsp_claim}} & rsp_sent) |
-      ({NUM_TRK{send_claim}} & send_accepted) | ({NUM_TRK{stream_handover}} & rid_here);
-
-  assign rid_fields = '{
-          line: haz_trk_line[dat_trk_rid],
-          loc: entry_loc[dat_trk_rid],
-          state: entry_state[dat_trk_rid],
-          core: entry_src_id[dat_trk_rid][CORE_W-1:0],
-          tail: haz_trk_tail[dat_trk_rid],
-          next: haz_trk_next[dat_trk_rid]
-      };
-  assign rsp_fields = '{
-          line: haz_trk_line[rsp_sent_trk],
-          loc: entry_loc[rsp_sent_trk],
-          state: entry_state[rsp_sent_trk],
-          core: entry_src_id[rsp_sent_trk][CORE_W-1:0],
-          tail: haz_trk_tail[rsp_sent_trk],
-          next: haz_trk_next[rsp_sent_trk]
-      };
-  assign send_fields = '{
-          line: haz_trk_line[send_accepted_trk],
-          loc: entry_loc[send_accepted_trk],
-          state: entry_state[send_accepted_trk],
-          core: entry_src_id[send_accepted_trk][CORE_W-1:0],
-          tail: haz_trk_tail[send_accepted_trk],
-          next: haz_trk_next[send_accepted_trk]
-      };
-  assign handover_fields = rsp_claim ? rsp_fields : (send_claim ? send_fields : rid_fields);
-
-  // Streamed CompData: both beats carry the DBID chosen at the first
-  always_comb begin
-    trk_dat_rdbid = dbid_t'(dat_trk_rid);
-    if (dat_trk_rlast && ack_stream_hit) begin
-      trk_dat_rdbid = ack_dbid(ack_stream_entry);
-    end else if (!dat_trk_rlast && ack_offer_valid && !rsp_claim && !send_claim &&
-                 entry_stream_ready[dat_trk_rid]) begin
-      trk_dat_rdbid = ack_dbid(ack_offer_entry);
-    end
-  end
-
-  logic                 ack_answer;
-  logic                 ack_reinstall_done;
-  logic                 ack_reinstall_retry;
-  logic                 ack_unexp_valid;
-  unexp_log_t           ack_unexp;
-  // verilator lint_off UNUSEDSIGNAL
-  // Table occupancy is read by the bound monitor
+  // Read by the bound checker and monitor
+  logic                 handover_valid;
+  trk_idx_t             handover_trk;
   logic       [ACK_W:0] ack_active;
   // verilator lint_on UNUSEDSIGNAL
+  dbid_t                entry_rsp_dbid  [NUM_TRK];
+  dbid_t                entry_send_dbid [NUM_TRK];
+  trk_lock_t            ack_dir_lock    [NUM_ACK];
+  logic                 ack_unexp_valid;
+  unexp_log_t           ack_unexp;
 
-  mhn_trk_ack u_ack (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .ack_trk_offer_valid         (ack_offer_valid),
-      .ack_trk_offer_entry         (ack_offer_entry),
-      .trk_ack_claim_valid         (claim_valid),
-      .trk_ack_claim_trk           (claim_trk),
-      .trk_ack_stream_trk          (dat_trk_rid),
-      .ack_trk_stream_hit          (ack_stream_hit),
-      .ack_trk_stream_entry        (ack_stream_entry),
-      .trk_ack_handover_valid      (handover_valid),
-      .trk_ack_handover_entry      (handover_entry),
-      .trk_ack_handover_line       (handover_fields.line),
-      .trk_ack_handover_loc        (handover_fields.loc),
-      .trk_ack_handover_state      (handover_fields.state),
-      .trk_ack_handover_core       (handover_fields.core),
-      .trk_ack_handover_tail       (handover_fields.tail),
-      .trk_ack_handover_next       (handover_fields.next),
-      .haz_ack_append_valid        (haz_ack_append_valid),
-      .haz_ack_append_entry        (haz_ack_append_entry),
-      .haz_ack_append_trk          (haz_ack_append_trk),
-      .comp_ack_valid              (ack_in),
-      .comp_ack_dbid               (rsp_in_flit.dbid),
-      .comp_ack_src_id             (rsp_in_flit.src_id),
-      .comp_ack_txn_id             (rsp_in_flit.txn_id),
-      .ack_haz_woken               (ack_haz_woken),
-      .ack_lock_drop               (ack_lock_dropped),
-      .ack_dir_lock                (ack_dir_lock),
-      .ack_haz_line                (ack_haz_line),
-      .ack_haz_tail                (ack_haz_tail),
-      .dir_ack_uncorr_valid        (dir_trk_lost_valid),
-      .dir_ack_uncorr              (dir_trk_lost),
-      .ack_dir_reinstall_valid     (reinstall_valid),
-      .ack_dir_reinstall_entry     (reinstall_entry),
-      .ack_dir_reinstall_line      (reinstall_line),
-      .ack_dir_reinstall_loc       (reinstall_loc),
-      .ack_dir_reinstall_state     (reinstall_state),
-      .dir_ack_reinstall_ready     (reinstall_ready),
-      .dir_ack_reinstall_done      (ack_reinstall_done),
-      .dir_ack_reinstall_retry     (ack_reinstall_retry),
-      .dir_ack_reinstall_done_entry(ack_idx_t'(dir_trk_rsp.trk)),
-      .dir_ack_reinstall_done_loc  (dir_trk_rsp.loc),
-      .ack_csr_unexp_valid         (ack_unexp_valid),
-      .ack_csr_unexp               (ack_unexp),
-      .ack_csr_active              (ack_active)
+  mhn_trk_handover u_handover (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dat_trk_rbeat_valid (dat_trk_rbeat_valid),
+      .dat_trk_rlast       (dat_trk_rlast),
+      .dat_trk_rid         (dat_trk_rid),
+      .rsp_sent            (rsp_sent),
+      .send_accepted       (send_accepted),
+      .entry_handover_ready(entry_handover_ready),
+      .entry_stream_ready  (entry_stream_ready),
+      .haz_trk_line        (haz_trk_line),
+      .entry_loc           (entry_loc),
+      .entry_state         (entry_state),
+      .entry_src_id        (entry_src_id),
+      .haz_trk_tail        (haz_trk_tail),
+      .haz_trk_next        (haz_trk_next),
+      .handover_valid      (handover_valid),
+      .handover_trk        (handover_trk),
+      .handover_entry      (handover_entry),
+      .handover_here       (handover_here),
+      .entry_rsp_dbid      (entry_rsp_dbid),
+      .entry_send_dbid     (entry_send_dbid),
+      .trk_dat_rdbid       (trk_dat_rdbid),
+      .haz_ack_append_valid(haz_ack_append_valid),
+      .haz_ack_append_entry(haz_ack_append_entry),
+      .haz_ack_append_trk  (haz_ack_append_trk),
+      .ack_haz_woken       (ack_haz_woken),
+      .ack_haz_line        (ack_haz_line),
+      .ack_haz_tail        (ack_haz_tail),
+      .ack_in              (ack_in),
+      .ack_in_dbid         (rsp_in_flit.dbid),
+      .ack_in_src_id       (rsp_in_flit.src_id),
+      .ack_in_txn_id       (rsp_in_flit.txn_id),
+      .ack_lock_dropped    (ack_lock_dropped),
+      .ack_lock_moved      (ack_lock_moved),
+      .ack_dir_lock        (ack_dir_lock),
+      .dir_trk_lost_valid  (dir_trk_lost_valid),
+      .dir_trk_lost        (dir_trk_lost),
+      .reinstall_valid     (reinstall_valid),
+      .reinstall_entry     (reinstall_entry),
+      .reinstall_line      (reinstall_line),
+      .reinstall_state     (reinstall_state),
+      .reinstall_ready     (reinstall_ready),
+      .dir_trk_rsp_valid   (dir_trk_rsp_valid),
+      .dir_trk_rsp         (dir_trk_rsp),
+      .ack_unexp_valid     (ack_unexp_valid),
+      .ack_unexp           (ack_unexp),
+      .ack_active          (ack_active)
   );
-
-  // Answers to a re-install of a CompAck entry. PARK without a back-invalidation
-  // and WAIT send it again at once, and a PARK that started one waits for the
-  // CLEARED that names the entry as owner.
-  assign ack_answer = dir_trk_rsp_valid && dir_trk_rsp.client_ack;
-
-  // A re-install DONE that moves an entry's lock frees the lost way, so it
-  // wakes parked trackers as a tracker's moved lock does
-  assign ack_answer_loc = ack_dir_lock[ack_idx_t'(dir_trk_rsp.trk)].loc;
-  assign ack_lock_moved = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE) &&
-      ack_answer_loc.valid && (dir_trk_rsp.loc != ack_answer_loc);
-  assign ack_reinstall_done = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE);
-  assign ack_reinstall_retry = ack_answer &&
-      (((dir_trk_rsp.result == DIR_RES_PARK) && !dir_trk_rsp.binv_owner) ||
-       (dir_trk_rsp.result == DIR_RES_WAIT) ||
-       ((dir_trk_rsp.result == DIR_RES_CLEARED) && dir_trk_rsp.owner_valid));
 
   for (genvar index = 0; index < NUM_ACK; index++) begin : gen_ack_lock
     assign trk_dir_lock[NUM_TRK+index] = ack_dir_lock[index];
@@ -691,12 +536,9 @@ module mhn_trk
       entry_rsp_flit[index].src_id = strap_node_id;
       entry_rsp_flit[index].txn_id = entry_txn_id[index];
       entry_rsp_flit[index].opcode = entry_rsp_opcode[index];
-      entry_rsp_flit[index].dbid   = dbid_t'(index);
-      if (entry_handover_ready[index] && ack_offer_valid && !stream_handover) begin
-        entry_rsp_flit[index].dbid = ack_dbid(ack_offer_entry);
-      end
-      entry_rsp_flit[index].resp = entry_grant[index];
-      entry_rsp_flit[index].err  = entry_rsp_err[index];
+      entry_rsp_flit[index].dbid   = entry_rsp_dbid[index];
+      entry_rsp_flit[index].resp   = entry_grant[index];
+      entry_rsp_flit[index].err    = entry_rsp_err[index];
     end
   end
 
@@ -728,15 +570,11 @@ module mhn_trk
   // ==========================================================================
 
   trk_job_t job_push;
-  trk_job_t job_head;
   logic     job_push_valid;
   // verilator lint_off UNUSEDSIGNAL
   // Never low at a push, which the bound checker asserts
   logic     job_push_ready;
   // verilator lint_on UNUSEDSIGNAL
-  logic     job_head_valid;
-  logic     job_gate;
-  logic     job_pop;
 
   // The lookup budget keeps a slot free for every job that a lookup can make
   assign job_push_valid   = dir_done && dir_has_snoop;
@@ -744,21 +582,6 @@ module mhn_trk
   assign job_push.snp_op  = dir_trk_rsp.flow.snp_op;
   assign job_push.snp_tgt = dir_trk_rsp.flow.snp_tgt;
   assign job_push.prior   = dir_trk_rsp.prior;
-
-  mhn_fifo #(
-      .WIDTH($bits(trk_job_t)),
-      .DEPTH(NUM_SNP_JOBS)
-  ) u_job_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(job_push_valid),
-      .push_ready(job_push_ready),
-      .push_data (job_push),
-      .pop_valid (job_head_valid),
-      .pop_ready (job_pop),
-      .pop_data  (job_head),
-      .count     (jobs_held)
-  );
 
   // ==========================================================================
   // Back-invalidation slots
@@ -816,64 +639,31 @@ module mhn_trk
   // Snoop jobs to the engine
   // ==========================================================================
 
-  logic trk_job_valid;
-  logic binv_job_turn;
-  logic take_binv_job;
-
-  // A tracker snoop that may return data to home waits for its buffer line.
-  // Slot jobs bypass the tracker queue, so such a wait never holds them up.
-  assign job_gate          = !entry_owner_data[job_head.trk] || entry_buf_held[job_head.trk];
-  assign trk_job_valid     = job_head_valid && job_gate;
-  assign take_binv_job     = binv_job_valid && (!trk_job_valid || binv_job_turn);
-
-  assign trk_snp_job_valid = trk_job_valid || binv_job_valid;
-  assign job_pop           = snp_trk_job_ready && trk_job_valid && !take_binv_job;
-  assign binv_job_ready    = snp_trk_job_ready && take_binv_job;
-
-  // The two sources take turns while both wait
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      binv_job_turn <= 1'b0;
-    end else if (snp_trk_job_ready && trk_snp_job_valid) begin
-      binv_job_turn <= !take_binv_job;
-    end
-  end
-
-  always_comb begin
-    if (take_binv_job) begin
-      trk_snp_job = binv_job;
-    end else begin
-      trk_snp_job.agent   = agent_of_trk(job_head.trk);
-      trk_snp_job.snp_op  = job_head.snp_op;
-      trk_snp_job.snp_tgt = job_head.snp_tgt;
-      trk_snp_job.prior   = job_head.prior;
-      trk_snp_job.req_id  = entry_src_id[job_head.trk];
-      trk_snp_job.req_txn = entry_txn_id[job_head.trk];
-      trk_snp_job.line    = haz_trk_line[job_head.trk];
-    end
-  end
-
-  always_comb begin
-    job_head_here = '0;
-    job_sent_here = '0;
-    job_head_here[job_head.trk] = job_head_valid;
-    job_sent_here[job_head.trk] = job_pop;
-  end
+  mhn_trk_jobs u_jobs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_push_valid   (job_push_valid),
+      .job_push         (job_push),
+      .entry_owner_data (entry_owner_data),
+      .entry_buf_held   (entry_buf_held),
+      .entry_src_id     (entry_src_id),
+      .entry_txn_id     (entry_txn_id),
+      .haz_trk_line     (haz_trk_line),
+      .binv_job_valid   (binv_job_valid),
+      .binv_job         (binv_job),
+      .binv_job_ready   (binv_job_ready),
+      .trk_snp_job_valid(trk_snp_job_valid),
+      .trk_snp_job      (trk_snp_job),
+      .snp_trk_job_ready(snp_trk_job_ready),
+      .job_push_ready   (job_push_ready),
+      .jobs_held        (jobs_held),
+      .job_head_here    (job_head_here),
+      .job_sent_here    (job_sent_here)
+  );
 
   // ==========================================================================
   // Buffer lines and memory
   // ==========================================================================
-
-  // CompData from the buffer takes the offered entry unless a Comp does
-  dbid_t entry_send_dbid[NUM_TRK];
-
-  for (genvar index = 0; index < NUM_TRK; index++) begin : gen_send_dbid
-    assign entry_send_dbid[index] = (entry_handover_ready[index] && ack_offer_valid &&
-                                     !stream_handover && !rsp_claim) ?
-        ack_dbid(
-        ack_offer_entry
-    ) : dbid_t'(index);
-  end
 
   mhn_trk_mem u_mem (
       .clk                  (clk),
@@ -963,56 +753,19 @@ module mhn_trk
   // RSP in
   // ==========================================================================
 
-  logic       rsp_in_ready_q;
-  logic       rsp_in_fire;
-  logic       ack_in_range;
-  trk_idx_t   ack_index;
-  logic       ack_expected;
-  logic       snoop_response;
-  logic       unexp_now;
-  logic       unexp_valid_q;
-  unexp_log_t unexp_q;
-
-  // CompAck finds its tracker by DBID; snoop responses belong to mhn_snp
-  assign rsp_in_fire = rsp_in_valid && rsp_in_ready_q;
-  assign ack_in = rsp_in_fire && (rsp_in_flit.opcode == RSP_COMP_ACK);
-  assign ack_in_range = (rsp_in_flit.dbid >> TRK_W) == '0;
-  assign ack_index = rsp_in_flit.dbid[TRK_W-1:0];
-  assign ack_expected = ack_in_range && entry_expects_ack[ack_index];
-  assign snoop_response = (rsp_in_flit.opcode == RSP_SNP_RESP) ||
-      (rsp_in_flit.opcode == RSP_SNP_RESP_FWDED);
-  assign unexp_now = (ack_in && !ack_expected && !dbid_is_ack(
-      rsp_in_flit.dbid
-  )) || (rsp_in_fire && (rsp_in_flit.opcode != RSP_COMP_ACK) && !snoop_response);
-
-  always_comb begin
-    comp_ack_here = '0;
-    comp_ack_here[ack_index] = ack_in && ack_expected;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_in_ready_q <= 1'b0;
-      unexp_valid_q  <= 1'b0;
-    end else begin
-      rsp_in_ready_q <= 1'b1;
-      unexp_valid_q  <= unexp_now;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (unexp_now) begin
-      unexp_q.is_dat <= 1'b0;
-      unexp_q.src_id <= rsp_in_flit.src_id;
-      unexp_q.txn_id <= rsp_in_flit.txn_id;
-      unexp_q.opcode <= rsp_in_flit.opcode;
-    end
-  end
-
-  assign rsp_in_ready        = rsp_in_ready_q;
-  // The table reports a CompAck of its range one cycle after it arrived, as
-  // the trackers report every other flit, so the two never coincide
-  assign trk_csr_unexp_valid = unexp_valid_q || ack_unexp_valid;
-  assign trk_csr_unexp       = unexp_valid_q ? unexp_q : ack_unexp;
+  mhn_trk_rsp_in u_rsp_in (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rsp_in_valid       (rsp_in_valid),
+      .rsp_in_ready       (rsp_in_ready),
+      .rsp_in_flit        (rsp_in_flit),
+      .entry_expects_ack  (entry_expects_ack),
+      .ack_in             (ack_in),
+      .comp_ack_here      (comp_ack_here),
+      .ack_unexp_valid    (ack_unexp_valid),
+      .ack_unexp          (ack_unexp),
+      .trk_csr_unexp_valid(trk_csr_unexp_valid),
+      .trk_csr_unexp      (trk_csr_unexp)
+  );
 
 endmodule

@@ -3222,7 +3222,7 @@ module tb_mhn_trk;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "flows";
     table_on = (test_name != "flows");
-    if (!table_on) force u_dut.u_ack.offer_valid_q = 1'b0;
+    if (!table_on) force u_dut.u_handover.u_ack.offer_valid_q = 1'b0;
   end
 
   // Every slot busy at once, each owner parked, with slow snoop answers
