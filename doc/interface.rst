@@ -1155,13 +1155,15 @@ the way is not entered and stays in service as an INV way, and it can be filled 
 request that allocates in its set. ECC_LOG and IRQ_STATUS.ECC_UNCORR are set as for any
 uncorrectable entry.
 
-The tracking held by the lost entry is gone. A tracker that holds the line keeps its place at the
-head of the line's chain, and before it completes it writes the state that its lookup wrote back
-into the directory (re-install), placed as a miss that allocates would be placed (section 10.4).
-Requests for the line wait behind it as usual. A line whose tracker has already completed when the
-loss is reported, a few cycles after the row is read, is not re-installed. The cores that held such
-a line, or a line that no tracker held, are no longer tracked, which software handles as a
-machine-check event.
+The tracking held by the lost entry is gone. A transaction that held the line when the row was read
+keeps its place at the head of the line's chain, and before it completes it writes the state that
+its lookup wrote back into the directory (re-install), placed as a miss that allocates would be
+placed (section 10.4). Requests for the line wait behind it as usual. The loss is reported a few
+cycles after the row is read, so a transaction whose work on the line is finished holds the line
+for 6 more cycles, and for as long as further lost entries are reported, before the next request
+for the line starts. A transaction still in that time when its entry is reported lost re-installs
+it. The cores that held a line that no transaction held when its row was read are no longer
+tracked, which software handles as a machine-check event.
 
 =====================================================================================================
 10 Directory

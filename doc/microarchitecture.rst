@@ -236,9 +236,17 @@ re-install operation (``op`` DIR_OP_REINSTALL with its ``line``, ``trk``, ``clie
 ``state`` that its lookup wrote). The directory takes ``state`` as the new state, places it as a
 miss that allocates would be placed (free way, demotion, victim entry or back-invalidation), and
 answers DONE, PARK, WAIT or CLEARED as for a lookup. ``flow`` of the response is zero except
-``flow.next``. A DONE response moves the client's lock to the new location. A client whose lock
-drops between cycle t+2 (D1, where the locks are sampled) and its pulse loses the line, which the
-specification lists as a limitation.
+``flow.next``. A DONE response moves the client's lock to the new location.
+
+A client whose lock is sampled in D1 (cycle t+2) must still match the pulse, which comes up to five
+cycles later. A client that has finished with a lock on a way therefore hides that lock: the
+element of ``trk_dir_lock`` goes invalid from the next cycle, as at a release, while the client
+keeps its location, line and chain position and still matches ``dir_trk_lost``. It releases in the
+cycle ``LOST_WATCH`` (6, ``mhn_pkg``) after the finish, or the first later cycle without a pulse.
+Its chain successor wakes then. A pulse that names the hidden location takes the client back to a
+re-install, and the lock is shown again from the next cycle. A lock on a victim entry is never
+reported lost and is released at once. Operations accepted after the lock is hidden do not see it,
+and a pulse caused by them finds the line as one that no client held.
 
 A tracker keeps the state that its lookup wrote (``flow.next`` of its DONE response) for as long as
 it holds a lock. Its re-install runs beside its flow, through the states in the table below, and
@@ -300,7 +308,8 @@ Net                                  Direction Meaning
                                                formed in this cycle, which carries its DBID.
 ``trk_ack_handover*``                trk > ack Pulse at the last flit of that response: line,
                                                location, state written, requesting core and chain
-                                               link (``tail``, ``next``) move to the entry.
+                                               link (``tail``, ``next``) move to the entry, and
+                                               ``lost`` when a re-install is owed.
 ``haz_ack_append*``                  haz > ack Pulse: tracker ``trk`` is chained behind the entry.
 ``comp_ack_*``                       trk > ack Every CompAck from RSP in. The table keeps those whose
                                                DBID is in its range.
@@ -328,7 +337,11 @@ CompAck claims the offered entry when it forms its response, at most one claim a
 claims when it is loaded into the RSP out register, CompData from the buffer when its send is
 accepted, and both hand over in the same cycle. CompData streamed from memory claims at its first
 beat toward DAT out and hands over at its last, and its tracker finds the claimed entry for the
-second beat with ``trk_ack_stream_trk``. When claims meet in one cycle, the Comp goes first, then
+second beat with ``trk_ack_stream_trk``. A tracker that finds its way lost between the two beats
+does not send its re-install, because it cannot hold back the last beat. The hand-over sets
+``lost``, and the entry owes the re-install as if the loss had come in the hand-over cycle. A loss
+on the first beat stops the claim, and the tracker re-installs by itself. When claims meet in one
+cycle, the Comp goes first, then
 the buffer send, then the stream, and a stream that hands over keeps the other two off the table.
 The tracker frees in the hand-over cycle. The
 entry's lock is valid from the next cycle, when the tracker's lock has gone, so the way is never
@@ -342,16 +355,16 @@ A CompAck is registered on arrival and matched in the next cycle. It is accepted
 that holds its line and has not been acknowledged, and only from the core recorded at the
 hand-over. Any other CompAck in the range (free entry, entry not yet handed over, repeated CompAck,
 another source) is reported on ``ack_csr_unexp`` and dropped. An accepted CompAck frees the entry
-in the cycle it is matched, unless a re-install is owed or in flight. The chain successor is woken
-in that cycle, and the lock is invalid from the next.
+in the cycle it is matched, unless a re-install is owed or in flight, or its lock is on a way. An
+entry locking a way hides the lock from the next cycle and frees after the watch of section 3.2.
+The chain successor is woken in the cycle the entry frees, and the lock is invalid from the next.
 
 When ``dir_ack_uncorr`` names the way locked by an entry, or the way handed over in that cycle, the
 entry owes a re-install and keeps its line, lock and chain until the re-install is done, even if
 its CompAck has come. A re-install that is answered with an invalid location drops the lock.
 ``dir_ack_uncorr`` is the lost-entry pulse of section 3.2, and the re-install goes to the directory
-port as DIR_OP_REINSTALL with ``client_ack`` high and the entry in ``trk``. Note that an entry that
-leaves between the row read of the operation that finds the error and its D3 report is not
-matched.
+port as DIR_OP_REINSTALL with ``client_ack`` high and the entry in ``trk``. A hidden lock still
+matches the pulse.
 
 Reset empties the table.
 

@@ -48,6 +48,11 @@ package mhn_pkg;
   // Way locks: the trackers first, then the CompAck entries
   localparam int NUM_LOCK = NUM_TRK + NUM_ACK;
 
+  // A client keeps its line this many cycles after its main-array lock drops,
+  // the latest first lost pulse of a row read while the lock was visible
+  localparam int LOST_WATCH = 6;
+  localparam int LOST_WATCH_W = $clog2(LOST_WATCH);
+
   // Trackers and back-invalidation slots share the snoop engine, the data
   // buffer and the write path; an agent index with the top bit set is a slot
   localparam int AGENT_W = ((TRK_W > BINV_W) ? TRK_W : BINV_W) + 1;

@@ -36,7 +36,10 @@ module mhn_trk_ack_chk
     input logic        [NUM_ACK-1:0] release_now,
     input logic        [NUM_ACK-1:0] reinstall_need_q,
     input logic        [NUM_ACK-1:0] reinstall_busy_q,
-    input logic        [NUM_ACK-1:0] tail_q
+    input logic        [NUM_ACK-1:0] tail_q,
+    input logic                      dir_ack_uncorr_valid,
+    input logic        [NUM_ACK-1:0] watch_needed,
+    input logic        [NUM_ACK-1:0] watch_q
 );
 
   logic [NUM_ACK-1:0] claimed;
@@ -146,6 +149,38 @@ module mhn_trk_ack_chk
         locked
       }
   ));
+
+  // ==========================================================================
+  // Watch of a hidden lock
+  // ==========================================================================
+
+  // Cycles in a row that each entry has watched a hidden lock
+  int watch_run[NUM_ACK];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (!rst_n || !watch_q[entry]) begin
+        watch_run[entry] <= 0;
+      end else begin
+        watch_run[entry] <= watch_run[entry] + 1;
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < NUM_ACK; entry++) begin : gen_watch
+    a_watch_hides_lock :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        watch_q[entry] |-> !ack_dir_lock[entry].loc.valid);
+    a_watch_before_release :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        release_now[entry] && watch_needed[entry] |-> watch_q[entry]);
+    a_watch_length :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        release_now[entry] && watch_q[entry] |-> watch_run[entry] >= LOST_WATCH - 1);
+    a_watch_no_release_on_pulse :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        watch_q[entry] && dir_ack_uncorr_valid |-> !release_now[entry]);
+  end
 
 endmodule
 

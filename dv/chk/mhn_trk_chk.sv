@@ -66,7 +66,9 @@ module mhn_trk_chk
     input logic                            dat_trk_amo_done_valid,
     input trk_idx_t                        dat_trk_amo_done_trk,
     input req_op_e                         entry_opcode          [ NUM_TRK],
-    input trk_reinstall_e                  entry_reinstall       [ NUM_TRK]
+    input trk_reinstall_e                  entry_reinstall       [ NUM_TRK],
+    input logic            [  NUM_TRK-1:0] stream_claim_here,
+    input logic            [  NUM_TRK-1:0] entry_reinstall_owed
 );
 
   localparam int WaitLimit = 20000;
@@ -163,6 +165,38 @@ module mhn_trk_chk
   ) |-> in_flow[agent_trk(
       snp_trk_done.agent
   )]);
+
+  // A main-array lock that is hidden at the end of a flow keeps the tracker
+  // for the watch, unless a lost pulse takes it back to a re-install. A lock
+  // that a directory answer moved or dropped is not hidden.
+  logic [NUM_TRK-1:0] main_locked_q;
+  logic [NUM_TRK-1:0] answered_q;
+  logic [NUM_TRK-1:0] released_q;
+  logic [NUM_TRK-1:0] hidden_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_locked_q <= '0;
+      answered_q    <= '0;
+      released_q    <= '0;
+    end else begin
+      for (int index = 0; index < NUM_TRK; index++) begin
+        main_locked_q[index] <= locked[index] && !trk_dir_lock[index].loc.in_vic;
+        answered_q[index] <= dir_trk_rsp_valid && !dir_trk_rsp.client_ack &&
+          (dir_trk_rsp.trk == trk_idx_t'(index));
+      end
+      released_q <= entry_release;
+    end
+  end
+
+  assign hidden_now = main_locked_q & ~locked & in_flow & ~released_q & ~answered_q;
+
+  for (genvar index = 0; index < NUM_TRK; index++) begin : gen_watch
+    a_watch_length :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        hidden_now[index] |-> !entry_release[index] [* (LOST_WATCH - 1)]);
+  end
+
   a_release_in_flow :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (entry_release & ~in_flow) == '0);
   a_lock_after_lookup :
@@ -284,7 +318,28 @@ module mhn_trk_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(handover_here));
   a_handover_ready :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      (handover_here & ~(entry_handover_ready | entry_stream_ready)) == '0);
+      (handover_here & ~(entry_handover_ready | entry_stream_ready | streaming)) == '0);
+
+  // A stream that claimed at its first beat hands over at its last, which
+  // nothing holds back. A loss seen between the beats is never sent to the
+  // port by the tracker and goes to the entry with the hand-over.
+  logic [NUM_TRK-1:0] streaming;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streaming <= '0;
+    end else begin
+      streaming <= (streaming | stream_claim_here) & ~handover_here;
+    end
+  end
+
+  a_owed_only_streaming :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (handover_here & entry_reinstall_owed & ~streaming) == '0);
+  a_no_reinstall_streaming :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dir_req_valid && dir_trk_req_ready && !trk_dir_req.client_ack &&
+      (trk_dir_req.op == DIR_OP_REINSTALL) |-> !streaming[trk_dir_req.trk]);
 
   logic     handover_q;
   ack_idx_t handover_entry_q;

@@ -198,6 +198,8 @@ module mhn_trk
   trk_idx_t                      haz_ack_append_trk;
   logic           [ NUM_TRK-1:0] entry_handover_ready;
   logic           [ NUM_TRK-1:0] entry_stream_ready;
+  logic           [ NUM_TRK-1:0] entry_reinstall_owed;
+  logic           [ NUM_TRK-1:0] stream_claim_here;
   logic           [ NUM_TRK-1:0] handover_here;
   ack_idx_t                      handover_entry;
 
@@ -363,10 +365,12 @@ module mhn_trk
       .entry_src_id        (entry_src_id),
       .haz_trk_tail        (haz_trk_tail),
       .haz_trk_next        (haz_trk_next),
+      .entry_reinstall_owed(entry_reinstall_owed),
       .handover_valid      (handover_valid),
       .handover_trk        (handover_trk),
       .handover_entry      (handover_entry),
       .handover_here       (handover_here),
+      .stream_claim_here   (stream_claim_here),
       .entry_rsp_dbid      (entry_rsp_dbid),
       .entry_send_dbid     (entry_send_dbid),
       .trk_dat_rdbid       (trk_dat_rdbid),
@@ -489,6 +493,7 @@ module mhn_trk
         .rsp_sent             (rsp_sent[index]),
         .comp_ack             (comp_ack_here[index]),
         .handed_over          (handover_here[index]),
+        .stream_claimed       (stream_claim_here[index]),
         .phase                (entry_phase[index]),
         .idle                 (entry_idle[index]),
         .release_now          (entry_release[index]),
@@ -502,6 +507,7 @@ module mhn_trk
         .lock_dropped         (entry_lock_dropped[index]),
         .handover_ready       (entry_handover_ready[index]),
         .stream_ready         (entry_stream_ready[index]),
+        .reinstall_owed       (entry_reinstall_owed[index]),
         .buf_want             (entry_buf_want[index]),
         .ar_want              (entry_ar_want[index]),
         .aw_want              (entry_aw_want[index]),

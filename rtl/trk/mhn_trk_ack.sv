@@ -30,6 +30,7 @@ module mhn_trk_ack
     input core_id_t trk_ack_handover_core,
     input logic     trk_ack_handover_tail,
     input trk_idx_t trk_ack_handover_next,
+    input logic     trk_ack_handover_lost,
 
     // Chain append
     input logic     haz_ack_append_valid,
@@ -175,13 +176,24 @@ module mhn_trk_ack
     end
   end
 
-  // An entry leaves once it has its CompAck and no re-install is owed or in
-  // flight. A way found uncorrectable in the same cycle holds it back.
+  logic [     NUM_ACK-1:0] finished;
+  logic [     NUM_ACK-1:0] watch_needed;
+  logic [     NUM_ACK-1:0] watch_q;
+  logic [LOST_WATCH_W-1:0] watch_count_q[NUM_ACK];
+
+  // An entry is finished once it has its CompAck and no re-install is owed or
+  // in flight. A way found uncorrectable in the same cycle holds it back. A
+  // finished entry with a main-array lock hides the lock and keeps its line
+  // and chain for LOST_WATCH cycles, and for as long as lost pulses follow,
+  // because a row read while the lock was visible can still report it.
   always_comb begin
     for (int entry = 0; entry < NUM_ACK; entry++) begin
-      release_now[entry] = (ack_hit[entry] || (status_q[entry] == ACK_ACKED)) &&
+      finished[entry] = (ack_hit[entry] || (status_q[entry] == ACK_ACKED)) &&
           !reinstall_need_q[entry] && !uncorr_hit[entry] &&
           (!reinstall_busy_q[entry] || reinstall_back[entry]);
+      watch_needed[entry] = lock_q[entry] && !in_vic_q[entry] && !reinstall_back[entry];
+      release_now[entry] = finished[entry] && (!watch_needed[entry] ||
+          (watch_q[entry] && (watch_count_q[entry] == '0) && !dir_ack_uncorr_valid));
     end
   end
 
@@ -245,6 +257,8 @@ module mhn_trk_ack
         tail_q[entry]           <= 1'b0;
         next_q[entry]           <= '0;
         lock_q[entry]           <= 1'b0;
+        watch_q[entry]          <= 1'b0;
+        watch_count_q[entry]    <= LOST_WATCH_W'(LOST_WATCH - 1);
       end else begin
         status_q[entry] <= status_next[entry];
 
@@ -270,11 +284,22 @@ module mhn_trk_ack
           reinstall_busy_q[entry] <= 1'b0;
           reinstall_need_q[entry] <= 1'b1;
         end
-        if (uncorr_hit[entry]) begin
+        if (uncorr_hit[entry] || (handover_here[entry] && trk_ack_handover_lost)) begin
           reinstall_need_q[entry] <= 1'b1;
         end
 
         lock_q[entry] <= lock_next[entry];
+
+        // Watch of a hidden lock
+        if (!finished[entry] || release_now[entry] || !watch_needed[entry]) begin
+          watch_q[entry]       <= 1'b0;
+          watch_count_q[entry] <= LOST_WATCH_W'(LOST_WATCH - 1);
+        end else begin
+          watch_q[entry] <= 1'b1;
+          if (watch_q[entry] && (watch_count_q[entry] != '0)) begin
+            watch_count_q[entry] <= watch_count_q[entry] - 1'b1;
+          end
+        end
       end
     end
 
@@ -373,13 +398,22 @@ module mhn_trk_ack
   end
 
   for (genvar entry = 0; entry < NUM_ACK; entry++) begin : gen_lock
-    assign ack_dir_lock[entry].loc = loc_q[entry];
-    assign ack_dir_lock[entry].set = line_set(line_q[entry]);
-    assign ack_haz_line[entry]     = line_q[entry];
+    assign ack_dir_lock[entry].loc.valid  = loc_q[entry].valid && !watch_q[entry];
+    assign ack_dir_lock[entry].loc.in_vic = loc_q[entry].in_vic;
+    assign ack_dir_lock[entry].loc.index  = loc_q[entry].index;
+    assign ack_dir_lock[entry].set        = line_set(line_q[entry]);
+    assign ack_haz_line[entry]            = line_q[entry];
   end
 
-  // A lock that goes away for any reason is a wake event for parked trackers
-  logic lock_drop_q;
+  // A lock that goes away or is hidden is a wake event for parked trackers
+  logic               lock_drop_q;
+  logic [NUM_ACK-1:0] watch_next;
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      watch_next[entry] = finished[entry] && !release_now[entry] && watch_needed[entry];
+    end
+  end
 
   always_comb begin
     for (int entry = 0; entry < NUM_ACK; entry++) begin
@@ -400,7 +434,7 @@ module mhn_trk_ack
     if (!rst_n) begin
       lock_drop_q <= 1'b0;
     end else begin
-      lock_drop_q <= |(lock_q & ~lock_next);
+      lock_drop_q <= |(lock_q & ~watch_q & ~(lock_next & ~watch_next));
     end
   end
 

@@ -75,6 +75,7 @@ module mhn_trk_entry
     input logic rsp_sent,
     input logic comp_ack,
     input logic handed_over,
+    input logic stream_claimed,
 
     // State
     output trk_phase_e     phase,
@@ -90,6 +91,7 @@ module mhn_trk_entry
     output logic           lock_dropped,
     output logic           handover_ready,
     output logic           stream_ready,
+    output logic           reinstall_owed,
 
     // Requests
     output logic      buf_want,
@@ -280,10 +282,38 @@ module mhn_trk_entry
   // Release
   // ==========================================================================
 
-  assign release_now = in_flow && reinstall_idle && prog_q.rsp1_done && prog_q.comp2_done && snoop_finished &&
-      !prog_q.buf_need && !prog_q.buf_held && !prog_q.ar_need &&
-      !amo_q.operand_need && !amo_q.operand_held &&
-      (!flow_q.wait_comp_ack || prog_q.comp_ack);
+  logic flow_finished;
+
+  assign flow_finished = in_flow && reinstall_idle && prog_q.rsp1_done && prog_q.comp2_done &&
+      snoop_finished && !prog_q.buf_need && !prog_q.buf_held && !prog_q.ar_need &&
+      !amo_q.operand_need && !amo_q.operand_held && (!flow_q.wait_comp_ack || prog_q.comp_ack);
+
+  // A finished flow with a main-array lock hides the lock and keeps the line
+  // for LOST_WATCH cycles, and for as long as lost pulses follow, because a
+  // row read while the lock was visible can still report its way lost. A hit
+  // in that time takes the tracker back to a re-install.
+  logic                    watch_needed;
+  logic                    watch_q;
+  logic [LOST_WATCH_W-1:0] watch_count_q;
+
+  assign watch_needed = loc_q.valid && !loc_q.in_vic;
+  assign release_now = flow_finished &&
+      (!watch_needed || (watch_q && (watch_count_q == '0) && !lost_valid));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q       <= 1'b0;
+      watch_count_q <= LOST_WATCH_W'(LOST_WATCH - 1);
+    end else if (!flow_finished || release_now || !watch_needed) begin
+      watch_q       <= 1'b0;
+      watch_count_q <= LOST_WATCH_W'(LOST_WATCH - 1);
+    end else begin
+      watch_q <= 1'b1;
+      if (watch_q && (watch_count_q != '0)) begin
+        watch_count_q <= watch_count_q - 1'b1;
+      end
+    end
+  end
 
   assign expects_ack = in_flow && flow_q.wait_comp_ack && !prog_q.comp_ack;
 
@@ -305,7 +335,8 @@ module mhn_trk_entry
 
   // Completion and a moved lock both free a location that a parked tracker
   // may be waiting for
-  assign lock_dropped = loc_q.valid && (release_now || (dir_done && (dir_loc != loc_q)));
+  assign lock_dropped = loc_q.valid && !watch_q &&
+      (flow_finished || (dir_done && (dir_loc != loc_q)));
 
   // ==========================================================================
   // Phase
@@ -426,10 +457,27 @@ module mhn_trk_entry
       end
       default: reinstall_next = RI_IDLE;
     endcase
-    if (alloc_valid) begin
+    if (alloc_valid || handed_over) begin
       reinstall_next = RI_IDLE;
     end
   end
+
+  // A loss between the two beats of a streamed CompData is not sent to the
+  // port. The debt goes to the CompAck entry at the last beat, which the
+  // tracker cannot hold back.
+  logic streaming_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streaming_q <= 1'b0;
+    end else if (alloc_valid || handed_over) begin
+      streaming_q <= 1'b0;
+    end else if (stream_claimed) begin
+      streaming_q <= 1'b1;
+    end
+  end
+
+  assign reinstall_owed = (reinstall_q == RI_WANT);
 
   // ==========================================================================
   // Flow and progress
@@ -670,7 +718,7 @@ module mhn_trk_entry
   assign idle = (phase_q == PH_IDLE);
   assign lookup_new = (phase_q == PH_LOOKUP_NEW);
   assign lookup_prio   = (phase_q == PH_LOOKUP_WOKEN) || (phase_q == PH_LOOKUP_REPLAY) ||
-      (reinstall_q == RI_WANT);
+      ((reinstall_q == RI_WANT) && !streaming_q);
   assign dir_op = (reinstall_q == RI_WANT) ? DIR_OP_REINSTALL : DIR_OP_LOOKUP;
   assign reinstall = reinstall_q;
   assign state = state_q;
@@ -687,6 +735,6 @@ module mhn_trk_entry
   assign amo = trk_amo_t'(state_q[$bits(trk_amo_t)-1:0]);
   assign owner_data = flow_q.snp_owner_data;
   assign want_bresp = (flow_q.first_rsp == RSP1_DBID);
-  assign loc = loc_q;
+  assign loc = '{valid: loc_q.valid && !watch_q, in_vic: loc_q.in_vic, index: loc_q.index};
 
 endmodule

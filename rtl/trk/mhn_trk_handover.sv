@@ -29,12 +29,14 @@ module mhn_trk_handover
     // verilator lint_on UNUSEDSIGNAL
     input logic     [NUM_TRK-1:0] haz_trk_tail,
     input trk_idx_t               haz_trk_next        [NUM_TRK],
+    input logic     [NUM_TRK-1:0] entry_reinstall_owed,
 
     // Hand-over
     output logic                   handover_valid,
     output trk_idx_t               handover_trk,
     output ack_idx_t               handover_entry,
     output logic     [NUM_TRK-1:0] handover_here,
+    output logic     [NUM_TRK-1:0] stream_claim_here,
 
     // DBIDs of the responses
     output dbid_t entry_rsp_dbid [NUM_TRK],
@@ -106,6 +108,7 @@ module mhn_trk_handover
     core_id_t core;
     logic     tail;
     trk_idx_t next;
+    logic     lost;
   } handover_t;
 
   logic                    rsp_claim;
@@ -155,6 +158,8 @@ module mhn_trk_handover
     rid_here[dat_trk_rid] = 1'b1;
   end
 
+  assign stream_claim_here = {NUM_TRK{stream_claim}} & rid_here;
+
   assign handover_here = ({NUM_TRK{rsp_claim}} & rsp_sent) |
       ({NUM_TRK{send_claim}} & send_accepted) | ({NUM_TRK{stream_handover}} & rid_here);
 
@@ -164,7 +169,8 @@ module mhn_trk_handover
           state: entry_state[dat_trk_rid],
           core: entry_src_id[dat_trk_rid][CORE_W-1:0],
           tail: haz_trk_tail[dat_trk_rid],
-          next: haz_trk_next[dat_trk_rid]
+          next: haz_trk_next[dat_trk_rid],
+          lost: entry_reinstall_owed[dat_trk_rid]
       };
   assign rsp_fields = '{
           line: haz_trk_line[rsp_sent_trk],
@@ -172,7 +178,8 @@ module mhn_trk_handover
           state: entry_state[rsp_sent_trk],
           core: entry_src_id[rsp_sent_trk][CORE_W-1:0],
           tail: haz_trk_tail[rsp_sent_trk],
-          next: haz_trk_next[rsp_sent_trk]
+          next: haz_trk_next[rsp_sent_trk],
+          lost: entry_reinstall_owed[rsp_sent_trk]
       };
   assign send_fields = '{
           line: haz_trk_line[send_accepted_trk],
@@ -180,7 +187,8 @@ module mhn_trk_handover
           state: entry_state[send_accepted_trk],
           core: entry_src_id[send_accepted_trk][CORE_W-1:0],
           tail: haz_trk_tail[send_accepted_trk],
-          next: haz_trk_next[send_accepted_trk]
+          next: haz_trk_next[send_accepted_trk],
+          lost: entry_reinstall_owed[send_accepted_trk]
       };
   assign handover_fields = rsp_claim ? rsp_fields : (send_claim ? send_fields : rid_fields);
 
@@ -231,6 +239,7 @@ module mhn_trk_handover
       .trk_ack_handover_core       (handover_fields.core),
       .trk_ack_handover_tail       (handover_fields.tail),
       .trk_ack_handover_next       (handover_fields.next),
+      .trk_ack_handover_lost       (handover_fields.lost),
       .haz_ack_append_valid        (haz_ack_append_valid),
       .haz_ack_append_entry        (haz_ack_append_entry),
       .haz_ack_append_trk          (haz_ack_append_trk),

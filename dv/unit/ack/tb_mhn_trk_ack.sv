@@ -39,6 +39,7 @@ module tb_mhn_trk_ack;
   core_id_t                   handover_core;
   logic                       handover_tail;
   trk_idx_t                   handover_next;
+  logic                       handover_lost;
   logic                       append_valid;
   ack_idx_t                   append_entry;
   trk_idx_t                   append_trk;
@@ -88,6 +89,7 @@ module tb_mhn_trk_ack;
       .trk_ack_handover_core       (handover_core),
       .trk_ack_handover_tail       (handover_tail),
       .trk_ack_handover_next       (handover_next),
+      .trk_ack_handover_lost       (handover_lost),
       .haz_ack_append_valid        (append_valid),
       .haz_ack_append_entry        (append_entry),
       .haz_ack_append_trk          (append_trk),
@@ -141,6 +143,8 @@ module tb_mhn_trk_ack;
     bit            busy;
     int            busy_age;
     int            age;
+    bit            watch;
+    int            watch_count;
   } model_entry_t;
 
   model_entry_t model                        [ NUM_ACK];
@@ -211,6 +215,9 @@ module tb_mhn_trk_ack;
   int           count_ack_while_in_flight;
   int           count_loss_after_ack;
   int           count_retries_after_ack;
+  int           count_watch_cycles;
+  int           count_handover_carried;
+  int           count_watch_losses;
 
   function automatic void fail(string text);
     $error("cycle %0d: %s", cycle, text);
@@ -224,6 +231,8 @@ module tb_mhn_trk_ack;
       model[entry].busy   = 1'b0;
       model[entry].loc    = '0;
       model[entry].age    = 0;
+      model[entry].watch  = 1'b0;
+      model[entry].watch_count = LOST_WATCH - 1;
     end
     for (int slot = 0; slot < NumLines; slot++) begin
       chain[slot].delete();
@@ -292,6 +301,8 @@ module tb_mhn_trk_ack;
     bit   [NUM_ACK-1:0] ack_hit;
     bit   [NUM_ACK-1:0] uncorr_hit;
     bit   [NUM_ACK-1:0] release_entry;
+    bit   [NUM_ACK-1:0] finished_entry;
+    bit   [NUM_ACK-1:0] watch_entry;
     bit   [NUM_ACK-1:0] back_entry;
     bit   [NUM_ACK-1:0] retry_entry;
     bit   [NUM_ACK-1:0] tail_expected;
@@ -335,7 +346,7 @@ module tb_mhn_trk_ack;
     if (!any_free) count_full_cycles++;
     for (int index = 0; index < NUM_ACK; index++) begin
       bit locked;
-      locked = holding(index) && model[index].loc.valid;
+      locked = holding(index) && model[index].loc.valid && !model[index].watch;
       if (lock_out[index].loc.valid !== locked) begin
         fail($sformatf(
              "entry %0d lock valid %b, expected %b", index, lock_out[index].loc.valid, locked));
@@ -360,6 +371,7 @@ module tb_mhn_trk_ack;
     // Directory events of this cycle: uncorrectable way, re-install answer
     claim_valid     = 1'b0;
     handover_valid  = 1'b0;
+    handover_lost   = 1'b0;
     append_valid    = 1'b0;
     comp_ack_valid  = 1'b0;
     uncorr_valid    = 1'b0;
@@ -437,6 +449,8 @@ module tb_mhn_trk_ack;
       handover_core = core_id_t'(head_src[handover_slot]);
       handover_tail = (chain[handover_slot].size() == 1);
       handover_next = handover_tail ? trk_idx_t'($urandom) : trk_idx_t'(chain[handover_slot][1]);
+      // A loss that the tracker saw between the beats of a streamed CompData
+      handover_lost = reinstall_mode && ($urandom_range(99) < handover_loss_pct);
       // Loss of the way being handed over
       if (reinstall_mode && !uncorr_valid && $urandom_range(99) < handover_loss_pct) begin
         uncorr_valid = 1'b1;
@@ -514,8 +528,16 @@ module tb_mhn_trk_ack;
         end
       end
       // Leaves once acknowledged, with no re-install owed or still in flight
-      release_entry[index] = (ack_hit[index] || model[index].status == M_ACKED) &&
+      finished_entry[index] = (ack_hit[index] || model[index].status == M_ACKED) &&
           !model[index].need && !uncorr_hit[index] && (!model[index].busy || back_entry[index]);
+      // A finished entry with a main-array lock hides it and keeps its line
+      // for the watch, and while lost pulses follow
+      watch_entry[index] = holding(index) && model[index].loc.valid && !model[index].loc.in_vic &&
+          !back_entry[index];
+      release_entry[index] = finished_entry[index] && (!watch_entry[index] ||
+          (model[index].watch && model[index].watch_count == 0 && !uncorr_valid));
+      if (finished_entry[index] && !release_entry[index]) count_watch_cycles++;
+      if (model[index].watch && uncorr_hit[index]) count_watch_losses++;
       if (ack_hit[index] && !release_entry[index]) count_ack_waits_reinstall++;
       if (release_entry[index] && back_entry[index]) count_acked_released_by_done++;
       if (ack_hit[index] && model[index].need) count_ack_while_owed++;
@@ -623,12 +645,21 @@ module tb_mhn_trk_ack;
     active_now = 0;
     for (int index = 0; index < NUM_ACK; index++) begin
       if (model[index].status != M_FREE) active_now++;
-      locked_before[index] = holding(index) && model[index].loc.valid;
+      locked_before[index] = holding(index) && model[index].loc.valid && !model[index].watch;
     end
     if (reinstall_valid && reinstall_ready) begin
       model[reinstall_entry].need     = 1'b0;
       model[reinstall_entry].busy     = 1'b1;
       model[reinstall_entry].busy_age = 0;
+    end
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (!finished_entry[index] || release_entry[index] || !watch_entry[index]) begin
+        model[index].watch       = 1'b0;
+        model[index].watch_count = LOST_WATCH - 1;
+      end else begin
+        if (model[index].watch && model[index].watch_count != 0) model[index].watch_count--;
+        model[index].watch = 1'b1;
+      end
     end
     for (int index = 0; index < NUM_ACK; index++) begin
       if (model[index].busy) model[index].busy_age++;
@@ -684,10 +715,18 @@ module tb_mhn_trk_ack;
         model[entry].need = 1'b1;
         count_handover_losses++;
       end
+      if (handover_lost) begin
+        model[entry].need = 1'b1;
+        count_handover_carried++;
+      end
     end
     // Any lock that went away is a drop, seen in the next cycle
     for (int index = 0; index < NUM_ACK; index++) begin
-      if (locked_before[index] && !(holding(index) && model[index].loc.valid)) drop_next = 1;
+      if (locked_before[index] && !(holding(
+              index
+          ) && model[index].loc.valid && !model[index].watch)) begin
+        drop_next = 1;
+      end
     end
     if (arrive_slot >= 0) begin
       tracker_busy[arrive_trk] = 1'b1;
@@ -879,7 +918,11 @@ module tb_mhn_trk_ack;
         "CompAcks while owed %0d, in flight %0d, losses after CompAck %0d, retries after CompAck %0d",
         count_ack_while_owed, count_ack_while_in_flight, count_loss_after_ack,
         count_retries_after_ack);
-    if (reinstall_mode && (count_retries == 0 || count_reinstall_stalls == 0 ||
+    $display("cycles watching a hidden lock %0d, losses while watching %0d", count_watch_cycles,
+             count_watch_losses);
+    $display("losses carried by a hand-over %0d", count_handover_carried);
+    if (reinstall_mode && (count_watch_losses == 0 || count_handover_carried == 0 ||
+        count_retries == 0 || count_reinstall_stalls == 0 ||
         count_ack_while_owed == 0 || count_ack_while_in_flight == 0 ||
         count_loss_after_ack == 0 || count_retries_after_ack == 0 ||
         count_dones_moved == 0 || count_dones_invalid == 0 || count_handover_losses == 0 ||
@@ -891,7 +934,7 @@ module tb_mhn_trk_ack;
         count_wakes == 0 || count_append_at_handover == 0 || count_arrive_at_release == 0 ||
         count_unknown == 0 || count_stale == 0 || count_wrong_src == 0 || count_early == 0 ||
         count_duplicate == 0 || count_uncorr == 0 || count_ack_waits_reinstall == 0 ||
-        count_reset_occupied == 0 || count_stream_hits == 0) begin
+        count_reset_occupied == 0 || count_stream_hits == 0 || count_watch_cycles == 0) begin
       fail("a required case was not reached");
     end
     if (error_count == 0) $display("TEST PASSED");

@@ -217,6 +217,9 @@ module tb_mhn_trk;
     int          lock_from;
     loc_t        lock_loc;
     loc_t        lock_prev;
+    int          hide_from;
+    int          show_from;
+    int          hide_pulses;
     int          idle_ports;
     int          lost_ports;
     state_t      prior;
@@ -285,6 +288,9 @@ module tb_mhn_trk;
     loc_t     loc;
     loc_t     lock_prev;
     int       lock_from;
+    int       hide_from;
+    int       show_from;
+    int       hide_pulses;
     node_id_t src;
     state_t   state;
     bit       acked;
@@ -389,20 +395,20 @@ module tb_mhn_trk;
     int line;
   } drain_item_t;
 
-  dir_op_t      dir_pipe                       [         $];
-  evt_item_t    evt_queue                      [         $];
-  done_item_t   done_queue                     [         $];
-  beat_item_t   beat_queue                     [         $];
-  b_item_t      b_queue                        [         $];
-  rsp_item_t    rsp_in_queue                   [         $];
-  drain_item_t  drain_queue                    [         $];
-  req_rsp_t     intake_queue                   [         $];
-  amo_item_t    amo_queue                      [         $];
+  dir_op_t      dir_pipe                       [           $];
+  evt_item_t    evt_queue                      [           $];
+  done_item_t   done_queue                     [           $];
+  beat_item_t   beat_queue                     [           $];
+  b_item_t      b_queue                        [           $];
+  rsp_item_t    rsp_in_queue                   [           $];
+  drain_item_t  drain_queue                    [           $];
+  req_rsp_t     intake_queue                   [           $];
+  amo_item_t    amo_queue                      [           $];
 
   // Buffer lines: -1 free, -2 draining, else the owning tracker, or
   // NUM_TRK plus the owning slot
-  int           line_owner                     [NUM_DATBUF];
-  int           line_pending                   [NUM_DATBUF];
+  int           line_owner                     [  NUM_DATBUF];
+  int           line_pending                   [  NUM_DATBUF];
 
   // Scoreboard state
   int           cycle;
@@ -421,6 +427,7 @@ module tb_mhn_trk;
   int           rsp_reaction;
   unexp_log_t   unexp_driven_log;
   bit           ar_beat_now;
+  int           beat_gap;
   trk_idx_t     ar_beat_trk;
   int           ar_beat_number;
   bit           traffic_on;
@@ -452,7 +459,7 @@ module tb_mhn_trk;
   bit           table_on;
 
   // Coverage of the flow table and of the races
-  int           cov_flow                       [       Ops] [PriorKinds];
+  int           cov_flow                       [         Ops] [PriorKinds];
   int           cov_fwd_owner_gone;
   int           cov_fwd_dirty;
   int           cov_data_to_home;
@@ -485,7 +492,7 @@ module tb_mhn_trk;
   int           cov_behind_entry;
   int           cov_entry_ack;
   int           cov_stray_entry_ack;
-  int           cov_atomic                     [         4];
+  int           cov_atomic                     [           4];
   int           cov_atomic_snoop_data;
   int           cov_atomic_read;
   int           cov_atomic_read_err;
@@ -493,6 +500,12 @@ module tb_mhn_trk;
   int           cov_atomic_requester_snooped;
   int           cov_lost_trk;
   int           cov_lost_entry;
+  int           cov_lost_watch;
+  int           cov_stream_loss;
+  int           cov_stream_loss_carried;
+  bit           cov_stream_offsets             [           4];
+  bit           cov_watch_offsets              [LOST_WATCH+2];
+  bit           cov_entry_watch_offsets        [LOST_WATCH+1];
   int           cov_reinstall_done;
   int           cov_reinstall_park;
   int           cov_reinstall_wait;
@@ -1080,6 +1093,20 @@ module tb_mhn_trk;
         if (rec[index].buf_held || rec[index].old_held || rec[index].operand_held) begin
           fail($sformatf("tracker %0d released holding a line", index));
         end
+        if (rec[index].hide_from != 0 && (cycle < rec[index].hide_from + LOST_WATCH ||
+                                          cycle > rec[index].hide_from + LOST_WATCH +
+                                              rec[index].hide_pulses)) begin
+          fail($sformatf(
+               "tracker %0d freed %0d cycles after it hid its lock (%0d lost pulses between)",
+               index,
+               cycle - rec[index].hide_from,
+               rec[index].hide_pulses
+               ));
+        end
+        if (rec[index].hide_from == 0 && !rec[index].handed && rec[index].lock_loc.valid &&
+            !rec[index].lock_loc.in_vic && cycle > rec[index].lock_from) begin
+          fail($sformatf("tracker %0d freed without hiding its lock first", index));
+        end
         if (rec[index].handed) begin
           if (cycle != rec[index].handed_cycle + 1 &&
               !(rec[index].slack && cycle == rec[index].handed_cycle + 2)) begin
@@ -1100,7 +1127,8 @@ module tb_mhn_trk;
         fail($sformatf("tracker %0d not freed in its hand-over cycle", index));
       end else if (rec[index].busy && may_release(index)) begin
         if (rec[index].ok_cycle < 0) rec[index].ok_cycle = cycle;
-        else if (cycle - rec[index].ok_cycle > ReleaseLatency) begin
+        else if (cycle - rec[index].ok_cycle > ReleaseLatency + LOST_WATCH +
+                 rec[index].hide_pulses) begin
           fail($sformatf(
                "tracker %0d (%s) not released %0d cycles after its release point",
                index,
@@ -1125,6 +1153,21 @@ module tb_mhn_trk;
       if (rec[index].busy) begin
         expected = (cycle >= rec[index].lock_from) ? rec[index].lock_loc : rec[index].lock_prev;
       end
+      // A finished tracker hides a main-array lock while it watches for lost
+      // pulses, and shows it again from the cycle after a pulse names it
+      if (rec[index].busy && expected.valid && !expected.in_vic && !rec[index].handed &&
+          cycle >= rec[index].lock_from && cycle >= rec[index].show_from &&
+          may_release(
+              index
+          )) begin
+        if (trk_dir_lock[index].loc.valid === 1'b0 && rec[index].hide_from == 0) begin
+          rec[index].hide_from   = cycle;
+          rec[index].hide_pulses = 0;
+        end
+      end
+      if (rec[index].busy && (rec[index].hide_from != 0 || cycle < rec[index].show_from)) begin
+        expected.valid = 1'b0;
+      end
       // A wrong lock is reported once until it is right again
       if (trk_dir_lock[index].loc !== expected) begin
         if (!lock_wrong[index]) begin
@@ -1147,6 +1190,9 @@ module tb_mhn_trk;
       if (ack_entry[entry].held) begin
         expected = (cycle >= ack_entry[entry].lock_from) ? ack_entry[entry].loc :
             ack_entry[entry].lock_prev;
+        if (ack_entry[entry].hide_from != 0 || cycle < ack_entry[entry].show_from) begin
+          expected.valid = 1'b0;
+        end
       end
       may_drop = ack_entry[entry].held && ack_entry[entry].acked && !ack_entry[entry].lost_owed &&
           !ack_entry[entry].in_dir;
@@ -1176,7 +1222,30 @@ module tb_mhn_trk;
       if (!ack_entry[entry].held || !ack_entry[entry].acked) continue;
       if (ack_entry[entry].lost_owed || ack_entry[entry].in_dir) continue;
       slot = ack_entry[entry].slot;
-      if (trk_dir_lock[NUM_TRK+entry].loc.valid === 1'b0) begin
+      // A main-array lock is hidden for the watch before the entry frees
+      if (trk_dir_lock[NUM_TRK+entry].loc.valid === 1'b0 && ack_entry[entry].hide_from == 0 &&
+          cycle >= ack_entry[entry].show_from && ack_entry[entry].loc.valid &&
+          !ack_entry[entry].loc.in_vic && cycle > ack_entry[entry].lock_from) begin
+        ack_entry[entry].hide_from   = cycle;
+        ack_entry[entry].hide_pulses = 0;
+      end
+      if (ack_entry[entry].hide_from != 0 && u_dut.u_handover.u_ack.status_q[entry] != 0 &&
+          cycle > ack_entry[entry].hide_from + LOST_WATCH + ack_entry[entry].hide_pulses) begin
+        fail($sformatf(
+             "CompAck entry %0d still watching %0d cycles after it hid its lock",
+             entry,
+             cycle - ack_entry[entry].hide_from
+             ));
+        ack_entry[entry].hide_from = cycle;
+      end
+      if (u_dut.u_handover.u_ack.status_q[entry] == 0) begin
+        if (ack_entry[entry].hide_from != 0 && cycle < ack_entry[entry].hide_from + LOST_WATCH) begin
+          fail($sformatf(
+               "CompAck entry %0d freed %0d cycles after it hid its lock",
+               entry,
+               cycle - ack_entry[entry].hide_from
+               ));
+        end
         if (chain[slot].size() == 0 || chain[slot][0] != AckMark + entry) begin
           fail($sformatf("CompAck entry %0d freed but is not head of its line", entry));
         end else begin
@@ -1186,7 +1255,8 @@ module tb_mhn_trk;
         entry_free_since[entry] = cycle;
         cov_entry_ack++;
         idle_cycles = 0;
-      end else if (cycle - ack_entry[entry].settle_cycle == AckFreeLimit) begin
+      end else if (cycle - ack_entry[entry].settle_cycle == AckFreeLimit + LOST_WATCH +
+                   ack_entry[entry].hide_pulses) begin
         fail($sformatf("CompAck entry %0d still holds its line after its CompAck", entry));
       end
     end
@@ -1360,6 +1430,9 @@ module tb_mhn_trk;
       end
       ack_entry[entry].in_dir = 1'b1;
     end else begin
+      if (rec[index].busy && rec[index].stream_entry >= 0 && !rec[index].handed) begin
+        fail($sformatf("re-install of tracker %0d between the beats of its CompData", index));
+      end
       if (!rec[index].busy || !rec[index].lost_owed || rec[index].in_dir) begin
         fail($sformatf("re-install of tracker %0d, which owes none", index));
       end else if (trk_dir_req.line != slot_line[rec[index].slot] ||
@@ -1410,6 +1483,33 @@ module tb_mhn_trk;
     if (!lost_valid) return;
     for (int index = 0; index < NUM_LOCK; index++) begin
       loc = trk_dir_lock[index].loc;
+      // A hidden lock still matches, and is shown again from the next cycle
+      if (index < NUM_TRK && rec[index].busy && !rec[index].handed && !trk_req_free[index] &&
+          cycle >= rec[index].lock_from && rec[index].lock_loc.valid &&
+          !rec[index].lock_loc.in_vic && trk_dir_lock[index].loc.valid === 1'b0) begin
+        if (rec[index].hide_from != 0) rec[index].hide_pulses++;
+        loc = rec[index].lock_loc;
+        if (loc.valid && !loc.in_vic && trk_dir_lock[index].set == lost.set &&
+            loc.index == lost.way) begin
+          rec[index].hide_from = 0;
+          rec[index].show_from = cycle + 1;
+          cov_lost_watch++;
+        end
+      end
+      if (index >= NUM_TRK && ack_entry[index-NUM_TRK].held && ack_entry[index-NUM_TRK].acked &&
+          u_dut.u_handover.u_ack.status_q[index-NUM_TRK] != 0 &&
+          cycle > ack_entry[index-NUM_TRK].lock_from && ack_entry[index-NUM_TRK].loc.valid &&
+          !ack_entry[index-NUM_TRK].loc.in_vic && trk_dir_lock[index].loc.valid === 1'b0) begin
+        entry = index - NUM_TRK;
+        if (ack_entry[entry].hide_from != 0) ack_entry[entry].hide_pulses++;
+        loc = ack_entry[entry].loc;
+        if (loc.valid && !loc.in_vic && trk_dir_lock[index].set == lost.set &&
+            loc.index == lost.way) begin
+          ack_entry[entry].hide_from = 0;
+          ack_entry[entry].show_from = cycle + 1;
+          cov_lost_watch++;
+        end
+      end
       if (!(loc.valid === 1'b1 && !loc.in_vic && trk_dir_lock[index].set == lost.set &&
             loc.index == lost.way)) begin
         continue;
@@ -1423,6 +1523,10 @@ module tb_mhn_trk;
         ack_entry[rec[index].entry].lost_owed  = 1'b1;
         ack_entry[rec[index].entry].idle_ports = 0;
         cov_lost_entry++;
+      end else if (rec[index].busy && !rec[index].lost_owed && rec[index].stream_entry >= 0) begin
+        // A streaming tracker keeps the loss for its entry
+        rec[index].lost_owed = 1'b1;
+        cov_stream_loss++;
       end else if (rec[index].busy && !rec[index].lost_owed) begin
         rec[index].lost_owed    = 1'b1;
         rec[index].parked       = 1'b1;
@@ -2373,6 +2477,13 @@ module tb_mhn_trk;
     if (rec[index].stream_entry >= 0) begin
       hand_over(index, cycle);
       cov_handover_stream++;
+      // A loss between the beats moves to the entry at the hand-over
+      if (rec[index].lost_owed) begin
+        ack_entry[rec[index].entry].lost_owed  = 1'b1;
+        ack_entry[rec[index].entry].idle_ports = 0;
+        rec[index].lost_owed                   = 1'b0;
+        cov_stream_loss_carried++;
+      end
     end
   endtask
 
@@ -2728,7 +2839,7 @@ module tb_mhn_trk;
       dat_trk_rid    <= item.trk;
       if (item.beat == 0) begin
         item.beat = 1;
-        item.due  = cycle + $urandom_range(1, 3);
+        item.due  = cycle + ((beat_gap > 0) ? beat_gap : $urandom_range(1, 3));
         beat_queue.push_back(item);
       end
     end
@@ -3318,7 +3429,9 @@ module tb_mhn_trk;
     end
     table_ok = (cov_handover_comp != 0) && (cov_handover_send != 0) && (cov_handover_stream != 0) &&
         (cov_entry_ack != 0) && (cov_behind_entry != 0);
-    if (table_on && !table_ok) fail("a CompAck table case was not reached");
+    if (table_on && !table_ok && test_name != "lost_window" && test_name != "stream_loss") begin
+      fail("a CompAck table case was not reached");
+    end
     if ((test_name == "ack" || test_name == "mix") && cov_table_full == 0) begin
       fail("no response met a full CompAck table");
     end
@@ -3341,6 +3454,23 @@ module tb_mhn_trk;
     end
     if ((test_name == "reinstall" || test_name == "mix") && !reinstall_ok) begin
       fail("a re-install case was not reached");
+    end
+    if (test_name == "stream_loss") begin
+      for (int offset = 0; offset <= 3; offset++) begin
+        if (!cov_stream_offsets[offset]) begin
+          fail($sformatf("no loss on streamed beat offset %0d", offset));
+        end
+      end
+    end
+    if (test_name == "lost_window") begin
+      for (int offset = 0; offset <= LOST_WATCH + 1; offset++) begin
+        if (!cov_watch_offsets[offset]) begin
+          fail($sformatf("no tracker pulse %0d cycles after the finish", offset));
+        end
+        if (offset <= LOST_WATCH && !cov_entry_watch_offsets[offset]) begin
+          fail($sformatf("no CompAck entry pulse %0d cycles after the finish", offset));
+        end
+      end
     end
   endtask
 
@@ -3740,6 +3870,173 @@ module tb_mhn_trk;
     ways_only = 1'b0;
   endtask
 
+  // Finish and watch of each tracker, read for directed timing only
+  logic [NUM_TRK-1:0] dut_flow_finished;
+  logic [NUM_TRK-1:0] dut_watch;
+
+  for (genvar index = 0; index < NUM_TRK; index++) begin : gen_probe
+    assign dut_flow_finished[index] = u_dut.gen_entry[index].u_entry.flow_finished;
+    assign dut_watch[index]         = u_dut.gen_entry[index].u_entry.watch_q;
+  end
+
+  // A lost pulse in the last cycle of a visible lock and in each cycle of the
+  // watch after a tracker or a CompAck entry hides it must bring a
+  // re-install. A pulse in the cycle after the watch finds the line released.
+  task automatic directed_lost_window();
+    int waited;
+    int entry;
+    int reinstalls_before;
+    int index;
+    quiet_directed();
+    ways_only = 1'b1;
+    max_delay = 8;
+
+    // Trackers: a ReadOnce keeps no CompAck, so it finishes by itself
+    for (int offset = 0; offset <= LOST_WATCH + 1; offset++) begin
+      index = 20 + offset;
+      issue_alloc(index, REQ_READ_ONCE, 2 + offset, PriorShOther);
+      wait_lock(index);
+      waited = 0;
+      while (!(dut_flow_finished[index] && !dut_watch[index]) && waited < 500) begin
+        @(posedge clk);
+        #1;
+        waited++;
+      end
+      if (waited >= 500) begin
+        fail($sformatf("directed: tracker %0d never finished its flow", index));
+        wait_idle(4000);
+        continue;
+      end
+      reinstalls_before = rec[index].reinstall_count;
+      // The pulse is driven for the current cycle, the last with the lock visible
+      repeat (offset) @(posedge clk);
+      #1;
+      drive_lost_on(index);
+      if (offset <= LOST_WATCH) begin
+        wait_reinstalled(index);
+        if (rec[index].reinstall_count == reinstalls_before) begin
+          fail(
+              $sformatf(
+              "directed: pulse %0d cycles after the finish of tracker %0d was missed", offset, index
+              ));
+        end else begin
+          cov_watch_offsets[offset] = 1'b1;
+        end
+      end else begin
+        @(posedge clk);
+        #1;
+        if (rec[index].reinstall_count != reinstalls_before || rec[index].busy) begin
+          fail($sformatf("directed: tracker %0d still held its line after the watch", index));
+        end else begin
+          cov_watch_offsets[offset] = 1'b1;
+        end
+      end
+      wait_idle(4000);
+    end
+
+    // CompAck entries: an entry finishes once its CompAck is matched
+    for (int offset = 0; offset <= LOST_WATCH; offset++) begin
+      index = 40 + offset;
+      issue_alloc(index, REQ_READ_SHARED, 12 + offset, PriorInv);
+      waited = 0;
+      entry  = -1;
+      while (waited < 500) begin
+        @(posedge clk);
+        #1;
+        waited++;
+        if (rec[index].entry >= 0 &&
+            u_dut.u_handover.u_ack.finished[rec[index].entry] &&
+            !u_dut.u_handover.u_ack.watch_q[rec[index].entry]) begin
+          entry = rec[index].entry;
+          break;
+        end
+      end
+      if (entry < 0) begin
+        fail($sformatf("directed: the CompAck entry of tracker %0d never finished", index));
+        wait_idle(4000);
+        continue;
+      end
+      if (!u_dut.u_handover.u_ack.watch_needed[entry]) begin
+        wait_idle(4000);
+        continue;
+      end
+      repeat (offset) @(posedge clk);
+      #1;
+      drive_lost_on(NUM_TRK + entry);
+      repeat (2) @(posedge clk);
+      #1;
+      if (!ack_entry[entry].lost_owed && !ack_entry[entry].in_dir) begin
+        fail($sformatf(
+             "directed: pulse %0d cycles after the finish of entry %0d was missed", offset, entry));
+      end else begin
+        cov_entry_watch_offsets[offset] = 1'b1;
+      end
+      wait_idle(4000);
+    end
+    ways_only = 1'b0;
+  endtask
+
+  // A lost pulse on the first beat of CompData streamed from memory, between
+  // the beats and on the last beat. On the first the tracker does not claim
+  // and re-installs by itself, and afterwards its CompAck entry re-installs.
+  task automatic directed_stream_loss();
+    int waited;
+    int index;
+    int entry;
+    quiet_directed();
+    ways_only = 1'b1;
+    max_delay = 8;
+    beat_gap  = 3;
+    for (int offset = 0; offset <= 3; offset++) begin
+      index = 30 + offset;
+      issue_alloc(index, REQ_READ_SHARED, 4 + offset, PriorInv);
+      waited = 0;
+      while (!(ar_beat_now && ar_beat_number == 0 && ar_beat_trk == index) && waited < 500) begin
+        @(posedge clk);
+        #1;
+        waited++;
+      end
+      if (waited >= 500 || rec[index].to_buffer || !rec[index].lock_loc.valid ||
+          rec[index].lock_loc.in_vic) begin
+        fail($sformatf("directed: tracker %0d did not stream from a way", index));
+        wait_idle(4000);
+        continue;
+      end
+      repeat (offset) @(posedge clk);
+      #1;
+      drive_lost_on(index);
+      repeat (2) @(posedge clk);
+      #1;
+      entry = rec[index].entry;
+      if (offset == 0) begin
+        if (rec[index].stream_entry >= 0) begin
+          fail($sformatf("directed: tracker %0d claimed an entry on a lost first beat", index));
+        end else begin
+          wait_reinstalled(index);
+          cov_stream_offsets[offset] = 1'b1;
+        end
+      end else if (rec[index].stream_entry < 0 || entry < 0) begin
+        fail($sformatf("directed: tracker %0d did not claim an entry at its first beat", index));
+      end else begin
+        waited = 0;
+        while (ack_entry[entry].lost_owed && waited < 200) begin
+          @(posedge clk);
+          waited++;
+        end
+        #1;
+        if (ack_entry[entry].lost_owed) begin
+          fail($sformatf(
+               "directed: CompAck entry %0d never re-installed a loss of beat %0d", entry, offset));
+        end else begin
+          cov_stream_offsets[offset] = 1'b1;
+        end
+      end
+      wait_idle(4000);
+    end
+    beat_gap  = 0;
+    ways_only = 1'b0;
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -3766,6 +4063,7 @@ module tb_mhn_trk;
     forced_write_err = ERR_OK;
     forced_result    = ForceNone;
     forced_slot      = 0;
+    beat_gap         = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "flows";
     void'($value$plusargs("trace=%d", trace_trk));
     for (int slot = 0; slot < RandomSlots; slot++) begin
@@ -3810,6 +4108,12 @@ module tb_mhn_trk;
         directed_atomic();
         atomic_percent = 25;
         random_phases(8000);
+      end
+      "lost_window": begin
+        directed_lost_window();
+      end
+      "stream_loss": begin
+        directed_stream_loss();
       end
       "reinstall": begin
         directed_reinstall();
