@@ -78,8 +78,9 @@ module mhn_csr_chk
   a_purge_first_set :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       purge_accept |=> csr_dir_purge_valid && (csr_dir_purge_set == '0));
+  // Four directory stages and the cancelled operation that waits to go again
   a_purge_in_flight :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_in_flight <= 3'd3);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_in_flight <= 3'd5);
   a_purge_done_only_in_flight :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dir_csr_purge_done |-> (purge_in_flight != '0));

@@ -8,56 +8,62 @@ module mhn_dir_chk
   import mhn_if_pkg::*;
   import mhn_dir_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           trk_dir_req_valid,
-    input trk_dir_req_t                   trk_dir_req,
-    input logic                           dir_trk_req_ready,
-    input logic                           trk_dir_kill,
-    input logic                           dir_trk_rsp_valid,
-    input dir_trk_rsp_t                   dir_trk_rsp,
-    input logic                           dir_binv_start_valid,
-    input dir_binv_start_t                dir_binv_start,
-    input logic            [NUM_BINV-1:0] binv_dir_busy,
-    input logic                           dir_csr_vic_hit,
-    input logic                           dir_csr_binv_ovf,
-    input logic                           dir_csr_binv_other,
-    input logic                           dir_csr_scrub_done,
-    input logic                           dir_csr_ecc_valid,
-    input dir_ecc_log_t                   dir_csr_ecc,
-    input logic                           valid_d0,
-    input logic                           valid_d1,
-    input logic                           valid_d2,
-    input logic                           valid_d3,
-    input logic                           valid_d4,
-    input dir_stage_op_t                  op_d0,
-    input dir_stage_op_t                  op_d1,
-    input dir_stage_op_t                  op_d2,
-    input dir_stage_op_t                  op_d3,
-    input set_idx_t                       set_d4,
-    input logic                           corrected_d2,
-    input logic                           corrected_d3,
-    input logic                           retry_d2,
-    input logic                           advance_d2,
-    input logic                           row_write_d3,
-    input logic                           write_now_d4,
-    input logic            [NUM_WAYS-1:0] hit_ways_d2,
-    input logic                           report_valid,
-    input logic                           report_active_valid,
-    input logic                           report_active_last,
-    input logic                           report_queued_valid,
-    input logic                           csr_dir_purge_valid,
-    input logic                           dir_csr_purge_ready,
-    input logic                           dir_csr_purge_done,
-    input logic                           purge_accept,
-    input logic                           purge_d0,
-    input logic                           purge_d3,
-    input logic            [NUM_WAYS-1:0] pinned_ways_d3,
-    input dir_data_row_t                  new_row_d3,
-    input logic                           dir_trk_lost_valid,
-    input dir_ecc_log_t                   dir_trk_lost,
-    input retire_mask_t                   dir_csr_retire_valid,
-    input logic                           dir_csr_retire_ovf
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                trk_dir_req_valid,
+    input trk_dir_req_t                        trk_dir_req,
+    input logic                                dir_trk_req_ready,
+    input logic                                trk_dir_kill,
+    input logic                                dir_trk_rsp_valid,
+    input dir_trk_rsp_t                        dir_trk_rsp,
+    input logic                                dir_binv_start_valid,
+    input dir_binv_start_t                     dir_binv_start,
+    input logic            [     NUM_BINV-1:0] binv_dir_busy,
+    input logic                                dir_csr_vic_hit,
+    input logic                                dir_csr_binv_ovf,
+    input logic                                dir_csr_binv_other,
+    input logic                                dir_csr_scrub_done,
+    input logic                                dir_csr_ecc_valid,
+    input dir_ecc_log_t                        dir_csr_ecc,
+    input logic                                valid_d0,
+    input logic                                valid_d1,
+    input logic                                valid_d2,
+    input logic                                valid_d3,
+    input logic                                valid_d4,
+    input dir_stage_op_t                       op_d0,
+    input dir_stage_op_t                       op_d1,
+    input dir_stage_op_t                       op_d2,
+    input dir_stage_op_t                       op_d3,
+    input set_idx_t                            set_d4,
+    input logic                                corrected_d2,
+    input logic                                corrected_d3,
+    input logic                                retry_d2,
+    input logic                                advance_d2,
+    input logic                                row_write_d3,
+    input logic                                cancel_d1,
+    input logic                                cancel_valid_q,
+    input dir_stage_op_t                       cancel_op_q,
+    input logic            [NUM_DIR_BANKS-1:0] bank_read,
+    input logic            [NUM_DIR_BANKS-1:0] bank_write,
+    input logic            [     NUM_WAYS-1:0] hit_ways_d2,
+    input logic                                report_valid,
+    input logic                                report_active_valid,
+    input logic                                report_active_last,
+    input logic                                report_queued_valid,
+    input logic                                report_queue_push,
+    input logic                                report_queue_push_ready,
+    input logic                                csr_dir_purge_valid,
+    input logic                                dir_csr_purge_ready,
+    input logic                                dir_csr_purge_done,
+    input logic                                purge_accept,
+    input logic                                purge_d0,
+    input logic                                purge_d3,
+    input logic            [     NUM_WAYS-1:0] pinned_ways_d3,
+    input dir_data_row_t                       new_row_d3,
+    input logic                                dir_trk_lost_valid,
+    input dir_ecc_log_t                        dir_trk_lost,
+    input retire_mask_t                        dir_csr_retire_valid,
+    input logic                                dir_csr_retire_ovf
 );
 
   localparam int PurgeWaitLimit = 128;
@@ -206,44 +212,53 @@ module mhn_dir_chk
     end
   end
 
+  // A cancelled operation is still outstanding while it waits to go again
   a_outstanding_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (outstanding >= 0) && (outstanding <= 3));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (outstanding >= 0) && (outstanding <= 5));
 
   a_outstanding_matches_stages :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      outstanding == (int'(valid_d0) + int'(valid_d1) + int'(valid_d2) + int'(valid_d3)));
+      outstanding == (int'(valid_d0) + int'(valid_d1) + int'(valid_d2) + int'(valid_d3) +
+      int'(cancel_valid_q)));
+
+  a_replay_is_lookup :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_REPLAY) |->
+      ((op_d3.op == DIR_OP_LOOKUP) || (op_d3.op == DIR_OP_REINSTALL)) && !dir_binv_start_valid &&
+      !dir_csr_vic_hit && (!row_write_d3 || corrected_d3));
 
   // ==========================================================================
   // Pipeline occupancy
   // ==========================================================================
 
+  // Every row that leaves a macro is taken by D2, or its operation is
+  // cancelled and goes again
   a_read_row_landing :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d1 |-> !valid_d2 || advance_d2);
-
-  a_read_row_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d3 && !corrected_d3 |-> !valid_d2);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      valid_d1 |-> (!valid_d2 || advance_d2) != cancel_d1);
 
   a_second_pass_once :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) corrected_d2 |-> !retry_d2);
 
-  a_write_row_free :
+  a_cancel_resent :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      (valid_d3 && row_write_d3) || (advance_d2 && corrected_d2) |-> !valid_d4 || write_now_d4);
+      cancel_d1 |=> cancel_valid_q ##1 valid_d0 && (op_d0 == $past(
+      cancel_op_q
+  )));
 
-  a_write_row_single_load :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(valid_d3 && advance_d2 && corrected_d2));
+  // The cancelled operation goes again with no check, so the slot it takes
+  // must be free of writes and of other accepts
+  a_cancel_slot_free :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      cancel_valid_q |-> !valid_d3 && !dir_trk_req_ready && !dir_csr_purge_ready);
 
-  a_d3_meets_free_d4 :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d3 |-> !valid_d4 || write_now_d4);
+  a_bank_one_access :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (bank_read & bank_write) == '0);
 
-  a_slow_d3_alone :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d3 && corrected_d3 |-> !valid_d4);
-
-  a_write_waits_once :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d4 && !write_now_d4 |=> write_now_d4);
-
-  a_reads_spaced :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d0 |=> !valid_d0);
+  a_write_first_cycle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d4 |-> bank_write[set_bank(
+      set_d4
+  )]);
 
   // No forwarding: a set is never read while an earlier operation on it is unwritten
   a_same_set_read :
@@ -274,7 +289,7 @@ module mhn_dir_chk
 
   a_report_no_overflow :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      report_valid |-> !report_queued_valid || report_active_last);
+      report_queue_push |-> report_queue_push_ready);
 
   a_report_order :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) report_queued_valid |-> report_active_valid);
@@ -375,8 +390,13 @@ module mhn_dir_chk
 
   c_second_pass :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) retry_d2);
-  c_write_waits :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d4 && !write_now_d4);
+  c_cancel :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) cancel_d1);
+  c_replay :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_REPLAY));
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d0 && valid_d1 && valid_d2);
   c_park :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_PARK));
@@ -398,54 +418,60 @@ module mhn_dir_chk
 endmodule
 
 bind mhn_dir mhn_dir_chk u_mhn_dir_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .trk_dir_req_valid   (trk_dir_req_valid),
-    .trk_dir_req         (trk_dir_req),
-    .dir_trk_req_ready   (dir_trk_req_ready),
-    .trk_dir_kill        (trk_dir_kill),
-    .dir_trk_rsp_valid   (dir_trk_rsp_valid),
-    .dir_trk_rsp         (dir_trk_rsp),
-    .dir_binv_start_valid(dir_binv_start_valid),
-    .dir_binv_start      (dir_binv_start),
-    .binv_dir_busy       (binv_dir_busy),
-    .dir_csr_vic_hit     (dir_csr_vic_hit),
-    .dir_csr_binv_ovf    (dir_csr_binv_ovf),
-    .dir_csr_binv_other  (dir_csr_binv_other),
-    .dir_csr_scrub_done  (dir_csr_scrub_done),
-    .dir_csr_ecc_valid   (dir_csr_ecc_valid),
-    .dir_csr_ecc         (dir_csr_ecc),
-    .valid_d0            (valid_d0),
-    .valid_d1            (valid_d1),
-    .valid_d2            (valid_d2),
-    .valid_d3            (valid_d3),
-    .valid_d4            (valid_d4),
-    .op_d0               (op_d0),
-    .op_d1               (op_d1),
-    .op_d2               (op_d2),
-    .op_d3               (op_d3),
-    .set_d4              (set_d4),
-    .corrected_d2        (corrected_d2),
-    .corrected_d3        (corrected_d3),
-    .retry_d2            (retry_d2),
-    .advance_d2          (advance_d2),
-    .row_write_d3        (row_write_d3),
-    .write_now_d4        (write_now_d4),
-    .hit_ways_d2         (u_lookup.hit_ways),
-    .report_valid        (u_retire.report_valid),
-    .report_active_valid (u_retire.active_valid),
-    .report_active_last  (u_retire.active_last),
-    .report_queued_valid (u_retire.queued_valid),
-    .csr_dir_purge_valid (csr_dir_purge_valid),
-    .dir_csr_purge_ready (dir_csr_purge_ready),
-    .dir_csr_purge_done  (dir_csr_purge_done),
-    .purge_accept        (purge_accept),
-    .purge_d0            (purge_d0),
-    .purge_d3            (purge_d3),
-    .pinned_ways_d3      (pinned_ways_d3),
-    .new_row_d3          (new_row_d3),
-    .dir_trk_lost_valid  (dir_trk_lost_valid),
-    .dir_trk_lost        (dir_trk_lost),
-    .dir_csr_retire_valid(dir_csr_retire_valid),
-    .dir_csr_retire_ovf  (dir_csr_retire_ovf)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .trk_dir_req_valid      (trk_dir_req_valid),
+    .trk_dir_req            (trk_dir_req),
+    .dir_trk_req_ready      (dir_trk_req_ready),
+    .trk_dir_kill           (trk_dir_kill),
+    .dir_trk_rsp_valid      (dir_trk_rsp_valid),
+    .dir_trk_rsp            (dir_trk_rsp),
+    .dir_binv_start_valid   (dir_binv_start_valid),
+    .dir_binv_start         (dir_binv_start),
+    .binv_dir_busy          (binv_dir_busy),
+    .dir_csr_vic_hit        (dir_csr_vic_hit),
+    .dir_csr_binv_ovf       (dir_csr_binv_ovf),
+    .dir_csr_binv_other     (dir_csr_binv_other),
+    .dir_csr_scrub_done     (dir_csr_scrub_done),
+    .dir_csr_ecc_valid      (dir_csr_ecc_valid),
+    .dir_csr_ecc            (dir_csr_ecc),
+    .valid_d0               (valid_d0),
+    .valid_d1               (valid_d1),
+    .valid_d2               (valid_d2),
+    .valid_d3               (valid_d3),
+    .valid_d4               (valid_d4),
+    .op_d0                  (op_d0),
+    .op_d1                  (op_d1),
+    .op_d2                  (op_d2),
+    .op_d3                  (op_d3),
+    .set_d4                 (set_d4),
+    .corrected_d2           (corrected_d2),
+    .corrected_d3           (corrected_d3),
+    .retry_d2               (retry_d2),
+    .advance_d2             (advance_d2),
+    .row_write_d3           (row_write_d3),
+    .cancel_d1              (cancel_d1),
+    .cancel_valid_q         (cancel_valid_q),
+    .cancel_op_q            (cancel_op_q),
+    .bank_read              (bank_read),
+    .bank_write             (bank_write),
+    .hit_ways_d2            (u_lookup.hit_ways),
+    .report_valid           (u_retire.report_valid),
+    .report_active_valid    (u_retire.active_valid),
+    .report_active_last     (u_retire.active_last),
+    .report_queued_valid    (u_retire.queued_valid),
+    .report_queue_push      (u_retire.queue_push),
+    .report_queue_push_ready(u_retire.queue_push_ready),
+    .csr_dir_purge_valid    (csr_dir_purge_valid),
+    .dir_csr_purge_ready    (dir_csr_purge_ready),
+    .dir_csr_purge_done     (dir_csr_purge_done),
+    .purge_accept           (purge_accept),
+    .purge_d0               (purge_d0),
+    .purge_d3               (purge_d3),
+    .pinned_ways_d3         (pinned_ways_d3),
+    .new_row_d3             (new_row_d3),
+    .dir_trk_lost_valid     (dir_trk_lost_valid),
+    .dir_trk_lost           (dir_trk_lost),
+    .dir_csr_retire_valid   (dir_csr_retire_valid),
+    .dir_csr_retire_ovf     (dir_csr_retire_ovf)
 );

@@ -406,12 +406,12 @@ module mhn_top_chk
   assert property (@(posedge clk) active && !request_seen |-> quiet_outgoing)
   else $error("reset: no snoop, response, data or AXI access before the first REQ handshake");
 
-  // A single-port directory writes one row per cycle at most. The proof build keeps its
+  // Each directory bank writes one row per cycle at most. The proof build keeps its
   // directory in flip-flops, so this bound is not applied there.
 `ifndef MHN_CFG_PROOF
   a_scrub_window :
-  assert property (@(posedge clk) active && req_in_ready |-> cycles_out >= ScrubW'(NUM_SETS))
-  else $error("reset: req_in_ready rose before the scrub could have written every set");
+  assert property (@(posedge clk) active && req_in_ready |-> cycles_out >= ScrubW'(DIR_BANK_ROWS))
+  else $error("reset: req_in_ready rose before the scrub could have written every row");
 `endif
 
   // ==========================================================================

@@ -6,7 +6,7 @@
 // hierarchical name. The names below follow the directory unit and are the
 // only place that holds them.
 `ifndef MHN_DIR_ROW_RAM
-`define MHN_DIR_ROW_RAM u_dir.u_ram
+`define MHN_DIR_ROW_RAM u_dir
 `endif
 `ifndef MHN_VIC_ENTRIES
 `define MHN_VIC_ENTRIES u_dir.u_vic.entry_q

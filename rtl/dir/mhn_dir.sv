@@ -59,113 +59,122 @@ module mhn_dir
   // ==========================================================================
 
   // Stage valids and operations
-  logic                           valid_d0;
-  logic                           valid_d1;
-  logic                           valid_d2;
-  logic                           valid_d3;
-  logic                           valid_d4;
-  dir_stage_op_t                  op_d0;
-  dir_stage_op_t                  op_d1;
-  dir_stage_op_t                  op_d2;
-  dir_stage_op_t                  op_d3;
-  set_idx_t                       set_d0;
-  set_idx_t                       set_d1;
-  set_idx_t                       set_d2;
-  set_idx_t                       set_d3;
-  set_idx_t                       set_d4;
+  logic                                valid_d0;
+  logic                                valid_d1;
+  logic                                valid_d2;
+  logic                                valid_d3;
+  logic                                valid_d4;
+  dir_stage_op_t                       op_d0;
+  dir_stage_op_t                       op_d1;
+  dir_stage_op_t                       op_d2;
+  dir_stage_op_t                       op_d3;
+  set_idx_t                            set_d0;
+  set_idx_t                            set_d1;
+  set_idx_t                            set_d2;
+  set_idx_t                            set_d3;
+  set_idx_t                            set_d4;
 
   // Second pass of D2 on a corrected row, and its uncorrectable ways
-  logic                           corrected_d2;
-  logic            [NUM_WAYS-1:0] bad_ways_d2;
-  logic                           corrected_d3;
-  logic            [NUM_WAYS-1:0] bad_ways_d3;
+  logic                                corrected_d2;
+  logic            [     NUM_WAYS-1:0] bad_ways_d2;
+  logic                                corrected_d3;
+  logic            [     NUM_WAYS-1:0] bad_ways_d3;
 
-  // Row registers: read row for D2 and D3, write row for a slow D3 and D4
-  dir_row_t                       read_row_d2;
-  dir_data_row_t                  write_row_d4;
+  // Row registers of D2, D3 and D4
+  dir_row_t                            read_row_d2;
+  dir_data_row_t                       row_d3;
+  dir_data_row_t                       write_row_d4;
+
+  // Operation cancelled in D1 by a second pass in D2
+  logic                                cancel_valid_q;
+  dir_stage_op_t                       cancel_op_q;
+  logic                                replay_d0;
 
   // D2 results
-  dir_match_t                     match_d2;
-  dir_match_t                     match_d3;
-  logic                           error_found_d2;
-  entry_t          [NUM_WAYS-1:0] corrected_entries_d2;
-  logic            [NUM_WAYS-1:0] uncorrectable_ways_d2;
+  dir_match_t                          match_d2;
+  dir_match_t                          match_d3;
+  logic                                error_found_d2;
+  entry_t          [     NUM_WAYS-1:0] corrected_entries_d2;
+  logic            [     NUM_WAYS-1:0] uncorrectable_ways_d2;
 
   // Way and entry masks, compared in D1 and used in D2
-  logic            [NUM_WAYS-1:0] locked_ways_d1;
-  logic            [NUM_WAYS-1:0] retired_ways_d1;
-  logic            [NUM_WAYS-1:0] locked_ways_d2;
-  logic            [NUM_WAYS-1:0] retired_ways_d2;
-  logic            [ NUM_VIC-1:0] locked_entries_d1;
-  logic            [ NUM_VIC-1:0] locked_entries_q;
-  logic            [ NUM_VIC-1:0] locked_entries_d2;
+  logic            [     NUM_WAYS-1:0] locked_ways_d1;
+  logic            [     NUM_WAYS-1:0] retired_ways_d1;
+  logic            [     NUM_WAYS-1:0] locked_ways_d2;
+  logic            [     NUM_WAYS-1:0] retired_ways_d2;
+  logic            [      NUM_VIC-1:0] locked_entries_d1;
+  logic            [      NUM_VIC-1:0] locked_entries_q;
+  logic            [      NUM_VIC-1:0] locked_entries_d2;
 
   // Victim entry claimed in D3, before its lock shows
-  logic                           claim_valid_q;
-  vic_idx_t                       claim_index_q;
+  logic                                claim_valid_q;
+  vic_idx_t                            claim_index_q;
+
+  // Slot started by the previous D3, before its busy bit shows
+  logic            [     NUM_BINV-1:0] started_slots_q;
 
   // Inputs sampled ahead of D3, so that no port reaches the response
   // through the decision
-  logic                           victim_enable_q;
-  logic            [NUM_BINV-1:0] binv_busy_d3;
+  logic                                victim_enable_q;
+  logic            [     NUM_BINV-1:0] binv_busy_d3;
 
   // Pins of the set in D2, and the masks that a purge uses in D3
-  logic            [NUM_WAYS-1:0] pinned_ways_d2;
-  binv_idx_t                      pin_slots_d2          [NUM_WAYS];
-  logic            [NUM_WAYS-1:0] locked_ways_d3;
-  logic            [NUM_WAYS-1:0] pinned_ways_d3;
+  logic            [     NUM_WAYS-1:0] pinned_ways_d2;
+  binv_idx_t                           pin_slots_d2          [     NUM_WAYS];
+  logic            [     NUM_WAYS-1:0] locked_ways_d3;
+  logic            [     NUM_WAYS-1:0] pinned_ways_d3;
 
   // Victim directory results
-  logic                           vic_hit_d2;
-  state_t                         vic_state_d2;
-  vic_match_t                     vic_match_d3;
-  vic_entry_t                     binv_entry_d3;
-  vic_entry_t                     refill_entry_d3;
-  vic_commit_t                    vic_commit_d3;
-  vic_commit_t                    vic_commit;
-  vic_purge_t                     vic_purge_d3;
-  vic_purge_t                     vic_purge;
-  logic                           binv_start_d3;
-  dir_binv_start_t                binv_start_data_d3;
-  logic                           count_vic_hit_d3;
-  logic                           count_binv_ovf_d3;
-  logic                           count_binv_other_d3;
+  logic                                vic_hit_d2;
+  state_t                              vic_state_d2;
+  vic_match_t                          vic_match_d3;
+  vic_entry_t                          binv_entry_d3;
+  vic_entry_t                          refill_entry_d3;
+  vic_commit_t                         vic_commit_d3;
+  vic_commit_t                         vic_commit;
+  vic_purge_t                          vic_purge_d3;
+  vic_purge_t                          vic_purge;
+  logic                                binv_start_d3;
+  dir_binv_start_t                     binv_start_data_d3;
+  logic                                count_vic_hit_d3;
+  logic                                count_binv_ovf_d3;
+  logic                                count_binv_other_d3;
 
   // D3 results
-  dir_data_row_t                  row_d3;
-  dir_data_row_t                  new_row_d3;
-  dir_trk_rsp_t                   rsp_d3;
-  logic                           row_write_d3;
+  dir_data_row_t                       new_row_d3;
+  dir_trk_rsp_t                        rsp_d3;
+  logic                                row_write_d3;
 
-  // Port
-  logic                           scrub_active;
-  set_idx_t                       scrub_set;
-  logic                           write_now_d4;
-  logic                           ram_enable;
-  logic                           ram_write;
-  set_idx_t                       ram_address;
-  dir_row_t                       ram_write_data;
-  dir_row_t                       ram_read_data;
-  dir_row_t                       scrub_row;
-  dir_row_t                       encoded_row_d4;
+  // Banks
+  logic                                scrub_active;
+  bank_row_t                           scrub_row_index;
+  logic            [NUM_DIR_BANKS-1:0] bank_read;
+  logic            [NUM_DIR_BANKS-1:0] bank_write;
+  dir_row_t                            bank_read_data        [NUM_DIR_BANKS];
+  dir_row_t                            ram_read_data;
+  dir_row_t                            scrub_row;
+  dir_row_t                            encoded_row_d4;
 
   // Control
-  logic                           accept;
-  logic                           trk_accept;
-  logic                           purge_accept;
-  logic                           port_open;
-  logic                           same_set_busy;
-  logic                           purge_set_busy;
-  logic                           purge_first;
-  share_count_t                   share_count;
-  logic                           purge_d0;
-  logic                           purge_d3;
-  logic                           slow_busy;
-  logic                           report_busy;
-  logic                           advance_d2;
-  logic                           retry_d2;
-  logic                           hold_d2;
-  set_idx_t                       request_set;
+  logic                                accept;
+  logic                                trk_accept;
+  logic                                purge_accept;
+  logic                                port_open;
+  logic                                same_set_busy;
+  logic                                purge_set_busy;
+  logic                                request_bank_busy;
+  logic                                purge_bank_busy;
+  logic                                purge_first;
+  share_count_t                        share_count;
+  logic                                purge_d0;
+  logic                                purge_d3;
+  logic                                slow_busy;
+  logic                                report_busy;
+  logic                                advance_d2;
+  logic                                retry_d2;
+  logic                                load_d2;
+  logic                                cancel_d1;
+  set_idx_t                            request_set;
 
   // ==========================================================================
   // Request acceptance
@@ -177,31 +186,40 @@ module mhn_dir
   assign set_d2 = line_set(op_d2.line);
   assign set_d3 = line_set(op_d3.line);
 
-  // No forwarding, so a set is read again only after its row is written
-  assign same_set_busy = (valid_d1 && (set_d1 == request_set)) ||
-      (valid_d2 && (set_d2 == request_set)) || (valid_d3 && (set_d3 == request_set));
-  assign purge_set_busy = (valid_d1 && (set_d1 == csr_dir_purge_set)) ||
-      (valid_d2 && (set_d2 == csr_dir_purge_set)) || (valid_d3 && (set_d3 == csr_dir_purge_set));
+  // No forwarding, so a set is read again only after its row is written.
+  // The operation in D4 writes at the end of this cycle, before any read
+  // accepted now.
+  assign same_set_busy = (valid_d0 && (set_d0 == request_set)) ||
+      (valid_d1 && (set_d1 == request_set)) || (valid_d2 && (set_d2 == request_set)) ||
+      (valid_d3 && (set_d3 == request_set));
+  assign purge_set_busy = (valid_d0 && (set_d0 == csr_dir_purge_set)) ||
+      (valid_d1 && (set_d1 == csr_dir_purge_set)) || (valid_d2 && (set_d2 == csr_dir_purge_set)) ||
+      (valid_d3 && (set_d3 == csr_dir_purge_set));
 
-  // Reads are two cycles apart, so a row in D2 or D3 is never overwritten.
-  // A D4 row waits at most one cycle, because no read is accepted while a
-  // read holds the port. A slow D3 holds the write row for an extra cycle.
-  // Holding new lookups from the second pass on leaves at most one lookup
-  // behind a row with uncorrectable entries, which the report queue holds.
+  // The D3 operation writes its bank in the next cycle, when a read accepted
+  // now is in D0. The rule is taken for every D3 operation, because whether
+  // it writes is known too late for the ready.
+  assign request_bank_busy = valid_d3 && (set_bank(set_d3) == set_bank(request_set));
+  assign purge_bank_busy = valid_d3 && (set_bank(set_d3) == set_bank(csr_dir_purge_set));
+
+  // A row on its second pass stops new operations until it has left D3, so
+  // that at most one row with uncorrectable entries lies behind it. The
+  // cancelled operation goes first in the cycle after the cancel.
   assign slow_busy = (valid_d2 && corrected_d2) || (valid_d3 && corrected_d3);
 
-  assign port_open = dir_csr_scrub_done && !valid_d0 && !slow_busy && !report_busy;
+  assign port_open = dir_csr_scrub_done && !cancel_valid_q && !slow_busy && !report_busy;
 
   // A waiting purge takes the port when the trackers leave it, and in any
   // case after PURGE_SHARE - 1 tracker grants. Its turn holds the trackers
-  // off even while its set is busy, which lasts at most three cycles.
+  // off even while its set or bank is busy, which lasts at most four cycles.
   assign purge_first = csr_dir_purge_valid && (share_count == share_count_t'(PURGE_SHARE - 1));
 
   // Only a valid request is compared with the sets in flight, because the
   // line of an idle tracker port may be unknown
-  assign dir_trk_req_ready = port_open && !(trk_dir_req_valid && same_set_busy) && !purge_first;
+  assign dir_trk_req_ready = port_open &&
+      !(trk_dir_req_valid && (same_set_busy || request_bank_busy)) && !purge_first;
   assign trk_accept = trk_dir_req_valid && dir_trk_req_ready;
-  assign dir_csr_purge_ready = port_open && !purge_set_busy && !trk_accept;
+  assign dir_csr_purge_ready = port_open && !purge_set_busy && !purge_bank_busy && !trk_accept;
   assign purge_accept = csr_dir_purge_valid && dir_csr_purge_ready;
   assign accept = trk_accept || purge_accept;
 
@@ -219,22 +237,27 @@ module mhn_dir
   // D0 and D1
   // ==========================================================================
 
-  // A kill only ever cancels a tracker operation
+  // A kill only ever cancels a tracker operation accepted in the previous
+  // cycle, never a purge or a cancelled operation sent again
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_d0 <= 1'b0;
-      valid_d1 <= 1'b0;
-      purge_d0 <= 1'b0;
+      valid_d0  <= 1'b0;
+      valid_d1  <= 1'b0;
+      purge_d0  <= 1'b0;
+      replay_d0 <= 1'b0;
     end else begin
-      valid_d0 <= accept;
-      valid_d1 <= valid_d0 && !(trk_dir_kill && !purge_d0);
-      purge_d0 <= purge_accept;
+      valid_d0  <= accept || cancel_valid_q;
+      valid_d1  <= valid_d0 && !(trk_dir_kill && !purge_d0 && !replay_d0);
+      purge_d0  <= purge_accept || (cancel_valid_q && (cancel_op_q.op == DIR_OP_PURGE));
+      replay_d0 <= cancel_valid_q;
     end
   end
 
   // A purge carries its set in the line, with a zero tag that nothing uses
   always_ff @(posedge clk) begin
-    if (purge_accept) begin
+    if (cancel_valid_q) begin
+      op_d0 <= cancel_op_q;
+    end else if (purge_accept) begin
       op_d0      <= '0;
       op_d0.op   <= DIR_OP_PURGE;
       op_d0.line <= LINE_W'(csr_dir_purge_set);
@@ -254,6 +277,27 @@ module mhn_dir
     end
     if (valid_d0) begin
       op_d1 <= op_d0;
+    end
+  end
+
+  // A second pass keeps D2 for one more cycle, when the row of the operation
+  // in D1 leaves its macro and has nowhere to go. That operation is cancelled
+  // and sent again from D0 two cycles later. Every operation behind it was
+  // accepted while it was in flight, so its set is free and the D3 stage of
+  // the cancel cycle is empty, and it needs no new check.
+  assign cancel_d1 = valid_d1 && retry_d2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_valid_q <= 1'b0;
+    end else begin
+      cancel_valid_q <= cancel_d1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cancel_d1) begin
+      cancel_op_q <= op_d1;
     end
   end
 
@@ -296,7 +340,7 @@ module mhn_dir
   end
 
   always_ff @(posedge clk) begin
-    if (valid_d1) begin
+    if (load_d2) begin
       locked_ways_d2  <= locked_ways_d1;
       retired_ways_d2 <= retired_ways_d1;
     end
@@ -306,9 +350,9 @@ module mhn_dir
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       locked_entries_q <= '0;
-    end else if (valid_d1) begin
+    end else if (load_d2) begin
       locked_entries_q <= locked_entries_d1;
-    end else if (valid_d2 && !corrected_d2) begin
+    end else if (retry_d2) begin
       locked_entries_q <= locked_entries_d2;
     end
   end
@@ -336,36 +380,91 @@ module mhn_dir
   // Row array
   // ==========================================================================
 
-  assign write_now_d4 = valid_d4 && !valid_d0;
-  assign ram_enable   = scrub_active || valid_d0 || write_now_d4;
-  assign ram_write    = scrub_active || write_now_d4;
+  // The D4 write goes in its first cycle. The bank rule at the port keeps
+  // it away from the read in D0, and the scrub writes every bank at once.
+  for (genvar bank = 0; bank < NUM_DIR_BANKS; bank++) begin : gen_bank
+    logic      access_enable;
+    logic      access_write;
+    bank_row_t access_address;
+    dir_row_t  access_data;
 
-  always_comb begin
-    if (scrub_active) begin
-      ram_address    = scrub_set;
-      ram_write_data = scrub_row;
-    end else if (valid_d0) begin
-      ram_address    = set_d0;
-      ram_write_data = encoded_row_d4;
-    end else begin
-      ram_address    = set_d4;
-      ram_write_data = encoded_row_d4;
+    assign bank_read[bank] = valid_d0 && (set_bank(set_d0) == DIR_BANK_W'(bank));
+    assign bank_write[bank] = valid_d4 && (set_bank(set_d4) == DIR_BANK_W'(bank));
+
+    assign access_enable = scrub_active || bank_read[bank] || bank_write[bank];
+    assign access_write = scrub_active || bank_write[bank];
+
+    always_comb begin
+      if (scrub_active) begin
+        access_address = scrub_row_index;
+        access_data    = scrub_row;
+      end else if (bank_write[bank]) begin
+        access_address = set_row(set_d4);
+        access_data    = encoded_row_d4;
+      end else begin
+        access_address = set_row(set_d0);
+        access_data    = encoded_row_d4;
+      end
     end
+
+    mhn_sp_ram #(
+        .DEPTH          (DIR_BANK_ROWS),
+        .WIDTH          (ROW_W),
+        .REGISTER_INPUTS(1'b0)
+    ) u_ram (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .access_enable (access_enable),
+        .access_write  (access_write),
+        .access_address(access_address),
+        .access_data   (access_data),
+        .read_data     (bank_read_data[bank])
+    );
   end
 
-  mhn_sp_ram #(
-      .DEPTH          (NUM_SETS),
-      .WIDTH          (ROW_W),
-      .REGISTER_INPUTS(1'b0)
-  ) u_ram (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .access_enable (ram_enable),
-      .access_write  (ram_write),
-      .access_address(ram_address),
-      .access_data   (ram_write_data),
-      .read_data     (ram_read_data)
-  );
+  // Read row of the D1 operation
+  assign ram_read_data = bank_read_data[set_bank(set_d1)];
+
+`ifndef SYNTHESIS
+  // Testbench access to one row, by set
+  set_idx_t backdoor_set;
+  dir_row_t backdoor_data;
+  event     backdoor_write_event;
+  event     backdoor_read_event;
+  int       backdoor_done;
+
+  task automatic backdoor_write(input set_idx_t set, input dir_row_t row_data);
+    backdoor_set  = set;
+    backdoor_data = row_data;
+    backdoor_done = 0;
+    ->backdoor_write_event;
+    wait (backdoor_done == 1);
+  endtask
+
+  task automatic backdoor_read(input set_idx_t set, output dir_row_t row_data);
+    backdoor_set  = set;
+    backdoor_done = 0;
+    ->backdoor_read_event;
+    wait (backdoor_done == 1);
+    row_data = backdoor_data;
+  endtask
+
+  for (genvar bank = 0; bank < NUM_DIR_BANKS; bank++) begin : gen_backdoor
+    always @(backdoor_write_event) begin
+      if (set_bank(backdoor_set) == DIR_BANK_W'(bank)) begin
+        gen_bank[bank].u_ram.backdoor_write(set_row(backdoor_set), backdoor_data);
+        backdoor_done++;
+      end
+    end
+
+    always @(backdoor_read_event) begin
+      if (set_bank(backdoor_set) == DIR_BANK_W'(bank)) begin
+        gen_bank[bank].u_ram.backdoor_read(set_row(backdoor_set), backdoor_data);
+        backdoor_done++;
+      end
+    end
+  end
+`endif
 
   // ==========================================================================
   // Reset scrub
@@ -392,11 +491,11 @@ module mhn_dir
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_set          <= '0;
+      scrub_row_index    <= '0;
       dir_csr_scrub_done <= 1'b0;
     end else if (scrub_active) begin
-      scrub_set <= scrub_set + 1'b1;
-      if (scrub_set == SET_W'(NUM_SETS - 1)) begin
+      scrub_row_index <= scrub_row_index + 1'b1;
+      if (scrub_row_index == BANK_ROW_W'(DIR_BANK_ROWS - 1)) begin
         dir_csr_scrub_done <= 1'b1;
       end
     end
@@ -406,19 +505,18 @@ module mhn_dir
   // D2: checks, match and way choice
   // ==========================================================================
 
-  // A row with any check failure is corrected in place and looked at again.
-  // The lookup behind a corrected row reaches D2 in that row's D3 cycle, and
-  // its victim choices would miss that commit, so it stays one more cycle.
-  assign hold_d2    = valid_d2 && !corrected_d2 && valid_d3;
+  // A row with any check failure is corrected in place and looked at again
+  // in the next cycle, which cancels the operation in D1
   assign retry_d2   = valid_d2 && error_found_d2;
-  assign advance_d2 = valid_d2 && !error_found_d2 && !hold_d2;
+  assign advance_d2 = valid_d2 && !error_found_d2;
+  assign load_d2    = valid_d1 && !retry_d2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_d2     <= 1'b0;
       corrected_d2 <= 1'b0;
     end else begin
-      valid_d2     <= valid_d1 || (valid_d2 && !advance_d2);
+      valid_d2     <= retry_d2 || load_d2;
       corrected_d2 <= retry_d2;
     end
   end
@@ -426,16 +524,16 @@ module mhn_dir
   // The first pass always stores the corrected entries, which equal the read
   // ones when no check fails, so that the load enable waits for no syndrome.
   // Uncorrectable entries are masked in the second pass and cleared on the
-  // way to the write row.
+  // way to the D3 row.
   always_ff @(posedge clk) begin
-    if (valid_d1) begin
-      op_d2       <= op_d1;
-      read_row_d2 <= ram_read_data;
-    end else if (valid_d2 && !corrected_d2) begin
+    if (retry_d2) begin
       bad_ways_d2 <= uncorrectable_ways_d2;
       for (int way = 0; way < NUM_WAYS; way++) begin
         read_row_d2.ways[way].entry <= corrected_entries_d2[way];
       end
+    end else if (valid_d1) begin
+      op_d2       <= op_d1;
+      read_row_d2 <= ram_read_data;
     end
   end
 
@@ -457,13 +555,13 @@ module mhn_dir
   mhn_vic u_vic (
       .clk              (clk),
       .rst_n            (rst_n),
-      .behind_valid_d0  (valid_d0 && !trk_dir_kill && !purge_d0),
+      .behind_valid_d0  (valid_d0 && !(trk_dir_kill && !purge_d0 && !replay_d0) && !purge_d0),
       .line_d0          (op_d0.line),
       .valid_d1         (valid_d1),
       .lookup_d1        (op_d1.op != DIR_OP_PURGE),
       .line_d1          (op_d1.line),
-      .valid_d2         (valid_d2),
-      .corrected_d2     (corrected_d2),
+      .load_d2          (load_d2),
+      .retry_d2         (retry_d2),
       .advance_d2       (advance_d2),
       .set_d2           (set_d2),
       .locked_entries_d2(locked_entries_d2),
@@ -524,20 +622,18 @@ module mhn_dir
     end
   end
 
-  assign purge_d3 = valid_d3 && (op_d3.op == DIR_OP_PURGE);
-
-  // The fast path decides from the read row. A corrected row has moved to the
-  // write row, because the next read lands in the read row meanwhile.
-  always_comb begin
-    if (corrected_d3) begin
-      row_d3 = write_row_d4;
-    end else begin
-      row_d3.plru = read_row_d2.plru;
+  // Uncorrectable entries leave as INV
+  always_ff @(posedge clk) begin
+    if (advance_d2) begin
+      row_d3.plru <= read_row_d2.plru;
       for (int way = 0; way < NUM_WAYS; way++) begin
-        row_d3.entries[way] = read_row_d2.ways[way].entry;
+        row_d3.entries[way] <= (corrected_d2 && bad_ways_d2[way]) ? '0 :
+            read_row_d2.ways[way].entry;
       end
     end
   end
+
+  assign purge_d3 = valid_d3 && (op_d3.op == DIR_OP_PURGE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -547,13 +643,25 @@ module mhn_dir
     end
   end
 
-  // A slot started by the previous operation is busy from the cycle after
-  // its start, which is no later than this sample
+  // The busy bits are sampled at the end of D2. A slot started by the
+  // operation ahead in that same cycle shows busy one cycle later, so it is
+  // added from the start register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       binv_busy_d3 <= '1;
     end else if (advance_d2) begin
       binv_busy_d3 <= binv_dir_busy;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_slots_q <= '0;
+    end else begin
+      started_slots_q <= '0;
+      if (dir_binv_start_valid) begin
+        started_slots_q[dir_binv_start.slot] <= 1'b1;
+      end
     end
   end
 
@@ -564,7 +672,7 @@ module mhn_dir
       .row             (row_d3),
       .corrected       (corrected_d3),
       .victim_enable   (victim_enable_q),
-      .binv_busy       (binv_busy_d3),
+      .binv_busy       (binv_busy_d3 | started_slots_q),
       .binv_entry      (binv_entry_d3),
       .refill_entry    (refill_entry_d3),
       .locked_ways     (locked_ways_d3),
@@ -612,7 +720,7 @@ module mhn_dir
     if (!rst_n) begin
       valid_d4 <= 1'b0;
     end else begin
-      valid_d4 <= (valid_d3 && row_write_d3) || (valid_d4 && !write_now_d4);
+      valid_d4 <= valid_d3 && row_write_d3;
     end
   end
 
@@ -620,11 +728,6 @@ module mhn_dir
     if (valid_d3 && row_write_d3) begin
       write_row_d4 <= new_row_d3;
       set_d4       <= set_d3;
-    end else if (advance_d2 && corrected_d2) begin
-      write_row_d4.plru <= read_row_d2.plru;
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        write_row_d4.entries[way] <= bad_ways_d2[way] ? '0 : read_row_d2.ways[way].entry;
-      end
     end
   end
 

@@ -10,6 +10,23 @@ package mhn_dir_pkg;
 
   typedef logic [VIC_W-1:0] vic_idx_t;
 
+  // Banks: the low set bits select the bank and the rest the row in it
+  localparam int BANK_ROW_W = $clog2(DIR_BANK_ROWS);
+
+  typedef logic [DIR_BANK_W-1:0] bank_idx_t;
+  typedef logic [BANK_ROW_W-1:0] bank_row_t;
+
+  // Each function reads only its part of the set index
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bank_idx_t set_bank(set_idx_t set);
+    return set[DIR_BANK_W-1:0];
+  endfunction
+
+  function automatic bank_row_t set_row(set_idx_t set);
+    return set[SET_W-1:DIR_BANK_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Purge share of the port: one grant in PURGE_SHARE goes to a waiting purge
   localparam int PURGE_SHARE = 4;
   localparam int PURGE_SHARE_W = $clog2(PURGE_SHARE);
@@ -52,7 +69,10 @@ package mhn_dir_pkg;
     logic             miss_allocates;
   } dir_match_t;
 
-  // D2 results of the victim directory, used by the D3 decision
+  // Victim directory choices for the D3 decision. The free and refill
+  // entries are already moved to the second candidate where the commit of
+  // the operation ahead took the first. A taken hit entry or target makes
+  // the operation replay.
   typedef struct packed {
     logic      hit;
     logic      draining;
@@ -64,6 +84,8 @@ package mhn_dir_pkg;
     vic_idx_t  refill_index;
     logic      target_valid;
     vic_idx_t  target_index;
+    logic      hit_taken;
+    logic      target_taken;
   } vic_match_t;
 
   // Victim entry change decided in D3. A commit that keeps the line of the

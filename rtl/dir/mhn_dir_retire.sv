@@ -38,14 +38,23 @@ module mhn_dir_retire
   // Report slots
   // ==========================================================================
 
-  // At most two rows can carry uncorrectable entries at once: the one that
-  // stops new lookups and the one read just before it.
+  // A second pass stops new operations, but up to three rows behind it
+  // were accepted before, and each can carry uncorrectable entries too. The
+  // depth is rounded up to four to keep the pointers a power of two.
+  localparam int QueueDepth = 4;
+  localparam int QueueWidth = SET_W + NUM_WAYS;
+
   logic                    active_valid;
   set_idx_t                active_set;
   logic     [NUM_WAYS-1:0] active_ways;
   logic                    queued_valid;
   set_idx_t                queued_set;
   logic     [NUM_WAYS-1:0] queued_ways;
+  logic                    queue_push;
+  logic                    queue_push_ready;
+  logic     [         2:0] queue_count;
+  logic                    queue_pop;
+  logic                    active_take;
 
   logic     [NUM_WAYS-1:0] report_way_onehot;
   logic     [NUM_WAYS-1:0] lower_ways;
@@ -74,23 +83,41 @@ module mhn_dir_retire
 
   assign active_left = active_ways & ~report_way_onehot;
   assign active_last = active_valid && (active_left == '0);
+  assign active_take = !active_valid || active_last;
+
+  // A report goes straight to the active slot when nothing waits
+  assign queue_pop   = active_take && queued_valid;
+  assign queue_push  = report_valid && !(active_take && !queued_valid);
+
+  mhn_fifo #(
+      .WIDTH(QueueWidth),
+      .DEPTH(QueueDepth)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(queue_push),
+      .push_ready(queue_push_ready),
+      .push_data ({report_set, report_ways}),
+      .pop_valid (queued_valid),
+      .pop_ready (queue_pop),
+      .pop_data  ({queued_set, queued_ways}),
+      .count     (queue_count)
+  );
+
+  // The queue never fills, which the bound checker asserts
+  logic unused_queue;
+  assign unused_queue = ^{queue_push_ready, queue_count};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_valid <= 1'b0;
-      queued_valid <= 1'b0;
-    end else begin
-      if (!active_valid || active_last) begin
-        active_valid <= queued_valid || report_valid;
-        queued_valid <= queued_valid && report_valid;
-      end else begin
-        queued_valid <= queued_valid || report_valid;
-      end
+    end else if (active_take) begin
+      active_valid <= queued_valid || report_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!active_valid || active_last) begin
+    if (active_take) begin
       if (queued_valid) begin
         active_set  <= queued_set;
         active_ways <= queued_ways;
@@ -100,11 +127,6 @@ module mhn_dir_retire
       end
     end else begin
       active_ways <= active_left;
-    end
-
-    if (report_valid && (queued_valid || (active_valid && !active_last))) begin
-      queued_set  <= report_set;
-      queued_ways <= report_ways;
     end
   end
 

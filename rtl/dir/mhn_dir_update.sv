@@ -87,6 +87,10 @@ module mhn_dir_update
   // ==========================================================================
 
   logic is_clear;
+  logic hit_replay;
+  logic target_replay;
+  logic replay;
+  logic start_candidate;
   logic clear_way;
   logic clear_entry;
   logic wait_way;
@@ -118,11 +122,16 @@ module mhn_dir_update
   assign clear_way = is_clear && !op.loc.in_vic;
   assign clear_entry = is_clear && op.loc.in_vic;
 
+  // The commit ahead changed the victim entry that holds the line, so its
+  // state is stale
+  assign hit_replay = !is_clear && !is_purge && !match.hit && vic.hit && vic.hit_taken;
+
   // A pinned way or a draining entry is left alone until its clear
   assign wait_way = !is_clear && !is_purge && match.hit && match.pinned;
-  assign wait_entry = !is_clear && !is_purge && !match.hit && vic.hit && vic.draining;
+  assign wait_entry = !is_clear && !is_purge && !match.hit && vic.hit && vic.draining &&
+      !vic.hit_taken;
   assign hold = wait_way || wait_entry;
-  assign lookup = !is_clear && !is_purge && !hold;
+  assign lookup = !is_clear && !is_purge && !hold && !hit_replay;
 
   assign way_hit = lookup && match.hit;
   assign entry_hit = lookup && !match.hit && vic.hit;
@@ -149,9 +158,12 @@ module mhn_dir_update
   assign straight_now = straight && entry_open;
 
   assign start_in_place = (demote || promote_blocked) && !victim_enable && slot_free;
-  assign start_entry = need_entry && victim_enable && !vic.free_valid && vic.target_valid &&
+  assign start_candidate = need_entry && victim_enable && !vic.free_valid && vic.target_valid &&
       slot_free;
-  assign park = (need_entry && !demote_now && !straight_now) || promote_blocked;
+  assign target_replay = start_candidate && vic.target_taken;
+  assign start_entry = start_candidate && !vic.target_taken;
+  assign park = ((need_entry && !demote_now && !straight_now) || promote_blocked) && !target_replay;
+  assign replay = hit_replay || target_replay;
 
   // A way left free takes a victim entry of the set, unless it is kept for a
   // parked tracker
@@ -404,9 +416,9 @@ module mhn_dir_update
   // Response
   // ==========================================================================
 
-  // A parked miss or a waiting lookup writes only a row that the second pass
-  // corrected
-  assign row_write = !(park || hold) || corrected;
+  // A parked, waiting or replayed lookup writes only a row that the second
+  // pass corrected
+  assign row_write = !(park || hold || replay) || corrected;
 
   always_comb begin
     rsp             = '0;
@@ -427,6 +439,8 @@ module mhn_dir_update
       rsp.loc         = op.loc;
       rsp.slot        = op.slot;
       rsp.owner_valid = op.owner_valid;
+    end else if (replay) begin
+      rsp.result = DIR_RES_REPLAY;
     end else if (hold) begin
       rsp.result = DIR_RES_WAIT;
       rsp.slot   = wait_way ? match.pin_slot : vic.drain_slot;

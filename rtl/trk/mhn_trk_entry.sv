@@ -161,6 +161,7 @@ module mhn_trk_entry
   logic           dir_park;
   logic           dir_wait;
   logic           dir_cleared;
+  logic           dir_replay;
   logic           atomic_q;
   logic           snoop_finished;
   logic           need_send;
@@ -190,6 +191,7 @@ module mhn_trk_entry
   assign dir_park = dir_rsp_valid && (dir_result == DIR_RES_PARK);
   assign dir_wait = dir_rsp_valid && (dir_result == DIR_RES_WAIT);
   assign dir_cleared = dir_rsp_valid && (dir_result == DIR_RES_CLEARED);
+  assign dir_replay = dir_rsp_valid && (dir_result == DIR_RES_REPLAY);
   assign atomic_q = op_is_atomic(opcode_q);
   assign dir_to_buffer = trk_flow_to_buffer(dir_flow);
 
@@ -378,6 +380,8 @@ module mhn_trk_entry
         end else if (dir_wait) begin
           phase_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? PH_LOOKUP_REPLAY :
               PH_WAIT_SLOT;
+        end else if (dir_replay) begin
+          phase_next = PH_LOOKUP_REPLAY;
         end
       end
       PH_PARK_OWNER: begin
@@ -438,6 +442,8 @@ module mhn_trk_entry
         end else if (dir_wait) begin
           reinstall_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? RI_WANT :
               RI_SLOT;
+        end else if (dir_replay) begin
+          reinstall_next = RI_WANT;
         end
       end
       RI_OWNER: begin

@@ -282,7 +282,7 @@ module mhn_trk_handover
   assign ack_reinstall_done = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE);
   assign ack_reinstall_retry = ack_answer &&
       (((dir_trk_rsp.result == DIR_RES_PARK) && !dir_trk_rsp.binv_owner) ||
-       (dir_trk_rsp.result == DIR_RES_WAIT) ||
+       (dir_trk_rsp.result == DIR_RES_WAIT) || (dir_trk_rsp.result == DIR_RES_REPLAY) ||
        ((dir_trk_rsp.result == DIR_RES_CLEARED) && dir_trk_rsp.owner_valid));
 
 endmodule

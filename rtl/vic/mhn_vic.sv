@@ -19,8 +19,8 @@ module mhn_vic
     input line_t line_d1,
 
     // D2 choices
-    input  logic                    valid_d2,
-    input  logic                    corrected_d2,
+    input  logic                    load_d2,
+    input  logic                    retry_d2,
     input  logic                    advance_d2,
     input  set_idx_t                set_d2,
     input  logic      [NUM_VIC-1:0] locked_entries_d2,
@@ -118,11 +118,13 @@ module mhn_vic
     assign match_d1[index] = lookup_d1 && !free_entries[index] && (entry_q[index].line == line_d1);
   end
 
-  // The previous operation commits in the cycle of this compare. A commit
-  // that writes another line into an entry drops that entry from the match,
-  // which is restored in the first D2 cycle so that a second pass keeps it.
+  // The operation ahead commits in the cycle of this compare. A commit that
+  // writes another line into an entry drops that entry from the match, which
+  // is restored in the first D2 cycle so that a second pass keeps it. The
+  // same registers give the D3 check the commit made during D2.
   logic     dropped_valid_q;
   vic_idx_t dropped_index_q;
+  logic     written_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,6 +133,14 @@ module mhn_vic
     end else begin
       dropped_valid_q <= commit.write && !commit.keep_line;
       dropped_index_q <= commit.index;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_valid_q <= 1'b0;
+    end else begin
+      written_valid_q <= commit.write;
     end
   end
 
@@ -144,9 +154,9 @@ module mhn_vic
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       match_q <= '0;
-    end else if (valid_d1) begin
+    end else if (load_d2) begin
       match_q <= match_d1;
-    end else if (valid_d2 && !corrected_d2) begin
+    end else if (retry_d2) begin
       match_q <= match_d2;
     end
   end
@@ -201,8 +211,14 @@ module mhn_vic
     return index;
   endfunction
 
+  function automatic logic [NUM_VIC-1:0] without_lowest(logic [NUM_VIC-1:0] entries);
+    return entries & (entries - 1'b1);
+  endfunction
+
   logic     [NUM_VIC-1:0] open_entries;
+  logic     [NUM_VIC-1:0] open_rest;
   logic     [NUM_VIC-1:0] refill_entries;
+  logic     [NUM_VIC-1:0] refill_rest;
   logic     [NUM_VIC-1:0] eligible_entries;
   logic                   target_valid;
   vic_idx_t               target_index;
@@ -225,6 +241,8 @@ module mhn_vic
   end
 
   assign open_entries     = free_entries & ~locked_entries_d2;
+  assign open_rest        = without_lowest(open_entries);
+  assign refill_rest      = without_lowest(refill_entries);
   assign eligible_entries = valid_entries & ~locked_entries_d2 & ~behind_entries;
 
   mhn_plru_tree #(
@@ -239,18 +257,62 @@ module mhn_vic
       .plru_next   (plru_next)
   );
 
+  // Second candidates, for a first one that the commit ahead takes
+  logic       second_free_valid_d3;
+  vic_idx_t   second_free_index_d3;
+  logic       second_refill_valid_d3;
+  vic_idx_t   second_refill_index_d3;
+  vic_match_t choice_d3;
+
   always_ff @(posedge clk) begin
     if (advance_d2) begin
-      match_d3.hit          <= hit_d2;
-      match_d3.draining     <= hit_draining;
-      match_d3.hit_index    <= hit_index;
-      match_d3.drain_slot   <= drain_slot;
-      match_d3.free_valid   <= |open_entries;
-      match_d3.free_index   <= lowest_entry(open_entries);
-      match_d3.refill_valid <= |refill_entries;
-      match_d3.refill_index <= lowest_entry(refill_entries);
-      match_d3.target_valid <= target_valid;
-      match_d3.target_index <= target_index;
+      choice_d3.hit          <= hit_d2;
+      choice_d3.draining     <= hit_draining;
+      choice_d3.hit_index    <= hit_index;
+      choice_d3.drain_slot   <= drain_slot;
+      choice_d3.free_valid   <= |open_entries;
+      choice_d3.free_index   <= lowest_entry(open_entries);
+      choice_d3.refill_valid <= |refill_entries;
+      choice_d3.refill_index <= lowest_entry(refill_entries);
+      choice_d3.target_valid <= target_valid;
+      choice_d3.target_index <= target_index;
+      choice_d3.hit_taken    <= 1'b0;
+      choice_d3.target_taken <= 1'b0;
+      second_free_valid_d3   <= |open_rest;
+      second_free_index_d3   <= lowest_entry(open_rest);
+      second_refill_valid_d3 <= |refill_rest;
+      second_refill_index_d3 <= lowest_entry(refill_rest);
+    end
+  end
+
+  // ==========================================================================
+  // D3: check against the commit made during D2
+  // ==========================================================================
+
+  // The commit of the operation ahead, registered at the end of this one's
+  // D2, writes one entry. A purge ahead edits entries of its own set, which
+  // can only be a target here, and a target that it freed is caught by its
+  // state.
+  logic free_taken;
+  logic refill_taken;
+
+  assign free_taken   = written_valid_q && (dropped_index_q == choice_d3.free_index);
+  assign refill_taken = written_valid_q && (dropped_index_q == choice_d3.refill_index);
+
+  always_comb begin
+    match_d3 = choice_d3;
+    match_d3.hit_taken = choice_d3.hit && written_valid_q &&
+        (dropped_index_q == choice_d3.hit_index);
+    match_d3.target_taken = choice_d3.target_valid &&
+        ((written_valid_q && (dropped_index_q == choice_d3.target_index)) ||
+         (entry_q[choice_d3.target_index].vstate != VIC_VALID));
+    if (choice_d3.free_valid && free_taken) begin
+      match_d3.free_valid = second_free_valid_d3;
+      match_d3.free_index = second_free_index_d3;
+    end
+    if (choice_d3.refill_valid && refill_taken) begin
+      match_d3.refill_valid = second_refill_valid_d3;
+      match_d3.refill_index = second_refill_index_d3;
     end
   end
 

@@ -269,6 +269,8 @@ module tb_mhn_dir;
     bit [63:0]         vic_locks;
     bit                expect_slow;
     bit                enable_seen[2];
+    int                id;
+    int                d1_cycle;
   } op_t;
 
   // Location that an answered operation holds before its lock is visible
@@ -298,6 +300,7 @@ module tb_mhn_dir;
     line_t    start_line;
     holders_t start_holders;
     bit       vic_matched;
+    int       written;
     string    events[$];
   } expect_t;
 
@@ -337,6 +340,27 @@ module tb_mhn_dir;
   int                      random_lock_hold;
   int                      random_ack_hold;
   int                      last_answer_cycle;
+
+  // Pipeline position of every operation in flight, by id, for the current
+  // cycle. A row on its first pass in D2 cancels the operation in D1, which
+  // enters D0 again two cycles later.
+  int                      stage_d0;
+  int                      stage_d1;
+  int                      stage_d2;
+  int                      stage_d3;
+  int                      stage_cancel;
+  bit                      stage_second;
+  int                      next_op_id;
+  line_t                   behind_lines   [       $];
+  line_t                   behind_lines_prev[     $];
+
+  // Victim directory before the last decision, and the entry that it wrote.
+  // An operation answered right behind another made its D2 choices on it.
+  model_victim_t           victim_before;
+  int                      last_written;
+  int                      last_decision_cycle;
+  int                      freed_slot;
+  int                      freed_cycle;
 
   function automatic void fail(string message);
     error_count++;
@@ -725,8 +749,12 @@ module tb_mhn_dir;
     return 1'b0;
   endfunction
 
+  // The busy bits are read in D2, so a slot freed by the answer just ahead
+  // still counts as busy
   function automatic int lowest_free_slot();
-    for (int slot = 0; slot < NUM_BINV; slot++) if (!slots[slot].busy) return slot;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (!slots[slot].busy && !(slot == freed_slot && freed_cycle == cycle_count - 1)) return slot;
+    end
     return -1;
   endfunction
 
@@ -775,44 +803,74 @@ module tb_mhn_dir;
     result.start_line     = '0;
     result.start_holders  = holders_none();
     result.vic_matched    = 1'b0;
+    result.written        = -1;
     result.events.delete();
   endfunction
 
   // A way freed in the set takes the lowest valid, unlocked entry of the set
-  function automatic void refill(int set, int way, bit [63:0] vic_locks, ref model_set_t row,
-                                 ref model_victim_t vic, ref expect_t result);
+  // as D2 saw it, or the next one where the commit ahead wrote that entry
+  function automatic int refill_candidate(int set, bit [63:0] vic_locks, model_victim_t view,
+                                          int written, ref expect_t result);
+    int first;
+    int second;
+    first  = -1;
+    second = -1;
     for (int entry = 0; entry < NUM_VIC; entry++) begin
-      if (vic.entries[entry].vstate == VicValid && !vic_locks[entry] &&
-          int'(line_set(vic.entries[entry].line)) == set) begin
-        row.ways[way].valid   = 1'b1;
-        row.ways[way].tag     = line_tag(vic.entries[entry].line);
-        row.ways[way].holders = vic.entries[entry].holders;
-        row.plru              = tree_touch(row.plru, NUM_WAYS, way);
-        vic.entries[entry].vstate = VicFree;
-        result.events.push_back("refill");
-        return;
+      if (view.entries[entry].vstate == VicValid && !vic_locks[entry] &&
+          int'(line_set(view.entries[entry].line)) == set) begin
+        if (first < 0) first = entry;
+        else if (second < 0) second = entry;
       end
     end
+    if (first >= 0 && first == written) begin
+      result.events.push_back("refill_second");
+      return second;
+    end
+    return first;
+  endfunction
+
+  function automatic void refill(int set, int way, bit [63:0] vic_locks, model_victim_t view,
+                                 int written, ref model_set_t row, ref model_victim_t vic,
+                                 ref expect_t result);
+    int entry;
+    entry = refill_candidate(set, vic_locks, view, written, result);
+    if (entry < 0) return;
+    row.ways[way].valid   = 1'b1;
+    row.ways[way].tag     = line_tag(vic.entries[entry].line);
+    row.ways[way].holders = vic.entries[entry].holders;
+    row.plru              = tree_touch(row.plru, NUM_WAYS, way);
+    vic.entries[entry].vstate = VicFree;
+    result.written        = entry;
+    result.events.push_back("refill");
   endfunction
 
   // Back-invalidation of the PLRU victim entry that is valid and not locked.
   // Entries matched by operations in flight count as locked for this walk.
+  // The walk runs on the entries and tree as D2 saw them. A target that the
+  // commit ahead wrote, or that is no longer valid, sends the lookup to
+  // replay.
   function automatic void start_victim_binv(bit [63:0] vic_locks, bit [63:0] inflight_locks,
+                                            model_victim_t view, int written,
                                             ref model_victim_t vic, ref expect_t result);
     bit [63:0] candidates;
     int        entry;
     int        slot;
     candidates = '0;
     for (int index = 0; index < NUM_VIC; index++) begin
-      candidates[index] = (vic.entries[index].vstate == VicValid) && !vic_locks[index];
+      candidates[index] = (view.entries[index].vstate == VicValid) && !vic_locks[index];
     end
     if ((candidates & inflight_locks) != '0) result.events.push_back("inflight_lock");
     candidates = candidates & ~inflight_locks;
-    entry = tree_walk(vic.plru, NUM_VIC, candidates);
+    entry = tree_walk(view.plru, NUM_VIC, candidates);
     slot  = lowest_free_slot();
     result.result = DIR_RES_PARK;
     if (entry < 0 || slot < 0) begin
       result.events.push_back(entry < 0 ? "park_no_entry" : "park_no_slot");
+      return;
+    end
+    if (entry == written || vic.entries[entry].vstate != VicValid) begin
+      result.result = DIR_RES_REPLAY;
+      result.events.push_back("replay_target_taken");
       return;
     end
     result.binv_owner     = 1'b1;
@@ -823,6 +881,7 @@ module tb_mhn_dir;
     result.start_line     = vic.entries[entry].line;
     result.start_holders  = vic.entries[entry].holders;
     vic.entries[entry].vstate = VicDraining;
+    result.written        = entry;
     result.events.push_back("binv_victim");
   endfunction
 
@@ -849,8 +908,9 @@ module tb_mhn_dir;
   // it can be taken again with the other enable value
   function automatic void decide(op_t op, bit enable, bit [NUM_WAYS-1:0] way_locks,
                                  bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
-                                 bit [63:0] inflight_locks, ref model_set_t row,
-                                 ref model_victim_t vic, output expect_t result);
+                                 bit [63:0] inflight_locks, model_victim_t view, int written,
+                                 ref model_set_t row, ref model_victim_t vic,
+                                 output expect_t result);
     int                set;
     tag_t              tag;
     int                hit_way;
@@ -892,12 +952,15 @@ module tb_mhn_dir;
       result.loc_index    = op.loc_index;
       if (op.loc_in_vic) begin
         vic.entries[op.loc_index].vstate = VicFree;
+        result.written = op.loc_index;
         result.events.push_back("cleared_victim");
       end else begin
         row.ways[op.loc_index].valid   = 1'b0;
         row.ways[op.loc_index].holders = holders_none();
         result.events.push_back("cleared_way");
-        if (!op.owner_valid) refill(set, op.loc_index, vic_locks, row, vic, result);
+        if (!op.owner_valid) begin
+          refill(set, op.loc_index, vic_locks, view, written, row, vic, result);
+        end
       end
       return;
     end
@@ -908,14 +971,21 @@ module tb_mhn_dir;
     end
     hit_vic = -1;
     for (int entry = 0; entry < NUM_VIC; entry++) begin
-      if (vic.entries[entry].vstate != VicFree && vic.entries[entry].line == op.line) begin
+      if (view.entries[entry].vstate != VicFree && view.entries[entry].line == op.line) begin
         hit_vic = entry;
       end
     end
     result.vic_matched = (hit_vic >= 0);
 
+    // The commit ahead wrote the entry that holds the line
+    if (hit_way < 0 && hit_vic >= 0 && hit_vic == written) begin
+      result.result = DIR_RES_REPLAY;
+      result.events.push_back("replay_hit_taken");
+      return;
+    end
+
     // Draining entries and pinned ways send the lookup to wait
-    if (hit_vic >= 0 && vic.entries[hit_vic].vstate == VicDraining) begin
+    if (hit_vic >= 0 && view.entries[hit_vic].vstate == VicDraining) begin
       result.result = DIR_RES_WAIT;
       result.slot   = draining_slot(hit_vic);
       result.events.push_back("wait_draining");
@@ -930,7 +1000,7 @@ module tb_mhn_dir;
 
     prior = holders_none();
     if (hit_way >= 0) prior = row.ways[hit_way].holders;
-    else if (hit_vic >= 0) prior = vic.entries[hit_vic].holders;
+    else if (hit_vic >= 0) prior = view.entries[hit_vic].holders;
     if (op.reinstall) begin
       bit well_formed;
       next = holders_from_state(op.state, well_formed);
@@ -950,7 +1020,7 @@ module tb_mhn_dir;
     end
     free_entries = '0;
     for (int entry = 0; entry < NUM_VIC; entry++) begin
-      free_entries[entry] = (vic.entries[entry].vstate == VicFree) && !vic_locks[entry];
+      free_entries[entry] = (view.entries[entry].vstate == VicFree) && !vic_locks[entry];
     end
     free_way = lowest_set(free_ways, NUM_WAYS);
     plru_way = tree_walk(row.plru, NUM_WAYS, eligible);
@@ -963,6 +1033,11 @@ module tb_mhn_dir;
       end
     end
     free_vic = lowest_set(free_entries, NUM_VIC);
+    if (free_vic >= 0 && free_vic == written) begin
+      free_entries[free_vic] = 1'b0;
+      free_vic = lowest_set(free_entries, NUM_VIC);
+      result.events.push_back("free_second");
+    end
 
     // Hit in the row
     if (hit_way >= 0) begin
@@ -976,7 +1051,7 @@ module tb_mhn_dir;
         row.ways[hit_way].valid   = 1'b0;
         row.ways[hit_way].holders = holders_none();
         result.events.push_back("row_free");
-        refill(set, hit_way, vic_locks, row, vic, result);
+        refill(set, hit_way, vic_locks, view, written, row, vic, result);
       end
       return;
     end
@@ -984,6 +1059,7 @@ module tb_mhn_dir;
     // Hit in the victim directory
     if (hit_vic >= 0) begin
       result.vic_hit = 1'b1;
+      result.written = hit_vic;
       if (!next_valid) begin
         vic.entries[hit_vic].vstate = VicFree;
         result.events.push_back("victim_free");
@@ -999,6 +1075,7 @@ module tb_mhn_dir;
       end else if (plru_way >= 0 && !enable) begin
         // The way that a swap would move out is back-invalidated in place
         start_way_binv(set, plru_way, row, result);
+        result.written = -1;
         result.events.push_back("promote_blocked");
       end else if (plru_way >= 0) begin
         vic.entries[hit_vic].line    = {row.ways[plru_way].tag, set_idx_t'(set)};
@@ -1045,9 +1122,10 @@ module tb_mhn_dir;
       return;
     end
     if (free_vic < 0) begin
-      start_victim_binv(vic_locks, inflight_locks, vic, result);
+      start_victim_binv(vic_locks, inflight_locks, view, written, vic, result);
       return;
     end
+    result.written = free_vic;
     if (plru_way >= 0) begin
       vic.entries[free_vic].vstate  = VicValid;
       vic.entries[free_vic].line    = {row.ways[plru_way].tag, set_idx_t'(set)};
@@ -1140,6 +1218,8 @@ module tb_mhn_dir;
           problems = {problems, $sformatf(" slot %0d, expected %0d", rsp.slot, result.slot)};
         end
       end
+      DIR_RES_REPLAY: begin
+      end
       default: begin
         if (int'(rsp.slot) != result.slot) problems = {problems, $sformatf(" slot %0d", rsp.slot)};
         if (rsp.owner_valid != op.owner_valid) problems = {problems, " owner_valid"};
@@ -1223,11 +1303,23 @@ module tb_mhn_dir;
     lock_drive[client].set        = set_idx_t'(set);
   endfunction
 
-  // D3 answers are at least two cycles apart, and a lookup whose D2 meets
-  // the commit of a corrected row is held there for one cycle
+  // Victim directory on which the D2 choices were made. Right behind another
+  // answer it is the state before that answer, whose written entry the D3
+  // check then compares with the choices.
+  function automatic void view_for_decision(output model_victim_t view, output int written);
+    if (last_decision_cycle == cycle_count - 1) begin
+      view    = victim_before;
+      written = last_written;
+    end else begin
+      view    = victim;
+      written = -1;
+    end
+  endfunction
+
+  // The answer comes in the cycle in which the pipeline model has the
+  // operation in D3
   function automatic void answer_time(op_t op, output bit slow, output bit [NUM_WAYS-1:0] bad);
     int set;
-    int expected_cycle;
     set  = int'(line_set(op.line));
     slow = 1'b0;
     bad  = '0;
@@ -1237,18 +1329,27 @@ module tb_mhn_dir;
         bad[way] = 1'b1;
       end
     end
-    expected_cycle = op.accept_cycle + FastLatency + int'(slow);
-    if (last_answer_cycle + 2 > expected_cycle) begin
-      expected_cycle = last_answer_cycle + 2;
-      count_event("held_behind_corrected");
-    end
-    if (cycle_count != expected_cycle) begin
-      fail($sformatf("%s answered after %0d cycles, expected %0d", op_text(op),
-                     cycle_count - op.accept_cycle, expected_cycle - op.accept_cycle));
-    end
     last_answer_cycle = cycle_count;
     if (slow != op.expect_slow) fail("fault state changed while an operation was in flight");
     if (!op.sampled) fail($sformatf("%s was never in D1", op_text(op)));
+  endfunction
+
+  // Operation that the pipeline model has in D3, taken out of the list
+  function automatic bit take_d3(output op_t op);
+    if (stage_d3 < 0) return 1'b0;
+    foreach (inflight[index]) begin
+      if (inflight[index].id == stage_d3) begin
+        op = inflight[index];
+        inflight.delete(index);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int find_op(int id);
+    foreach (inflight[index]) if (inflight[index].id == id) return index;
+    return -1;
   endfunction
 
   // Locks seen in D1 and the claims answered since, without the own client
@@ -1259,7 +1360,7 @@ module tb_mhn_dir;
     way_locks = op.way_locks;
     vic_locks = op.vic_locks;
     foreach (claims[index]) begin
-      if (claims[index].cycle < op.accept_cycle + 2 || claims[index].cycle >= cycle_count) continue;
+      if (claims[index].cycle < op.d1_cycle || claims[index].cycle >= cycle_count - 1) continue;
       if (claims[index].client == op.client) continue;
       if (claims[index].in_vic) vic_locks[claims[index].index] = 1'b1;
       else if (claims[index].set == set) way_locks[claims[index].index] = 1'b1;
@@ -1311,14 +1412,15 @@ module tb_mhn_dir;
     expect_t                    result;
     string                      problems;
     int                         trk;
+    model_victim_t              view;
+    int                         written;
 
     check_count++;
     response_count++;
-    if (inflight.size() == 0) begin
-      fail($sformatf("response for tracker %0d with no operation in flight", rsp.trk));
+    if (!take_d3(op)) begin
+      fail($sformatf("response for tracker %0d with no operation in D3", rsp.trk));
       return;
     end
-    op  = inflight.pop_front();
     set = int'(line_set(op.line));
     if (op.purge) begin
       fail($sformatf("tracker response while the purge of set %0d was due", set));
@@ -1326,12 +1428,14 @@ module tb_mhn_dir;
     end
     answer_time(op, slow, bad);
     decision_locks(op, way_locks, vic_locks);
+    view_for_decision(view, written);
     inflight_locks = '0;
-    foreach (inflight[index]) begin
-      int entry;
-      if (inflight[index].purge || cycle_count - inflight[index].accept_cycle < 2) continue;
-      entry = victim_match(inflight[index].line);
-      if (entry >= 0) inflight_locks[entry] = 1'b1;
+    foreach (behind_lines_prev[index]) begin
+      for (int entry = 0; entry < NUM_VIC; entry++) begin
+        if (view.entries[entry].vstate != VicFree && view.entries[entry].line == behind_lines_prev[index]) begin
+          inflight_locks[entry] = 1'b1;
+        end
+      end
     end
 
     // The enable is read once for the decision, in a cycle the specification
@@ -1339,7 +1443,7 @@ module tb_mhn_dir;
     enable = csr_dir_victim_enable;
     row    = model[set];
     vic    = victim;
-    decide(op, enable, way_locks, vic_locks, bad, inflight_locks, row, vic, result);
+    decide(op, enable, way_locks, vic_locks, bad, inflight_locks, view, written, row, vic, result);
     problems = compare_response(op, result, rsp);
     if (problems != "" && op.enable_seen[!enable]) begin
       model_set_t    other_row;
@@ -1347,7 +1451,8 @@ module tb_mhn_dir;
       expect_t       other;
       other_row = model[set];
       other_vic = victim;
-      decide(op, !enable, way_locks, vic_locks, bad, inflight_locks, other_row, other_vic, other);
+      decide(op, !enable, way_locks, vic_locks, bad, inflight_locks, view, written, other_row,
+             other_vic, other);
       if (compare_response(op, other, rsp) == "") begin
         problems = "";
         row      = other_row;
@@ -1366,8 +1471,11 @@ module tb_mhn_dir;
     if (problems != "") fail($sformatf("%s:%s", op_text(op), problems));
 
     // Commit the expected change, not the seen one
-    model[set] = row;
-    victim     = vic;
+    victim_before       = victim;
+    last_written        = result.written;
+    last_decision_cycle = cycle_count;
+    model[set]          = row;
+    victim              = vic;
     check_model_invariant(set);
     foreach (result.events[index]) count_event(result.events[index]);
     if (result.start) begin
@@ -1392,6 +1500,8 @@ module tb_mhn_dir;
     trk = op.trk;
     if (op.clear) begin
       slots[op.slot].busy = 1'b0;
+      freed_slot          = op.slot;
+      freed_cycle         = cycle_count;
       if (op.owner_valid && op.client_ack) begin
         claims.push_back('{cycle_count, NUM_TRK + trk, int'(line_set(ack_line[trk])),
                            op.loc_in_vic, op.loc_index});
@@ -1430,6 +1540,11 @@ module tb_mhn_dir;
 
     trk_responses[trk]++;
     trk_last_slot[trk] = result.slot;
+    if (result.result == DIR_RES_REPLAY) begin
+      trk_state[trk]  = TrkWaiting;
+      trk_replay[trk] = 1'b1;
+      return;
+    end
     case (result.result)
       DIR_RES_DONE: begin
         last_progress         = cycle_count;
@@ -1577,8 +1692,9 @@ module tb_mhn_dir;
   // lowest valid unlocked entry of the set as it was read.
   function automatic void decide_purge(op_t op, bit [NUM_WAYS-1:0] way_locks,
                                        bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
+                                       model_victim_t view, int written,
                                        ref model_set_t row, ref model_victim_t vic,
-                                       ref string notes[$]);
+                                       ref string notes[$], output int purge_written);
     int                set;
     int                candidate;
     int                way;
@@ -1598,10 +1714,12 @@ module tb_mhn_dir;
       end
     end
 
-    candidate = -1;
-    for (int entry = 0; entry < NUM_VIC; entry++) begin
-      if (candidate < 0 && vic.entries[entry].vstate == VicValid && !vic_locks[entry] &&
-          int'(line_set(vic.entries[entry].line)) == set) candidate = entry;
+    purge_written = -1;
+    begin
+      expect_t choice;
+      expect_init(choice);
+      candidate = refill_candidate(set, vic_locks, view, written, choice);
+      foreach (choice.events[index]) notes.push_back({"purge_", choice.events[index]});
     end
 
     for (int index = 0; index < NUM_WAYS; index++) begin
@@ -1660,6 +1778,7 @@ module tb_mhn_dir;
       row.ways[way].holders     = vic.entries[candidate].holders;
       row.plru                  = tree_touch(row.plru, NUM_WAYS, way);
       vic.entries[candidate].vstate = VicFree;
+      purge_written             = candidate;
       notes.push_back("purge_refill");
     end
   endfunction
@@ -1672,19 +1791,28 @@ module tb_mhn_dir;
     bit [NUM_WAYS-1:0] way_locks;
     bit [      63:0]   vic_locks;
     string             notes[$];
+    model_victim_t     view;
+    model_victim_t     prior_victim;
+    int                written;
+    int                purge_written;
     check_count++;
-    if (inflight.size() == 0 || !inflight[0].purge) begin
-      fail("purge done with no purge operation due");
+    if (!take_d3(op) || !op.purge) begin
+      fail("purge done with no purge operation in D3");
       return;
     end
-    op  = inflight.pop_front();
     set = int'(line_set(op.line));
     answer_time(op, slow, bad);
     decision_locks(op, way_locks, vic_locks);
     if (dir_binv_start_valid || dir_csr_binv_ovf || dir_csr_binv_other || dir_csr_vic_hit) begin
       fail("back-invalidation start or counter pulse with a purge");
     end
-    decide_purge(op, way_locks, vic_locks, bad, model[set], victim, notes);
+    view_for_decision(view, written);
+    prior_victim = victim;
+    decide_purge(op, way_locks, vic_locks, bad, view, written, model[set], victim, notes,
+                 purge_written);
+    victim_before       = prior_victim;
+    last_written        = purge_written;
+    last_decision_cycle = cycle_count;
     check_model_invariant(set);
     if (trace) begin
       $display("cycle %0d: done %s", cycle_count, op_text(op));
@@ -1784,12 +1912,12 @@ module tb_mhn_dir;
 
   task automatic read_row(int set, output dir_row_t row);
     logic [ROW_W-1:0] bits;
-    u_dut.u_ram.backdoor_read(set_idx_t'(set), bits);
+    u_dut.backdoor_read(set_idx_t'(set), bits);
     row = dir_row_t'(bits);
   endtask
 
   task automatic write_row(int set, dir_row_t row);
-    u_dut.u_ram.backdoor_write(set_idx_t'(set), ROW_W'(row));
+    u_dut.backdoor_write(set_idx_t'(set), ROW_W'(row));
   endtask
 
   task automatic check_row(int set);
@@ -1868,9 +1996,40 @@ module tb_mhn_dir;
     return 1'b0;
   endfunction
 
+  // Lines of the operations behind D2, which a back-invalidation target
+  // chosen in this cycle leaves alone, then one step of the pipeline model
+  function automatic void advance_stages(int accepted_id);
+    int  d0_index;
+    int  d1_index;
+    bit  hold;
+    int  next_d0;
+    behind_lines.delete();
+    d0_index = find_op(stage_d0);
+    d1_index = find_op(stage_d1);
+    if (d0_index >= 0 && !inflight[d0_index].purge && !trk_dir_kill) begin
+      behind_lines.push_back(inflight[d0_index].line);
+    end
+    if (d1_index >= 0 && !inflight[d1_index].purge) behind_lines.push_back(inflight[d1_index].line);
+    behind_lines_prev = behind_lines;
+
+    hold = (stage_d2 >= 0) && !stage_second && (find_op(stage_d2) >= 0) &&
+        inflight[find_op(stage_d2)].expect_slow;
+    if (stage_cancel >= 0 && accepted_id >= 0) fail("an operation accepted while a cancelled one waits");
+    next_d0 = (stage_cancel >= 0) ? stage_cancel : accepted_id;
+    if (hold && stage_d1 >= 0) count_event("cancel_behind_corrected");
+    stage_d3     = hold ? -1 : stage_d2;
+    stage_cancel = hold ? stage_d1 : -1;
+    stage_d2     = hold ? stage_d2 : stage_d1;
+    stage_second = hold;
+    stage_d1     = (d0_index >= 0) ? stage_d0 : -1;
+    stage_d0     = next_d0;
+  endfunction
+
   function automatic void sample();
+    int accepted_id;
     cycle_count++;
     accepted_now = 1'b0;
+    accepted_id  = -1;
 
     // Entries as left by the previous D3
     if (rst_n) check_victim();
@@ -1913,6 +2072,14 @@ module tb_mhn_dir;
                            dir_csr_vic_hit)) begin
       fail("back-invalidation start or counter pulse without a response");
     end
+    if (rst_n && stage_d3 >= 0 && find_op(stage_d3) >= 0) begin
+      op_t op;
+      op = inflight[find_op(stage_d3)];
+      fail($sformatf("%s not answered in its D3 cycle (accepted in cycle %0d)", op_text(op),
+                     op.accept_cycle));
+      inflight.delete(find_op(stage_d3));
+      set_inflight[int'(line_set(op.line))]--;
+    end
 
     if (rst_n && csr_dir_purge_valid && dir_csr_purge_ready) begin
       op_t op;
@@ -1928,6 +2095,8 @@ module tb_mhn_dir;
       op.core         = int'(csr_dir_purge_core);
       op.line         = make_line(int'(csr_dir_purge_set), 0);
       op.accept_cycle = cycle_count;
+      op.id           = next_op_id++;
+      accepted_id     = op.id;
       for (int way = 0; way < NUM_WAYS; way++) begin
         if (fault_kind[int'(csr_dir_purge_set)][way] != 0) op.expect_slow = 1'b1;
       end
@@ -1973,6 +2142,8 @@ module tb_mhn_dir;
       op.client       = op.clear ? -1 : (op.client_ack ? NUM_TRK + op.trk : op.trk);
       op.expect_slow  = 1'b0;
       op.enable_seen  = '{1'b0, 1'b0};
+      op.id           = next_op_id++;
+      accepted_id     = op.id;
       for (int way = 0; way < NUM_WAYS; way++) begin
         if (fault_kind[int'(line_set(op.line))][way] != 0) op.expect_slow = 1'b1;
       end
@@ -2000,13 +2171,17 @@ module tb_mhn_dir;
 
     // Locks as the design samples them in D1, and the enable values of D1 on
     foreach (inflight[index]) begin
-      if (cycle_count - inflight[index].accept_cycle >= 2) begin
+      int id;
+      id = inflight[index].id;
+      if (id == stage_d1 || id == stage_d2 || id == stage_d3) begin
         inflight[index].enable_seen[csr_dir_victim_enable] = 1'b1;
       end
-      if (inflight[index].accept_cycle == cycle_count - 2) begin
-        inflight[index] = sample_locks(inflight[index]);
+      if (id == stage_d1) begin
+        inflight[index]          = sample_locks(inflight[index]);
+        inflight[index].d1_cycle = cycle_count;
       end
     end
+    if (rst_n) advance_stages(accepted_id);
     while (claims.size() > 0 && claims[0].cycle < cycle_count - ClaimWindow) void'(claims.pop_front());
 
     if (!demand()) last_progress = cycle_count;
@@ -2711,7 +2886,7 @@ module tb_mhn_dir;
     wait_tracker(2);
     expect_result(1, ResDone, 0);
     expect_result(2, ResDone, 0);
-    expect_event("held_behind_corrected");
+    expect_event("cancel_behind_corrected");
     drain();
 
     $display("stall: an entry freed behind a corrected row is used by the next miss");
@@ -3640,6 +3815,18 @@ module tb_mhn_dir;
     accepted_now       = 1'b0;
     last_answer_cycle  = -10;
     wake_count         = 0;
+    stage_d0           = -1;
+    stage_d1           = -1;
+    stage_d2           = -1;
+    stage_d3           = -1;
+    stage_cancel       = -1;
+    stage_second       = 1'b0;
+    last_written       = -1;
+    last_decision_cycle = -10;
+    freed_slot         = -1;
+    freed_cycle        = -10;
+    behind_lines.delete();
+    behind_lines_prev.delete();
     retired_set.delete();
     retired_way.delete();
     expect_ecc_set.delete();
@@ -3752,7 +3939,7 @@ module tb_mhn_dir;
     end
     trk_dir_req_valid = 1'b0;
     trk_dir_req       = '0;
-    if (scrub_cycles != NUM_SETS) fail($sformatf("scrub took %0d cycles", scrub_cycles));
+    if (scrub_cycles != DIR_BANK_ROWS) fail($sformatf("scrub took %0d cycles", scrub_cycles));
     if (start_purge) begin
       logic [31:0] value;
       apb_read(IrqStatusOffset, value);
