@@ -342,7 +342,7 @@ module mhn_dir_chk
     purge_row_clean = 1'b1;
     for (int way = 0; way < NUM_WAYS; way++) begin
       if (!pinned_ways_d3[way] && shr_lists_ptr(
-              {new_row_d3.entries[way].fmt, new_row_d3.entries[way].sharers}, op_d3.core
+              {new_row_d3.entries[way].fmt, new_row_d3.entries[way].sharers}, info_core(op_d3.info)
           )) begin
         purge_row_clean = 1'b0;
       end

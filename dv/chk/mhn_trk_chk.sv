@@ -128,6 +128,18 @@ module mhn_trk_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dir_trk_rsp_valid && !dir_trk_rsp.client_ack && (dir_trk_rsp.result != DIR_RES_CLEARED) |->
       (entry_phase[dir_trk_rsp.trk] == PH_DIR) || (entry_reinstall[dir_trk_rsp.trk] == RI_DIR));
+  // A REPLAY answer is never dropped: the tracker goes back to the port
+  trk_idx_t replay_trk_q;
+
+  always_ff @(posedge clk) begin
+    replay_trk_q <= dir_trk_rsp.trk;
+  end
+
+  a_replay_resent :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_trk_rsp_valid && !dir_trk_rsp.client_ack && (dir_trk_rsp.result == DIR_RES_REPLAY) |=>
+      (entry_phase[replay_trk_q] == PH_LOOKUP_REPLAY) || (entry_reinstall[replay_trk_q] == RI_WANT));
+
   a_cleared_to_owner :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dir_trk_rsp_valid && !dir_trk_rsp.client_ack && (dir_trk_rsp.result == DIR_RES_CLEARED) &&

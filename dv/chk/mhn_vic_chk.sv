@@ -35,14 +35,16 @@ module mhn_vic_chk
   // Commit classes
   // ==========================================================================
 
-  vic_entry_t old_entry;
-  logic       inserts;
-  logic       frees;
-  logic       drains;
-  logic       swaps;
-  logic       locked_by_other;
-  logic       pinned_by_op_slot;
+  clear_info_t clear_d3;
+  vic_entry_t  old_entry;
+  logic        inserts;
+  logic        frees;
+  logic        drains;
+  logic        swaps;
+  logic        locked_by_other;
+  logic        pinned_by_op_slot;
 
+  assign clear_d3  = info_clear(op_d3.info);
   assign old_entry = entry_q[commit.index];
   assign inserts   = commit.write && (commit.entry.vstate == VIC_VALID) && !commit.keep_line;
   assign frees     = commit.write && (commit.entry.vstate == VIC_FREE);
@@ -71,7 +73,7 @@ module mhn_vic_chk
     for (int slot = 0; slot < NUM_BINV; slot++) begin
       if (binv_dir_pin[slot].valid && binv_dir_pin[slot].loc.in_vic &&
           (binv_dir_pin[slot].loc.index[VIC_W-1:0] == commit.index) &&
-          (BINV_W'(slot) == op_d3.slot)) begin
+          (BINV_W'(slot) == clear_d3.slot)) begin
         pinned_by_op_slot = 1'b1;
       end
     end
@@ -108,12 +110,12 @@ module mhn_vic_chk
   a_draining_kept :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       commit.write && (old_entry.vstate == VIC_DRAINING) |-> frees &&
-      (op_d3.op == DIR_OP_CLEAR) && op_d3.loc.in_vic &&
-      (op_d3.loc.index[VIC_W-1:0] == commit.index) && pinned_by_op_slot);
+      (op_d3.op == DIR_OP_CLEAR) && clear_d3.loc.in_vic &&
+      (clear_d3.loc.index[VIC_W-1:0] == commit.index) && pinned_by_op_slot);
 
   a_clear_frees_draining :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      commit.write && (op_d3.op == DIR_OP_CLEAR) && op_d3.loc.in_vic |->
+      commit.write && (op_d3.op == DIR_OP_CLEAR) && clear_d3.loc.in_vic |->
       (old_entry.vstate == VIC_DRAINING));
 
   a_drain_valid_unlocked :

@@ -261,19 +261,13 @@ module mhn_dir
       op_d0      <= '0;
       op_d0.op   <= DIR_OP_PURGE;
       op_d0.line <= LINE_W'(csr_dir_purge_set);
-      op_d0.core <= csr_dir_purge_core;
+      op_d0.info <= op_info_t'(csr_dir_purge_core);
     end else if (trk_accept) begin
-      op_d0.op          <= trk_dir_req.op;
-      op_d0.trk         <= trk_dir_req.trk;
-      op_d0.opcode      <= trk_dir_req.opcode;
-      op_d0.src_id      <= trk_dir_req.src_id;
-      op_d0.line        <= trk_dir_req.line;
-      op_d0.slot        <= trk_dir_req.slot;
-      op_d0.loc         <= trk_dir_req.loc;
-      op_d0.owner_valid <= trk_dir_req.owner_valid;
-      op_d0.state       <= trk_dir_req.state;
-      op_d0.client_ack  <= trk_dir_req.client_ack;
-      op_d0.core        <= '0;
+      op_d0.op         <= trk_dir_req.op;
+      op_d0.trk        <= trk_dir_req.trk;
+      op_d0.line       <= trk_dir_req.line;
+      op_d0.info       <= request_info(trk_dir_req);
+      op_d0.client_ack <= trk_dir_req.client_ack;
     end
     if (valid_d0) begin
       op_d1 <= op_d0;
@@ -575,11 +569,15 @@ module mhn_dir
       .purge            (vic_purge)
   );
 
+  lookup_info_t lookup_info_d2;
+
+  assign lookup_info_d2 = info_lookup(op_d2.info);
+
   mhn_dir_lookup u_lookup (
       .row               (read_row_d2),
       .line              (op_d2.line),
-      .opcode            (op_d2.opcode),
-      .src_id            (op_d2.src_id),
+      .opcode            (lookup_info_d2.opcode),
+      .src_id            (lookup_info_d2.src_id),
       .corrected         (corrected_d2),
       .bad_ways          (corrected_d2 ? bad_ways_d2 : '0),
       .locked_ways       (locked_ways_d2),
@@ -617,7 +615,7 @@ module mhn_dir
       locked_ways_d3 <= locked_ways_d2;
       pinned_ways_d3 <= pinned_ways_d2;
       if (op_d2.op == DIR_OP_REINSTALL) begin
-        match_d3.miss_allocates <= (op_d2.state.fmt != FMT_INV);
+        match_d3.miss_allocates <= (info_state(op_d2.info).fmt != FMT_INV);
       end
     end
   end

@@ -33,20 +33,72 @@ package mhn_dir_pkg;
 
   typedef logic [PURGE_SHARE_W-1:0] share_count_t;
 
+  // ==========================================================================
   // Operation carried down the pipeline
+  // ==========================================================================
+
+  // Each kind of operation reads its own fields, so they share one field:
+  // the opcode and source of a lookup, the state of a re-install, the slot,
+  // location and owner flag of a clear, and the core of a purge
+  localparam int OP_INFO_W = $bits(state_t);
+
+  typedef logic [OP_INFO_W-1:0] op_info_t;
+
   typedef struct packed {
-    dir_op_e   op;
-    trk_idx_t  trk;
-    req_op_e   opcode;
-    node_id_t  src_id;
-    line_t     line;
+    req_op_e  opcode;
+    node_id_t src_id;
+  } lookup_info_t;
+
+  typedef struct packed {
     binv_idx_t slot;
     loc_t      loc;
     logic      owner_valid;
-    state_t    state;
-    logic      client_ack;
-    core_id_t  core;
+  } clear_info_t;
+
+  typedef struct packed {
+    dir_op_e  op;
+    trk_idx_t trk;
+    line_t    line;
+    op_info_t info;
+    logic     client_ack;
   } dir_stage_op_t;
+
+  // The request fields that the shared field does not carry go on by name
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic op_info_t request_info(trk_dir_req_t request);
+    lookup_info_t lookup;
+    clear_info_t  clear;
+    lookup.opcode     = request.opcode;
+    lookup.src_id     = request.src_id;
+    clear.slot        = request.slot;
+    clear.loc         = request.loc;
+    clear.owner_valid = request.owner_valid;
+    unique case (request.op)
+      DIR_OP_REINSTALL: return op_info_t'(request.state);
+      DIR_OP_CLEAR:     return op_info_t'(clear);
+      default:          return op_info_t'(lookup);
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Each extractor reads only its part of the shared field
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lookup_info_t info_lookup(op_info_t info);
+    return info[$bits(lookup_info_t)-1:0];
+  endfunction
+
+  function automatic clear_info_t info_clear(op_info_t info);
+    return info[$bits(clear_info_t)-1:0];
+  endfunction
+
+  function automatic state_t info_state(op_info_t info);
+    return info;
+  endfunction
+
+  function automatic core_id_t info_core(op_info_t info);
+    return info[CORE_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Row without check bits, as decided in D3 and encoded in D4
   typedef struct packed {

@@ -39,28 +39,30 @@ module mhn_dir_retire
   // ==========================================================================
 
   // A second pass stops new operations, but up to three rows behind it
-  // were accepted before, and each can carry uncorrectable entries too. The
-  // depth is rounded up to four to keep the pointers a power of two.
-  localparam int QueueDepth = 4;
-  localparam int QueueWidth = SET_W + NUM_WAYS;
+  // were accepted before, and each can carry uncorrectable entries too
+  localparam int QueueDepth = 3;
 
-  logic                    active_valid;
-  set_idx_t                active_set;
-  logic     [NUM_WAYS-1:0] active_ways;
-  logic                    queued_valid;
-  set_idx_t                queued_set;
-  logic     [NUM_WAYS-1:0] queued_ways;
-  logic                    queue_push;
-  logic                    queue_push_ready;
-  logic     [         2:0] queue_count;
-  logic                    queue_pop;
-  logic                    active_take;
+  logic                      active_valid;
+  set_idx_t                  active_set;
+  logic     [  NUM_WAYS-1:0] active_ways;
+  logic                      queued_valid;
+  set_idx_t                  queued_set;
+  logic     [  NUM_WAYS-1:0] queued_ways;
+  logic                      queue_push;
+  logic                      queue_push_ready;
+  logic                      queue_pop;
+  logic                      active_take;
 
-  logic     [NUM_WAYS-1:0] report_way_onehot;
-  logic     [NUM_WAYS-1:0] lower_ways;
-  logic     [   WAY_W-1:0] report_way;
-  logic     [NUM_WAYS-1:0] active_left;
-  logic                    active_last;
+  logic     [QueueDepth-1:0] slot_valid;
+  set_idx_t                  slot_set          [QueueDepth];
+  logic     [  NUM_WAYS-1:0] slot_ways         [QueueDepth];
+  logic     [QueueDepth-1:0] slot_load;
+
+  logic     [  NUM_WAYS-1:0] report_way_onehot;
+  logic     [  NUM_WAYS-1:0] lower_ways;
+  logic     [     WAY_W-1:0] report_way;
+  logic     [  NUM_WAYS-1:0] active_left;
+  logic                      active_last;
 
   // Lowest way first
   always_comb begin
@@ -81,32 +83,60 @@ module mhn_dir_retire
     end
   end
 
-  assign active_left = active_ways & ~report_way_onehot;
-  assign active_last = active_valid && (active_left == '0);
-  assign active_take = !active_valid || active_last;
+  assign active_left      = active_ways & ~report_way_onehot;
+  assign active_last      = active_valid && (active_left == '0);
+  assign active_take      = !active_valid || active_last;
 
   // A report goes straight to the active slot when nothing waits
-  assign queue_pop   = active_take && queued_valid;
-  assign queue_push  = report_valid && !(active_take && !queued_valid);
+  assign queue_pop        = active_take && queued_valid;
+  assign queue_push       = report_valid && !(active_take && !queued_valid);
 
-  mhn_fifo #(
-      .WIDTH(QueueWidth),
-      .DEPTH(QueueDepth)
-  ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(queue_push),
-      .push_ready(queue_push_ready),
-      .push_data ({report_set, report_ways}),
-      .pop_valid (queued_valid),
-      .pop_ready (queue_pop),
-      .pop_data  ({queued_set, queued_ways}),
-      .count     (queue_count)
-  );
+  // Queue in slots that shift down on a pop, filled from the bottom
+  assign queued_valid     = slot_valid[0];
+  assign queued_set       = slot_set[0];
+  assign queued_ways      = slot_ways[0];
+  assign queue_push_ready = !slot_valid[QueueDepth-1] || queue_pop;
 
-  // The queue never fills, which the bound checker asserts
+  // The queue never overflows, which the bound checker asserts from this net
   logic unused_queue;
-  assign unused_queue = ^{queue_push_ready, queue_count};
+  assign unused_queue = queue_push_ready;
+
+  always_comb begin
+    for (int slot = 0; slot < QueueDepth; slot++) begin
+      if (queue_pop) begin
+        slot_load[slot] = queue_push && (slot == QueueDepth - 1 ? slot_valid[slot] :
+            (slot_valid[slot] && !slot_valid[slot+1]));
+      end else begin
+        slot_load[slot] = queue_push && !slot_valid[slot] && ((slot == 0) || slot_valid[slot-1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+    end else begin
+      for (int slot = 0; slot < QueueDepth; slot++) begin
+        if (slot_load[slot]) begin
+          slot_valid[slot] <= 1'b1;
+        end else if (queue_pop) begin
+          slot_valid[slot] <= (slot < QueueDepth - 1) ? slot_valid[slot+1] : 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < QueueDepth; slot++) begin
+      if (slot_load[slot]) begin
+        slot_set[slot]  <= report_set;
+        slot_ways[slot] <= report_ways;
+      end else if (queue_pop && (slot < QueueDepth - 1)) begin
+        slot_set[slot]  <= slot_set[slot+1];
+        slot_ways[slot] <= slot_ways[slot+1];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

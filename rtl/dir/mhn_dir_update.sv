@@ -36,26 +36,37 @@ module mhn_dir_update
   // Flow
   // ==========================================================================
 
-  set_idx_t set;
-  flow_t    flow;
-  flow_t    reinstall_flow;
-  logic     new_valid;
-  entry_t   new_entry;
-  logic     is_reinstall;
-  logic     is_purge;
+  set_idx_t     set;
+  flow_t        flow;
+  flow_t        reinstall_flow;
+  logic         new_valid;
+  entry_t       new_entry;
+  logic         is_reinstall;
+  logic         is_purge;
 
-  assign is_reinstall = (op.op == DIR_OP_REINSTALL);
-  assign is_purge     = (op.op == DIR_OP_PURGE);
+  lookup_info_t lookup_info;
+  clear_info_t  clear_info;
+  state_t       reinstall_state;
+  core_id_t     purge_core;
+
+  assign is_reinstall    = (op.op == DIR_OP_REINSTALL);
+  assign is_purge        = (op.op == DIR_OP_PURGE);
+  assign lookup_info     = info_lookup(op.info);
+  assign clear_info      = info_clear(op.info);
+  assign reinstall_state = info_state(op.info);
+  assign purge_core      = info_core(op.info);
 
   // A re-install writes the state that its client's lookup wrote, and has no
   // flow of its own
   always_comb begin
     reinstall_flow      = '0;
-    reinstall_flow.next = op.state;
+    reinstall_flow.next = reinstall_state;
   end
 
   assign set = line_set(op.line);
-  assign flow = is_reinstall ? reinstall_flow : flow_decode(op.opcode, match.prior, op.src_id);
+  assign flow = is_reinstall ? reinstall_flow : flow_decode(
+      lookup_info.opcode, match.prior, lookup_info.src_id
+  );
   assign new_valid = (flow.next.fmt != FMT_INV);
 
   // A way that the flow leaves invalid keeps its tag, because every invalid
@@ -119,8 +130,8 @@ module mhn_dir_update
   logic refill;
 
   assign is_clear = (op.op == DIR_OP_CLEAR);
-  assign clear_way = is_clear && !op.loc.in_vic;
-  assign clear_entry = is_clear && op.loc.in_vic;
+  assign clear_way = is_clear && !clear_info.loc.in_vic;
+  assign clear_entry = is_clear && clear_info.loc.in_vic;
 
   // The commit ahead changed the victim entry that holds the line, so its
   // state is stale
@@ -167,7 +178,7 @@ module mhn_dir_update
 
   // A way left free takes a victim entry of the set, unless it is kept for a
   // parked tracker
-  assign way_freed = (way_hit && !new_valid) || (clear_way && !op.owner_valid);
+  assign way_freed = (way_hit && !new_valid) || (clear_way && !clear_info.owner_valid);
   assign refill = way_freed && vic.refill_valid;
 
   // ==========================================================================
@@ -194,11 +205,11 @@ module mhn_dir_update
     way_index = match.way;
     way_entry = new_entry;
     if (refill) begin
-      way_index = clear_way ? op.loc.index[WAY_W-1:0] : match.way;
+      way_index = clear_way ? clear_info.loc.index[WAY_W-1:0] : match.way;
       way_entry = refill_way_entry;
     end else if (clear_way) begin
-      way_index = op.loc.index[WAY_W-1:0];
-      way_entry = row.entries[op.loc.index[WAY_W-1:0]];
+      way_index = clear_info.loc.index[WAY_W-1:0];
+      way_entry = row.entries[clear_info.loc.index[WAY_W-1:0]];
       way_entry.fmt = FMT_INV;
       way_entry.sharers = '0;
     end else if (way_hit) begin
@@ -278,7 +289,7 @@ module mhn_dir_update
     if (refill) begin
       lookup_commit.index = vic.refill_index;
     end else if (clear_entry) begin
-      lookup_commit.index = op.loc.index[VIC_W-1:0];
+      lookup_commit.index = clear_info.loc.index[VIC_W-1:0];
     end else if (promote_free || entry_drop) begin
       lookup_commit.index = vic.hit_index;
     end else if (promote_swap) begin
@@ -325,7 +336,7 @@ module mhn_dir_update
     state_t old_state;
 
     assign old_state = {row.entries[way].fmt, row.entries[way].sharers};
-    assign purged_states[way] = pinned_ways[way] ? old_state : shr_remove(old_state, op.core);
+    assign purged_states[way] = pinned_ways[way] ? old_state : shr_remove(old_state, purge_core);
     assign freed_ways[way] = (old_state.fmt != FMT_INV) && (purged_states[way].fmt == FMT_INV) &&
         !locked_ways[way];
   end
@@ -342,7 +353,7 @@ module mhn_dir_update
     end
   end
 
-  assign purged_refill = shr_remove({refill_entry.fmt, refill_entry.sharers}, op.core);
+  assign purged_refill = shr_remove({refill_entry.fmt, refill_entry.sharers}, purge_core);
   assign purge_refill  = (freed_ways != '0) && vic.refill_valid && (purged_refill.fmt != FMT_INV);
 
   logic [PLRU_W-1:0] purge_plru_next;
@@ -383,7 +394,7 @@ module mhn_dir_update
 
   assign vic_purge.valid = is_purge;
   assign vic_purge.set = set;
-  assign vic_purge.core = op.core;
+  assign vic_purge.core = purge_core;
 
   // ==========================================================================
   // Back-invalidation start
@@ -436,9 +447,9 @@ module mhn_dir_update
     rsp.client_ack  = op.client_ack;
     if (is_clear) begin
       rsp.result      = DIR_RES_CLEARED;
-      rsp.loc         = op.loc;
-      rsp.slot        = op.slot;
-      rsp.owner_valid = op.owner_valid;
+      rsp.loc         = clear_info.loc;
+      rsp.slot        = clear_info.slot;
+      rsp.owner_valid = clear_info.owner_valid;
     end else if (replay) begin
       rsp.result = DIR_RES_REPLAY;
     end else if (hold) begin

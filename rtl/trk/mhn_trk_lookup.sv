@@ -80,8 +80,9 @@ module mhn_trk_lookup
   // ==========================================================================
 
   // Lookups are counted from acceptance to response, not by stage, because a
-  // corrected row spends one more cycle in D3. A binv job is made in the D3
-  // of a lookup that parks, so it takes over the place of that lookup.
+  // corrected row and the cancel behind it delay the response. A binv job is
+  // made in the D3 of a lookup that parks, so it takes over the place of that
+  // lookup.
   assign budget_used = lookups_out_q + CountWidth'(jobs_held) + CountWidth'(binv_jobs_held);
   assign budget_ok   = budget_used < CountWidth'(snp_trk_free_jobs);
 
@@ -89,8 +90,9 @@ module mhn_trk_lookup
   // Arbitration
   // ==========================================================================
 
-  // Clears go first, then re-installs of CompAck entries, then replays,
-  // re-installs of trackers and woken successors, then new lookups
+  // Clears go first, then re-installs of CompAck entries, then replays (REPLAY
+  // answers included), re-installs of trackers and woken successors, then new
+  // lookups
   logic ack_first;
   logic queued_pending;
 
