@@ -27,13 +27,13 @@ The builds are listed in the table below.
      - 2048 x 16
      - 64
      - 64
-     - 23 of 2048 x 39
+     - 8 banks, each 3 of 256 x 256 and 4 of 256 x 34 (56)
      - ``make synth``
    * - Reduced
      - 256 x 16
      - 16
      - 16
-     - 4 of 256 x 256
+     - 2 banks, each 15 of 128 x 64 (30)
      - ``make pnr``
 
 The programs behind each step, and their versions, are listed in

@@ -32,9 +32,9 @@ and the registers are the same in every configuration.
 ==================== ============ ========== ============== =========================================
 Use                  Sets x ways  Trackers   Victim entries Notes
 ==================== ============ ========== ============== =========================================
-Product, make synth  2048 x 16    64         64             23 macros of 2048 x 39 bits
-Layout (make pnr)    256 x 16     16         16             4 macros of 256 x 256 bits, 29-bit tag
-Formal proof         4 x 2        4          4              Directory held in flip-flops
+Product, make synth  2048 x 16    64         64             8 banks of 256 rows, 56 macros
+Layout (make pnr)    256 x 16     16         16             2 banks of 128 rows, 30 macros, 29-bit tag
+Formal proof         4 x 2        4          4              2 banks of 2 rows in flip-flops
 Protocol model       1 x 1        2          1              Three cores, one I/O requester, two lines
 ==================== ============ ========== ============== =========================================
 
@@ -1225,32 +1225,40 @@ marked. A COARSE entry never returns to a pointer format except by becoming INV 
 
 One set is one row of 16 coded entries and a 15-bit tree PLRU, 879 bits in all. Way w occupies row
 bits 54w+53 to 54w, and the PLRU bits 878 to 864. The PLRU bits carry no check bits, because a
-flipped PLRU bit only changes a replacement choice. The row is held in 23 single-port macros of
-2048 words of 39 bits, and macro k holds row bits 39k+38 to 39k. Macro 22 holds row bits 878 to 858
-in its bits 20:0, and its bits 38:21 (18 bits) are unused and written as zero. The table below gives
-the row bits of each way and the macros that hold them.
+flipped PLRU bit only changes a replacement choice.
+
+The rows are split into banks. Set S is in bank S mod B, at row S div B of that bank, where B is the
+bank count of the configuration, so consecutive sets fall in different banks. Each bank is one
+single-port array of 879-bit rows. In the product configuration a bank holds 256 rows in three
+macros of 256 x 256 bits and four of 256 x 34 bits (904 bits, 56 macros in the slice). Macro k of
+the first three holds row bits 256k+255 to 256k, and macro k of the last four holds row bits
+768+34k+33 to 768+34k. Bits 33:9 of the last macro (25 bits) are unused and written as zero. The
+table below gives the row bits of each way and the macros that hold them, with the 256 x 34 macros
+numbered 3 to 6.
 
 ====== ========== ======== ====== ========== ========
 Way    Row bits   Macros   Way    Row bits   Macros
 ====== ========== ======== ====== ========== ========
-0      53:0       0 to 1   8      485:432    11 to 12
-1      107:54     1 to 2   9      539:486    12 to 13
-2      161:108    2 to 4   10     593:540    13 to 15
-3      215:162    4 to 5   11     647:594    15 to 16
-4      269:216    5 to 6   12     701:648    16 to 17
-5      323:270    6 to 8   13     755:702    18 to 19
-6      377:324    8 to 9   14     809:756    19 to 20
-7      431:378    9 to 11  15     863:810    20 to 22
-PLRU   878:864    22
+0      53:0       0        8      485:432    1
+1      107:54     0        9      539:486    1 to 2
+2      161:108    0        10     593:540    2
+3      215:162    0        11     647:594    2
+4      269:216    0 to 1   12     701:648    2
+5      323:270    1        13     755:702    2
+6      377:324    1        14     809:756    2 to 4
+7      431:378    1        15     863:810    4 to 5
+PLRU   878:864    5 to 6
 ====== ========== ======== ====== ========== ========
 
 In the layout configuration the tag is 29 bits (PA[47:19]), so an entry has 50 data bits and 57
 bits in all, with the check bits at 56:50, tag at 49:21 and the other fields as above. The row is
-927 bits: way w at 57w+56 to 57w and the PLRU at 926 to 912. It is held in 4 macros of 256 words of
-256 bits, macro k holding row bits 256k+255 to 256k, and bits 255:159 of macro 3 (97 bits) are
-unused.
+927 bits: way w at 57w+56 to 57w and the PLRU at 926 to 912. A bank holds 128 rows in 15 macros of
+128 x 64 bits, macro k holding row bits 64k+63 to 64k, and bits 63:31 of macro 14 (33 bits) are
+unused. In the proof configuration a bank is two rows of flip-flops.
 
-Every operation reads and writes the whole row, because the macros have no write mask.
+Every operation reads and writes the whole row, because the macros have no write mask. After reset
+the scrub writes every row of every bank, all banks in the same cycles, so it takes as many cycles
+as a bank has rows (256 in the product configuration, 128 in the layout configuration).
 
 10.3 Check code
 ---------------
@@ -1343,8 +1351,8 @@ A way that a completed back-invalidation leaves INV for a waiting request is not
 
 The victim entry chosen for back-invalidation is the one picked by the victim walk of the 63-bit
 victim PLRU over the valid entries that are not locked. An entry that holds the line of another
-directory operation, accepted at least two cycles before the decision and not yet answered or
-cancelled, counts as locked for this walk. The chosen entry becomes draining. Every operation that writes a
+directory operation in D0 or D1 when the choice is made counts as locked for this walk. The chosen
+entry becomes draining. Every operation that writes a
 valid line into a victim entry touches that entry in the victim PLRU. A back-invalidation takes
 the lowest-numbered idle slot.
 
@@ -1357,6 +1365,14 @@ that back-invalidation completes, and then repeats its lookup.
 While CTRL.VIC_EN is 0, no line is put into the victim directory, by demotion, swap or otherwise.
 Entries already there are still found by lookups and leave by promotion, refill, invalidation or
 back-invalidation.
+
+The free way, the free victim entry, the refill entry, the back-invalidation target and the slot
+of a request are chosen one cycle before its decision (section 10.6). The decision of the request
+just ahead, in that cycle, is not yet seen by these choices. Where that decision took the chosen
+free or refill entry, the next-lowest one chosen in the same cycle is used, and where it started
+the chosen slot, the next idle slot is used. Where it changed the victim entry that holds the line,
+or the chosen back-invalidation target, or the target is no longer valid, the request is answered
+DIR_RES_REPLAY and repeats its lookup.
 
 10.5 Victim entry
 -----------------
@@ -1378,6 +1394,33 @@ Entries are numbered from 0. A draining entry stays visible to lookups until its
 completes, and a request that hits it waits for that completion (section 8.7). A line is never held
 in a way of its set and in a victim entry at the same time, and no two victim entries that are not
 free hold the same line.
+
+10.6 Banks and pipeline
+-----------------------
+
+An operation accepted at the directory port in cycle t reads its row in t+1 (D0), has it in t+2
+(D1), checks and matches it in t+3 (D2), decides in t+4 (D3) and writes it in t+5 (D4). Each bank
+takes one read or one write in a cycle. Operations to different banks are accepted in consecutive
+cycles, so the directory takes up to one operation per cycle. The rules below keep the banks and
+the sets apart.
+
+1. The write of an operation goes in the cycle after its decision. An operation is not accepted in
+   a cycle in which an operation of the same bank is in D3, whether or not that one writes.
+2. An operation is not accepted while an earlier operation on the same set is in D0 to D3.
+3. A row with a check failure is corrected in D2 and takes a second D2 cycle, and its decision
+   comes one cycle later. The operation in D1 in the first of those cycles is cancelled, because its
+   row has nowhere to go. The directory sends it again from D0 two cycles later, ahead of any new
+   operation, and no operation is accepted in the cycle between. The cancelled operation is answered
+   once, three cycles later than it would have been. From the second D2 cycle of a corrected row
+   until it has decided, and while uncorrectable entries wait to be reported, no new operation is
+   accepted.
+4. Decisions are made in D3 in the order in which operations reach D3, one a cycle. Every change to
+   the victim directory and the back-invalidation slots takes effect at the end of the D3 cycle.
+5. A request answered DIR_RES_REPLAY (section 10.4) wrote nothing except a corrected row. Its
+   tracker or CompAck entry sends it again ahead of new lookups.
+
+A purge operation waiting at its port is accepted after at most three tracker operations, at one
+operation per cycle as at any other rate, unless its set or bank is held by rule 1 or 2.
 
 =====================================================================================================
 11 Registers

@@ -42,12 +42,30 @@ number of reserved trackers.
 3 Trackers to directory
 =======================
 
-``trk_dir_req`` is a valid/ready request for one directory operation. Ready is combinational in the
-same cycle and is low while the port is taken by a write, a scrub or a higher-priority operation, or
-while an earlier operation on the same set is between its read and its write. The set compare is
-made only while ``trk_dir_req_valid`` is high, so ready never depends on the fields of an idle port,
-which may be unknown. An operation accepted in cycle t is in D0 in cycle t+1, D1 in t+2, D2 in t+3
-and D3 in t+4.
+``trk_dir_req`` is a valid/ready request for one directory operation. The directory takes one
+operation per cycle. Ready is combinational in the same cycle and is low during the scrub, while a
+purge has its turn, in the cycle in which a cancelled operation is sent again, from the second D2
+cycle of a corrected row until it has decided, while uncorrectable entries wait to be reported,
+while an earlier operation on the same set is in D0 to D3, and while an operation of the same bank
+is in D3. The set and bank compares are made only while ``trk_dir_req_valid`` is high, so ready
+never depends on the fields of an idle port, which may be unknown. An operation accepted in cycle t
+is in D0 in cycle t+1, D1 in t+2, D2 in t+3, D3 in t+4 and writes its row in D4, t+5.
+
+The row array is ``NUM_DIR_BANKS`` instances of ``mhn_sp_ram`` (8 of 256 rows in the full build, 2
+of 128 in the layout build, 2 of 2 in the proof build), bank ``set_bank(set)`` being the low set
+bits. The read is presented in D0 and the read data of the bank of the D1 operation is registered
+at the end of D1. D2 and D3 each hold a row register, and D4 holds the write row, which is encoded
+and written in its first D4 cycle. The bank rule at the port keeps that write away from the D0
+read of the same bank. The scrub writes row r of every bank in cycle r after reset.
+
+A row with a check failure stays in D2 for a second pass on the corrected entries. The operation in
+D1 in the first pass cycle is cancelled, because its row leaves the macro at the end of that cycle
+and D2 cannot take it. The operation in D0 is not affected, because it reaches D2 after the second
+pass. ``mhn_dir`` keeps the cancelled operation in a register for one cycle, holds ready low, and
+sends it into D0 again in the next cycle. The D3 stage is empty in the cycle in which the cancelled
+operation waits, and every operation in flight was accepted while it was in the pipeline, so its
+set and bank need no new check. It is answered once, in t+7 instead of t+4, and its client sees no
+cancel.
 
 ``trk_dir_kill`` in cycle t+1 cancels the operation accepted in cycle t. A cancelled operation writes
 nothing and returns no response. Trackers use it when the hazard search in the acceptance cycle finds
@@ -74,6 +92,10 @@ DIR_RES_WAIT     The line hits a draining victim entry or a pinned way. Nothing 
 DIR_RES_CLEARED  Answer to a clear operation. The location ``loc`` of slot ``slot`` is free. With
                  ``owner_valid`` high it is kept for tracker ``trk``, which holds it as its lock
                  from the next cycle and replays.
+DIR_RES_REPLAY   A lookup or re-install whose victim entry hit or back-invalidation target, chosen
+                 in D2, was changed by the commit of the operation just ahead (section 3.1).
+                 Nothing is written but a corrected row. The client sends the operation again at
+                 once, ahead of new lookups.
 ================ ===================================================================================
 
 ``flow`` is ``mhn_pkg::flow_decode(opcode, prior, src_id)``, the single flow table of the slice.
@@ -81,8 +103,8 @@ A tracker does not register the flow fields it uses. It keeps its opcode and one
 (``trk_flow_var_e``, chosen by ``trk_flow_pack`` at the DONE response), and ``trk_flow_unpack``
 rebuilds the fields from the two while the tracker is in its flow. The variants are chosen so that
 the rebuilt fields equal those that ``trk_flow_keep`` takes from ``flow_decode``.
-Replays (after PARK, WAIT or CLEARED) and clear operations go ahead of new lookups at the port,
-clears first.
+Replays (after PARK, WAIT, CLEARED or REPLAY) and clear operations go ahead of new lookups at the
+port, clears first. Clears and purges are never answered REPLAY.
 
 ``trk_dir_lock`` has ``NUM_LOCK`` elements: one per tracker, then one per CompAck entry (section 7.1
 of the slice architecture), whose lock is never an operation's own. ``trk_dir_lock[i]`` is
@@ -101,8 +123,10 @@ locks are not yet visible in ``trk_dir_lock``.
 ``vic_entry_t`` (``u_dir.u_vic.entry_q`` in ``mhn_top``), which the testbench reads by hierarchical
 name. Every change to it is decided in D3 and takes effect at the end of that cycle.
 
-The work of the victim directory is spread over the pipeline as below. Operations are at least two
-cycles apart, so the operation in D1 meets the D3 commit of the one before it, and no other.
+The work of the victim directory is spread over the pipeline as below. Operations follow each other
+in consecutive cycles, so an operation meets two commits between its D1 compare and its decision:
+that of the operation two ahead, at the end of its D1 cycle, and that of the operation just ahead,
+at the end of its D2 cycle. No stage holds for a victim change.
 
 ===== ============================================================================================
 Stage Work
@@ -111,12 +135,17 @@ D1    The line is compared with every entry that is not free, and the match is r
       locks are built from every element of ``trk_dir_lock`` with ``in_vic`` set, whatever its
       set, except that of a lookup's own tracker.
 D2    An entry that the commit of the previous cycle wrote with another line is dropped from the
-      match, and the state of the matched entry is read again. The lowest free unlocked entry,
-      the lowest valid unlocked entry of the set (refill) and the PLRU valid unlocked entry
-      (back-invalidation target) are chosen and registered. The target walk also leaves out the
-      entry that holds the line of the operation behind, which is in D0 then (in D1 on a second
-      pass) and will still be in the pipeline at the decision.
-D3    The decision writes at most one entry and touches the victim PLRU, at the end of the cycle.
+      match, and the state of the matched entry is read again. The lowest and second-lowest free
+      unlocked entries, the lowest and second-lowest valid unlocked entries of the set (refill)
+      and the PLRU valid unlocked entry (back-invalidation target) are chosen and registered. The
+      target walk also leaves out the entries that hold the lines of the operations in D0 and
+      D1, which will still be in the pipeline at the decision. ``binv_dir_busy`` is sampled.
+D3    The choices are checked against the commit of the operation just ahead, registered at the
+      end of D2 (``written_valid_q`` and ``dropped_index_q`` in ``mhn_vic``). A free or refill
+      entry that it wrote gives way to the second candidate. A slot that it started
+      (``started_slots_q`` in ``mhn_dir``) counts as busy. A hit entry that it wrote, or a
+      target that it wrote or that is no longer valid, makes the answer REPLAY. The decision
+      then writes at most one entry and touches the victim PLRU, at the end of the cycle.
 ===== ============================================================================================
 
 A DONE or CLEARED response that places its location in a victim entry shows in ``trk_dir_lock``
@@ -124,9 +153,10 @@ one cycle later, so ``mhn_dir`` keeps it in a claim register for that cycle and 
 locks of the operation in D2. On a second D2 pass (corrected row) the match and entry locks of the
 first pass are kept, with the dropped entry and the claim included.
 
-A corrected row spends its extra cycle in D3 while the next lookup, accepted two cycles after it,
-is in D2. That lookup stays in D2 one more cycle, so that its choices see the commit of the
-corrected row, and its ``dir_trk_rsp`` comes in t+5 instead of t+4.
+A corrected row makes its choices in its second D2 cycle, after the commit of the operation ahead,
+and the D3 stage is empty in that cycle, so its D3 check finds no commit. A purge ahead edits only
+entries of its own set, which can only be the target of another operation, and a target that the
+purge freed is caught by its state.
 
 ``mhn_binv`` is inside ``mhn_trk``. The nets between it and the directory are listed below.
 
@@ -183,6 +213,7 @@ The table below lists what a tracker does after each result other than DONE.
 ====================== ========================================================================
 Result                 Tracker
 ====================== ========================================================================
+REPLAY                 Replays its lookup, or its re-install, at once.
 PARK with binv_owner   Waits for the CLEARED response that names it. It holds ``loc`` of that
                        response as its lock from the next cycle and replays its lookup.
 PARK                   Waits for the next wake event, then replays. A wake event is a CLEARED
@@ -228,8 +259,9 @@ re-install leaves the lock of its own client out of its lock masks, element ``tr
 ``dir_trk_lost_valid`` is a pulse with ``dir_trk_lost`` (set and way, ``dir_ecc_log_t``), one for
 each way that the directory found uncorrectable and wrote as INV, at most one a cycle, lowest way
 first. For an operation accepted in cycle t whose row holds uncorrectable ways, the first pulse
-comes in t+6 (t+7 when the operation was held in D2 behind a corrected row) and each further way of
-the row one cycle later. A second row waits behind the reports of the first. ``dir_csr_ecc_valid``
+comes in t+6 (t+9 when the operation was cancelled behind another corrected row) and each further
+way of the row one cycle later. Further rows wait in a queue of three behind the reports of the
+first. ``dir_csr_ecc_valid``
 repeats each pulse one cycle later. A client whose lock names that set and way in the pulse cycle
 has lost its entry. Before it completes, and so before its chain successor wakes, it makes a
 re-install operation (``op`` DIR_OP_REINSTALL with its ``line``, ``trk``, ``client_ack`` and the
@@ -268,8 +300,8 @@ retry     A wake event (to want)
 slot      The CLEARED response of the slot (to want)
 ========= ===================================================================================
 
-A CompAck entry sends its re-install again at once after PARK without ``binv_owner`` or WAIT, and
-after the CLEARED response that names it as owner (``dir_ack_reinstall_retry``). It does not wait
+A CompAck entry sends its re-install again at once after PARK without ``binv_owner``, WAIT or
+REPLAY, and after the CLEARED response that names it as owner (``dir_ack_reinstall_retry``). It does not wait
 for a wake event, so a re-install that finds no room keeps the port busy until a lock drops.
 
 
@@ -277,13 +309,14 @@ Purge operations come from ``mhn_csr`` on a port of their own. They pass D0 to D
 operation, with the set in the low bits of ``line``, and are never cancelled by ``trk_dir_kill``.
 A purge gets no ``dir_trk_rsp``. ``dir_csr_purge_done`` pulses in its D3 cycle instead, and the
 row and victim changes commit at the end of that cycle. All victim entries of the set are edited
-in that one commit, so the operation in D1 sees them as it sees any D3 commit.
+in that one commit, which the operations behind see as they see any D3 commit (section 3.1).
 
 The port arbitration is the one of section 3 with the purge added. While ``csr_dir_purge_valid``
 is high, a counter counts the tracker grants since the last purge grant. When it reaches
 ``PURGE_SHARE`` minus 1 (3), ``dir_trk_req_ready`` is held low until the purge is accepted. In
-other cycles the purge is accepted when the port is free for its set and no tracker operation is
-accepted. ``dir_csr_purge_ready`` is combinational and may depend on ``trk_dir_req_valid``.
+other cycles the purge is accepted when the port is free for its set and bank and no tracker
+operation is accepted. At one operation per cycle a waiting purge therefore gets at least one cycle
+in four. ``dir_csr_purge_ready`` is combinational and may depend on ``trk_dir_req_valid``.
 
 The nets between ``mhn_csr`` and ``mhn_dir`` for the purge and the retire table are listed in
 section 7.
