@@ -268,9 +268,11 @@ retry     A wake event (to want)
 slot      The CLEARED response of the slot (to want)
 ========= ===================================================================================
 
-A CompAck entry sends its re-install again at once after PARK without ``binv_owner`` or WAIT, and
-after the CLEARED response that names it as owner (``dir_ack_reinstall_retry``). It does not wait
-for a wake event, so a re-install that finds no room keeps the port busy until a lock drops.
+A CompAck entry follows the same rules. After PARK without ``binv_owner`` it waits for a wake
+event, after WAIT for the CLEARED response of the slot, and in both cases it sends again at once
+when the event came after its re-install was accepted. After the CLEARED response that names it as
+owner it sends again at once. No client sends a parked or waiting operation again without a wake
+event or CLEARED response since it was accepted, which the bound checker of ``mhn_trk`` asserts.
 
 
 Purge operations come from ``mhn_csr`` on a port of their own. They pass D0 to D3 like any
@@ -328,6 +330,11 @@ Net                                  Direction Meaning
                                                line now lives at ``loc``.
 ``dir_ack_reinstall_retry``          dir > ack Pulse with ``dir_ack_reinstall_done_entry``: the
                                                re-install of that entry must be sent again.
+``dir_ack_reinstall_park``,          dir > ack Pulse with ``dir_ack_reinstall_done_entry``: the
+``dir_ack_reinstall_wait``                     re-install was answered PARK without a slot, or WAIT
+                                               on slot ``dir_ack_reinstall_slot``.
+``wake_event``, ``cleared_*``        trk > ack The registered wake event and CLEARED slots that the
+                                               trackers use (section 3.2).
 ``ack_csr_unexp*``                   ack > csr Pulse: a CompAck in the range of the table was dropped.
 ``ack_csr_active``                   ack > csr Registered number of entries that are not free.
 ==================================== ========= ========================================================

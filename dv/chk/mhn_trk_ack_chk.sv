@@ -39,7 +39,8 @@ module mhn_trk_ack_chk
     input logic        [NUM_ACK-1:0] tail_q,
     input logic                      dir_ack_uncorr_valid,
     input logic        [NUM_ACK-1:0] watch_needed,
-    input logic        [NUM_ACK-1:0] watch_q
+    input logic        [NUM_ACK-1:0] watch_q,
+    input logic        [NUM_ACK-1:0] parked_q
 );
 
   logic [NUM_ACK-1:0] claimed;
@@ -181,6 +182,11 @@ module mhn_trk_ack_chk
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         watch_q[entry] && dir_ack_uncorr_valid |-> !release_now[entry]);
   end
+
+  // A parked re-install has nothing in the directory, and a new loss alone
+  // sends it before its wake event
+  a_parked_idle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (parked_q & reinstall_busy_q) == '0);
 
 endmodule
 

@@ -68,7 +68,9 @@ module mhn_trk_chk
     input req_op_e                         entry_opcode          [ NUM_TRK],
     input trk_reinstall_e                  entry_reinstall       [ NUM_TRK],
     input logic            [  NUM_TRK-1:0] stream_claim_here,
-    input logic            [  NUM_TRK-1:0] entry_reinstall_owed
+    input logic            [  NUM_TRK-1:0] entry_reinstall_owed,
+    input logic                            wake_q,
+    input logic            [ NUM_BINV-1:0] cleared_q
 );
 
   localparam int WaitLimit = 20000;
@@ -196,6 +198,55 @@ module mhn_trk_chk
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         hidden_now[index] |-> !entry_release[index] [* (LOST_WATCH - 1)]);
   end
+
+  // No client spins on the directory port: after PARK without a slot of its
+  // own or WAIT, a tracker or CompAck entry sends its operation again only
+  // after a wake event or a CLEARED response since the operation was sent
+  logic [NUM_LOCK-1:0] client_sent;
+  logic [NUM_LOCK-1:0] client_answer;
+  logic [NUM_LOCK-1:0] client_event;
+  logic [NUM_LOCK-1:0] client_parked;
+  logic                any_wake;
+  int                  request_client;
+  int                  answer_client;
+  logic                answer_parks;
+
+  assign any_wake = wake_q || (cleared_q != '0);
+  assign request_client = trk_dir_req.client_ack ? (NUM_TRK + int'(trk_dir_req.trk[ACK_W-1:0])) :
+      int'(trk_dir_req.trk);
+  assign answer_client = dir_trk_rsp.client_ack ? (NUM_TRK + int'(dir_trk_rsp.trk[ACK_W-1:0])) :
+      int'(dir_trk_rsp.trk);
+  assign answer_parks = dir_trk_rsp_valid && (((dir_trk_rsp.result == DIR_RES_PARK) &&
+      !dir_trk_rsp.binv_owner) || (dir_trk_rsp.result == DIR_RES_WAIT));
+
+  always_comb begin
+    client_sent = '0;
+    client_answer = '0;
+    client_sent[request_client] = trk_dir_req_valid && dir_trk_req_ready;
+    client_answer[answer_client] = answer_parks;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      client_event  <= '0;
+      client_parked <= '0;
+    end else begin
+      for (int client = 0; client < NUM_LOCK; client++) begin
+        if (client_sent[client]) begin
+          client_event[client]  <= 1'b0;
+          client_parked[client] <= 1'b0;
+        end else begin
+          if (any_wake) client_event[client] <= 1'b1;
+          if (client_answer[client]) client_parked[client] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_port_spin :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dir_req_valid && dir_trk_req_ready |->
+      !client_parked[request_client] || client_event[request_client] || any_wake);
 
   a_release_in_flow :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (entry_release & ~in_flow) == '0);

@@ -396,6 +396,9 @@ module mhn_trk
       .reinstall_ready     (reinstall_ready),
       .dir_trk_rsp_valid   (dir_trk_rsp_valid),
       .dir_trk_rsp         (dir_trk_rsp),
+      .wake_event          (wake_q),
+      .cleared_event       (cleared_q),
+      .cleared_recent      (cleared_recent),
       .ack_unexp_valid     (ack_unexp_valid),
       .ack_unexp           (ack_unexp),
       .ack_active          (ack_active)

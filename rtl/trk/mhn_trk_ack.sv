@@ -63,8 +63,16 @@ module mhn_trk_ack
     input  logic         dir_ack_reinstall_ready,
     input  logic         dir_ack_reinstall_done,
     input  logic         dir_ack_reinstall_retry,
-    input  ack_idx_t     dir_ack_reinstall_done_entry,
-    input  loc_t         dir_ack_reinstall_done_loc,
+    input  logic         dir_ack_reinstall_park,
+    input  logic         dir_ack_reinstall_wait,
+    input  binv_idx_t    dir_ack_reinstall_slot,
+
+    // Wake events, registered, and the CLEARED slots of the last cycles
+    input logic                    wake_event,
+    input logic     [NUM_BINV-1:0] cleared_event,
+    input logic     [NUM_BINV-1:0] cleared_recent,
+    input ack_idx_t                dir_ack_reinstall_done_entry,
+    input loc_t                    dir_ack_reinstall_done_loc,
 
     // Registers
     output logic                 ack_csr_unexp_valid,
@@ -157,6 +165,35 @@ module mhn_trk_ack
     end
   end
 
+  // A re-install answered PARK waits for a wake event, and one answered WAIT
+  // for the CLEARED of its slot, as a tracker does. An event after the
+  // re-install was accepted may have come too late for the decision, so it
+  // sends again at once.
+  logic      [NUM_ACK-1:0] park_here;
+  logic      [NUM_ACK-1:0] wait_here;
+  logic      [NUM_ACK-1:0] parked_q;
+  logic      [NUM_ACK-1:0] on_slot_q;
+  binv_idx_t               park_slot_q[NUM_ACK];
+  logic      [NUM_ACK-1:0] woken_q;
+  logic      [NUM_ACK-1:0] park_over;
+  logic      [NUM_ACK-1:0] park_now;
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      park_here[entry] = dir_ack_reinstall_park &&
+          (dir_ack_reinstall_done_entry == ack_idx_t'(entry));
+      wait_here[entry] = dir_ack_reinstall_wait &&
+          (dir_ack_reinstall_done_entry == ack_idx_t'(entry));
+      park_now[entry] = (park_here[entry] && !woken_q[entry] && !wake_event) ||
+          (wait_here[entry] && !cleared_recent[dir_ack_reinstall_slot] &&
+           !cleared_event[dir_ack_reinstall_slot]);
+      park_over[entry] = (park_here[entry] || wait_here[entry]) && !park_now[entry];
+      if (parked_q[entry]) begin
+        park_over[entry] = on_slot_q[entry] ? cleared_event[park_slot_q[entry]] : wake_event;
+      end
+    end
+  end
+
   // Uncorrectable way: an entry matches on its stored location or on the one
   // handed over in this cycle
   always_comb begin
@@ -189,7 +226,7 @@ module mhn_trk_ack
   always_comb begin
     for (int entry = 0; entry < NUM_ACK; entry++) begin
       finished[entry] = (ack_hit[entry] || (status_q[entry] == ACK_ACKED)) &&
-          !reinstall_need_q[entry] && !uncorr_hit[entry] &&
+          !reinstall_need_q[entry] && !uncorr_hit[entry] && !parked_q[entry] &&
           (!reinstall_busy_q[entry] || reinstall_back[entry]);
       watch_needed[entry] = lock_q[entry] && !in_vic_q[entry] && !reinstall_back[entry];
       release_now[entry] = finished[entry] && (!watch_needed[entry] ||
@@ -257,6 +294,8 @@ module mhn_trk_ack
         tail_q[entry]           <= 1'b0;
         next_q[entry]           <= '0;
         lock_q[entry]           <= 1'b0;
+        parked_q[entry]         <= 1'b0;
+        woken_q[entry]          <= 1'b0;
         watch_q[entry]          <= 1'b0;
         watch_count_q[entry]    <= LOST_WATCH_W'(LOST_WATCH - 1);
       end else begin
@@ -284,6 +323,25 @@ module mhn_trk_ack
           reinstall_busy_q[entry] <= 1'b0;
           reinstall_need_q[entry] <= 1'b1;
         end
+        if (park_here[entry] || wait_here[entry]) begin
+          reinstall_busy_q[entry] <= 1'b0;
+        end
+        if (park_now[entry]) begin
+          parked_q[entry] <= 1'b1;
+        end
+        // A re-install sent in this cycle, after a loss while parked, takes
+        // the place of the one the wake event would send
+        if (park_over[entry] && !reinstall_sent[entry]) begin
+          reinstall_need_q[entry] <= 1'b1;
+        end
+        if (park_over[entry] || reinstall_sent[entry]) begin
+          parked_q[entry] <= 1'b0;
+        end
+        if (reinstall_sent[entry]) begin
+          woken_q[entry] <= 1'b0;
+        end else if (reinstall_busy_q[entry] && wake_event) begin
+          woken_q[entry] <= 1'b1;
+        end
         if (uncorr_hit[entry] || (handover_here[entry] && trk_ack_handover_lost)) begin
           reinstall_need_q[entry] <= 1'b1;
         end
@@ -306,6 +364,10 @@ module mhn_trk_ack
     always_ff @(posedge clk) begin
       if (claim_here[entry]) begin
         claimer_q[entry] <= trk_ack_claim_trk;
+      end
+      if (park_here[entry] || wait_here[entry]) begin
+        on_slot_q[entry]   <= wait_here[entry];
+        park_slot_q[entry] <= dir_ack_reinstall_slot;
       end
       if (handover_here[entry]) begin
         line_q[entry]   <= trk_ack_handover_line;

@@ -58,21 +58,24 @@ module mhn_trk_handover
     input txn_id_t  ack_in_txn_id,
 
     // Directory
-    output logic         ack_lock_dropped,
-    output logic         ack_lock_moved,
-    output trk_lock_t    ack_dir_lock      [NUM_ACK],
-    input  logic         dir_trk_lost_valid,
-    input  dir_ecc_log_t dir_trk_lost,
-    output logic         reinstall_valid,
-    output ack_idx_t     reinstall_entry,
-    output line_t        reinstall_line,
-    output state_t       reinstall_state,
-    input  logic         reinstall_ready,
-    input  logic         dir_trk_rsp_valid,
+    output logic                        ack_lock_dropped,
+    output logic                        ack_lock_moved,
+    output trk_lock_t                   ack_dir_lock      [NUM_ACK],
+    input  logic                        dir_trk_lost_valid,
+    input  dir_ecc_log_t                dir_trk_lost,
+    output logic                        reinstall_valid,
+    output ack_idx_t                    reinstall_entry,
+    output line_t                       reinstall_line,
+    output state_t                      reinstall_state,
+    input  logic                        reinstall_ready,
+    input  logic                        dir_trk_rsp_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Only the answer fields of a re-install are read
-    input  dir_trk_rsp_t dir_trk_rsp,
+    input  dir_trk_rsp_t                dir_trk_rsp,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                        wake_event,
+    input  logic         [NUM_BINV-1:0] cleared_event,
+    input  logic         [NUM_BINV-1:0] cleared_recent,
 
     // Registers
     output logic                 ack_unexp_valid,
@@ -94,6 +97,8 @@ module mhn_trk_handover
   loc_t     ack_answer_loc;
   logic     ack_reinstall_done;
   logic     ack_reinstall_retry;
+  logic     ack_reinstall_park;
+  logic     ack_reinstall_wait;
 
   // ==========================================================================
   // Claim and hand-over
@@ -262,6 +267,12 @@ module mhn_trk_handover
       .dir_ack_reinstall_ready     (reinstall_ready),
       .dir_ack_reinstall_done      (ack_reinstall_done),
       .dir_ack_reinstall_retry     (ack_reinstall_retry),
+      .dir_ack_reinstall_park      (ack_reinstall_park),
+      .dir_ack_reinstall_wait      (ack_reinstall_wait),
+      .dir_ack_reinstall_slot      (dir_trk_rsp.slot),
+      .wake_event                  (wake_event),
+      .cleared_event               (cleared_event),
+      .cleared_recent              (cleared_recent),
       .dir_ack_reinstall_done_entry(ack_idx_t'(dir_trk_rsp.trk)),
       .dir_ack_reinstall_done_loc  (dir_trk_rsp.loc),
       .ack_csr_unexp_valid         (ack_unexp_valid),
@@ -270,8 +281,9 @@ module mhn_trk_handover
   );
 
   // Answers to a re-install of a CompAck entry. PARK without a back-invalidation
-  // and WAIT send it again at once, and a PARK that started one waits for the
-  // CLEARED that names the entry as owner.
+  // waits for a wake event and WAIT for the CLEARED of its slot. A PARK that
+  // started one waits for the CLEARED that names the entry as owner, which
+  // sends it again at once.
   assign ack_answer = dir_trk_rsp_valid && dir_trk_rsp.client_ack;
 
   // A re-install DONE that moves an entry's lock frees the lost way, so it
@@ -280,9 +292,10 @@ module mhn_trk_handover
   assign ack_lock_moved = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE) &&
       ack_answer_loc.valid && (dir_trk_rsp.loc != ack_answer_loc);
   assign ack_reinstall_done = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE);
-  assign ack_reinstall_retry = ack_answer &&
-      (((dir_trk_rsp.result == DIR_RES_PARK) && !dir_trk_rsp.binv_owner) ||
-       (dir_trk_rsp.result == DIR_RES_WAIT) ||
-       ((dir_trk_rsp.result == DIR_RES_CLEARED) && dir_trk_rsp.owner_valid));
+  assign ack_reinstall_retry = ack_answer && (dir_trk_rsp.result == DIR_RES_CLEARED) &&
+      dir_trk_rsp.owner_valid;
+  assign ack_reinstall_park = ack_answer && (dir_trk_rsp.result == DIR_RES_PARK) &&
+      !dir_trk_rsp.binv_owner;
+  assign ack_reinstall_wait = ack_answer && (dir_trk_rsp.result == DIR_RES_WAIT);
 
 endmodule

@@ -22,51 +22,57 @@ module tb_mhn_trk_ack;
   // Device under test
   // ==========================================================================
 
-  logic                       clk;
-  logic                       rst_n;
-  logic                       offer_valid;
-  ack_idx_t                   offer_entry;
-  logic                       claim_valid;
-  trk_idx_t                   claim_trk;
-  trk_idx_t                   stream_trk;
-  logic                       stream_hit;
-  ack_idx_t                   stream_entry;
-  logic                       handover_valid;
-  ack_idx_t                   handover_entry;
-  line_t                      handover_line;
-  loc_t                       handover_loc;
-  state_t                     handover_state;
-  core_id_t                   handover_core;
-  logic                       handover_tail;
-  trk_idx_t                   handover_next;
-  logic                       handover_lost;
-  logic                       append_valid;
-  ack_idx_t                   append_entry;
-  trk_idx_t                   append_trk;
-  logic                       comp_ack_valid;
-  dbid_t                      comp_ack_dbid;
-  node_id_t                   comp_ack_src_id;
-  txn_id_t                    comp_ack_txn_id;
-  logic         [NUM_TRK-1:0] woken;
-  logic                       lock_drop;
-  trk_lock_t                  lock_out             [NUM_ACK];
-  line_t                      line_out             [NUM_ACK];
-  logic         [NUM_ACK-1:0] tail_out;
-  logic                       uncorr_valid;
-  dir_ecc_log_t               uncorr;
-  logic                       reinstall_valid;
-  ack_idx_t                   reinstall_entry;
-  line_t                      reinstall_line;
-  loc_t                       reinstall_loc;
-  state_t                     reinstall_state;
-  logic                       reinstall_ready;
-  logic                       reinstall_done;
-  logic                       reinstall_retry;
-  ack_idx_t                   reinstall_done_entry;
-  loc_t                       reinstall_done_loc;
-  logic                       unexp_valid;
-  unexp_log_t                 unexp;
-  logic         [    ACK_W:0] active;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        offer_valid;
+  ack_idx_t                    offer_entry;
+  logic                        claim_valid;
+  trk_idx_t                    claim_trk;
+  trk_idx_t                    stream_trk;
+  logic                        stream_hit;
+  ack_idx_t                    stream_entry;
+  logic                        handover_valid;
+  ack_idx_t                    handover_entry;
+  line_t                       handover_line;
+  loc_t                        handover_loc;
+  state_t                      handover_state;
+  core_id_t                    handover_core;
+  logic                        handover_tail;
+  trk_idx_t                    handover_next;
+  logic                        handover_lost;
+  logic                        append_valid;
+  ack_idx_t                    append_entry;
+  trk_idx_t                    append_trk;
+  logic                        comp_ack_valid;
+  dbid_t                       comp_ack_dbid;
+  node_id_t                    comp_ack_src_id;
+  txn_id_t                     comp_ack_txn_id;
+  logic         [ NUM_TRK-1:0] woken;
+  logic                        lock_drop;
+  trk_lock_t                   lock_out             [NUM_ACK];
+  line_t                       line_out             [NUM_ACK];
+  logic         [ NUM_ACK-1:0] tail_out;
+  logic                        uncorr_valid;
+  dir_ecc_log_t                uncorr;
+  logic                        reinstall_valid;
+  ack_idx_t                    reinstall_entry;
+  line_t                       reinstall_line;
+  loc_t                        reinstall_loc;
+  state_t                      reinstall_state;
+  logic                        reinstall_ready;
+  logic                        reinstall_done;
+  logic                        reinstall_retry;
+  logic                        reinstall_park;
+  logic                        reinstall_wait;
+  binv_idx_t                   reinstall_slot;
+  logic                        wake_event;
+  logic         [NUM_BINV-1:0] cleared_event;
+  logic         [NUM_BINV-1:0] cleared_recent;
+  ack_idx_t                    reinstall_done_entry;
+  loc_t                        reinstall_done_loc;
+  logic                        unexp_valid;
+  unexp_log_t                  unexp;
+  logic         [     ACK_W:0] active;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -112,6 +118,12 @@ module tb_mhn_trk_ack;
       .dir_ack_reinstall_ready     (reinstall_ready),
       .dir_ack_reinstall_done      (reinstall_done),
       .dir_ack_reinstall_retry     (reinstall_retry),
+      .dir_ack_reinstall_park      (reinstall_park),
+      .dir_ack_reinstall_wait      (reinstall_wait),
+      .dir_ack_reinstall_slot      (reinstall_slot),
+      .wake_event                  (wake_event),
+      .cleared_event               (cleared_event),
+      .cleared_recent              (cleared_recent),
       .dir_ack_reinstall_done_entry(reinstall_done_entry),
       .dir_ack_reinstall_done_loc  (reinstall_done_loc),
       .ack_csr_unexp_valid         (unexp_valid),
@@ -145,6 +157,10 @@ module tb_mhn_trk_ack;
     int            age;
     bit            watch;
     int            watch_count;
+    bit            parked;
+    bit            on_slot;
+    int            park_slot;
+    bit            woken;
   } model_entry_t;
 
   model_entry_t model                        [ NUM_ACK];
@@ -217,6 +233,10 @@ module tb_mhn_trk_ack;
   int           count_retries_after_ack;
   int           count_watch_cycles;
   int           count_handover_carried;
+  int           count_parks;
+  int           count_park_woken;
+  int           count_park_at_once;
+  int           wake_pct;
   int           count_watch_losses;
 
   function automatic void fail(string text);
@@ -232,6 +252,8 @@ module tb_mhn_trk_ack;
       model[entry].loc    = '0;
       model[entry].age    = 0;
       model[entry].watch  = 1'b0;
+      model[entry].parked = 1'b0;
+      model[entry].woken  = 1'b0;
       model[entry].watch_count = LOST_WATCH - 1;
     end
     for (int slot = 0; slot < NumLines; slot++) begin
@@ -305,6 +327,8 @@ module tb_mhn_trk_ack;
     bit   [NUM_ACK-1:0] watch_entry;
     bit   [NUM_ACK-1:0] back_entry;
     bit   [NUM_ACK-1:0] retry_entry;
+    bit   [NUM_ACK-1:0] park_entry;
+    bit   [NUM_ACK-1:0] wait_entry;
     bit   [NUM_ACK-1:0] tail_expected;
     bit   [NUM_ACK-1:0] locked_before;
     bit   [NUM_TRK-1:0] woken_expected;
@@ -377,7 +401,16 @@ module tb_mhn_trk_ack;
     uncorr_valid    = 1'b0;
     reinstall_done  = 1'b0;
     reinstall_retry = 1'b0;
+    reinstall_park  = 1'b0;
+    reinstall_wait  = 1'b0;
+    reinstall_slot  = binv_idx_t'($urandom);
     uncorr          = '0;
+    // Wake events and CLEARED slots, registered as the trackers see them
+    wake_event      = ($urandom_range(99) < wake_pct);
+    cleared_event   = '0;
+    if ($urandom_range(99) < wake_pct) cleared_event[$urandom_range(NUM_BINV-1)] = 1'b1;
+    cleared_recent = '0;
+    if ($urandom_range(99) < wake_pct) cleared_recent[$urandom_range(NUM_BINV-1)] = 1'b1;
     if ($urandom_range(999) < uncorr_pct) begin
       uncorr_valid = 1'b1;
       uncorr.set   = set_idx_t'($urandom);
@@ -400,8 +433,14 @@ module tb_mhn_trk_ack;
       reinstall_done_loc   = back_loc;
       // Retry instead of done
       if (reinstall_mode && $urandom_range(99) < retry_pct) begin
-        reinstall_done  = 1'b0;
-        reinstall_retry = 1'b1;
+        reinstall_done = 1'b0;
+        unique case ($urandom_range(
+            2
+        ))
+          0:       reinstall_retry = 1'b1;
+          1:       reinstall_park = 1'b1;
+          default: reinstall_wait = 1'b1;
+        endcase
       end
     end
     reinstall_ready = ($urandom_range(99) < ready_pct);
@@ -519,6 +558,8 @@ module tb_mhn_trk_ack;
       if (ack_hit[index]) unexp_expected = 1'b0;
       back_entry[index]  = (back_pick == index) && reinstall_done;
       retry_entry[index] = (back_pick == index) && reinstall_retry;
+      park_entry[index]  = (back_pick == index) && reinstall_park;
+      wait_entry[index]  = (back_pick == index) && reinstall_wait;
       uncorr_hit[index]  = 1'b0;
       if (uncorr_valid) begin
         if (handover_valid && handover_entry == ack_idx_t'(index)) begin
@@ -529,7 +570,8 @@ module tb_mhn_trk_ack;
       end
       // Leaves once acknowledged, with no re-install owed or still in flight
       finished_entry[index] = (ack_hit[index] || model[index].status == M_ACKED) &&
-          !model[index].need && !uncorr_hit[index] && (!model[index].busy || back_entry[index]);
+          !model[index].need && !uncorr_hit[index] && !model[index].parked &&
+          (!model[index].busy || back_entry[index]);
       // A finished entry with a main-array lock hides it and keeps its line
       // for the watch, and while lost pulses follow
       watch_entry[index] = holding(index) && model[index].loc.valid && !model[index].loc.in_vic &&
@@ -647,10 +689,19 @@ module tb_mhn_trk_ack;
       if (model[index].status != M_FREE) active_now++;
       locked_before[index] = holding(index) && model[index].loc.valid && !model[index].watch;
     end
+    // A wake event while a re-install is in the directory lets its PARK send
+    // again at once. One in the cycle the re-install is sent was seen by it.
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (model[index].busy && wake_event && !park_entry[index] && !wait_entry[index]) begin
+        model[index].woken = 1'b1;
+      end
+    end
     if (reinstall_valid && reinstall_ready) begin
       model[reinstall_entry].need     = 1'b0;
       model[reinstall_entry].busy     = 1'b1;
       model[reinstall_entry].busy_age = 0;
+      model[reinstall_entry].woken    = 1'b0;
+      model[reinstall_entry].parked   = 1'b0;
     end
     for (int index = 0; index < NUM_ACK; index++) begin
       if (!finished_entry[index] || release_entry[index] || !watch_entry[index]) begin
@@ -674,6 +725,28 @@ module tb_mhn_trk_ack;
         model[index].busy = 1'b0;
         model[index].need = 1'b1;
         count_retries++;
+      end
+      // PARK waits for a wake event and WAIT for the CLEARED of its slot,
+      // unless one came after the re-install was sent
+      if (model[index].parked) begin
+        if (model[index].on_slot ? cleared_event[model[index].park_slot] : wake_event) begin
+          model[index].parked = 1'b0;
+          model[index].need   = 1'b1;
+          count_park_woken++;
+        end
+      end
+      if (park_entry[index] || wait_entry[index]) begin
+        model[index].busy = 1'b0;
+        if (park_entry[index] ? (model[index].woken || wake_event) :
+            (cleared_recent[reinstall_slot] || cleared_event[reinstall_slot])) begin
+          model[index].need = 1'b1;
+          count_park_at_once++;
+        end else begin
+          model[index].parked    = 1'b1;
+          model[index].on_slot   = wait_entry[index];
+          model[index].park_slot = reinstall_slot;
+          count_parks++;
+        end
       end
       if (uncorr_hit[index]) begin
         model[index].need = 1'b1;
@@ -801,6 +874,11 @@ module tb_mhn_trk_ack;
     uncorr_valid    = 1'b0;
     reinstall_done  = 1'b0;
     reinstall_retry = 1'b0;
+    reinstall_park  = 1'b0;
+    reinstall_wait  = 1'b0;
+    wake_event      = 1'b0;
+    cleared_event   = '0;
+    cleared_recent  = '0;
     #1;
     if (offer_valid !== 1'b0 || reinstall_valid !== 1'b0 || unexp_valid !== 1'b0 ||
         lock_drop !== 1'b0 || woken !== '0) begin
@@ -858,6 +936,12 @@ module tb_mhn_trk_ack;
     uncorr            = '0;
     reinstall_done    = 1'b0;
     reinstall_retry   = 1'b0;
+    reinstall_park    = 1'b0;
+    reinstall_wait    = 1'b0;
+    wake_event        = 1'b0;
+    cleared_event     = '0;
+    cleared_recent    = '0;
+    wake_pct          = 10;
     reinstall_ready   = 1'b0;
     retry_pct         = 0;
     owing_ack_pct     = 0;
@@ -921,7 +1005,10 @@ module tb_mhn_trk_ack;
     $display("cycles watching a hidden lock %0d, losses while watching %0d", count_watch_cycles,
              count_watch_losses);
     $display("losses carried by a hand-over %0d", count_handover_carried);
+    $display("re-installs parked %0d, sent again after a wake %0d, at once after a recent one %0d",
+             count_parks, count_park_woken, count_park_at_once);
     if (reinstall_mode && (count_watch_losses == 0 || count_handover_carried == 0 ||
+        count_parks == 0 || count_park_woken == 0 || count_park_at_once == 0 ||
         count_retries == 0 || count_reinstall_stalls == 0 ||
         count_ack_while_owed == 0 || count_ack_while_in_flight == 0 ||
         count_loss_after_ack == 0 || count_retries_after_ack == 0 ||

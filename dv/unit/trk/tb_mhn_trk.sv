@@ -291,6 +291,13 @@ module tb_mhn_trk;
     int       hide_from;
     int       show_from;
     int       hide_pulses;
+    bit       parked;
+    int       park_kind;
+    int       wait_slot;
+    bit       wake_allowed;
+    bit       woken;
+    int       wake_cycle;
+    int       accept_cycle;
     node_id_t src;
     state_t   state;
     bit       acked;
@@ -501,6 +508,8 @@ module tb_mhn_trk;
   int           cov_lost_trk;
   int           cov_lost_entry;
   int           cov_lost_watch;
+  int           cov_entry_wake;
+  int           cov_entry_park_held;
   int           cov_stream_loss;
   int           cov_stream_loss_carried;
   bit           cov_stream_offsets             [           4];
@@ -950,6 +959,17 @@ module tb_mhn_trk;
         rec[index].idle_ports = 0;
         rec[index].lost_ports = 0;
         if (rec[index].park_kind == ParkRetry) cov_wake++;
+      end
+    end
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (!ack_entry[entry].held) continue;
+      if (!(ack_entry[entry].in_dir || ack_entry[entry].park_kind == ParkRetry)) continue;
+      if (when >= ack_entry[entry].accept_cycle) ack_entry[entry].wake_allowed = 1'b1;
+      if (when >= ack_entry[entry].accept_cycle + 2 && !ack_entry[entry].woken) begin
+        ack_entry[entry].woken      = 1'b1;
+        ack_entry[entry].wake_cycle = when;
+        ack_entry[entry].idle_ports = 0;
+        if (ack_entry[entry].park_kind == ParkRetry) cov_entry_wake++;
       end
     end
   endfunction
@@ -1428,7 +1448,19 @@ module tb_mhn_trk;
                    trk_dir_req.state != ack_entry[entry].state) begin
         fail($sformatf("re-install fields of CompAck entry %0d are wrong", entry));
       end
-      ack_entry[entry].in_dir = 1'b1;
+      if (ack_entry[entry].parked && !ack_entry[entry].wake_allowed) begin
+        fail($sformatf(
+             "re-install of CompAck entry %0d (park kind %0d) before its wake event",
+             entry,
+             ack_entry[entry].park_kind
+             ));
+      end
+      ack_entry[entry].in_dir       = 1'b1;
+      ack_entry[entry].parked       = 1'b0;
+      ack_entry[entry].park_kind    = ParkNone;
+      ack_entry[entry].woken        = 1'b0;
+      ack_entry[entry].wake_allowed = (last_wake_cycle >= cycle);
+      ack_entry[entry].accept_cycle = cycle;
     end else begin
       if (rec[index].busy && rec[index].stream_entry >= 0 && !rec[index].handed) begin
         fail($sformatf("re-install of tracker %0d between the beats of its CompData", index));
@@ -1547,6 +1579,11 @@ module tb_mhn_trk;
     port_idle = dir_trk_req_ready && !trk_dir_req_valid && u_dut.u_lookup.budget_ok;
     for (int entry = 0; entry < NUM_ACK; entry++) begin
       if (!ack_entry[entry].lost_owed || ack_entry[entry].in_dir) continue;
+      // A parked re-install waits for its wake event, as a tracker does
+      if (ack_entry[entry].parked &&
+          (!ack_entry[entry].woken || cycle < ack_entry[entry].wake_cycle + 2)) begin
+        continue;
+      end
       if (port_idle) ack_entry[entry].idle_ports++;
       if (ack_entry[entry].idle_ports > RetryIdleLimit + 1) begin
         fail($sformatf("CompAck entry %0d did not ask for its re-install", entry));
@@ -1859,11 +1896,20 @@ module tb_mhn_trk;
     response.client_ack     = 1'b1;
     if (forced_result == ForceWait && binv[forced_slot].busy) begin
       response.result = DIR_RES_WAIT;
-      response.slot   = binv_idx_t'(forced_slot);
+      response.slot = binv_idx_t'(forced_slot);
+      ack_entry[entry].parked = 1'b1;
+      ack_entry[entry].park_kind = ParkWait;
+      ack_entry[entry].wait_slot = forced_slot;
+      ack_entry[entry].wake_allowed  = (binv[forced_slot].cleared_cycle >=
+                                        ack_entry[entry].accept_cycle);
+      ack_entry[entry].woken = 1'b0;
       cov_reinstall_wait++;
       cov_entry_wait++;
     end else if (forced_result == ForceParkRetry) begin
-      response.result = DIR_RES_PARK;
+      response.result            = DIR_RES_PARK;
+      ack_entry[entry].parked    = 1'b1;
+      ack_entry[entry].park_kind = ParkRetry;
+      if (ack_entry[entry].woken) ack_entry[entry].wake_cycle = cycle + 1;
       cov_reinstall_park++;
       cov_entry_park++;
     end else begin
@@ -1944,6 +1990,15 @@ module tb_mhn_trk;
         rec[index].wake_cycle   = cycle;
         rec[index].idle_ports   = 0;
         rec[index].lost_ports   = 0;
+      end
+    end
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (ack_entry[entry].held && ack_entry[entry].park_kind == ParkWait &&
+          ack_entry[entry].wait_slot == slot && !ack_entry[entry].woken) begin
+        ack_entry[entry].wake_allowed = 1'b1;
+        ack_entry[entry].woken        = 1'b1;
+        ack_entry[entry].wake_cycle   = cycle;
+        ack_entry[entry].idle_ports   = 0;
       end
     end
     note_wake(cycle);
@@ -3446,7 +3501,10 @@ module tb_mhn_trk;
       fail("an atomic case was not reached");
     end
     reinstall_ok = (cov_lost_trk != 0) && (cov_reinstall_done != 0);
-    if (test_name == "reinstall") reinstall_ok &= (cov_entry_wait != 0) && (cov_entry_park != 0);
+    if (test_name == "reinstall") begin
+      reinstall_ok &= (cov_entry_wait != 0) && (cov_entry_park != 0) &&
+          (cov_entry_park_held != 0) && (cov_entry_wake != 0);
+    end
     if (test_name == "reinstall") begin
       reinstall_ok &= (cov_lost_entry != 0) && (cov_reinstall_park != 0) &&
           (cov_reinstall_wait != 0) && (cov_reinstall_owner != 0) &&
@@ -3859,10 +3917,27 @@ module tb_mhn_trk;
         else forced_result = ForceWait;
       end
       drive_lost_on(NUM_TRK + entry);
-      repeat (30) @(posedge clk);
+      // A parked re-install waits for a wake event, which another read makes
+      if (round == 1) begin
+        repeat (12) @(posedge clk);
+        #1;
+        if (ack_entry[entry].parked && !ack_entry[entry].woken) cov_entry_park_held++;
+        issue_alloc(31, REQ_READ_ONCE, 21, PriorShOther);
+      end
+      waited = 0;
+      while (ack_entry[entry].held && ack_entry[entry].lost_owed && waited < 300) begin
+        @(posedge clk);
+        waited++;
+      end
       #1;
       if (ack_entry[entry].held && ack_entry[entry].lost_owed) begin
-        fail($sformatf("directed: entry %0d never re-installed", entry));
+        fail($sformatf(
+             "directed: entry %0d never re-installed (round %0d, park kind %0d, woken %b)",
+             entry,
+             round,
+             ack_entry[entry].park_kind,
+             ack_entry[entry].woken
+             ));
       end
       hold_entry_acks = 1'b0;
       wait_idle(2000);
