@@ -1478,7 +1478,8 @@ The purge makes one purge operation on each set, in set order from 0 to the last
 in the layout configuration). STATUS.PURGE_BUSY falls and STATUS.PURGE_DONE rises when the
 operation on the last set has been decided. PURGE_DONE stays set until the next accepted start or
 reset. At that point no way and no valid victim entry holds a pointer to the purged core, except
-as listed below, unless a request of that core has added it again.
+as listed below, unless a request of that core has added it again. A re-install (section 9.5) made
+after the purge operation on its set never lists the purged core.
 
 A purge operation on set S for core C reads row S and changes it as follows, and writes it back
 whole:

@@ -275,6 +275,12 @@ owner it sends again at once. No client sends a parked or waiting operation agai
 event or CLEARED response since it was accepted, which the bound checker of ``mhn_trk`` asserts.
 
 
+``mhn_trk`` also sees every purge operation in the cycle the directory accepts it
+(``dir_trk_purge_valid`` with ``dir_trk_purge_set`` and ``dir_trk_purge_core``). Every tracker in
+its flow and every CompAck entry whose line is in that set removes the purged core from the state
+that it keeps for a re-install, as the purge removes it from a way (``shr_remove``). A CompAck
+entry that takes a hand-over in that cycle removes it from the state handed over.
+
 Purge operations come from ``mhn_csr`` on a port of their own. They pass D0 to D3 like any
 operation, with the set in the low bits of ``line``, and are never cancelled by ``trk_dir_kill``.
 A purge gets no ``dir_trk_rsp``. ``dir_csr_purge_done`` pulses in its D3 cycle instead, and the

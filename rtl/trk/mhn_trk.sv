@@ -42,9 +42,12 @@ module mhn_trk
     // Hit or miss matters only to the directory
     input  dir_trk_rsp_t dir_trk_rsp,
     // verilator lint_on UNUSEDSIGNAL
-    output trk_lock_t    trk_dir_lock      [NUM_LOCK],
+    output trk_lock_t    trk_dir_lock       [NUM_LOCK],
     input  logic         dir_trk_lost_valid,
     input  dir_ecc_log_t dir_trk_lost,
+    input  logic         dir_trk_purge_valid,
+    input  set_idx_t     dir_trk_purge_set,
+    input  core_id_t     dir_trk_purge_core,
 
     // Back-invalidation
     input  logic                           dir_binv_start_valid,
@@ -397,6 +400,9 @@ module mhn_trk
       .dir_trk_rsp_valid   (dir_trk_rsp_valid),
       .dir_trk_rsp         (dir_trk_rsp),
       .wake_event          (wake_q),
+      .purge_valid         (dir_trk_purge_valid),
+      .purge_set           (dir_trk_purge_set),
+      .purge_core          (dir_trk_purge_core),
       .cleared_event       (cleared_q),
       .cleared_recent      (cleared_recent),
       .ack_unexp_valid     (ack_unexp_valid),
@@ -472,6 +478,9 @@ module mhn_trk
         .lost                 (dir_trk_lost),
         .own_set              (line_set(haz_trk_line[index])),
         .fast_ar_accepted     (fast_ar_accepted),
+        .purge_valid          (dir_trk_purge_valid),
+        .purge_set            (dir_trk_purge_set),
+        .purge_core           (dir_trk_purge_core),
         .job_at_head          (job_head_here[index]),
         .job_sent             (job_sent_here[index]),
         .snp_done_valid       (snp_done_here[index]),

@@ -43,6 +43,11 @@ module mhn_trk_ack
     input node_id_t comp_ack_src_id,
     input txn_id_t  comp_ack_txn_id,
 
+    // Purge operation accepted at the directory port
+    input logic     purge_valid,
+    input set_idx_t purge_set,
+    input core_id_t purge_core,
+
     // Release
     output logic [NUM_TRK-1:0] ack_haz_woken,
     output logic               ack_lock_drop,
@@ -369,12 +374,21 @@ module mhn_trk_ack
         on_slot_q[entry]   <= wait_here[entry];
         park_slot_q[entry] <= dir_ack_reinstall_slot;
       end
+      // The state kept for a re-install loses a core that a purge of the set
+      // removes, also in the hand-over cycle
+      if (purge_valid && holds_line[entry] && (line_set(line_q[entry]) == purge_set)) begin
+        state_q[entry] <= shr_remove(state_q[entry], purge_core);
+      end
       if (handover_here[entry]) begin
-        line_q[entry]   <= trk_ack_handover_line;
-        state_q[entry]  <= trk_ack_handover_state;
-        core_q[entry]   <= trk_ack_handover_core;
+        line_q[entry] <= trk_ack_handover_line;
+        state_q[entry] <= (purge_valid && (line_set(
+            trk_ack_handover_line
+        ) == purge_set)) ? shr_remove(
+            trk_ack_handover_state, purge_core
+        ) : trk_ack_handover_state;
+        core_q[entry] <= trk_ack_handover_core;
         in_vic_q[entry] <= trk_ack_handover_loc.in_vic;
-        index_q[entry]  <= trk_ack_handover_loc.index;
+        index_q[entry] <= trk_ack_handover_loc.index;
       end
       if (reinstall_back[entry]) begin
         in_vic_q[entry] <= dir_ack_reinstall_done_loc.in_vic;

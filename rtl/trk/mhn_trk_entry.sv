@@ -44,6 +44,11 @@ module mhn_trk_entry
     input set_idx_t     own_set,
     input logic         fast_ar_accepted,
 
+    // Purge operation accepted at the directory port
+    input logic     purge_valid,
+    input set_idx_t purge_set,
+    input core_id_t purge_core,
+
     // Snoop engine
     input logic job_at_head,
     input logic job_sent,
@@ -669,6 +674,9 @@ module mhn_trk_entry
         state_q <= state_t'(trk_amo_state_t'{pad: '0, prog: amo_next, amo: amo_state.amo});
       end else if (lookup_done) begin
         state_q <= dir_next;
+      end else if (in_flow && purge_valid && (purge_set == own_set)) begin
+        // A re-install must not list a core that a purge of the set removed
+        state_q <= shr_remove(state_q, purge_core);
       end
       if (lookup_done) begin
         flow_var_q <= dir_flow_var;

@@ -74,6 +74,9 @@ module mhn_trk_handover
     input  dir_trk_rsp_t                dir_trk_rsp,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                        wake_event,
+    input  logic                        purge_valid,
+    input  set_idx_t                    purge_set,
+    input  core_id_t                    purge_core,
     input  logic         [NUM_BINV-1:0] cleared_event,
     input  logic         [NUM_BINV-1:0] cleared_recent,
 
@@ -271,6 +274,9 @@ module mhn_trk_handover
       .dir_ack_reinstall_wait      (ack_reinstall_wait),
       .dir_ack_reinstall_slot      (dir_trk_rsp.slot),
       .wake_event                  (wake_event),
+      .purge_valid                 (purge_valid),
+      .purge_set                   (purge_set),
+      .purge_core                  (purge_core),
       .cleared_event               (cleared_event),
       .cleared_recent              (cleared_recent),
       .dir_ack_reinstall_done_entry(ack_idx_t'(dir_trk_rsp.trk)),

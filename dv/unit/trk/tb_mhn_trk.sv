@@ -86,6 +86,9 @@ module tb_mhn_trk;
   logic                           trk_dat_alloc_valid;
   agent_t                         trk_dat_alloc_agent;
   logic                           lost_valid;
+  logic                           purge_valid;
+  set_idx_t                       purge_set;
+  core_id_t                       purge_core;
   dir_ecc_log_t                   lost;
   logic                           trk_dat_alloc_operand;
   logic                           trk_dat_amo_valid;
@@ -142,6 +145,9 @@ module tb_mhn_trk;
       .trk_dir_lock          (trk_dir_lock),
       .dir_trk_lost_valid    (lost_valid),
       .dir_trk_lost          (lost),
+      .dir_trk_purge_valid   (purge_valid),
+      .dir_trk_purge_set     (purge_set),
+      .dir_trk_purge_core    (purge_core),
       .dir_binv_start_valid  (dir_binv_start_valid),
       .dir_binv_start        (dir_binv_start),
       .binv_dir_busy         (binv_dir_busy),
@@ -509,6 +515,8 @@ module tb_mhn_trk;
   int           cov_lost_entry;
   int           cov_lost_watch;
   int           cov_entry_wake;
+  int           cov_purge_edit;
+  int           cov_purge_reinstall;
   int           cov_entry_park_held;
   int           cov_stream_loss;
   int           cov_stream_loss_carried;
@@ -529,6 +537,30 @@ module tb_mhn_trk;
 
   function automatic core_id_t pointer(state_t state, int position);
     return state.sharers[position*CORE_W+:CORE_W];
+  endfunction
+
+  // A state with a core purged: EX and SH1 of it become INV, SH2 and SH3
+  // lose its pointer and the higher pointers move down, COARSE is kept
+  function automatic state_t purged(state_t state, core_id_t core);
+    state_t   next;
+    core_id_t kept  [$];
+    int       count;
+    next = state;
+    count = (state.fmt == FMT_EX || state.fmt == FMT_SH1) ? 1 : (state.fmt == FMT_SH2) ? 2 :
+        (state.fmt == FMT_SH3) ? 3 : 0;
+    if (count == 0) return state;
+    for (int position = 0; position < count; position++) begin
+      if (pointer(state, position) != core) kept.push_back(pointer(state, position));
+    end
+    if (kept.size() == count) return state;
+    next.sharers = '0;
+    foreach (kept[position]) next.sharers[position*CORE_W+:CORE_W] = kept[position];
+    unique case (kept.size())
+      0:       next.fmt = FMT_INV;
+      1:       next.fmt = FMT_SH1;
+      default: next.fmt = FMT_SH2;
+    endcase
+    return next;
   endfunction
 
   function automatic bit lists_core(state_t state, core_id_t core);
@@ -1509,6 +1541,32 @@ module tb_mhn_trk;
 
   // Locks that name the lost way in the pulse cycle owe a re-install. A
   // tracker that hands over in that cycle passes the debt to its entry.
+  // A purge operation accepted at the directory port removes its core from
+  // the state that every tracker and CompAck entry of the set keeps for a
+  // re-install
+  task automatic observe_purge();
+    if (!purge_valid) return;
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (!rec[index].busy || !rec[index].looked_up || rec[index].atomic) continue;
+      if (line_set(slot_line[rec[index].slot]) != purge_set) continue;
+      if (lists_core(rec[index].flow.next, purge_core)) cov_purge_edit++;
+      rec[index].flow.next = purged(rec[index].flow.next, purge_core);
+    end
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (!(ack_entry[entry].claimed || ack_entry[entry].held)) continue;
+      if (line_set(slot_line[ack_entry[entry].slot]) != purge_set) continue;
+      if (lists_core(ack_entry[entry].state, purge_core)) cov_purge_edit++;
+      ack_entry[entry].state = purged(ack_entry[entry].state, purge_core);
+    end
+    purge_valid <= 1'b0;
+  endtask
+
+  task automatic drive_purge_on(int pick, core_id_t core);
+    purge_valid <= 1'b1;
+    purge_set   <= trk_dir_lock[pick].set;
+    purge_core  <= core;
+  endtask
+
   task automatic observe_lost();
     loc_t loc;
     int   entry;
@@ -3205,6 +3263,7 @@ module tb_mhn_trk;
       if (trace_trk >= 0) trace_cycle();
       check_rsp_out();
       observe_lost();
+      observe_purge();
       observe_wakes();
       check_slots();
       observe_cleared();
@@ -3256,6 +3315,9 @@ module tb_mhn_trk;
   task automatic quiet_inputs();
     lost_valid           <= 1'b0;
     lost                 <= '0;
+    purge_valid          <= 1'b0;
+    purge_set            <= '0;
+    purge_core           <= '0;
     req_trk_alloc        <= '0;
     req_trk_rsp_valid    <= 1'b0;
     req_trk_rsp          <= '0;
@@ -3484,7 +3546,8 @@ module tb_mhn_trk;
     end
     table_ok = (cov_handover_comp != 0) && (cov_handover_send != 0) && (cov_handover_stream != 0) &&
         (cov_entry_ack != 0) && (cov_behind_entry != 0);
-    if (table_on && !table_ok && test_name != "lost_window" && test_name != "stream_loss") begin
+    if (table_on && !table_ok && test_name != "lost_window" && test_name != "stream_loss" &&
+        test_name != "purge_reinstall") begin
       fail("a CompAck table case was not reached");
     end
     if ((test_name == "ack" || test_name == "mix") && cov_table_full == 0) begin
@@ -3512,6 +3575,9 @@ module tb_mhn_trk;
     end
     if ((test_name == "reinstall" || test_name == "mix") && !reinstall_ok) begin
       fail("a re-install case was not reached");
+    end
+    if (test_name == "purge_reinstall" && (cov_purge_edit < 2 || cov_purge_reinstall < 2)) begin
+      fail("a purge did not reach both re-install cases");
     end
     if (test_name == "stream_loss") begin
       for (int offset = 0; offset <= 3; offset++) begin
@@ -4112,6 +4178,69 @@ module tb_mhn_trk;
     ways_only = 1'b0;
   endtask
 
+  // A purge of the set between the lookup and the loss: the re-install of a
+  // tracker and of a CompAck entry must leave the purged core out
+  task automatic directed_purge_reinstall();
+    int       waited;
+    int       entry;
+    core_id_t core;
+    quiet_directed();
+    ways_only = 1'b1;
+    max_delay = 8;
+
+    // Tracker: a ReadShared of a line shared by another core
+    issue_alloc(36, REQ_READ_SHARED, 8, PriorShOther);
+    hold_entry_acks = 1'b1;
+    wait_lock(36);
+    core = pointer(rec[36].flow.next, 0);
+    drive_purge_on(36, core);
+    @(posedge clk);
+    #1;
+    drive_lost_on(36);
+    waited = 0;
+    while (rec[36].busy && rec[36].reinstall_count == 0 && !rec[36].handed && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    #1;
+    if (rec[36].reinstall_count != 0 && !lists_core(rec[36].flow.next, core)) cov_purge_reinstall++;
+
+    // CompAck entry: the same once the entry holds the line
+    issue_alloc(37, REQ_READ_SHARED, 9, PriorShOther);
+    waited = 0;
+    entry  = -1;
+    while (entry < 0 && waited < 300) begin
+      @(posedge clk);
+      waited++;
+      if (rec[37].handed && ack_entry[rec[37].entry].held &&
+          cycle > ack_entry[rec[37].entry].lock_from + 1) begin
+        entry = rec[37].entry;
+      end
+    end
+    #1;
+    if (entry < 0 || trk_dir_lock[NUM_TRK+entry].loc.in_vic) begin
+      fail("directed: no CompAck entry held a way for the purge case");
+    end else begin
+      core = pointer(ack_entry[entry].state, 0);
+      drive_purge_on(NUM_TRK + entry, core);
+      @(posedge clk);
+      #1;
+      drive_lost_on(NUM_TRK + entry);
+      waited = 0;
+      while (ack_entry[entry].lost_owed && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      #1;
+      if (!ack_entry[entry].lost_owed && !lists_core(ack_entry[entry].state, core)) begin
+        cov_purge_reinstall++;
+      end
+    end
+    hold_entry_acks = 1'b0;
+    wait_idle(4000);
+    ways_only = 1'b0;
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -4189,6 +4318,9 @@ module tb_mhn_trk;
       end
       "stream_loss": begin
         directed_stream_loss();
+      end
+      "purge_reinstall": begin
+        directed_purge_reinstall();
       end
       "reinstall": begin
         directed_reinstall();
