@@ -1165,6 +1165,11 @@ for the line starts. A transaction still in that time when its entry is reported
 it. The cores that held a line that no transaction held when its row was read are no longer
 tracked, which software handles as a machine-check event.
 
+A request whose way was freed for it by a back-invalidation in place (section 6.8) has written
+nothing there until its lookup is repeated. A loss reported on that way before then needs no
+re-install. The request goes on, and its line is placed as a miss that allocates would be placed,
+never in the retired way.
+
 =====================================================================================================
 10 Directory
 =====================================================================================================

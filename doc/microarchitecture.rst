@@ -244,7 +244,9 @@ element of ``trk_dir_lock`` goes invalid from the next cycle, as at a release, w
 keeps its location, line and chain position and still matches ``dir_trk_lost``. It releases in the
 cycle ``LOST_WATCH`` (6, ``mhn_pkg``) after the finish, or the first later cycle without a pulse.
 Its chain successor wakes then. A pulse that names the hidden location takes the client back to a
-re-install, and the lock is shown again from the next cycle. A lock on a victim entry is never
+re-install, and the lock is shown again from the next cycle. A tracker that holds a location kept
+for it by a CLEARED response, before its replay is answered DONE, matches no pulse. The way holds
+nothing of its line, so its loss needs no re-install, and the replay is decided as any lookup. A lock on a victim entry is never
 reported lost and is released at once. Operations accepted after the lock is hidden do not see it,
 and a pulse caused by them finds the line as one that no client held.
 

@@ -516,6 +516,7 @@ module tb_mhn_trk;
   int           cov_lost_watch;
   int           cov_entry_wake;
   int           cov_purge_edit;
+  int           cov_kept_lost;
   int           cov_purge_reinstall;
   int           cov_entry_park_held;
   int           cov_stream_loss;
@@ -1613,6 +1614,11 @@ module tb_mhn_trk;
         ack_entry[rec[index].entry].lost_owed  = 1'b1;
         ack_entry[rec[index].entry].idle_ports = 0;
         cov_lost_entry++;
+      end else if (rec[index].busy && rec[index].reserved && !rec[index].looked_up) begin
+        // A location kept by a CLEARED response holds nothing of the line
+        // yet, so its loss needs no re-install. The replay goes elsewhere.
+        rec[index].reserved = 1'b0;
+        cov_kept_lost++;
       end else if (rec[index].busy && !rec[index].lost_owed && rec[index].stream_entry >= 0) begin
         // A streaming tracker keeps the loss for its entry
         rec[index].lost_owed = 1'b1;
@@ -3547,7 +3553,7 @@ module tb_mhn_trk;
     table_ok = (cov_handover_comp != 0) && (cov_handover_send != 0) && (cov_handover_stream != 0) &&
         (cov_entry_ack != 0) && (cov_behind_entry != 0);
     if (table_on && !table_ok && test_name != "lost_window" && test_name != "stream_loss" &&
-        test_name != "purge_reinstall") begin
+        test_name != "purge_reinstall" && test_name != "kept_lost") begin
       fail("a CompAck table case was not reached");
     end
     if ((test_name == "ack" || test_name == "mix") && cov_table_full == 0) begin
@@ -4241,6 +4247,38 @@ module tb_mhn_trk;
     ways_only = 1'b0;
   endtask
 
+  // An owner parked on the clear of its back-invalidation holds the kept
+  // location from the CLEARED response. A loss of that way before its replay
+  // is written needs no re-install, and the replay is placed elsewhere.
+  task automatic directed_kept_lost();
+    int waited;
+    quiet_directed();
+    for (int round = 0; round < 4 && cov_kept_lost == 0; round++) begin
+      park_percent = 100;
+      slot_first   = 1'b1;
+      owners_only  = 1'b1;
+      issue_alloc(38, REQ_READ_UNIQUE, 10 + round, PriorShOther);
+      waited = 0;
+      while (!(rec[38].reserved && cycle >= rec[38].lock_from && !rec[38].looked_up) &&
+             rec[38].busy && waited < 3000) begin
+        @(posedge clk);
+        #1;
+        waited++;
+        if (rec[38].park_kind == ParkOwner) park_percent = 0;
+      end
+      park_percent = 0;
+      slot_first   = 1'b0;
+      owners_only  = 1'b0;
+      if (rec[38].reserved && !rec[38].looked_up && trk_dir_lock[38].loc.valid &&
+          !trk_dir_lock[38].loc.in_vic) begin
+        drive_lost_on(38);
+      end
+      wait_idle(20000);
+      if (rec[38].reinstall_count != 0) fail("directed: the owner re-installed a kept way");
+    end
+    if (cov_kept_lost == 0) fail("directed: no loss of a kept way before the replay");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -4321,6 +4359,9 @@ module tb_mhn_trk;
       end
       "purge_reinstall": begin
         directed_purge_reinstall();
+      end
+      "kept_lost": begin
+        directed_kept_lost();
       end
       "reinstall": begin
         directed_reinstall();
