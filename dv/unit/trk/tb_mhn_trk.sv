@@ -517,6 +517,7 @@ module tb_mhn_trk;
   int           cov_entry_wake;
   int           cov_purge_edit;
   int           cov_kept_lost;
+  int           cov_claim_meet;
   int           cov_purge_reinstall;
   int           cov_entry_park_held;
   int           cov_stream_loss;
@@ -1566,6 +1567,18 @@ module tb_mhn_trk;
     purge_valid <= 1'b1;
     purge_set   <= trk_dir_lock[pick].set;
     purge_core  <= core;
+  endtask
+
+  // Claims of a Comp, a buffer send and a first streamed beat that meet in
+  // one cycle, with an entry offered. The claims and their DBIDs are checked
+  // by the response checks, and the count shows that the case ran.
+  task automatic observe_claim_meet();
+    int candidates;
+    if (!u_dut.u_handover.ack_offer_valid) return;
+    candidates = int'(|(u_dut.rsp_sent & u_dut.entry_handover_ready)) +
+        int'(|(u_dut.send_accepted & u_dut.entry_handover_ready)) +
+        int'(stream_beat && !stream_last && u_dut.entry_stream_ready[dat_trk_rid]);
+    if (candidates >= 2) cov_claim_meet++;
   endtask
 
   task automatic observe_lost();
@@ -3270,6 +3283,7 @@ module tb_mhn_trk;
       check_rsp_out();
       observe_lost();
       observe_purge();
+      observe_claim_meet();
       observe_wakes();
       check_slots();
       observe_cleared();
@@ -3555,6 +3569,9 @@ module tb_mhn_trk;
     if (table_on && !table_ok && test_name != "lost_window" && test_name != "stream_loss" &&
         test_name != "purge_reinstall" && test_name != "kept_lost") begin
       fail("a CompAck table case was not reached");
+    end
+    if ((test_name == "ack" || test_name == "mix") && cov_claim_meet == 0) begin
+      fail("no claims met in one cycle");
     end
     if ((test_name == "ack" || test_name == "mix") && cov_table_full == 0) begin
       fail("no response met a full CompAck table");
