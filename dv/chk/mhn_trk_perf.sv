@@ -72,34 +72,44 @@ module mhn_trk_perf
   };
 
   // Progress seen from the ports, per tracker
-  logic            [NUM_TRK-1:0] snoop_q;
-  logic            [NUM_TRK-1:0] memory_q;
-  logic            [NUM_TRK-1:0] data_out_q;
-  logic            [NUM_TRK-1:0] responded_q;
+  logic            [ NUM_TRK-1:0] snoop_q;
+  logic            [ NUM_TRK-1:0] memory_q;
+  logic            [ NUM_TRK-1:0] data_out_q;
+  logic            [ NUM_TRK-1:0] responded_q;
 
-  longint unsigned               phase_cycles       [PERF_COUNT];
-  int                            phase_now          [PERF_COUNT];
-  int                            phase_at_high      [PERF_COUNT];
-  longint unsigned               cycles;
-  longint unsigned               requests;
-  int                            tracker_high;
-  int                            table_high;
-  longint unsigned               table_cycles;
-  longint unsigned               handovers;
-  longint unsigned               tracker_acks;
-  int                            busy_now;
+  longint unsigned                phase_cycles        [PERF_COUNT];
+  int                             phase_now           [PERF_COUNT];
+  int                             phase_at_high       [PERF_COUNT];
+  longint unsigned                cycles;
+  longint unsigned                requests;
+  int                             tracker_high;
+  int                             table_high;
+  longint unsigned                table_cycles;
+  longint unsigned                handovers;
+  longint unsigned                tracker_acks;
+  int                             busy_now;
 
   // Directory port use
-  longint unsigned               port_new;
-  longint unsigned               port_replay;
-  longint unsigned               port_clear;
-  longint unsigned               port_killed;
-  longint unsigned               port_held;
-  longint unsigned               port_idle;
-  longint unsigned               port_lost_valid;
-  longint unsigned               port_lost_ready;
-  logic                          port_accepted_last;
-  longint unsigned               result_count       [         4];
+  longint unsigned                port_new;
+  longint unsigned                port_replay;
+  longint unsigned                port_clear;
+  longint unsigned                port_killed;
+  longint unsigned                port_held;
+  longint unsigned                port_idle;
+  longint unsigned                port_lost_valid;
+  longint unsigned                port_lost_ready;
+  logic                           port_accepted_last;
+
+  // Replays that a wake event sent after PARK without a slot, per client,
+  // and those answered PARK again, which spent the port for nothing
+  logic            [NUM_LOCK-1:0] after_park;
+  logic            [NUM_LOCK-1:0] replay_out;
+  longint unsigned                wake_replays;
+  longint unsigned                wake_replays_parked;
+  longint unsigned                port_accepts;
+  int                             request_client;
+  int                             answer_client;
+  longint unsigned                result_count        [         4];
 
   function automatic perf_phase_e classify(int index);
     unique case (entry_phase[index])
@@ -176,22 +186,27 @@ module mhn_trk_perf
       phase_cycles[phase]  = 0;
       phase_at_high[phase] = 0;
     end
-    cycles             = 0;
-    requests           = 0;
-    tracker_high       = 0;
-    table_high         = 0;
-    table_cycles       = 0;
-    handovers          = 0;
-    tracker_acks       = 0;
-    port_new           = 0;
-    port_replay        = 0;
-    port_clear         = 0;
-    port_killed        = 0;
-    port_held          = 0;
-    port_idle          = 0;
-    port_lost_valid    = 0;
-    port_lost_ready    = 0;
-    port_accepted_last = 1'b0;
+    cycles              = 0;
+    requests            = 0;
+    tracker_high        = 0;
+    table_high          = 0;
+    table_cycles        = 0;
+    handovers           = 0;
+    tracker_acks        = 0;
+    port_new            = 0;
+    port_replay         = 0;
+    port_clear          = 0;
+    port_killed         = 0;
+    port_held           = 0;
+    port_idle           = 0;
+    port_lost_valid     = 0;
+    port_lost_ready     = 0;
+    port_accepted_last  = 1'b0;
+    after_park          = '0;
+    replay_out          = '0;
+    wake_replays        = 0;
+    wake_replays_parked = 0;
+    port_accepts        = 0;
     foreach (result_count[result]) result_count[result] = 0;
   end
 
@@ -205,6 +220,27 @@ module mhn_trk_perf
         if (trk_dir_req.op != DIR_OP_LOOKUP) port_clear++;
         else if (trk_dir_req.replay) port_replay++;
         else port_new++;
+      end
+      request_client = trk_dir_req.client_ack ? (NUM_TRK + int'(trk_dir_req.trk[ACK_W-1:0])) :
+          int'(trk_dir_req.trk);
+      answer_client = dir_trk_rsp.client_ack ? (NUM_TRK + int'(dir_trk_rsp.trk[ACK_W-1:0])) :
+          int'(dir_trk_rsp.trk);
+      if (dir_trk_rsp_valid && (dir_trk_rsp.result != DIR_RES_CLEARED || dir_trk_rsp.owner_valid))
+      begin
+        if (replay_out[answer_client] && (dir_trk_rsp.result == DIR_RES_PARK) &&
+            !dir_trk_rsp.binv_owner) begin
+          wake_replays_parked++;
+        end
+        replay_out[answer_client] = 1'b0;
+        after_park[answer_client] = (dir_trk_rsp.result == DIR_RES_PARK) && !dir_trk_rsp.binv_owner;
+      end
+      if (trk_dir_req_valid && dir_trk_req_ready) begin
+        port_accepts++;
+        if (trk_dir_req.op != DIR_OP_CLEAR && after_park[request_client]) begin
+          wake_replays++;
+          replay_out[request_client] = 1'b1;
+          after_park[request_client] = 1'b0;
+        end
       end
       if (trk_dir_req_valid && !dir_trk_req_ready) port_held++;
       if (!trk_dir_req_valid) port_idle++;
@@ -253,6 +289,10 @@ module mhn_trk_perf
     longint unsigned busy_total;
     real             per_request;
     real             share;
+    $display(
+        "[perf] %m: %0d directory operations, %0d sent again by a wake event after PARK, %0d of them parked again (%0.2f%% of operations)",
+        port_accepts, wake_replays, wake_replays_parked,
+        (port_accepts == 0) ? 0.0 : 100.0 * real'(wake_replays_parked) / real'(port_accepts));
     if ($value$plusargs("test=%s", test_name) && test_name.substr(0, 9) == "throughput") begin
       busy_total = 0;
       foreach (phase_cycles[phase]) busy_total += phase_cycles[phase];
