@@ -273,7 +273,7 @@ slot      The CLEARED response of the slot (to want)
 A CompAck entry follows the same rules. After PARK without ``binv_owner`` it waits for a wake
 event, after WAIT for the CLEARED response of the slot, and in both cases it sends again at once
 when the event came after its re-install was accepted. After the CLEARED response that names it as
-owner it sends again at once. No client sends a parked or waiting operation again without a wake
+owner it locks the location kept for it from the next cycle and sends again at once. No client sends a parked or waiting operation again without a wake
 event or CLEARED response since it was accepted, which the bound checker of ``mhn_trk`` asserts.
 
 

@@ -74,6 +74,8 @@ module mhn_binv
   loc_t                       slot_loc         [NUM_BINV];
   trk_idx_t                   slot_owner       [NUM_BINV];
   logic        [NUM_BINV-1:0] slot_owner_valid;
+  // A CompAck entry's re-install can own a slot, and its CLEARED goes back to it
+  logic        [NUM_BINV-1:0] slot_owner_ack;
   logic        [NUM_BINV-1:0] slot_dirty;
   logic        [DATBUF_W-1:0] slot_buf_line    [NUM_BINV];
   logic        [NUM_BINV-1:0] busy_q;
@@ -208,6 +210,7 @@ module mhn_binv
       if (start_here) begin
         slot_state[slot] <= dir_binv_start.state;
         slot_owner[slot] <= dir_binv_start.owner;
+        slot_owner_ack[slot] <= dir_binv_start.owner_ack;
       end
       if (grant_buf[slot] && buf_fire) begin
         slot_buf_line[slot] <= buf_line;
@@ -347,6 +350,7 @@ module mhn_binv
     clear_req.slot        = clear_index;
     clear_req.loc         = slot_loc[clear_index];
     clear_req.owner_valid = slot_owner_valid[clear_index];
+    clear_req.client_ack  = slot_owner_ack[clear_index];
   end
 
 endmodule

@@ -68,6 +68,7 @@ module mhn_trk_ack
     input  logic         dir_ack_reinstall_ready,
     input  logic         dir_ack_reinstall_done,
     input  logic         dir_ack_reinstall_retry,
+    input  logic         dir_ack_reinstall_kept,
     input  logic         dir_ack_reinstall_park,
     input  logic         dir_ack_reinstall_wait,
     input  binv_idx_t    dir_ack_reinstall_slot,
@@ -151,6 +152,8 @@ module mhn_trk_ack
   // Entry events
   // ==========================================================================
 
+  logic [NUM_ACK-1:0] reinstall_kept;
+
   always_comb begin
     for (int entry = 0; entry < NUM_ACK; entry++) begin
       holds_line[entry] = (status_q[entry] == ACK_HELD) || (status_q[entry] == ACK_ACKED);
@@ -166,6 +169,10 @@ module mhn_trk_ack
       reinstall_back[entry] = dir_ack_reinstall_done &&
           (dir_ack_reinstall_done_entry == ack_idx_t'(entry));
       reinstall_again[entry] = dir_ack_reinstall_retry &&
+          (dir_ack_reinstall_done_entry == ack_idx_t'(entry));
+      // The CLEARED of a back-invalidation that the re-install started keeps
+      // the freed location for the entry, which locks it as a tracker does
+      reinstall_kept[entry] = dir_ack_reinstall_kept &&
           (dir_ack_reinstall_done_entry == ack_idx_t'(entry));
     end
   end
@@ -390,7 +397,7 @@ module mhn_trk_ack
         in_vic_q[entry] <= trk_ack_handover_loc.in_vic;
         index_q[entry] <= trk_ack_handover_loc.index;
       end
-      if (reinstall_back[entry]) begin
+      if (reinstall_back[entry] || reinstall_kept[entry]) begin
         in_vic_q[entry] <= dir_ack_reinstall_done_loc.in_vic;
         index_q[entry]  <= dir_ack_reinstall_done_loc.index;
       end
@@ -497,7 +504,7 @@ module mhn_trk_ack
       if (handover_here[entry]) begin
         lock_next[entry] = trk_ack_handover_loc.valid;
       end
-      if (reinstall_back[entry]) begin
+      if (reinstall_back[entry] || reinstall_kept[entry]) begin
         lock_next[entry] = dir_ack_reinstall_done_loc.valid;
       end
       if (release_now[entry]) begin

@@ -270,6 +270,7 @@ module mhn_trk_handover
       .dir_ack_reinstall_ready     (reinstall_ready),
       .dir_ack_reinstall_done      (ack_reinstall_done),
       .dir_ack_reinstall_retry     (ack_reinstall_retry),
+      .dir_ack_reinstall_kept      (ack_reinstall_retry),
       .dir_ack_reinstall_park      (ack_reinstall_park),
       .dir_ack_reinstall_wait      (ack_reinstall_wait),
       .dir_ack_reinstall_slot      (dir_trk_rsp.slot),

@@ -121,6 +121,7 @@ module tb_mhn_trk_ack;
       .dir_ack_reinstall_ready     (reinstall_ready),
       .dir_ack_reinstall_done      (reinstall_done),
       .dir_ack_reinstall_retry     (reinstall_retry),
+      .dir_ack_reinstall_kept      (reinstall_retry),
       .dir_ack_reinstall_park      (reinstall_park),
       .dir_ack_reinstall_wait      (reinstall_wait),
       .dir_ack_reinstall_slot      (reinstall_slot),
@@ -725,8 +726,10 @@ module tb_mhn_trk_ack;
         else count_dones_invalid++;
       end
       if (retry_entry[index]) begin
+        // The CLEARED of its own back-invalidation moves the lock
         model[index].busy = 1'b0;
         model[index].need = 1'b1;
+        model[index].loc  = back_loc;
         count_retries++;
       end
       // PARK waits for a wake event and WAIT for the CLEARED of its slot,

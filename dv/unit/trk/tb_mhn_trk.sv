@@ -326,6 +326,7 @@ module tb_mhn_trk;
   typedef struct {
     bit     busy;
     bit     owner_valid;
+    bit     owner_ack;
     int     owner;
     line_t  line;
     int     pool;
@@ -518,6 +519,8 @@ module tb_mhn_trk;
   int           cov_purge_edit;
   int           cov_kept_lost;
   int           cov_claim_meet;
+  int           cov_entry_owner_start;
+  int           cov_entry_owner_cleared;
   int           cov_purge_reinstall;
   int           cov_entry_park_held;
   int           cov_stream_loss;
@@ -1730,7 +1733,8 @@ module tb_mhn_trk;
     end
     if (trk_dir_req.line != binv[slot].line || trk_dir_req.loc != binv[slot].loc ||
         trk_dir_req.owner_valid != binv[slot].owner_valid || trk_dir_req.replay ||
-        (binv[slot].owner_valid && trk_dir_req.trk != trk_idx_t'(binv[slot].owner))) begin
+        (binv[slot].owner_valid && trk_dir_req.trk != trk_idx_t'(binv[slot].owner)) ||
+        (binv[slot].owner_valid && trk_dir_req.client_ack != binv[slot].owner_ack)) begin
       fail($sformatf("clear fields of slot %0d are wrong", slot));
     end
     binv[slot].clear_sent = 1'b1;
@@ -1963,6 +1967,57 @@ module tb_mhn_trk;
   endtask
 
   // An entry sends its re-install again at once after PARK or WAIT
+  // A back-invalidation for a CompAck entry's re-install, started with the
+  // PARK answer, on a line away from the tracker pool
+  function automatic bit entry_slot_start(int entry, ref dir_trk_rsp_t response);
+    dir_binv_start_t start;
+    int              slot;
+    line_t           line;
+    slot = pick_free_slot();
+    if (slot < 0) return 1'b0;
+    line = '0;
+    for (int attempt = 0; attempt < VictimLines; attempt++) begin
+      line = victim_line[$urandom_range(VictimLines-1)];
+      if (busy_slot_of(line) < 0) break;
+    end
+    if (busy_slot_of(line) >= 0) return 1'b0;
+    start             = '0;
+    start.slot        = binv_idx_t'(slot);
+    start.in_place    = 1'b1;
+    start.loc.valid   = 1'b1;
+    start.loc.in_vic  = 1'b0;
+    start.loc.index   = $urandom_range(NUM_WAYS - 1);
+    start.line        = line;
+    start.state       = make_prior(PriorExOther, node_id_t'(NUM_CORES));
+    start.owner_valid = 1'b1;
+    start.owner       = trk_idx_t'(entry);
+    start.owner_ack   = 1'b1;
+    dir_binv_start_valid <= 1'b1;
+    dir_binv_start       <= start;
+    binv[slot] = '{
+        default: 0,
+        cleared_cycle: binv[slot].cleared_cycle,
+        ready_cycle: -1,
+        pool: -1,
+        state: start.state,
+        loc: start.loc,
+        line: line
+    };
+    binv[slot].busy = 1'b1;
+    binv[slot].owner_valid = 1'b1;
+    binv[slot].owner_ack = 1'b1;
+    binv[slot].owner = entry;
+    binv[slot].start_cycle = cycle + 1;
+    response.result = DIR_RES_PARK;
+    response.slot = binv_idx_t'(slot);
+    response.binv_owner = 1'b1;
+    ack_entry[entry].parked = 1'b1;
+    ack_entry[entry].park_kind = ParkOwner;
+    ack_entry[entry].woken = 1'b0;
+    cov_entry_owner_start++;
+    return 1'b1;
+  endfunction
+
   task automatic drive_entry_reinstall(dir_op_t op);
     dir_trk_rsp_t response;
     int           entry;
@@ -1982,6 +2037,8 @@ module tb_mhn_trk;
       ack_entry[entry].woken = 1'b0;
       cov_reinstall_wait++;
       cov_entry_wait++;
+    end else if (forced_result == ForceParkOwner && entry_slot_start(entry, response)) begin
+      cov_reinstall_owner++;
     end else if (forced_result == ForceParkRetry) begin
       response.result            = DIR_RES_PARK;
       ack_entry[entry].parked    = 1'b1;
@@ -2021,10 +2078,25 @@ module tb_mhn_trk;
     response.slot        = binv_idx_t'(slot);
     response.loc         = binv[slot].loc;
     response.owner_valid = binv[slot].owner_valid;
+    response.client_ack  = binv[slot].owner_valid && binv[slot].owner_ack;
     dir_trk_rsp_valid <= 1'b1;
     dir_trk_rsp       <= response;
     owner = binv[slot].owner;
-    if (binv[slot].owner_valid) begin
+    if (binv[slot].owner_valid && binv[slot].owner_ack) begin
+      // A CompAck entry's re-install owns the slot: the entry locks the kept
+      // location from the next cycle and sends its re-install again at once
+      if (!ack_entry[owner].held || ack_entry[owner].park_kind != ParkOwner) begin
+        fail($sformatf("owner entry %0d of slot %0d is not waiting for it", owner, slot));
+      end
+      ack_entry[owner].lock_prev    = ack_entry[owner].loc;
+      ack_entry[owner].loc          = binv[slot].loc;
+      ack_entry[owner].lock_from    = cycle + 2;
+      ack_entry[owner].wake_allowed = 1'b1;
+      ack_entry[owner].woken        = 1'b1;
+      ack_entry[owner].wake_cycle   = cycle + 1;
+      ack_entry[owner].idle_ports   = 0;
+      cov_entry_owner_cleared++;
+    end else if (binv[slot].owner_valid) begin
       if (!rec[owner].busy || rec[owner].park_kind != ParkOwner) begin
         fail($sformatf("owner %0d of slot %0d is not waiting for it", owner, slot));
       end
@@ -3589,6 +3661,7 @@ module tb_mhn_trk;
     reinstall_ok = (cov_lost_trk != 0) && (cov_reinstall_done != 0);
     if (test_name == "reinstall") begin
       reinstall_ok &= (cov_entry_wait != 0) && (cov_entry_park != 0) &&
+          (cov_entry_owner_start != 0) && (cov_entry_owner_cleared != 0) &&
           (cov_entry_park_held != 0) && (cov_entry_wake != 0);
     end
     if (test_name == "reinstall") begin
@@ -3962,7 +4035,7 @@ module tb_mhn_trk;
 
     // An entry re-installs after DONE, PARK and WAIT, also after its
     // CompAck has come
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 5; round++) begin
       hold_entry_acks = 1'b1;
       issue_alloc(11 + round, REQ_READ_SHARED, 16 + round, PriorInv);
       waited = 0;
@@ -3986,6 +4059,7 @@ module tb_mhn_trk;
         continue;
       end
       if (round == 1) forced_result = ForceParkRetry;
+      if (round == 4) forced_result = ForceParkOwner;
       if (round == 2) hold_entry_acks = 1'b0;
       if (round == 3) begin
         park_percent  = 100;
