@@ -201,7 +201,8 @@ module mhn_trk_chk
 
   // No client spins on the directory port: after PARK without a slot of its
   // own or WAIT, a tracker or CompAck entry sends its operation again only
-  // after a wake event or a CLEARED response since the operation was sent
+  // after a wake event or a CLEARED response since the operation was sent.
+  // A clear names the slot's owner but is the slot's own operation.
   logic [NUM_LOCK-1:0] client_sent;
   logic [NUM_LOCK-1:0] client_answer;
   logic [NUM_LOCK-1:0] client_event;
@@ -222,7 +223,8 @@ module mhn_trk_chk
   always_comb begin
     client_sent = '0;
     client_answer = '0;
-    client_sent[request_client] = trk_dir_req_valid && dir_trk_req_ready;
+    client_sent[request_client] = trk_dir_req_valid && dir_trk_req_ready &&
+        (trk_dir_req.op != DIR_OP_CLEAR);
     client_answer[answer_client] = answer_parks;
   end
 
@@ -245,7 +247,7 @@ module mhn_trk_chk
 
   a_no_port_spin :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      trk_dir_req_valid && dir_trk_req_ready |->
+      trk_dir_req_valid && dir_trk_req_ready && (trk_dir_req.op != DIR_OP_CLEAR) |->
       !client_parked[request_client] || client_event[request_client] || any_wake);
 
   a_release_in_flow :
