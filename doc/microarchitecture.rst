@@ -239,16 +239,16 @@ answers DONE, PARK, WAIT or CLEARED as for a lookup. ``flow`` of the response is
 ``flow.next``. A DONE response moves the client's lock to the new location.
 
 A client whose lock is sampled in D1 (cycle t+2) must still match the pulse, which comes up to five
-cycles later. A client that has finished with a lock on a way therefore hides that lock: the
-element of ``trk_dir_lock`` goes invalid from the next cycle, as at a release, while the client
-keeps its location, line and chain position and still matches ``dir_trk_lost``. It releases in the
-cycle ``LOST_WATCH`` (6, ``mhn_pkg``) after the finish, or the first later cycle without a pulse.
-Its chain successor wakes then. A pulse that names the hidden location takes the client back to a
+cycles later. A client that has finished with a lock on a way therefore hides that lock: the element
+of ``trk_dir_lock`` goes invalid from the next cycle, as at a release, while the client keeps its
+location, line and chain position and still matches ``dir_trk_lost``. It releases in the cycle
+``LOST_WATCH`` (6, ``mhn_pkg``) after the finish, or the first later cycle without a pulse. Its
+chain successor wakes then. A pulse that names the hidden location takes the client back to a
 re-install, and the lock is shown again from the next cycle. A tracker that holds a location kept
 for it by a CLEARED response, before its replay is answered DONE, matches no pulse. The way holds
-nothing of its line, so its loss needs no re-install, and the replay is decided as any lookup. A lock on a victim entry is never
-reported lost and is released at once. Operations accepted after the lock is hidden do not see it,
-and a pulse caused by them finds the line as one that no client held.
+nothing of its line, so its loss needs no re-install, and the replay is decided as any lookup. A
+lock on a victim entry is never reported lost and is released at once. Operations accepted after the
+lock is hidden do not see it, and a pulse caused by them finds the line as one that no client held.
 
 A tracker keeps the state that its lookup wrote (``flow.next`` of its DONE response) for as long as
 it holds a lock. Its re-install runs beside its flow, through the states in the table below, and
@@ -270,11 +270,12 @@ retry     A wake event (to want)
 slot      The CLEARED response of the slot (to want)
 ========= ===================================================================================
 
-A CompAck entry follows the same rules. After PARK without ``binv_owner`` it waits for a wake
-event, after WAIT for the CLEARED response of the slot, and in both cases it sends again at once
-when the event came after its re-install was accepted. After the CLEARED response that names it as
-owner it locks the location kept for it from the next cycle and sends again at once. No client sends a parked or waiting operation again without a wake
-event or CLEARED response since it was accepted, which the bound checker of ``mhn_trk`` asserts.
+A CompAck entry follows the same rules. After PARK without ``binv_owner`` it waits for a wake event,
+after WAIT for the CLEARED response of the slot, and in both cases it sends again at once when the
+event came after its re-install was accepted. After the CLEARED response that names it as owner it
+locks the location kept for it from the next cycle and sends again at once. No client sends a parked
+or waiting operation again without a wake event or CLEARED response since it was accepted, which the
+bound checker of ``mhn_trk`` asserts.
 
 
 ``mhn_trk`` also sees every purge operation in the cycle the directory accepts it
@@ -338,6 +339,9 @@ Net                                  Direction Meaning
                                                line now lives at ``loc``.
 ``dir_ack_reinstall_retry``          dir > ack Pulse with ``dir_ack_reinstall_done_entry``: the
                                                re-install of that entry must be sent again.
+``dir_ack_reinstall_kept``           dir > ack Pulse with ``dir_ack_reinstall_done_entry``: the
+                                               CLEARED response that names the entry as owner. Its
+                                               lock moves to ``dir_ack_reinstall_done_loc``.
 ``dir_ack_reinstall_park``,          dir > ack Pulse with ``dir_ack_reinstall_done_entry``: the
 ``dir_ack_reinstall_wait``                     re-install was answered PARK without a slot, or WAIT
                                                on slot ``dir_ack_reinstall_slot``.
@@ -347,22 +351,20 @@ Net                                  Direction Meaning
 ``ack_csr_active``                   ack > csr Registered number of entries that are not free.
 ==================================== ========= ========================================================
 
-A tracker of ReadShared, ReadUnique, CleanUnique or MakeUnique that has nothing left but the
-CompAck claims the offered entry when it forms its response, at most one claim a cycle. A Comp
-claims when it is loaded into the RSP out register, CompData from the buffer when its send is
-accepted, and both hand over in the same cycle. CompData streamed from memory claims at its first
-beat toward DAT out and hands over at its last, and its tracker finds the claimed entry for the
-second beat with ``trk_ack_stream_trk``. A tracker that finds its way lost between the two beats
-does not send its re-install, because it cannot hold back the last beat. The hand-over sets
-``lost``, and the entry owes the re-install as if the loss had come in the hand-over cycle. A loss
-on the first beat stops the claim, and the tracker re-installs by itself. When claims meet in one
-cycle, the Comp goes first, then
-the buffer send, then the stream, and a stream that hands over keeps the other two off the table.
-The tracker frees in the hand-over cycle. The
-entry's lock is valid from the next cycle, when the tracker's lock has gone, so the way is never
-unlocked in between. An arrival that matches the tracker's tail in the hand-over cycle is appended
-to the entry instead. If no entry is offered, the response carries the tracker index and the
-tracker waits for the CompAck itself.
+A tracker of ReadShared, ReadUnique, CleanUnique or MakeUnique that has nothing left but the CompAck
+claims the offered entry when it forms its response, at most one claim a cycle. A Comp claims when
+it is loaded into the RSP out register, CompData from the buffer when its send is accepted, and both
+hand over in the same cycle. CompData streamed from memory claims at its first beat toward DAT out
+and hands over at its last, and its tracker finds the claimed entry for the second beat with
+``trk_ack_stream_trk``. A tracker that finds its way lost between the two beats does not send its
+re-install, because it cannot hold back the last beat. The hand-over sets ``lost``, and the entry
+owes the re-install as if the loss had come in the hand-over cycle. A loss on the first beat stops
+the claim, and the tracker re-installs by itself. When claims meet in one cycle, the Comp goes
+first, then the buffer send, then the stream, and a stream that hands over keeps the other two off
+the table. The tracker frees in the hand-over cycle. The entry's lock is valid from the next cycle,
+when the tracker's lock has gone, so the way is never unlocked in between. An arrival that matches
+the tracker's tail in the hand-over cycle is appended to the entry instead. If no entry is offered,
+the response carries the tracker index and the tracker waits for the CompAck itself.
 
 The hand-over gives the entry the state that the tracker's lookup wrote (section 3.2).
 
