@@ -66,6 +66,9 @@ module tb_mhn_trk_ack;
   logic                        reinstall_wait;
   binv_idx_t                   reinstall_slot;
   logic                        wake_event;
+  logic                        purge_valid;
+  set_idx_t                    purge_set;
+  core_id_t                    purge_core;
   logic         [NUM_BINV-1:0] cleared_event;
   logic         [NUM_BINV-1:0] cleared_recent;
   ack_idx_t                    reinstall_done_entry;
@@ -108,9 +111,9 @@ module tb_mhn_trk_ack;
       .ack_dir_lock                (lock_out),
       .ack_haz_line                (line_out),
       .ack_haz_tail                (tail_out),
-      .purge_valid                 (1'b0),
-      .purge_set                   ('0),
-      .purge_core                  ('0),
+      .purge_valid                 (purge_valid),
+      .purge_set                   (purge_set),
+      .purge_core                  (purge_core),
       .dir_ack_uncorr_valid        (uncorr_valid),
       .dir_ack_uncorr              (uncorr),
       .ack_dir_reinstall_valid     (reinstall_valid),
@@ -237,6 +240,8 @@ module tb_mhn_trk_ack;
   int           count_retries_after_ack;
   int           count_watch_cycles;
   int           count_handover_carried;
+  int           count_purge_edits;
+  int           count_purge_handover;
   int           count_parks;
   int           count_park_woken;
   int           count_park_at_once;
@@ -270,6 +275,31 @@ module tb_mhn_trk_ack;
     drop_expected     = 1'b0;
     active_expected   = 0;
     first_after_reset = 1'b1;
+  endfunction
+
+  // A state with a purged core: its pointer leaves EX, SH1, SH2 or SH3 and
+  // the higher pointers move down. Other formats are kept.
+  function automatic state_t purged(state_t state, core_id_t core);
+    state_t   next;
+    core_id_t kept  [$];
+    int       count;
+    bit       found;
+    count = (state.fmt == FMT_EX || state.fmt == FMT_SH1) ? 1 : (state.fmt == FMT_SH2) ? 2 :
+        (state.fmt == FMT_SH3) ? 3 : 0;
+    found = 1'b0;
+    for (int position = 0; position < count; position++) begin
+      if (!found && state.sharers[position*CORE_W+:CORE_W] == core) found = 1'b1;
+      else kept.push_back(state.sharers[position*CORE_W+:CORE_W]);
+    end
+    if (!found) return state;
+    next = '0;
+    foreach (kept[position]) next.sharers[position*CORE_W+:CORE_W] = kept[position];
+    unique case (kept.size())
+      0:       next.fmt = FMT_INV;
+      1:       next.fmt = FMT_SH1;
+      default: next.fmt = FMT_SH2;
+    endcase
+    return next;
   endfunction
 
   function automatic bit holding(int entry);
@@ -411,7 +441,16 @@ module tb_mhn_trk_ack;
     uncorr          = '0;
     // Wake events and CLEARED slots, registered as the trackers see them
     wake_event      = ($urandom_range(99) < wake_pct);
-    cleared_event   = '0;
+    // A purge operation on the set of a held line, naming one of its cores
+    purge_valid     = ($urandom_range(99) < wake_pct / 2);
+    purge_set       = set_idx_t'($urandom);
+    purge_core      = core_id_t'($urandom);
+    entry           = pick_entry(($urandom_range(1) == 0) ? M_HOLDING : M_ACKED);
+    if (purge_valid && entry >= 0) begin
+      purge_set  = line_set(line_value[model[entry].slot]);
+      purge_core = model[entry].state.sharers[$urandom_range(2)*CORE_W+:CORE_W];
+    end
+    cleared_event = '0;
     if ($urandom_range(99) < wake_pct) cleared_event[$urandom_range(NUM_BINV-1)] = 1'b1;
     cleared_recent = '0;
     if ($urandom_range(99) < wake_pct) cleared_recent[$urandom_range(NUM_BINV-1)] = 1'b1;
@@ -773,6 +812,14 @@ module tb_mhn_trk_ack;
         end
       end
     end
+    if (purge_valid) begin
+      for (int index = 0; index < NUM_ACK; index++) begin
+        if (holding(index) && line_set(line_value[model[index].slot]) == purge_set) begin
+          if (purged(model[index].state, purge_core) != model[index].state) count_purge_edits++;
+          model[index].state = purged(model[index].state, purge_core);
+        end
+      end
+    end
     if (claim_valid) begin
       model[offer_entry].status = M_CLAIMED;
       model[offer_entry].owner  = int'(claim_trk);
@@ -797,6 +844,10 @@ module tb_mhn_trk_ack;
       if (handover_lost) begin
         model[entry].need = 1'b1;
         count_handover_carried++;
+      end
+      if (purge_valid && line_set(handover_line) == purge_set) begin
+        model[entry].state = purged(handover_state, purge_core);
+        count_purge_handover++;
       end
     end
     // Any lock that went away is a drop, seen in the next cycle
@@ -885,6 +936,7 @@ module tb_mhn_trk_ack;
     wake_event      = 1'b0;
     cleared_event   = '0;
     cleared_recent  = '0;
+    purge_valid     = 1'b0;
     #1;
     if (offer_valid !== 1'b0 || reinstall_valid !== 1'b0 || unexp_valid !== 1'b0 ||
         lock_drop !== 1'b0 || woken !== '0) begin
@@ -947,6 +999,7 @@ module tb_mhn_trk_ack;
     wake_event        = 1'b0;
     cleared_event     = '0;
     cleared_recent    = '0;
+    purge_valid       = 1'b0;
     wake_pct          = 10;
     reinstall_ready   = 1'b0;
     retry_pct         = 0;
@@ -1011,6 +1064,8 @@ module tb_mhn_trk_ack;
     $display("cycles watching a hidden lock %0d, losses while watching %0d", count_watch_cycles,
              count_watch_losses);
     $display("losses carried by a hand-over %0d", count_handover_carried);
+    $display("purges that changed a kept state %0d, at a hand-over %0d", count_purge_edits,
+             count_purge_handover);
     $display("re-installs parked %0d, sent again after a wake %0d, at once after a recent one %0d",
              count_parks, count_park_woken, count_park_at_once);
     if (reinstall_mode && (count_watch_losses == 0 || count_handover_carried == 0 ||
@@ -1027,7 +1082,8 @@ module tb_mhn_trk_ack;
         count_wakes == 0 || count_append_at_handover == 0 || count_arrive_at_release == 0 ||
         count_unknown == 0 || count_stale == 0 || count_wrong_src == 0 || count_early == 0 ||
         count_duplicate == 0 || count_uncorr == 0 || count_ack_waits_reinstall == 0 ||
-        count_reset_occupied == 0 || count_stream_hits == 0 || count_watch_cycles == 0) begin
+        count_reset_occupied == 0 || count_stream_hits == 0 || count_watch_cycles == 0 ||
+        count_purge_edits == 0) begin
       fail("a required case was not reached");
     end
     if (error_count == 0) $display("TEST PASSED");
