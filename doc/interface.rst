@@ -1155,13 +1155,20 @@ the way is not entered and stays in service as an INV way, and it can be filled 
 request that allocates in its set. ECC_LOG and IRQ_STATUS.ECC_UNCORR are set as for any
 uncorrectable entry.
 
-The tracking held by the lost entry is gone. A tracker that holds the line keeps its place at the
-head of the line's chain, and before it completes it writes the state that its lookup wrote back
-into the directory (re-install), placed as a miss that allocates would be placed (section 10.4).
-Requests for the line wait behind it as usual. A line whose tracker has already completed when the
-loss is reported, a few cycles after the row is read, is not re-installed. The cores that held such
-a line, or a line that no tracker held, are no longer tracked, which software handles as a
-machine-check event.
+The tracking held by the lost entry is gone. A transaction that held the line when the row was read
+keeps its place at the head of the line's chain, and before it completes it writes the state that
+its lookup wrote back into the directory (re-install), placed as a miss that allocates would be
+placed (section 10.4). Requests for the line wait behind it as usual. The loss is reported a few
+cycles after the row is read, so a transaction whose work on the line is finished holds the line
+for 6 more cycles, and for as long as further lost entries are reported, before the next request
+for the line starts. A transaction still in that time when its entry is reported lost re-installs
+it. The cores that held a line that no transaction held when its row was read are no longer
+tracked, which software handles as a machine-check event.
+
+A request whose way was freed for it by a back-invalidation in place (section 6.8) has written
+nothing there until its lookup is repeated. A loss reported on that way before then needs no
+re-install. The request goes on, and its line is placed as a miss that allocates would be placed,
+never in the retired way.
 
 =====================================================================================================
 10 Directory
@@ -1476,7 +1483,8 @@ The purge makes one purge operation on each set, in set order from 0 to the last
 in the layout configuration). STATUS.PURGE_BUSY falls and STATUS.PURGE_DONE rises when the
 operation on the last set has been decided. PURGE_DONE stays set until the next accepted start or
 reset. At that point no way and no valid victim entry holds a pointer to the purged core, except
-as listed below, unless a request of that core has added it again.
+as listed below, unless a request of that core has added it again. A re-install (section 9.5) made
+after the purge operation on its set never lists the purged core.
 
 A purge operation on set S for core C reads row S and changes it as follows, and writes it back
 whole:
