@@ -10,7 +10,7 @@ module mhn_vic_chk
 (
     input logic                        clk,
     input logic                        rst_n,
-    input vic_entry_t                  entry_q       [ NUM_VIC],
+    input vic_entry_t                  entry_q      [ NUM_VIC],
     input vic_commit_t                 commit,
     input logic                        valid_d1,
     input dir_stage_op_t               op_d1,
@@ -20,13 +20,13 @@ module mhn_vic_chk
     input dir_stage_op_t               op_d3,
     input logic                        row_write_d3,
     input dir_data_row_t               new_row_d3,
-    input logic          [NUM_VIC-1:0] hit_entries_d2,
+    input logic          [NUM_VIC-1:0] match_d1,
     input logic                        advance_d2,
     input vic_match_t                  vic_match_d3,
-    input trk_lock_t                   trk_dir_lock  [NUM_LOCK],
+    input trk_lock_t                   trk_dir_lock [NUM_LOCK],
     input logic                        claim_valid_q,
     input vic_idx_t                    claim_index_q,
-    input binv_pin_t                   binv_dir_pin  [NUM_BINV],
+    input binv_pin_t                   binv_dir_pin [NUM_BINV],
     input logic                        victim_enable,
     input vic_purge_t                  purge
 );
@@ -155,10 +155,9 @@ module mhn_vic_chk
   a_lines_unique :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) duplicate == '0);
 
-  a_hit_onehot :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) advance_d2 |-> $onehot0(
-      hit_entries_d2
-  ));
+  // The D1 match is kept as an index, so it may name one entry at most
+  a_match_onehot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d1 |-> $onehot0(match_d1));
 
   // ==========================================================================
   // Set and victim directory exclusive
@@ -275,25 +274,25 @@ module mhn_vic_chk
 endmodule
 
 bind mhn_dir mhn_vic_chk u_mhn_vic_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .entry_q       (u_vic.entry_q),
-    .commit        (vic_commit),
-    .valid_d1      (valid_d1),
-    .op_d1         (op_d1),
-    .valid_d2      (valid_d2),
-    .op_d2         (op_d2),
-    .valid_d3      (valid_d3),
-    .op_d3         (op_d3),
-    .row_write_d3  (row_write_d3),
-    .new_row_d3    (new_row_d3),
-    .hit_entries_d2(u_vic.hit_entries),
-    .advance_d2    (advance_d2),
-    .vic_match_d3  (vic_match_d3),
-    .trk_dir_lock  (trk_dir_lock),
-    .claim_valid_q (claim_valid_q),
-    .claim_index_q (claim_index_q),
-    .binv_dir_pin  (binv_dir_pin),
-    .victim_enable (victim_enable_q),
-    .purge         (vic_purge)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .entry_q      (u_vic.entry_q),
+    .commit       (vic_commit),
+    .valid_d1     (valid_d1),
+    .op_d1        (op_d1),
+    .valid_d2     (valid_d2),
+    .op_d2        (op_d2),
+    .valid_d3     (valid_d3),
+    .op_d3        (op_d3),
+    .row_write_d3 (row_write_d3),
+    .new_row_d3   (new_row_d3),
+    .match_d1     (u_vic.match_d1),
+    .advance_d2   (advance_d2),
+    .vic_match_d3 (vic_match_d3),
+    .trk_dir_lock (trk_dir_lock),
+    .claim_valid_q(claim_valid_q),
+    .claim_index_q(claim_index_q),
+    .binv_dir_pin (binv_dir_pin),
+    .victim_enable(victim_enable_q),
+    .purge        (vic_purge)
 );

@@ -110,13 +110,9 @@ module mhn_dir
   logic                                claim_valid_q;
   vic_idx_t                            claim_index_q;
 
-  // Slot started by the previous D3, before its busy bit shows
-  logic            [     NUM_BINV-1:0] started_slots_q;
-
-  // Inputs sampled ahead of D3, so that no port reaches the response
+  // Input sampled ahead of D3, so that no port reaches the response
   // through the decision
   logic                                victim_enable_q;
-  logic            [     NUM_BINV-1:0] binv_busy_d3;
 
   // Pins of the set in D2, and the masks that a purge uses in D3
   logic            [     NUM_WAYS-1:0] pinned_ways_d2;
@@ -203,8 +199,9 @@ module mhn_dir
   assign purge_bank_busy = valid_d3 && (set_bank(set_d3) == set_bank(csr_dir_purge_set));
 
   // A row on its second pass stops new operations until it has left D3, so
-  // that at most one row with uncorrectable entries lies behind it. The
-  // cancelled operation goes first in the cycle after the cancel.
+  // that at most three rows with uncorrectable entries lie behind it, which
+  // the report queue holds. The cancelled operation goes first in the cycle
+  // after the cancel.
   assign slow_busy = (valid_d2 && corrected_d2) || (valid_d3 && corrected_d3);
 
   assign port_open = dir_csr_scrub_done && !cancel_valid_q && !slow_busy && !report_busy;
@@ -641,27 +638,8 @@ module mhn_dir
     end
   end
 
-  // The busy bits are sampled at the end of D2. A slot started by the
-  // operation ahead in that same cycle shows busy one cycle later, so it is
-  // added from the start register.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      binv_busy_d3 <= '1;
-    end else if (advance_d2) begin
-      binv_busy_d3 <= binv_dir_busy;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      started_slots_q <= '0;
-    end else begin
-      started_slots_q <= '0;
-      if (dir_binv_start_valid) begin
-        started_slots_q[dir_binv_start.slot] <= 1'b1;
-      end
-    end
-  end
+  // The busy bits come from registers of the slots and are read in D3
+  // itself, where a slot started by the operation ahead already shows busy
 
   mhn_dir_update u_update (
       .op              (op_d3),
@@ -670,7 +648,7 @@ module mhn_dir
       .row             (row_d3),
       .corrected       (corrected_d3),
       .victim_enable   (victim_enable_q),
-      .binv_busy       (binv_busy_d3 | started_slots_q),
+      .binv_busy       (binv_dir_busy),
       .binv_entry      (binv_entry_d3),
       .refill_entry    (refill_entry_d3),
       .locked_ways     (locked_ways_d3),

@@ -110,9 +110,12 @@ module mhn_vic
   // D1 compare
   // ==========================================================================
 
-  logic [NUM_VIC-1:0] match_d1;
-  logic [NUM_VIC-1:0] match_q;
-  logic [NUM_VIC-1:0] match_d2;
+  logic     [NUM_VIC-1:0] match_d1;
+  logic                   match_valid_d1;
+  vic_idx_t               match_index_d1;
+  logic                   match_valid_q;
+  vic_idx_t               match_index_q;
+  logic                   match_valid_d2;
 
   for (genvar index = 0; index < NUM_VIC; index++) begin : gen_compare
     assign match_d1[index] = lookup_d1 && !free_entries[index] && (entry_q[index].line == line_d1);
@@ -144,20 +147,27 @@ module mhn_vic
     end
   end
 
+  // No two entries that are not free hold one line, so the match is kept as
+  // an index
   always_comb begin
-    match_d2 = match_q;
-    if (dropped_valid_q) begin
-      match_d2[dropped_index_q] = 1'b0;
+    match_index_d1 = '0;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      match_index_d1 = match_index_d1 | ({VIC_W{match_d1[index]}} & VIC_W'(index));
     end
   end
 
+  assign match_valid_d1 = |match_d1;
+  assign match_valid_d2 = match_valid_q && !(dropped_valid_q && (dropped_index_q == match_index_q));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      match_q <= '0;
+      match_valid_q <= 1'b0;
+      match_index_q <= '0;
     end else if (load_d2) begin
-      match_q <= match_d1;
+      match_valid_q <= match_valid_d1;
+      match_index_q <= match_index_d1;
     end else if (retry_d2) begin
-      match_q <= match_d2;
+      match_valid_q <= match_valid_d2;
     end
   end
 
@@ -165,23 +175,13 @@ module mhn_vic
   // D2: hit
   // ==========================================================================
 
-  logic     [NUM_VIC-1:0] hit_entries;
-  vic_idx_t               hit_index;
-  logic                   hit_draining;
+  vic_idx_t hit_index;
+  logic     hit_draining;
 
-  assign hit_entries  = match_d2 & ~free_entries;
-  assign hit_d2       = |hit_entries;
-  assign hit_draining = |(hit_entries & draining_entries);
-
-  always_comb begin
-    hit_index    = '0;
-    hit_state_d2 = '0;
-    for (int index = 0; index < NUM_VIC; index++) begin
-      hit_index = hit_index | ({VIC_W{hit_entries[index]}} & VIC_W'(index));
-      hit_state_d2 = hit_state_d2 |
-          ({$bits(state_t) {hit_entries[index]}} & {entry_q[index].fmt, entry_q[index].sharers});
-    end
-  end
+  assign hit_index    = match_index_q;
+  assign hit_d2       = match_valid_d2 && !free_entries[hit_index];
+  assign hit_draining = hit_d2 && draining_entries[hit_index];
+  assign hit_state_d2 = hit_d2 ? {entry_q[hit_index].fmt, entry_q[hit_index].sharers} : '0;
 
   // Slot that drains the hit entry
   binv_idx_t drain_slot;
@@ -189,8 +189,8 @@ module mhn_vic
   always_comb begin
     drain_slot = '0;
     for (int slot = 0; slot < NUM_BINV; slot++) begin
-      if (binv_dir_pin[slot].valid && binv_dir_pin[slot].loc.in_vic &&
-          hit_entries[binv_dir_pin[slot].loc.index[VIC_W-1:0]]) begin
+      if (binv_dir_pin[slot].valid && binv_dir_pin[slot].loc.in_vic && hit_d2 &&
+          (binv_dir_pin[slot].loc.index[VIC_W-1:0] == hit_index)) begin
         drain_slot = BINV_W'(slot);
       end
     end

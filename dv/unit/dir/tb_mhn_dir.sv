@@ -359,8 +359,6 @@ module tb_mhn_dir;
   model_victim_t           victim_before;
   int                      last_written;
   int                      last_decision_cycle;
-  int                      freed_slot;
-  int                      freed_cycle;
 
   function automatic void fail(string message);
     error_count++;
@@ -749,12 +747,8 @@ module tb_mhn_dir;
     return 1'b0;
   endfunction
 
-  // The busy bits are read in D2, so a slot freed by the answer just ahead
-  // still counts as busy
   function automatic int lowest_free_slot();
-    for (int slot = 0; slot < NUM_BINV; slot++) begin
-      if (!slots[slot].busy && !(slot == freed_slot && freed_cycle == cycle_count - 1)) return slot;
-    end
+    for (int slot = 0; slot < NUM_BINV; slot++) if (!slots[slot].busy) return slot;
     return -1;
   endfunction
 
@@ -1500,8 +1494,6 @@ module tb_mhn_dir;
     trk = op.trk;
     if (op.clear) begin
       slots[op.slot].busy = 1'b0;
-      freed_slot          = op.slot;
-      freed_cycle         = cycle_count;
       if (op.owner_valid && op.client_ack) begin
         claims.push_back('{cycle_count, NUM_TRK + trk, int'(line_set(ack_line[trk])),
                            op.loc_in_vic, op.loc_index});
@@ -3823,8 +3815,6 @@ module tb_mhn_dir;
     stage_second       = 1'b0;
     last_written       = -1;
     last_decision_cycle = -10;
-    freed_slot         = -1;
-    freed_cycle        = -10;
     behind_lines.delete();
     behind_lines_prev.delete();
     retired_set.delete();
