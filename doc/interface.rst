@@ -1371,13 +1371,14 @@ While CTRL.VIC_EN is 0, no line is put into the victim directory, by demotion, s
 Entries already there are still found by lookups and leave by promotion, refill, invalidation or
 back-invalidation.
 
-The free way, the free victim entry, the refill entry, the back-invalidation target and the slot
-of a request are chosen one cycle before its decision (section 10.6). The decision of the request
-just ahead, in that cycle, is not yet seen by these choices. Where that decision took the chosen
-free or refill entry, the next-lowest one chosen in the same cycle is used, and where it started
-the chosen slot, the next idle slot is used. Where it changed the victim entry that holds the line,
-or the chosen back-invalidation target, or the target is no longer valid, the request is answered
-DIR_RES_REPLAY and repeats its lookup.
+The free way, the free victim entry, the refill entry and the back-invalidation target of a
+request are chosen one cycle before its decision (section 10.6). The decision of the request just
+ahead, in that cycle, is not yet seen by these choices. Where that decision took the chosen free or
+refill entry, the next-lowest one chosen in the same cycle is used. Where it changed the victim
+entry that holds the line, or the chosen back-invalidation target, or the target is no longer
+valid, the request is answered DIR_RES_REPLAY and repeats its lookup. The slot is chosen in the
+decision cycle, so a slot started by the request just ahead is busy, and a slot whose CLEARED
+response came in the cycle before is idle.
 
 10.5 Victim entry
 -----------------

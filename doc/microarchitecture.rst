@@ -131,7 +131,8 @@ at the end of its D2 cycle. No stage holds for a victim change.
 ===== ============================================================================================
 Stage Work
 ===== ============================================================================================
-D1    The line is compared with every entry that is not free, and the match is registered. Entry
+D1    The line is compared with every entry that is not free, and the match is registered as a
+      valid bit and an entry index, because no two entries that are not free hold one line. Entry
       locks are built from every element of ``trk_dir_lock`` with ``in_vic`` set, whatever its
       set, except that of a lookup's own tracker.
 D2    An entry that the commit of the previous cycle wrote with another line is dropped from the
@@ -139,11 +140,12 @@ D2    An entry that the commit of the previous cycle wrote with another line is 
       unlocked entries, the lowest and second-lowest valid unlocked entries of the set (refill)
       and the PLRU valid unlocked entry (back-invalidation target) are chosen and registered. The
       target walk also leaves out the entries that hold the lines of the operations in D0 and
-      D1, which will still be in the pipeline at the decision. ``binv_dir_busy`` is sampled.
+      D1, which will still be in the pipeline at the decision.
 D3    The choices are checked against the commit of the operation just ahead, registered at the
       end of D2 (``written_valid_q`` and ``dropped_index_q`` in ``mhn_vic``). A free or refill
-      entry that it wrote gives way to the second candidate. A slot that it started
-      (``started_slots_q`` in ``mhn_dir``) counts as busy. A hit entry that it wrote, or a
+      entry that it wrote gives way to the second candidate. The lowest idle slot is taken
+      from ``binv_dir_busy`` in this cycle, which already shows a slot that the operation ahead
+      started. A hit entry that it wrote, or a
       target that it wrote or that is no longer valid, makes the answer REPLAY. The decision
       then writes at most one entry and touches the victim PLRU, at the end of the cycle.
 ===== ============================================================================================
