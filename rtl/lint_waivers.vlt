@@ -3,7 +3,7 @@
 // lint_waivers.vlt : Lint waivers of the whole design
 // ============================================================================
 
-// Constants of the victim directory, back-invalidation and atomic paths are
-// declared with the other shared types, but nothing reads them until those
-// units are built.
-lint_off -rule UNUSEDPARAM -file "*mhn_pkg.sv"
+// Bank select width and rows per bank of the banked directory. The directory
+// of this build is not banked yet, so nothing reads them.
+lint_off -rule UNUSEDPARAM -file "*mhn_pkg.sv" -match "*'DIR_BANK_W'"
+lint_off -rule UNUSEDPARAM -file "*mhn_pkg.sv" -match "*'DIR_BANK_ROWS'"

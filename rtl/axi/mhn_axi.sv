@@ -283,7 +283,7 @@ module mhn_axi
   assign b_known      = (m_axi_bid >> IdW) == '0;
   assign b_fire       = m_axi_bvalid && run_q && b_known && id_busy[b_wid];
   assign b_info       = id_head[b_wid];
-  assign b_error      = (m_axi_bresp == AXI_RESP_SLVERR) || (m_axi_bresp == AXI_RESP_DECERR);
+  assign b_error      = !(m_axi_bresp inside {AXI_RESP_OKAY, AXI_RESP_EXOKAY});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
