@@ -398,18 +398,18 @@ Net                   Direction Meaning
 ``dat_trk_rid``       dat > trk Combinational lookup of the tracker that owns the AXI R beat
                                 offered at the port (``m_axi_rid``).
 ``trk_dat_rhdr``      trk > dat Answer in the same cycle: buffer line, or CompData header for a
-                                beat that streams to DAT out. It is taken into the R register
-                                with the beat.
+                                beat that streams to DAT out. It is taken into the R skid
+                                buffer with the beat.
 ``dat_trk_rlast``     dat > trk The beat named by ``dat_trk_rid`` is the last of its burst.
 ``trk_dat_rdbid``     trk > dat Answer in the same cycle: the DBID of a streamed CompData beat,
-                                taken into the R register with the beat.
+                                taken into the R skid buffer with the beat.
 ``dat_trk_rbeat*``    dat > trk Pulse (``dat_trk_rbeat_valid``): the beat named by ``dat_trk_rid``
                                 was taken from AXI R to stream to DAT out.
 ===================== ========= ==================================================================
 
 A streamed read hands over to its CompAck entry when its last beat is taken from AXI R into the R
-register, not when the beat leaves on DAT out. The beat keeps its header and DBID in the register,
-so the tracker may be reused while DAT out holds it.
+skid buffer, not when the beat leaves on DAT out. The beat keeps its header and DBID in the skid
+buffer, so the tracker may be reused while DAT out holds it.
 
 DAT in flits find their line by agent: a line is owned by the agent that reserved it, and DAT in
 carries the tracker index as DBID (write data) or the agent's snoop TxnID (snoop data). R beats find
@@ -421,11 +421,12 @@ write-pending bit per line.
 A DAT in flit that matches no reserved line is reported on ``dat_csr_unexp`` and dropped.
 
 A DAT in flit is matched and written into its line in the cycle it arrives, and its report on
-``dat_csr_unexp`` follows one cycle later. An R beat waits in one register. ``m_axi_rready`` is high
-while that register is empty or is emptied in the same cycle, so it depends combinationally on
-``dat_out_ready`` when the held beat streams to DAT out. The two beats of a burst are told apart by
-RLAST. DAT out has no output register: a flit is driven from the R register or from the line store,
-and a source shown and not taken stays chosen until it is taken.
+``dat_csr_unexp`` follows one cycle later. R beats wait in a two-entry skid buffer (``mhn_skid``)
+whose ``m_axi_rready`` is a flop, high while the second entry is empty. A beat passes every cycle
+while DAT out takes them, and ``dat_out_ready`` has no path to ``m_axi_rready``. The two beats of a
+burst are told apart by RLAST. DAT out has no output register: a flit is driven from the head of the
+skid buffer or from the line store, and a source shown and not taken stays chosen until it is
+taken.
 
 5.1 Atomics in the data buffer
 ------------------------------

@@ -24,8 +24,9 @@ set_clock_uncertainty -hold  $clock_hold_margin  [get_clocks clk]
 # sender's clock-to-output and wire, so the slice gets the rest of the period.
 # A minimum input delay is the fastest the sender can change after the edge.
 # The mesh and memory sides get 40 % each way, which leaves 20 % for a path
-# that crosses the slice from an input to an output without a register. The
-# register port is a short local bus and gets 30 % each way.
+# that crosses the slice from an input to an output without a register.
+# m_axi_rready leaves a flop of the R skid buffer, so dat_out_ready has no
+# path to it. The register port is a short local bus and gets 30 % each way.
 set mesh_input_max_share   0.40
 set mesh_output_max_share  0.40
 set apb_input_max_share    0.30

@@ -18,6 +18,7 @@ module mhn_dat_chk
     input logic                                          dat_out_valid,
     input logic                                          dat_out_ready,
     input dat_flit_t                                     dat_out_flit,
+    input logic                                          m_axi_rvalid,
     input logic                                          m_axi_rready,
     input logic                                          m_axi_wvalid,
     input logic                                          m_axi_wready,
@@ -147,10 +148,10 @@ module mhn_dat_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       r_complete |-> !line_event[r_line][KindMemory]);
 
-  // A beat waiting for DAT out keeps AXI R closed
+  // A beat waiting for DAT out leaves room for one more, then closes AXI R
   a_r_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      r_to_out && !(out_fire && out_sel_r) |-> !m_axi_rready);
+      r_to_out && !(out_fire && out_sel_r) && m_axi_rvalid && m_axi_rready |=> !m_axi_rready);
 
   // R beats and buffer sends alternate for DAT out when both wait
   a_out_fair :

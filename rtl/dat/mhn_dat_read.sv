@@ -1,5 +1,5 @@
 // ============================================================================
-// mhn_dat_read.sv : AXI R register and beat routing
+// mhn_dat_read.sv : AXI R skid buffer and beat routing
 // ============================================================================
 
 module mhn_dat_read
@@ -50,48 +50,47 @@ module mhn_dat_read
     logic [AXI_DATA_W-1:0] data;
   } r_beat_t;
 
-  logic          run_q;
-  logic          valid_q;
-  r_beat_t       beat_q;
-  trk_dat_rhdr_t hdr_q;
-  dbid_t         dbid_q;
-  logic          take;
-  logic          pop;
+  typedef struct packed {
+    trk_dat_rhdr_t hdr;
+    dbid_t         dbid;
+    r_beat_t       beat;
+  } r_entry_t;
+
+  r_entry_t port_entry;
+  r_entry_t head;
+  logic     head_valid;
+  logic     take;
+  logic     pop;
 
   // ==========================================================================
-  // Register
+  // Skid buffer
   // ==========================================================================
 
-  // Ready looks at the pop of the held beat, so a beat every cycle passes with
-  // one register. This makes DAT out ready a path to RREADY without a flop,
-  // which the port budgets allow for. The trackers are asked for the header
-  // of the beat at the port, and the answer is held with the beat, so that
-  // neither RREADY nor DAT out waits on the lookup.
-  assign pop          = valid_q && (r_to_buffer || r_out_taken);
-  assign m_axi_rready = run_q && (!valid_q || pop);
-  assign take         = m_axi_rvalid && m_axi_rready;
+  // RREADY leaves a flop of the skid buffer, so DAT out ready reaches no
+  // output port, and a beat still passes every cycle. The trackers are asked
+  // for the header of the beat at the port, and the answer is held with the
+  // beat, so that neither RREADY nor DAT out waits on the lookup.
+  assign port_entry.hdr       = trk_dat_rhdr;
+  assign port_entry.dbid      = trk_dat_rdbid;
+  assign port_entry.beat.resp = m_axi_rresp;
+  assign port_entry.beat.last = m_axi_rlast;
+  assign port_entry.beat.data = m_axi_rdata;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q   <= 1'b0;
-      valid_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-      if (m_axi_rready) begin
-        valid_q <= m_axi_rvalid;
-      end
-    end
-  end
+  mhn_skid #(
+      .WIDTH($bits(r_entry_t))
+  ) u_r_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi_rvalid),
+      .in_ready (m_axi_rready),
+      .in_data  (port_entry),
+      .out_valid(head_valid),
+      .out_ready(pop),
+      .out_data (head)
+  );
 
-  always_ff @(posedge clk) begin
-    if (take) begin
-      hdr_q       <= trk_dat_rhdr;
-      dbid_q      <= trk_dat_rdbid;
-      beat_q.resp <= m_axi_rresp;
-      beat_q.last <= m_axi_rlast;
-      beat_q.data <= m_axi_rdata;
-    end
-  end
+  assign pop  = r_to_buffer || r_out_taken;
+  assign take = m_axi_rvalid && m_axi_rready;
 
   // ==========================================================================
   // Routing
@@ -102,23 +101,23 @@ module mhn_dat_read
   assign dat_trk_rlast       = m_axi_rlast;
 
   // The pulse marks a beat taken from R, not its departure on DAT out, so a
-  // tracker can hand over while its last beat still waits in the register
+  // tracker can hand over while its last beat still waits in the skid buffer
   assign dat_trk_rbeat_valid = take && !trk_dat_rhdr.to_buffer;
 
-  assign r_hdr               = hdr_q;
-  assign r_data_id           = beat_q.last;
-  assign r_line              = hdr_q.line;
-  assign r_to_buffer         = valid_q && hdr_q.to_buffer;
-  assign r_to_out            = valid_q && !hdr_q.to_buffer;
+  assign r_hdr               = head.hdr;
+  assign r_data_id           = head.beat.last;
+  assign r_line              = head.hdr.line;
+  assign r_to_buffer         = head_valid && head.hdr.to_buffer;
+  assign r_to_out            = head_valid && !head.hdr.to_buffer;
   assign r_complete          = r_to_buffer && seen_memory[r_line][!r_data_id];
-  assign r_dbid              = dbid_q;
-  assign r_data              = beat_q.data;
+  assign r_dbid              = head.dbid;
+  assign r_data              = head.beat.data;
 
   always_comb begin
     r_err = ERR_OK;
-    if (beat_q.resp == AXI_RESP_SLVERR) begin
+    if (head.beat.resp == AXI_RESP_SLVERR) begin
       r_err = ERR_DERR;
-    end else if (beat_q.resp == AXI_RESP_DECERR) begin
+    end else if (head.beat.resp == AXI_RESP_DECERR) begin
       r_err = ERR_NDERR;
     end
   end

@@ -1422,9 +1422,9 @@ module tb_mhn_dat;
     end
   endtask
 
-  // A streamed burst whose first beat waits in the R register while DAT out is
-  // held. The pulse marks each beat as it is taken from R, and the DBID is the
-  // answer given at that point, not the one given while the beat waits.
+  // A streamed burst whose two beats wait in the R skid buffer while DAT out
+  // is held. The pulse marks each beat as it is taken from R, and the DBID is
+  // the answer given at that point, not the one given while the beat waits.
   task automatic directed_stream_dbid();
     trk_idx_t  trk;
     txn_id_t   txn;
@@ -1447,14 +1447,19 @@ module tb_mhn_dat;
     send_memory(trk, 0, 1'b0, err);
 
     repeat (30) @(posedge clk);
-    if (rbeat_pulses - pulses_before != 1 || rbeat_last_pulses != last_before) begin
-      $error("held stream: %0d pulses (%0d last), expected one first-beat pulse",
+    if (rbeat_pulses - pulses_before != 2 || rbeat_last_pulses - last_before != 1) begin
+      $error("held stream: %0d pulses (%0d last), expected 2 (1 last) into the skid buffer",
              rbeat_pulses - pulses_before, rbeat_last_pulses - last_before);
       error_count++;
     end
+    if (m_axi_rready !== 1'b0) begin
+      $error("held stream: RREADY high with both skid entries full");
+      error_count++;
+    end
 
-    // A later answer must not reach the beat already held
+    // A later answer must not reach the beats already held
     rdbid_table[trk][0] = DBID_W'(trk);
+    rdbid_table[trk][1] = DBID_W'(trk);
     repeat (3) @(posedge clk);
     out_hold = 1'b0;
     wait_out_done(txn);
