@@ -49,6 +49,7 @@ class mhn_axi_mem;
 
   // Statistics
   int unsigned              reads_accepted;
+  int unsigned              r_beats_taken;
   int unsigned              writes_done;
   int unsigned              read_errors;
   int unsigned              write_errors;
@@ -166,6 +167,7 @@ class mhn_axi_mem;
     end
 
     if (vif.rvalid && vif.rready) begin
+      r_beats_taken++;
       reads[r_current].beat++;
       if (reads[r_current].beat == 2) reads.delete(r_current);
       r_current = -1;
