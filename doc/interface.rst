@@ -1133,10 +1133,19 @@ slice does not check the source of a response, so a response from a core that wa
 while the named tracker has other snoops outstanding, is counted as one of them. That is a
 requester error that the slice cannot detect.
 
-Two limitations of the logging apply in this release. When an unexpected snoop response and an
-unexpected snoop data flit arrive in the same cycle, only the response is counted in UNEXP_COUNT
-and logged. Snoop data that reaches its buffer line but answers no outstanding snoop is logged in
-UNEXP_INFO with source 0.
+An RSP in flit is found unexpected in the cycle of its handshake, and a DAT in flit that matches no
+buffer line one cycle after its handshake. Snoop data that fills its buffer line but answers no
+outstanding snoop is found unexpected when the buffer reports the whole message, two or more
+cycles after the handshake of its second flit. Up to three unexpected flits can therefore be found
+in one cycle: one RSP in flit, one snoop data message and one other DAT in flit. Each of them adds
+1 to UNEXP_COUNT. If UNEXP_INFO is free, it logs the RSP in flit, or else the snoop data, or else
+the other DAT in flit. For snoop data it holds the ``src_id`` of the flit that completed the
+message, the ``txn_id`` and the opcode.
+
+Snoop data is written into its buffer line before it is found unexpected. Stray snoop data that
+reaches a line reserved for snoop data of the same tracker or slot therefore replaces the data in
+that line, although it completes no snoop and changes no transaction state. That is also a
+requester error that the slice cannot detect.
 
 9.5 Directory errors
 --------------------
@@ -1453,6 +1462,8 @@ REQERR_INFO falls when every REQERR_SEEN bit has been cleared, and REQERR_ADDR_L
 belong to it. A cleared valid bit leaves the other fields of a log holding the last event until
 the next capture. REQERR_ADDR_LO and REQERR_ADDR_HI hold the address as the request carried it,
 PA[5:0] included. The opcode of a RSP flit is 4 bits and that of a DAT flit 3 bits, zero-extended in UNEXP_INFO.
+UNEXP_COUNT adds every unexpected flit found in a cycle, and section 9.4 gives which of them
+UNEXP_INFO logs.
 
 11.1 Taking a core offline
 --------------------------

@@ -378,6 +378,11 @@ index, and for SnpSharedFwd and SnpUniqueFwd ``fwd_nid`` and ``fwd_txn_id`` = re
 snoop sent has its response, ``snp_trk_done`` pulses once with the merged result. A job that reaches
 no target completes with no response. Completions that fall in one cycle are queued. A snoop
 response for an agent with no outstanding snoop is reported on ``snp_csr_unexp`` and dropped.
+Snoop data for such an agent is reported on ``snp_csr_unexp_data`` in the same cycle as its event,
+with the source that ``mhn_dat`` gives on ``dat_snp_evt_src_id``, so that a response and snoop data
+found together are both counted. The trackers take their ``dat_trk_evt`` valid from
+``snp_trk_evt_valid``, which is the buffer's valid less such snoop data, so a stray message reaches
+no tracker or slot.
 
 5 Trackers to data buffer
 =========================

@@ -33,7 +33,9 @@ module mhn_csr_chk
     input logic                      purge_done,
     input logic     [           2:0] purge_in_flight,
     input logic                      dir_csr_retire_ovf,
-    input logic                      scrub_done
+    input logic                      scrub_done,
+    input logic                      snp_csr_unexp_valid,
+    input logic                      snp_csr_unexp_data_valid
 );
 
   // APB: no wait state and never an error
@@ -103,6 +105,26 @@ module mhn_csr_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {apb_pready, apb_pslverr, irq_err, csr_req_open}
   ));
+
+  // A snoop response and snoop data found unexpected in one cycle
+  c_unexp_rsp_and_snoop_data :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      snp_csr_unexp_valid && snp_csr_unexp_data_valid);
+
+  int unexp_together = 0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && snp_csr_unexp_valid && snp_csr_unexp_data_valid) begin
+      unexp_together += 1;
+    end
+  end
+
+  final begin
+    if (unexp_together != 0) begin
+      $display("[cover] %m: %0d cycles with an unexpected snoop response and snoop data together",
+               unexp_together);
+    end
+  end
 
 endmodule
 

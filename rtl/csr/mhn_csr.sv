@@ -37,6 +37,8 @@ module mhn_csr
     input  unexp_log_t                      trk_csr_unexp,
     input  logic                            snp_csr_unexp_valid,
     input  unexp_log_t                      snp_csr_unexp,
+    input  logic                            snp_csr_unexp_data_valid,
+    input  unexp_log_t                      snp_csr_unexp_data,
     input  logic                            dat_csr_unexp_valid,
     input  unexp_log_t                      dat_csr_unexp,
     input  logic                            axi_csr_werr_valid,
@@ -138,7 +140,7 @@ module mhn_csr
   logic                             unexp_any;
   unexp_log_t                       unexp_first;
   unexp_log_t                       unexp_log;
-  logic         [              1:0] unexp_events;
+  logic         [              2:0] unexp_events;
   logic         [   APB_DATA_W-1:0] unexp_count;
 
   pa_t                              werr_addr;
@@ -307,7 +309,7 @@ module mhn_csr
   // Interrupt status
   // ==========================================================================
 
-  assign unexp_any = trk_csr_unexp_valid || snp_csr_unexp_valid || dat_csr_unexp_valid;
+  assign unexp_any = (unexp_events != '0);
 
   always_comb begin
     irq_set                  = '0;
@@ -363,12 +365,15 @@ module mhn_csr
   // Unexpected flit log
   // ==========================================================================
 
-  // The tracker's report goes first when several arrive in one cycle
+  // Several reports in one cycle are all counted, and the log takes the RSP in
+  // flit, then snoop data, then any other DAT in flit
   always_comb begin
     if (trk_csr_unexp_valid) begin
       unexp_first = trk_csr_unexp;
     end else if (snp_csr_unexp_valid) begin
       unexp_first = snp_csr_unexp;
+    end else if (snp_csr_unexp_data_valid) begin
+      unexp_first = snp_csr_unexp_data;
     end else begin
       unexp_first = dat_csr_unexp;
     end
@@ -396,7 +401,8 @@ module mhn_csr
     end
   end
 
-  assign unexp_events = 2'(trk_csr_unexp_valid) + 2'(snp_csr_unexp_valid) + 2'(dat_csr_unexp_valid);
+  assign unexp_events = 3'(trk_csr_unexp_valid) + 3'(snp_csr_unexp_valid) +
+      3'(snp_csr_unexp_data_valid) + 3'(dat_csr_unexp_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

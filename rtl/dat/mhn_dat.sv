@@ -49,6 +49,7 @@ module mhn_dat
     input  logic          [DATBUF_W-1:0] trk_dat_free_line,
     output logic                         dat_trk_evt_valid,
     output dat_trk_evt_t                 dat_trk_evt,
+    output node_id_t                     dat_snp_evt_src_id,
     output trk_idx_t                     dat_trk_rid,
     input  trk_dat_rhdr_t                trk_dat_rhdr,
     output logic                         dat_trk_rlast,
@@ -261,6 +262,7 @@ module mhn_dat
       .in_resp           (dat_in_flit.resp),
       .in_pass_dirty     (dat_in_flit.pass_dirty),
       .in_fwded          (in_fwded),
+      .in_src_id         (dat_in_flit.src_id),
       .r_to_buffer       (r_to_buffer),
       .r_line            (r_line),
       .r_data_id         (r_data_id),
@@ -273,7 +275,8 @@ module mhn_dat
       .line_event        (line_event),
       .event_pending_next(event_pending_next),
       .dat_trk_evt_valid (dat_trk_evt_valid),
-      .dat_trk_evt       (dat_trk_evt)
+      .dat_trk_evt       (dat_trk_evt),
+      .dat_snp_evt_src_id(dat_snp_evt_src_id)
   );
 
   // ==========================================================================

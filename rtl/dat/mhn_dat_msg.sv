@@ -17,14 +17,15 @@ module mhn_dat_msg
     input logic [DATBUF_W-1:0] alloc_line,
 
     // DAT in beat
-    input logic                   in_accept,
-    input logic    [DATBUF_W-1:0] in_line,
-    input logic                   in_snoop,
-    input logic                   in_data_id,
-    input logic                   in_complete,
-    input cstate_e                in_resp,
-    input logic                   in_pass_dirty,
-    input logic                   in_fwded,
+    input logic                    in_accept,
+    input logic     [DATBUF_W-1:0] in_line,
+    input logic                    in_snoop,
+    input logic                    in_data_id,
+    input logic                    in_complete,
+    input cstate_e                 in_resp,
+    input logic                    in_pass_dirty,
+    input logic                    in_fwded,
+    input node_id_t                in_src_id,
 
     // Memory beat
     input logic                     r_to_buffer,
@@ -44,7 +45,8 @@ module mhn_dat_msg
 
     // Trackers and snoop engine
     output logic         dat_trk_evt_valid,
-    output dat_trk_evt_t dat_trk_evt
+    output dat_trk_evt_t dat_trk_evt,
+    output node_id_t     dat_snp_evt_src_id
 );
 
   // ==========================================================================
@@ -68,9 +70,10 @@ module mhn_dat_msg
   } write_hdr_t;
 
   typedef struct packed {
-    cstate_e resp;
-    logic    pass_dirty;
-    logic    fwded;
+    cstate_e  resp;
+    logic     pass_dirty;
+    logic     fwded;
+    node_id_t src_id;
   } snoop_hdr_t;
 
   write_hdr_t                                   write_hdr         [NUM_DATBUF];
@@ -84,6 +87,7 @@ module mhn_dat_msg
   logic         [     KindW-1:0]                event_kind;
   logic                                         event_valid_q;
   dat_trk_evt_t                                 event_q;
+  node_id_t                                     event_src_id_q;
 
   // ==========================================================================
   // Pending events
@@ -151,7 +155,8 @@ module mhn_dat_msg
           end else begin
             seen_snoop[line][in_data_id] <= 1'b1;
           end
-          snoop_hdr[line].resp <= in_resp;
+          snoop_hdr[line].resp   <= in_resp;
+          snoop_hdr[line].src_id <= in_src_id;
           if (seen_snoop[line] == 2'b00) begin
             snoop_hdr[line].pass_dirty <= in_pass_dirty;
             snoop_hdr[line].fwded      <= in_fwded;
@@ -210,13 +215,15 @@ module mhn_dat_msg
   // Registered event pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_valid_q <= 1'b0;
-      event_q       <= '0;
+      event_valid_q  <= 1'b0;
+      event_q        <= '0;
+      event_src_id_q <= '0;
     end else begin
       event_valid_q <= event_grant_valid;
       if (event_grant_valid) begin
-        event_q.agent <= line_owner[event_line];
-        event_q.kind  <= dat_evt_e'(event_kind);
+        event_q.agent  <= line_owner[event_line];
+        event_q.kind   <= dat_evt_e'(event_kind);
+        event_src_id_q <= snoop_hdr[event_line].src_id;
         unique case (event_kind)
           KindW'(KindWrite): begin
             event_q.resp       <= write_hdr[event_line].resp;
@@ -241,7 +248,8 @@ module mhn_dat_msg
     end
   end
 
-  assign dat_trk_evt_valid = event_valid_q;
-  assign dat_trk_evt       = event_q;
+  assign dat_trk_evt_valid  = event_valid_q;
+  assign dat_trk_evt        = event_q;
+  assign dat_snp_evt_src_id = event_src_id_q;
 
 endmodule

@@ -25,11 +25,15 @@ module mhn_snp
     input  logic                          dat_trk_evt_valid,
     input  dat_trk_evt_t                  dat_trk_evt,
     // verilator lint_on UNUSEDSIGNAL
+    input  node_id_t                      dat_snp_evt_src_id,
+    output logic                          snp_trk_evt_valid,
     output logic                          snp_trk_done_valid,
     output snp_trk_done_t                 snp_trk_done,
     input  logic          [NUM_CORES-1:0] csr_offline_mask,
     output logic                          snp_csr_unexp_valid,
-    output unexp_log_t                    snp_csr_unexp
+    output unexp_log_t                    snp_csr_unexp,
+    output logic                          snp_csr_unexp_data_valid,
+    output unexp_log_t                    snp_csr_unexp_data
 );
 
   // ==========================================================================
@@ -348,22 +352,23 @@ module mhn_snp
   assign rsp_unexpected = rsp_is_snoop && (rsp_hit == '0);
   assign dat_unexpected = dat_is_snoop && (dat_hit == '0);
 
-  // Only one report a cycle: the RSP flit wins and a meeting DAT event is not logged
-  always_comb begin
-    snp_csr_unexp_valid = rsp_unexpected || dat_unexpected;
-    snp_csr_unexp       = '0;
-    if (rsp_unexpected) begin
-      snp_csr_unexp.is_dat = 1'b0;
-      snp_csr_unexp.src_id = rsp_in_flit.src_id;
-      snp_csr_unexp.txn_id = rsp_in_flit.txn_id;
-      snp_csr_unexp.opcode = rsp_in_flit.opcode;
-    end else begin
-      snp_csr_unexp.is_dat = 1'b1;
-      snp_csr_unexp.txn_id = agent_snp_txn(dat_trk_evt.agent);
-      snp_csr_unexp.opcode = dat_trk_evt.fwded ? 4'(DAT_SNP_RESP_DATA_FWDED) :
-          4'(DAT_SNP_RESP_DATA);
-    end
-  end
+  // Snoop data that answers no outstanding snoop is held back from the
+  // trackers as well, so that a stray message changes no transaction
+  assign snp_trk_evt_valid = dat_trk_evt_valid && !dat_unexpected;
+
+  // Reports of a response and of snoop data
+  assign snp_csr_unexp_valid = rsp_unexpected;
+  assign snp_csr_unexp.is_dat = 1'b0;
+  assign snp_csr_unexp.src_id = rsp_in_flit.src_id;
+  assign snp_csr_unexp.txn_id = rsp_in_flit.txn_id;
+  assign snp_csr_unexp.opcode = rsp_in_flit.opcode;
+
+  assign snp_csr_unexp_data_valid = dat_unexpected;
+  assign snp_csr_unexp_data.is_dat = 1'b1;
+  assign snp_csr_unexp_data.src_id = dat_snp_evt_src_id;
+  assign snp_csr_unexp_data.txn_id = agent_snp_txn(dat_trk_evt.agent);
+  assign snp_csr_unexp_data.opcode = dat_trk_evt.fwded ? 4'(DAT_SNP_RESP_DATA_FWDED) :
+      4'(DAT_SNP_RESP_DATA);
 
   // ==========================================================================
   // Slots

@@ -165,7 +165,9 @@ module mhn_top
   logic                            trk_dat_free_valid;
   logic            [ DATBUF_W-1:0] trk_dat_free_line;
   logic                            dat_trk_evt_valid;
+  logic                            snp_trk_evt_valid;
   dat_trk_evt_t                    dat_trk_evt;
+  node_id_t                        dat_snp_evt_src_id;
   trk_idx_t                        dat_trk_rid;
   trk_dat_rhdr_t                   trk_dat_rhdr;
   logic                            dat_trk_rlast;
@@ -200,6 +202,8 @@ module mhn_top
   unexp_log_t                      trk_csr_unexp;
   logic                            snp_csr_unexp_valid;
   unexp_log_t                      snp_csr_unexp;
+  logic                            snp_csr_unexp_data_valid;
+  unexp_log_t                      snp_csr_unexp_data;
   logic                            dat_csr_unexp_valid;
   unexp_log_t                      dat_csr_unexp;
   logic                            axi_csr_werr_valid;
@@ -303,7 +307,7 @@ module mhn_top
       .dat_trk_send_ready    (dat_trk_send_ready),
       .trk_dat_free_valid    (trk_dat_free_valid),
       .trk_dat_free_line     (trk_dat_free_line),
-      .dat_trk_evt_valid     (dat_trk_evt_valid),
+      .dat_trk_evt_valid     (snp_trk_evt_valid),
       .dat_trk_evt           (dat_trk_evt),
       .dat_trk_rid           (dat_trk_rid),
       .dat_trk_rlast         (dat_trk_rlast),
@@ -370,26 +374,30 @@ module mhn_top
   // ==========================================================================
 
   mhn_snp u_snp (
-      .clk                (clk),
-      .rst_n              (rst_n_sync),
-      .strap_slice_idx    (strap_slice_idx),
-      .strap_node_id      (strap_node_id),
-      .trk_snp_job_valid  (trk_snp_job_valid),
-      .trk_snp_job        (trk_snp_job),
-      .snp_trk_job_ready  (snp_trk_job_ready),
-      .snp_trk_free_jobs  (snp_trk_free_jobs),
-      .snp_out_valid      (snp_out_valid),
-      .snp_out_ready      (snp_out_ready),
-      .snp_out_flit       (snp_out_flit),
-      .rsp_in_valid       (rsp_in_fire),
-      .rsp_in_flit        (rsp_in_flit),
-      .dat_trk_evt_valid  (dat_trk_evt_valid),
-      .dat_trk_evt        (dat_trk_evt),
-      .snp_trk_done_valid (snp_trk_done_valid),
-      .snp_trk_done       (snp_trk_done),
-      .csr_offline_mask   (csr_offline_mask),
-      .snp_csr_unexp_valid(snp_csr_unexp_valid),
-      .snp_csr_unexp      (snp_csr_unexp)
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .strap_slice_idx         (strap_slice_idx),
+      .strap_node_id           (strap_node_id),
+      .trk_snp_job_valid       (trk_snp_job_valid),
+      .trk_snp_job             (trk_snp_job),
+      .snp_trk_job_ready       (snp_trk_job_ready),
+      .snp_trk_free_jobs       (snp_trk_free_jobs),
+      .snp_out_valid           (snp_out_valid),
+      .snp_out_ready           (snp_out_ready),
+      .snp_out_flit            (snp_out_flit),
+      .rsp_in_valid            (rsp_in_fire),
+      .rsp_in_flit             (rsp_in_flit),
+      .dat_trk_evt_valid       (dat_trk_evt_valid),
+      .dat_trk_evt             (dat_trk_evt),
+      .dat_snp_evt_src_id      (dat_snp_evt_src_id),
+      .snp_trk_evt_valid       (snp_trk_evt_valid),
+      .snp_trk_done_valid      (snp_trk_done_valid),
+      .snp_trk_done            (snp_trk_done),
+      .csr_offline_mask        (csr_offline_mask),
+      .snp_csr_unexp_valid     (snp_csr_unexp_valid),
+      .snp_csr_unexp           (snp_csr_unexp),
+      .snp_csr_unexp_data_valid(snp_csr_unexp_data_valid),
+      .snp_csr_unexp_data      (snp_csr_unexp_data)
   );
 
   // ==========================================================================
@@ -429,6 +437,7 @@ module mhn_top
       .trk_dat_free_line     (trk_dat_free_line),
       .dat_trk_evt_valid     (dat_trk_evt_valid),
       .dat_trk_evt           (dat_trk_evt),
+      .dat_snp_evt_src_id    (dat_snp_evt_src_id),
       .dat_trk_rid           (dat_trk_rid),
       .trk_dat_rhdr          (trk_dat_rhdr),
       .dat_trk_rlast         (dat_trk_rlast),
@@ -498,53 +507,55 @@ module mhn_top
   // ==========================================================================
 
   mhn_csr u_csr (
-      .clk                  (clk),
-      .rst_n                (rst_n_sync),
-      .strap_slice_idx      (strap_slice_idx),
-      .strap_node_id        (strap_node_id),
-      .apb_psel             (apb_psel),
-      .apb_penable          (apb_penable),
-      .apb_pwrite           (apb_pwrite),
-      .apb_paddr            (apb_paddr),
-      .apb_pwdata           (apb_pwdata),
-      .apb_pstrb            (apb_pstrb),
-      .apb_pprot            (apb_pprot),
-      .apb_pready           (apb_pready),
-      .apb_prdata           (apb_prdata),
-      .apb_pslverr          (apb_pslverr),
-      .irq_err              (irq_err),
-      .csr_req_open         (csr_req_open),
-      .csr_offline_mask     (csr_offline_mask),
-      .csr_dir_victim_enable(csr_dir_victim_enable),
-      .req_csr_accept       (req_csr_accept),
-      .req_csr_retry        (req_csr_retry),
-      .req_csr_err_valid    (req_csr_err_valid),
-      .req_csr_err          (req_csr_err),
-      .trk_csr_unexp_valid  (trk_csr_unexp_valid),
-      .trk_csr_unexp        (trk_csr_unexp),
-      .snp_csr_unexp_valid  (snp_csr_unexp_valid),
-      .snp_csr_unexp        (snp_csr_unexp),
-      .dat_csr_unexp_valid  (dat_csr_unexp_valid),
-      .dat_csr_unexp        (dat_csr_unexp),
-      .axi_csr_werr_valid   (axi_csr_werr_valid),
-      .axi_csr_werr_addr    (axi_csr_werr_addr),
-      .axi_csr_werr_resp    (axi_csr_werr_resp),
-      .dir_csr_scrub_done   (dir_csr_scrub_done),
-      .dir_csr_ecc_valid    (dir_csr_ecc_valid),
-      .dir_csr_ecc          (dir_csr_ecc),
-      .dir_csr_vic_hit      (dir_csr_vic_hit),
-      .dir_csr_binv_ovf     (dir_csr_binv_ovf),
-      .dir_csr_binv_other   (dir_csr_binv_other),
-      .trk_csr_active       (trk_csr_active),
-      .csr_dir_purge_valid  (csr_dir_purge_valid),
-      .csr_dir_purge_set    (csr_dir_purge_set),
-      .csr_dir_purge_core   (csr_dir_purge_core),
-      .dir_csr_purge_ready  (dir_csr_purge_ready),
-      .dir_csr_purge_done   (dir_csr_purge_done),
-      .dir_csr_retire_valid (dir_csr_retire_valid),
-      .dir_csr_retire       (dir_csr_retire),
-      .dir_csr_retire_ovf   (dir_csr_retire_ovf),
-      .csr_dir_retire_free  (csr_dir_retire_free)
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .strap_slice_idx         (strap_slice_idx),
+      .strap_node_id           (strap_node_id),
+      .apb_psel                (apb_psel),
+      .apb_penable             (apb_penable),
+      .apb_pwrite              (apb_pwrite),
+      .apb_paddr               (apb_paddr),
+      .apb_pwdata              (apb_pwdata),
+      .apb_pstrb               (apb_pstrb),
+      .apb_pprot               (apb_pprot),
+      .apb_pready              (apb_pready),
+      .apb_prdata              (apb_prdata),
+      .apb_pslverr             (apb_pslverr),
+      .irq_err                 (irq_err),
+      .csr_req_open            (csr_req_open),
+      .csr_offline_mask        (csr_offline_mask),
+      .csr_dir_victim_enable   (csr_dir_victim_enable),
+      .req_csr_accept          (req_csr_accept),
+      .req_csr_retry           (req_csr_retry),
+      .req_csr_err_valid       (req_csr_err_valid),
+      .req_csr_err             (req_csr_err),
+      .trk_csr_unexp_valid     (trk_csr_unexp_valid),
+      .trk_csr_unexp           (trk_csr_unexp),
+      .snp_csr_unexp_valid     (snp_csr_unexp_valid),
+      .snp_csr_unexp           (snp_csr_unexp),
+      .snp_csr_unexp_data_valid(snp_csr_unexp_data_valid),
+      .snp_csr_unexp_data      (snp_csr_unexp_data),
+      .dat_csr_unexp_valid     (dat_csr_unexp_valid),
+      .dat_csr_unexp           (dat_csr_unexp),
+      .axi_csr_werr_valid      (axi_csr_werr_valid),
+      .axi_csr_werr_addr       (axi_csr_werr_addr),
+      .axi_csr_werr_resp       (axi_csr_werr_resp),
+      .dir_csr_scrub_done      (dir_csr_scrub_done),
+      .dir_csr_ecc_valid       (dir_csr_ecc_valid),
+      .dir_csr_ecc             (dir_csr_ecc),
+      .dir_csr_vic_hit         (dir_csr_vic_hit),
+      .dir_csr_binv_ovf        (dir_csr_binv_ovf),
+      .dir_csr_binv_other      (dir_csr_binv_other),
+      .trk_csr_active          (trk_csr_active),
+      .csr_dir_purge_valid     (csr_dir_purge_valid),
+      .csr_dir_purge_set       (csr_dir_purge_set),
+      .csr_dir_purge_core      (csr_dir_purge_core),
+      .dir_csr_purge_ready     (dir_csr_purge_ready),
+      .dir_csr_purge_done      (dir_csr_purge_done),
+      .dir_csr_retire_valid    (dir_csr_retire_valid),
+      .dir_csr_retire          (dir_csr_retire),
+      .dir_csr_retire_ovf      (dir_csr_retire_ovf),
+      .csr_dir_retire_free     (csr_dir_retire_free)
   );
 
 endmodule

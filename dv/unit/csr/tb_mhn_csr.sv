@@ -43,6 +43,8 @@ module tb_mhn_csr;
   unexp_log_t                      trk_csr_unexp;
   logic                            snp_csr_unexp_valid;
   unexp_log_t                      snp_csr_unexp;
+  logic                            snp_csr_unexp_data_valid;
+  unexp_log_t                      snp_csr_unexp_data;
   logic                            dat_csr_unexp_valid;
   unexp_log_t                      dat_csr_unexp;
   logic                            axi_csr_werr_valid;
@@ -61,58 +63,60 @@ module tb_mhn_csr;
   logic                            dir_csr_purge_ready;
   logic                            dir_csr_purge_done;
   retire_mask_t                    dir_csr_retire_valid;
-  dir_ecc_log_t                    dir_csr_retire        [NUM_RETIRE];
+  dir_ecc_log_t                    dir_csr_retire           [NUM_RETIRE];
   logic                            dir_csr_retire_ovf;
   retire_mask_t                    csr_dir_retire_free;
 
   mhn_csr u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .strap_slice_idx      (SliceIndex),
-      .strap_node_id        (NodeId),
-      .apb_psel             (apb_psel),
-      .apb_penable          (apb_penable),
-      .apb_pwrite           (apb_pwrite),
-      .apb_paddr            (apb_paddr),
-      .apb_pwdata           (apb_pwdata),
-      .apb_pstrb            (apb_pstrb),
-      .apb_pprot            (apb_pprot),
-      .apb_pready           (apb_pready),
-      .apb_prdata           (apb_prdata),
-      .apb_pslverr          (apb_pslverr),
-      .irq_err              (irq_err),
-      .csr_req_open         (csr_req_open),
-      .csr_offline_mask     (csr_offline_mask),
-      .csr_dir_victim_enable(csr_dir_victim_enable),
-      .req_csr_accept       (req_csr_accept),
-      .req_csr_retry        (req_csr_retry),
-      .req_csr_err_valid    (req_csr_err_valid),
-      .req_csr_err          (req_csr_err),
-      .trk_csr_unexp_valid  (trk_csr_unexp_valid),
-      .trk_csr_unexp        (trk_csr_unexp),
-      .snp_csr_unexp_valid  (snp_csr_unexp_valid),
-      .snp_csr_unexp        (snp_csr_unexp),
-      .dat_csr_unexp_valid  (dat_csr_unexp_valid),
-      .dat_csr_unexp        (dat_csr_unexp),
-      .axi_csr_werr_valid   (axi_csr_werr_valid),
-      .axi_csr_werr_addr    (axi_csr_werr_addr),
-      .axi_csr_werr_resp    (axi_csr_werr_resp),
-      .dir_csr_scrub_done   (dir_csr_scrub_done),
-      .dir_csr_ecc_valid    (dir_csr_ecc_valid),
-      .dir_csr_ecc          (dir_csr_ecc),
-      .dir_csr_vic_hit      (dir_csr_vic_hit),
-      .dir_csr_binv_ovf     (dir_csr_binv_ovf),
-      .dir_csr_binv_other   (dir_csr_binv_other),
-      .trk_csr_active       (trk_csr_active),
-      .csr_dir_purge_valid  (csr_dir_purge_valid),
-      .csr_dir_purge_set    (csr_dir_purge_set),
-      .csr_dir_purge_core   (csr_dir_purge_core),
-      .dir_csr_purge_ready  (dir_csr_purge_ready),
-      .dir_csr_purge_done   (dir_csr_purge_done),
-      .dir_csr_retire_valid (dir_csr_retire_valid),
-      .dir_csr_retire       (dir_csr_retire),
-      .dir_csr_retire_ovf   (dir_csr_retire_ovf),
-      .csr_dir_retire_free  (csr_dir_retire_free)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .strap_slice_idx         (SliceIndex),
+      .strap_node_id           (NodeId),
+      .apb_psel                (apb_psel),
+      .apb_penable             (apb_penable),
+      .apb_pwrite              (apb_pwrite),
+      .apb_paddr               (apb_paddr),
+      .apb_pwdata              (apb_pwdata),
+      .apb_pstrb               (apb_pstrb),
+      .apb_pprot               (apb_pprot),
+      .apb_pready              (apb_pready),
+      .apb_prdata              (apb_prdata),
+      .apb_pslverr             (apb_pslverr),
+      .irq_err                 (irq_err),
+      .csr_req_open            (csr_req_open),
+      .csr_offline_mask        (csr_offline_mask),
+      .csr_dir_victim_enable   (csr_dir_victim_enable),
+      .req_csr_accept          (req_csr_accept),
+      .req_csr_retry           (req_csr_retry),
+      .req_csr_err_valid       (req_csr_err_valid),
+      .req_csr_err             (req_csr_err),
+      .trk_csr_unexp_valid     (trk_csr_unexp_valid),
+      .trk_csr_unexp           (trk_csr_unexp),
+      .snp_csr_unexp_valid     (snp_csr_unexp_valid),
+      .snp_csr_unexp           (snp_csr_unexp),
+      .snp_csr_unexp_data_valid(snp_csr_unexp_data_valid),
+      .snp_csr_unexp_data      (snp_csr_unexp_data),
+      .dat_csr_unexp_valid     (dat_csr_unexp_valid),
+      .dat_csr_unexp           (dat_csr_unexp),
+      .axi_csr_werr_valid      (axi_csr_werr_valid),
+      .axi_csr_werr_addr       (axi_csr_werr_addr),
+      .axi_csr_werr_resp       (axi_csr_werr_resp),
+      .dir_csr_scrub_done      (dir_csr_scrub_done),
+      .dir_csr_ecc_valid       (dir_csr_ecc_valid),
+      .dir_csr_ecc             (dir_csr_ecc),
+      .dir_csr_vic_hit         (dir_csr_vic_hit),
+      .dir_csr_binv_ovf        (dir_csr_binv_ovf),
+      .dir_csr_binv_other      (dir_csr_binv_other),
+      .trk_csr_active          (trk_csr_active),
+      .csr_dir_purge_valid     (csr_dir_purge_valid),
+      .csr_dir_purge_set       (csr_dir_purge_set),
+      .csr_dir_purge_core      (csr_dir_purge_core),
+      .dir_csr_purge_ready     (dir_csr_purge_ready),
+      .dir_csr_purge_done      (dir_csr_purge_done),
+      .dir_csr_retire_valid    (dir_csr_retire_valid),
+      .dir_csr_retire          (dir_csr_retire),
+      .dir_csr_retire_ovf      (dir_csr_retire_ovf),
+      .csr_dir_retire_free     (csr_dir_retire_free)
   );
 
   initial clk = 1'b0;
@@ -354,26 +358,33 @@ module tb_mhn_csr;
     return log;
   endfunction
 
-  // Any of the three sources, several in one cycle
-  task automatic pulse_unexp(logic [2:0] sources);
-    unexp_log_t logs   [3];
+  // Any of the four sources, several in one cycle: the tracker, snoop
+  // responses, snoop data and other DAT in flits, logged in that order
+  task automatic pulse_unexp(logic [3:0] sources);
+    unexp_log_t logs   [4];
     unexp_log_t first;
     int         events;
-    for (int index = 0; index < 3; index++) logs[index] = random_unexp();
+    for (int index = 0; index < 4; index++) logs[index] = random_unexp();
     @(negedge clk);
-    trk_csr_unexp_valid = sources[0];
-    trk_csr_unexp       = logs[0];
-    snp_csr_unexp_valid = sources[1];
-    snp_csr_unexp       = logs[1];
-    dat_csr_unexp_valid = sources[2];
-    dat_csr_unexp       = logs[2];
+    trk_csr_unexp_valid      = sources[0];
+    trk_csr_unexp            = logs[0];
+    snp_csr_unexp_valid      = sources[1];
+    snp_csr_unexp            = logs[1];
+    snp_csr_unexp_data_valid = sources[2];
+    snp_csr_unexp_data       = logs[2];
+    dat_csr_unexp_valid      = sources[3];
+    dat_csr_unexp            = logs[3];
     @(negedge clk);
-    trk_csr_unexp_valid = 1'b0;
-    snp_csr_unexp_valid = 1'b0;
-    dat_csr_unexp_valid = 1'b0;
-    events = $countones(sources);
+    trk_csr_unexp_valid      = 1'b0;
+    snp_csr_unexp_valid      = 1'b0;
+    snp_csr_unexp_data_valid = 1'b0;
+    dat_csr_unexp_valid      = 1'b0;
+    events                   = $countones(sources);
     if (events == 0) return;
-    first = sources[0] ? logs[0] : (sources[1] ? logs[1] : logs[2]);
+    first = logs[3];
+    for (int index = 2; index >= 0; index--) begin
+      if (sources[index]) first = logs[index];
+    end
     if (!value[12'h010][1]) begin
       value[12'h040] = {
         1'b1, first.is_dat, 2'b00, first.opcode, first.txn_id, 1'b0, first.src_id, 8'd0
@@ -715,13 +726,19 @@ module tb_mhn_csr;
     pulse_reqerr(REQERR_SOURCE, 7'd99, 5'h03, 48'h4444_5555_6666);
     check_all("field-check log after clear");
 
-    // Unexpected flits from every source, three in one cycle
-    pulse_unexp(3'b100);
-    pulse_unexp(3'b111);
-    pulse_unexp(3'b010);
+    // Unexpected flits from every source, up to four in one cycle
+    pulse_unexp(4'b1000);
+    pulse_unexp(4'b1111);
+    pulse_unexp(4'b0010);
     check_all("unexpected log");
     apb_write(12'h010, 32'h2);
-    pulse_unexp(3'b110);
+    pulse_unexp(4'b1100);
+    check_all("unexpected log of snoop data before DAT in");
+    apb_write(12'h010, 32'h2);
+    pulse_unexp(4'b0110);
+    check_all("unexpected log of a response with snoop data");
+    apb_write(12'h010, 32'h2);
+    pulse_unexp(4'b1110);
     check_all("unexpected log after clear");
     apb_write(12'h044, 32'h0);
     check_all("unexpected count cleared");
@@ -903,37 +920,39 @@ module tb_mhn_csr;
   // ==========================================================================
 
   initial begin
-    error_count          = 0;
-    idle_cycles          = 0;
-    rst_n                = 1'b0;
-    apb_psel             = 1'b0;
-    apb_penable          = 1'b0;
-    apb_pwrite           = 1'b0;
-    apb_paddr            = '0;
-    apb_pwdata           = '0;
-    apb_pstrb            = '0;
-    apb_pprot            = '0;
-    req_csr_accept       = 1'b0;
-    req_csr_retry        = 1'b0;
-    req_csr_err_valid    = 1'b0;
-    req_csr_err          = '0;
-    trk_csr_unexp_valid  = 1'b0;
-    trk_csr_unexp        = '0;
-    snp_csr_unexp_valid  = 1'b0;
-    snp_csr_unexp        = '0;
-    dat_csr_unexp_valid  = 1'b0;
-    dat_csr_unexp        = '0;
-    axi_csr_werr_valid   = 1'b0;
-    axi_csr_werr_addr    = '0;
-    axi_csr_werr_resp    = '0;
-    dir_csr_scrub_done   = 1'b0;
-    dir_csr_ecc_valid    = 1'b0;
-    dir_csr_ecc          = '0;
-    dir_csr_vic_hit      = 1'b0;
-    dir_csr_binv_ovf     = 1'b0;
-    dir_csr_binv_other   = 1'b0;
-    dir_csr_retire_ovf   = 1'b0;
-    dir_csr_retire_valid = '0;
+    error_count              = 0;
+    idle_cycles              = 0;
+    rst_n                    = 1'b0;
+    apb_psel                 = 1'b0;
+    apb_penable              = 1'b0;
+    apb_pwrite               = 1'b0;
+    apb_paddr                = '0;
+    apb_pwdata               = '0;
+    apb_pstrb                = '0;
+    apb_pprot                = '0;
+    req_csr_accept           = 1'b0;
+    req_csr_retry            = 1'b0;
+    req_csr_err_valid        = 1'b0;
+    req_csr_err              = '0;
+    trk_csr_unexp_valid      = 1'b0;
+    trk_csr_unexp            = '0;
+    snp_csr_unexp_valid      = 1'b0;
+    snp_csr_unexp            = '0;
+    snp_csr_unexp_data_valid = 1'b0;
+    snp_csr_unexp_data       = '0;
+    dat_csr_unexp_valid      = 1'b0;
+    dat_csr_unexp            = '0;
+    axi_csr_werr_valid       = 1'b0;
+    axi_csr_werr_addr        = '0;
+    axi_csr_werr_resp        = '0;
+    dir_csr_scrub_done       = 1'b0;
+    dir_csr_ecc_valid        = 1'b0;
+    dir_csr_ecc              = '0;
+    dir_csr_vic_hit          = 1'b0;
+    dir_csr_binv_ovf         = 1'b0;
+    dir_csr_binv_other       = 1'b0;
+    dir_csr_retire_ovf       = 1'b0;
+    dir_csr_retire_valid     = '0;
     for (int index = 0; index < NUM_RETIRE; index++) dir_csr_retire[index] = '0;
     trk_csr_active      = '0;
     purge_ready_percent = 70;

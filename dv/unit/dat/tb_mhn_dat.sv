@@ -80,6 +80,8 @@ module tb_mhn_dat;
   logic          [  DATBUF_W-1:0] trk_dat_free_line;
   logic                           dat_trk_evt_valid;
   dat_trk_evt_t                   dat_trk_evt;
+  node_id_t                       dat_snp_evt_src_id;
+  node_id_t                       snoop_source           [int];
   trk_idx_t                       dat_trk_rid;
   trk_dat_rhdr_t                  trk_dat_rhdr;
   logic                           dat_trk_rlast;
@@ -127,6 +129,7 @@ module tb_mhn_dat;
       .trk_dat_free_line     (trk_dat_free_line),
       .dat_trk_evt_valid     (dat_trk_evt_valid),
       .dat_trk_evt           (dat_trk_evt),
+      .dat_snp_evt_src_id    (dat_snp_evt_src_id),
       .dat_trk_rid           (dat_trk_rid),
       .trk_dat_rhdr          (trk_dat_rhdr),
       .dat_trk_rlast         (dat_trk_rlast),
@@ -492,17 +495,23 @@ module tb_mhn_dat;
   task automatic send_in(dat_op_e opcode, agent_t agent, int line, beat_data_t data[2],
                          logic [BE_W-1:0] be[2], cstate_e resp, logic pass_dirty);
     dat_flit_t flit;
+    node_id_t  source;
+    source = node_id_t'($urandom_range(71));
+    if (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_FWDED) begin
+      snoop_source[int'(agent)] = source;
+    end
     for (int beat = 0; beat < 2; beat++) begin
-      flit            = '0;
-      flit.tgt_id     = NodeId;
-      flit.src_id     = node_id_t'($urandom_range(71));
-      flit.opcode     = opcode;
-      flit.resp       = resp;
+      flit = '0;
+      flit.tgt_id = NodeId;
+      flit.src_id     = (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_FWDED) ?
+          source : node_id_t'($urandom_range(71));
+      flit.opcode = opcode;
+      flit.resp = resp;
       flit.pass_dirty = pass_dirty;
-      flit.err        = ERR_OK;
-      flit.data_id    = beat[0];
-      flit.be         = be[beat];
-      flit.data       = data[beat];
+      flit.err = ERR_OK;
+      flit.data_id = beat[0];
+      flit.be = be[beat];
+      flit.data = data[beat];
       if (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_FWDED) begin
         flit.txn_id = agent_txn(agent);
         flit.dbid   = '0;
@@ -1079,6 +1088,12 @@ module tb_mhn_dat;
           if (dat_trk_evt !== event_expected[key]) begin
             $error("event agent %0d kind %0d: got %p, expected %p", dat_trk_evt.agent,
                    dat_trk_evt.kind, dat_trk_evt, event_expected[key]);
+            error_count++;
+          end
+          if (dat_trk_evt.kind == DEV_SNOOP_DATA &&
+              dat_snp_evt_src_id !== snoop_source[int'(dat_trk_evt.agent)]) begin
+            $error("snoop data of agent %0d: source %0d, expected %0d", dat_trk_evt.agent,
+                   dat_snp_evt_src_id, snoop_source[int'(dat_trk_evt.agent)]);
             error_count++;
           end
           event_expected.delete(key);

@@ -35,30 +35,38 @@ module tb_mhn_snp;
   logic                          snp_trk_done_valid;
   snp_trk_done_t                 snp_trk_done;
   logic          [NUM_CORES-1:0] csr_offline_mask;
+  node_id_t                      dat_snp_evt_src_id;
+  logic                          snp_trk_evt_valid;
   logic                          snp_csr_unexp_valid;
   unexp_log_t                    snp_csr_unexp;
+  logic                          snp_csr_unexp_data_valid;
+  unexp_log_t                    snp_csr_unexp_data;
 
   mhn_snp u_dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .strap_slice_idx    (SliceIndex),
-      .strap_node_id      (NodeId),
-      .trk_snp_job_valid  (trk_snp_job_valid),
-      .trk_snp_job        (trk_snp_job),
-      .snp_trk_job_ready  (snp_trk_job_ready),
-      .snp_trk_free_jobs  (snp_trk_free_jobs),
-      .snp_out_valid      (snp_out_valid),
-      .snp_out_ready      (snp_out_ready),
-      .snp_out_flit       (snp_out_flit),
-      .rsp_in_valid       (rsp_in_valid),
-      .rsp_in_flit        (rsp_in_flit),
-      .dat_trk_evt_valid  (dat_trk_evt_valid),
-      .dat_trk_evt        (dat_trk_evt),
-      .snp_trk_done_valid (snp_trk_done_valid),
-      .snp_trk_done       (snp_trk_done),
-      .csr_offline_mask   (csr_offline_mask),
-      .snp_csr_unexp_valid(snp_csr_unexp_valid),
-      .snp_csr_unexp      (snp_csr_unexp)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .strap_slice_idx         (SliceIndex),
+      .strap_node_id           (NodeId),
+      .trk_snp_job_valid       (trk_snp_job_valid),
+      .trk_snp_job             (trk_snp_job),
+      .snp_trk_job_ready       (snp_trk_job_ready),
+      .snp_trk_free_jobs       (snp_trk_free_jobs),
+      .snp_out_valid           (snp_out_valid),
+      .snp_out_ready           (snp_out_ready),
+      .snp_out_flit            (snp_out_flit),
+      .rsp_in_valid            (rsp_in_valid),
+      .rsp_in_flit             (rsp_in_flit),
+      .dat_trk_evt_valid       (dat_trk_evt_valid),
+      .dat_trk_evt             (dat_trk_evt),
+      .dat_snp_evt_src_id      (dat_snp_evt_src_id),
+      .snp_trk_evt_valid       (snp_trk_evt_valid),
+      .snp_trk_done_valid      (snp_trk_done_valid),
+      .snp_trk_done            (snp_trk_done),
+      .csr_offline_mask        (csr_offline_mask),
+      .snp_csr_unexp_valid     (snp_csr_unexp_valid),
+      .snp_csr_unexp           (snp_csr_unexp),
+      .snp_csr_unexp_data_valid(snp_csr_unexp_data_valid),
+      .snp_csr_unexp_data      (snp_csr_unexp_data)
   );
 
   initial clk = 1'b0;
@@ -90,10 +98,10 @@ module tb_mhn_snp;
     dat_trk_evt_t evt;
   } response_t;
 
-  job_model_t                  jobs               [int];
-  response_t                   responses          [$];
-  trk_snp_job_t                job_queue          [$];
-  int                          first_delay        [int];
+  job_model_t                  jobs                [int];
+  response_t                   responses           [$];
+  trk_snp_job_t                job_queue           [$];
+  int                          first_delay         [int];
   int                          error_count;
   int                          cycle;
   int                          idle_cycles;
@@ -104,6 +112,7 @@ module tb_mhn_snp;
   int                          dones_seen;
   int                          unexpected_sent;
   int                          unexpected_seen;
+  int                          unexpected_together;
   bit                          unexpected_rsp_now;
   bit                          unexpected_dat_now;
   int                          answer_dat_percent;
@@ -276,10 +285,11 @@ module tb_mhn_snp;
     // At most one RSP flit and one data event a cycle, the oldest due first
     rsp_taken = 1'b0;
     dat_taken = 1'b0;
-    rsp_in_valid      <= 1'b0;
-    rsp_in_flit       <= rsp_flit_t'({$urandom, $urandom});
-    dat_trk_evt_valid <= 1'b0;
-    dat_trk_evt       <= dat_trk_evt_t'($urandom);
+    rsp_in_valid       <= 1'b0;
+    rsp_in_flit        <= rsp_flit_t'({$urandom, $urandom});
+    dat_trk_evt_valid  <= 1'b0;
+    dat_trk_evt        <= dat_trk_evt_t'($urandom);
+    dat_snp_evt_src_id <= node_id_t'($urandom);
     for (int index = 0; index < responses.size(); index++) begin
       if (responses[index].due > cycle) continue;
       if (!responses[index].is_dat && !rsp_taken) begin
@@ -481,10 +491,9 @@ module tb_mhn_snp;
         end
       end
 
-      // Unexpected responses are reported in their cycle, the RSP flit first
-      if (snp_csr_unexp_valid !== (unexpected_rsp_now || unexpected_dat_now)) begin
-        $error("unexpected report %b, expected %b", snp_csr_unexp_valid,
-               unexpected_rsp_now || unexpected_dat_now);
+      // Unexpected responses and data are each reported in their cycle
+      if (snp_csr_unexp_valid !== unexpected_rsp_now) begin
+        $error("unexpected RSP report %b, expected %b", snp_csr_unexp_valid, unexpected_rsp_now);
         error_count++;
       end else if (unexpected_rsp_now) begin
         unexpected_seen++;
@@ -494,12 +503,25 @@ module tb_mhn_snp;
           $error("unexpected RSP report %p", snp_csr_unexp);
           error_count++;
         end
+      end
+      if (snp_trk_evt_valid !== (dat_trk_evt_valid && !unexpected_dat_now)) begin
+        $error("event to the trackers %b with unexpected data %b", snp_trk_evt_valid,
+               unexpected_dat_now);
+        error_count++;
+      end
+      if (snp_csr_unexp_data_valid !== unexpected_dat_now) begin
+        $error("unexpected DAT report %b, expected %b", snp_csr_unexp_data_valid,
+               unexpected_dat_now);
+        error_count++;
       end else if (unexpected_dat_now) begin
         unexpected_seen++;
-        if (snp_csr_unexp.is_dat !== 1'b1 || snp_csr_unexp.txn_id !== txn_id_t'(agent_txn(
+        if (unexpected_rsp_now) unexpected_together++;
+        if (snp_csr_unexp_data.is_dat !== 1'b1 ||
+            snp_csr_unexp_data.src_id !== dat_snp_evt_src_id ||
+            snp_csr_unexp_data.txn_id !== txn_id_t'(agent_txn(
                 dat_trk_evt.agent
             ))) begin
-          $error("unexpected DAT report %p", snp_csr_unexp);
+          $error("unexpected DAT report %p", snp_csr_unexp_data);
           error_count++;
         end
       end
@@ -771,6 +793,31 @@ module tb_mhn_snp;
     answer_dat_percent = 30;
   endtask
 
+  // A stray response and stray data in one cycle are both reported
+  task automatic run_unexpected_together();
+    int together_before;
+    wait_idle();
+    @(posedge clk);
+    #1;
+    inject_rsp        = '0;
+    inject_rsp.src_id = 7'd19;
+    inject_rsp.txn_id = 8'd50;
+    inject_rsp.opcode = RSP_SNP_RESP_FWDED;
+    inject_rsp_valid  = 1'b1;
+    inject_dat        = '0;
+    inject_dat.agent  = agent_t'(51);
+    inject_dat.kind   = DEV_SNOOP_DATA;
+    inject_dat_valid  = 1'b1;
+    unexpected_seen   = 0;
+    together_before   = unexpected_together;
+    wait_idle();
+    if (unexpected_seen != 2 || unexpected_together - together_before != 1) begin
+      $error("stray response and data together: %0d reports, %0d in one cycle", unexpected_seen,
+             unexpected_together - together_before);
+      error_count++;
+    end
+  endtask
+
   task automatic run_same_cycle();
     // Two jobs answered in one cycle and a targetless job accepted with them
     respond_delay      = 0;
@@ -824,25 +871,26 @@ module tb_mhn_snp;
   // ==========================================================================
 
   initial begin
-    rst_n              = 1'b0;
-    error_count        = 0;
-    cycle              = 0;
-    idle_cycles        = 0;
-    occupied           = 0;
-    ready_percent      = 100;
-    respond_delay      = 6;
-    answer_dat_percent = 30;
-    snoops_seen        = 0;
-    dones_seen         = 0;
-    unexpected_sent    = 0;
-    unexpected_seen    = 0;
-    inject_rsp_valid   = 1'b0;
-    inject_dat_valid   = 1'b0;
-    inject_rsp         = '0;
-    inject_dat         = '0;
-    trk_snp_job_valid  = 1'b0;
-    trk_snp_job        = '0;
-    csr_offline_mask   = '0;
+    rst_n               = 1'b0;
+    error_count         = 0;
+    cycle               = 0;
+    idle_cycles         = 0;
+    occupied            = 0;
+    ready_percent       = 100;
+    respond_delay       = 6;
+    answer_dat_percent  = 30;
+    snoops_seen         = 0;
+    dones_seen          = 0;
+    unexpected_sent     = 0;
+    unexpected_seen     = 0;
+    unexpected_together = 0;
+    inject_rsp_valid    = 1'b0;
+    inject_dat_valid    = 1'b0;
+    inject_rsp          = '0;
+    inject_dat          = '0;
+    trk_snp_job_valid   = 1'b0;
+    trk_snp_job         = '0;
+    csr_offline_mask    = '0;
     do_reset();
 
     // A job offered in the first cycle after reset
@@ -856,6 +904,7 @@ module tb_mhn_snp;
     run_binv();
     run_binv_unexpected();
     run_meeting_responses();
+    run_unexpected_together();
     run_same_cycle();
 
     // Reset with jobs in flight
