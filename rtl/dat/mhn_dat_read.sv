@@ -89,8 +89,8 @@ module mhn_dat_read
       .out_data (head)
   );
 
-  assign pop  = r_to_buffer || r_out_taken;
-  assign take = m_axi_rvalid && m_axi_rready;
+  assign pop                 = r_to_buffer || r_out_taken;
+  assign take                = m_axi_rvalid && m_axi_rready;
 
   // ==========================================================================
   // Routing
