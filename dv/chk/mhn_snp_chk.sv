@@ -76,6 +76,48 @@ module mhn_snp_chk
       {snp_trk_job_ready, snp_trk_free_jobs, snp_out_valid, snp_trk_done_valid, job_fire}
   ));
 
+  // ==========================================================================
+  // Slot occupancy report
+  // ==========================================================================
+
+  // A slot that is busy and has no snoop left to send is held only for its
+  // responses. Lookups start against the free count, so these are the cycles
+  // that releasing a slot at its last snoop could give back.
+  longint unsigned cycles = 0;
+  longint unsigned jobs = 0;
+  longint unsigned busy_cycles = 0;
+  longint unsigned held_cycles = 0;
+  longint unsigned full_cycles = 0;
+  longint unsigned full_held_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      int busy;
+      int held;
+      busy = $countones(~slot_free);
+      held = $countones(~slot_free & ~slot_request);
+      cycles += 1;
+      jobs += longint'(job_fire);
+      busy_cycles += longint'(busy);
+      held_cycles += longint'(held);
+      if (snp_trk_free_jobs == '0) begin
+        full_cycles += 1;
+        if (held != 0) full_held_cycles += 1;
+      end
+    end
+  end
+
+  final begin
+    if (cycles != 0) begin
+      $display("[perf] %m: %0d cycles, %0d snoop jobs, mean busy slots %0.2f", cycles, jobs,
+               real'(busy_cycles) / real'(cycles));
+      $display("[perf] %m: mean slots held after their last snoop %0.2f",
+               real'(held_cycles) / real'(cycles));
+      $display("[perf] %m: %0d cycles with no free slot, %0d of them with a slot held",
+               full_cycles, full_held_cycles);
+    end
+  end
+
 endmodule
 
 bind mhn_snp mhn_snp_chk u_mhn_snp_chk (.*);
