@@ -567,6 +567,8 @@ slice does when a rule is broken is not specified, except where section 9 says o
 7. A core sends ReadShared and ReadUnique from I, CleanUnique from SC, MakeUnique from I or SC,
    Evict from UC or SC, and WriteBackFull from UD. It may also drop an SC or UC line without an
    Evict, and the slice then treats it as a holder until a snoop or a later request says otherwise.
+   A core that has dropped its copy in this way holds I, so it sends ReadUnique or MakeUnique for
+   the line, never CleanUnique (section 8.3).
 8. A requester keeps its TxnIDs unique among its transactions that have not completed. A
    transaction completes when its last message has been sent or received: CompAck sent, data sent,
    or the final Comp or CompData received where no CompAck is due.
@@ -623,6 +625,12 @@ A snoop to "all" goes to every core that the entry may cover: the pointers, or t
 each marked group of a COARSE entry. "All but r" is the same set without r. A snoop is never sent
 to a core that is marked offline, and such a core counts as having answered SnpResp I. The order of
 the snoops of one request is free. "Memory" is one AXI read of the line.
+
+A read that finds EX(o) with o offline therefore sends no forwarding snoop. It reads memory, the
+slice sends CompData itself, and the entry after is the one that the tables give (SH2(o, r) for
+ReadShared, EX(r) for the others). The read remains a forwarded read for section 6.9: its CompData
+carries the tracker index as DBID, and the tracker completes at the CompAck without handing over
+to a CompAck entry.
 
 "r added" turns SH1 into SH2, SH2 into SH3 and SH3 into COARSE (the groups of the three pointers
 and of r), and marks the group of r in a COARSE entry. It leaves the entry unchanged when r is
@@ -803,6 +811,11 @@ A back-invalidation completes when every snoop response is in and the memory wri
 data is entered. It does not wait for the BRESP, because a later read of the line is held until
 then (section 8.8). Requests for the line wait for the back-invalidation (section 8.7).
 
+When every core that the entry covers is offline, the back-invalidation sends no snoop. It
+completes without data, writes nothing to memory and leaves the line INV, and the location it frees
+goes to the waiting request as above. It is counted in CNT_BINV_OVF or CNT_BINV_OTHER like any
+other back-invalidation, because the count is taken when the directory decides it.
+
 6.9 Completion points
 ---------------------
 
@@ -834,7 +847,8 @@ configuration), a range that no tracker index or snoop TxnID uses. The entry kee
 way lock and its place in the order of section 8.1 until the CompAck arrives, so a later request to
 the line waits for the CompAck exactly as it would behind the tracker. If no entry is free, the
 response carries the tracker index and the tracker completes as the table gives. Forwarded reads
-(section 6.2, 6.3) always carry the tracker index, because it goes out in the forwarding snoop.
+(section 6.2, 6.3) always carry the tracker index, because it goes out in the forwarding snoop. A
+read whose owner is offline is served the same way (section 6.1).
 CompData streamed from memory claims its entry at its first beat, and both flits carry the entry's
 DBID. Reset empties every entry.
 
@@ -973,6 +987,15 @@ copy leaves an entry that does not list the core by a pointer (EX of another cor
 so the CleanUnique is served as a ReadUnique and returns CompData. A core must therefore accept
 CompData for a CleanUnique, and treat it as in section 6.4. Comp without data is returned only when
 the entry lists the core by a pointer, which means that no snoop has removed its copy.
+
+A core that dropped its copy without an Evict is still listed, so the slice cannot tell a
+CleanUnique sent after the drop from a legal one. Such a CleanUnique breaks rule 7 of section 5.2.
+When the entry lists the core by a pointer, the slice answers Comp UC without data as section 6.4
+gives, and the entry becomes EX of the core, which holds no valid data for the line. The core must
+then keep the line in I, send CompAck, and answer later snoops as a core in I. The next request
+for the line then reads memory, which holds the last data, because only a clean copy may be
+dropped. When the entry does not list the core by a pointer, the CleanUnique returns CompData and
+no harm is done. The testbench requester checker reports every CleanUnique sent after a drop.
 
 8.4 Owner answers that it no longer holds the line
 --------------------------------------------------

@@ -494,7 +494,15 @@ gives for a forwarded read.
 
 5.25 A back-invalidation whose every target is offline sends no snoop and
 ends at once with its clear, which keeps the freed location for its
-owner (rule 5.17).
+owner (rule 5.17). It has no data, so it writes nothing to memory. The
+models keep no counters, and the specification counts it like any other
+back-invalidation.
+
+5.26 A core sends CleanUnique only while it holds the line in S. A core
+that dropped its copy without an Evict holds I and sends ReadUnique
+instead. The models never send a CleanUnique from I, so they do not
+cover what the specification says the slice and the core do when one is
+sent anyway.
 
 6. Counterexamples
 ==================
