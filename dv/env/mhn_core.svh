@@ -31,6 +31,8 @@ class mhn_core_req;
   bit                data_dirty;
   int                data_source;
   bit                lost_copy;
+  // A CleanUnique sent with no copy, which breaks a requester rule
+  bit                no_copy;
   int                dbid;
   cstate_e           granted;
   bit                got_data;
@@ -199,6 +201,13 @@ class mhn_core;
     end
   endfunction
 
+  // A drop without an Evict is not seen on the mesh, so the requester
+  // checker is told of it
+  function void silent_drop(line_addr_t line);
+    if (lines.exists(line)) xbar.rule_check.on_silent_drop(id, line);
+    drop_line(line);
+  endfunction
+
   // Local write of a line held in E or M
   function void store(line_addr_t line);
     line_data_t value;
@@ -260,6 +269,7 @@ class mhn_core;
         drop_line(line);
       end
       REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_MAKE_UNIQUE: fills++;
+      REQ_CLEAN_UNIQUE: request.no_copy = state_of(line) == CS_I;
       default: ;
     endcase
     send_request(request);
@@ -405,7 +415,7 @@ class mhn_core;
       foreach (lines[held])
       if (lines[held].state != CS_M && !by_line.exists(held)) clean.push_back(held);
       if (clean.size() == 0) break;
-      drop_line(clean[$urandom_range(clean.size()-1, 0)]);
+      silent_drop(clean[$urandom_range(clean.size()-1, 0)]);
     end
     void'(issue(item.upgrade ? REQ_READ_UNIQUE : REQ_READ_SHARED, line));
     requests_left--;
@@ -449,14 +459,14 @@ class mhn_core;
       end
       CS_S: begin
         if (cfg.chance(cfg.silent_drop_pct)) begin
-          drop_line(line);
+          silent_drop(line);
         end else begin
           void'(issue(item.upgrade ? REQ_CLEAN_UNIQUE : REQ_EVICT, line));
           requests_left--;
         end
       end
       CS_E: begin
-        if (cfg.chance(cfg.silent_drop_pct)) drop_line(line);
+        if (cfg.chance(cfg.silent_drop_pct)) silent_drop(line);
         else if (item.store) store(line);
         else begin
           void'(issue(REQ_EVICT, line));
@@ -596,7 +606,12 @@ class mhn_core;
             finish(request);
           end
           REQ_CLEAN_UNIQUE: begin
-            if (state_of(request.line) != CS_S) begin
+            if (request.no_copy) begin
+              // The line stays in I, because this core holds no data for it
+              mhn_log::info($sformatf(
+                            "core %0d: Comp UC for CleanUnique txn %0d sent with no copy of %s",
+                            id, request.txn, mhn_addr::str(request.line)));
+            end else if (state_of(request.line) != CS_S) begin
               mhn_log::error($sformatf(
                              "core %0d: Comp without data for CleanUnique txn %0d of %s, copy already lost",
                              id,

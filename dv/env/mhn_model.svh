@@ -1417,11 +1417,20 @@ class mhn_model;
   // Snoop responses at the slice inputs
   // --------------------------------------------------------------------------
 
+  // A test that sends snoop answers for no open snoop sets strays_expected,
+  // and the slice must drop them as unexpected flits
+  bit          strays_expected;
+  int unsigned strays           [TB_SLICES];
+
   function void snoop_answered(int slice, int txn, string what);
     if (txn >= SNP_TXN_BINV_BASE) begin
       int slot;
       slot = txn - SNP_TXN_BINV_BASE;
       if (slot >= NUM_BINV || binv_open[slice][slot] <= 0) begin
+        if (strays_expected) begin
+          strays[slice]++;
+          return;
+        end
         mhn_log::error(
             $sformatf(
             "model: slice %0d got %s for snoop TxnID %0d, which has no snoop open", slice, what, txn
@@ -1433,6 +1442,10 @@ class mhn_model;
     end
     snoop_responses++;
     if (snoops_open[slice][txn] <= 0) begin
+      if (strays_expected) begin
+        strays[slice]++;
+        return;
+      end
       mhn_log::error(
           $sformatf(
           "model: slice %0d got %s for tracker %0d, which has no snoop open", slice, what, txn));

@@ -26,6 +26,7 @@ class mhn_req_check;
   int          retried_count      [  NUM_REQ]          [TB_SLICES];
   int          snoops_open[bit                 [23:0]];
   bit          offline            [NUM_CORES];
+  bit          dropped[bit         [47:0]];
 
   int unsigned violations;
   int unsigned allowed_violations;
@@ -45,6 +46,7 @@ class mhn_req_check;
     open_by_txn.delete();
     txn_by_line.delete();
     snoops_open.delete();
+    dropped.delete();
     foreach (granted[core, slice]) begin
       granted[core][slice]       = 0;
       retried_count[core][slice] = 0;
@@ -113,6 +115,16 @@ class mhn_req_check;
       open_by_txn[key].retried = 1'b0;
       resends_checked++;
       return;
+    end
+
+    // Rule 7: a core that dropped its copy without an Evict holds I, and
+    // its next request for the line is not a CleanUnique
+    if (!is_io(flit.src_id) && dropped.exists(by_line)) begin
+      if (flit.opcode == REQ_CLEAN_UNIQUE) begin
+        violation($sformatf("core %0d sent CleanUnique for %s after dropping its copy",
+                            flit.src_id, mhn_addr::str(flit.addr[47:6])));
+      end
+      dropped.delete(by_line);
     end
 
     // Rule 8: TxnIDs unique among open transactions
@@ -208,6 +220,12 @@ class mhn_req_check;
       if (is_io(flit.tgt_id) || mhn_amo_ref::is_atomic(open_by_txn[key].opcode)) close(key);
       else open_by_txn[key].completed_by_home = 1'b1;
     end
+  endfunction
+
+  // A silent drop is the one rule input that the mesh does not show, so the
+  // core model reports it
+  function void on_silent_drop(int core, line_addr_t line);
+    dropped[line_key(core, line)] = 1'b1;
   endfunction
 
   function void on_snp_delivered(snp_flit_t flit);

@@ -34,6 +34,7 @@ class mhn_scoreboard;
   int unsigned   ownership_checks;
   int unsigned   directory_checks;
   int unsigned   lines_compared;
+  int unsigned   silent_binv_lines;
   int unsigned   victim_lines_seen;
 
   function void clear();
@@ -321,7 +322,19 @@ class mhn_scoreboard;
       end
     end
     foreach (model.lines[line]) begin
+      int holders[$];
+      bit any_online;
       if (mhn_addr::slice_of_line(line) != slice || found.exists(line)) continue;
+
+      // A back-invalidation whose every target is offline sends no snoop,
+      // so the ports never show it
+      model.lines[line].state.holders(holders);
+      any_online = 1'b0;
+      foreach (holders[index]) if (!model.offline[slice][holders[index]]) any_online = 1'b1;
+      if (model.lines[line].state.fmt != FMT_INV && holders.size() != 0 && !any_online) begin
+        silent_binv_lines++;
+        continue;
+      end
       if (model.lines[line].state.fmt != FMT_INV) begin
         mhn_log::error($sformatf(
                        "directory: slice %0d lost %s, model %s",

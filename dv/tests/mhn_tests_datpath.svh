@@ -103,12 +103,398 @@ class test_stream_hold_handover extends mhn_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// Unexpected snoop data and an unexpected snoop response found together
+// ----------------------------------------------------------------------------
+
+// A ReadOnce snoops the owner, whose answer is held back on the mesh. A stray
+// SnpResp from a core that was not snooped counts as the answer,
+// and the memory read that follows is held, so the buffer line stays reserved
+// for snoop data with no snoop outstanding. Each round then sends stray snoop
+// data and a stray SnpResp a few cycles apart, so that in one round they are
+// found in the same cycle. Every round must count both, and UNEXP_INFO must
+// hold the real source of whichever it logs.
+class test_unexp_snoop_together extends mhn_test;
+  localparam int Owner = 5;
+  localparam int StrayResponder = 40;
+  localparam int DataSource = 41;
+  localparam int RspSource = 42;
+  localparam int OwnerDelay = 3000;
+  localparam int Rounds = 8;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  function rsp_flit_t stray_rsp(int source, int txn);
+    rsp_flit_t flit;
+    flit        = '0;
+    flit.tgt_id = node_id_t'(HOME_NODE_BASE);
+    flit.src_id = node_id_t'(source);
+    flit.txn_id = txn_id_t'(txn);
+    flit.opcode = RSP_SNP_RESP;
+    flit.resp   = ST_I;
+    return flit;
+  endfunction
+
+  function void stray_data(int source, int txn, line_data_t data);
+    dat_flit_t flit;
+    for (int beat = 0; beat < 2; beat++) begin
+      flit            = '0;
+      flit.tgt_id     = node_id_t'(HOME_NODE_BASE);
+      flit.src_id     = node_id_t'(source);
+      flit.txn_id     = txn_id_t'(txn);
+      flit.opcode     = DAT_SNP_RESP_DATA;
+      flit.resp       = ST_I;
+      flit.pass_dirty = 1'b0;
+      flit.data_id    = beat[0];
+      flit.be         = '1;
+      flit.data       = data[beat*256+:256];
+      env.xbar.inject_dat(0, flit);
+    end
+  endfunction
+
+  task run();
+    line_addr_t  line;
+    line_data_t  data;
+    mhn_core_req owner_read;
+    mhn_io_req   reader;
+    int          txn;
+    int unsigned start;
+    bit [31:0]   count_before;
+    bit [31:0]   count_after;
+    bit [31:0]   info;
+    int          rsp_logged;
+    int          dat_logged;
+    bit          dat_seen;
+    no_backpressure();
+    boot();
+    line = fresh_line(0);
+    request(Owner, REQ_READ_UNIQUE, line, owner_read);
+    expect_grant(owner_read, ST_UC);
+    data = env.mems[0].peek(line);
+
+    // The owner's SnpRespData waits on the mesh, and memory holds its reads
+    env.xbar.add_rule(1'b1, Owner, HOME_NODE_BASE, int'(DAT_SNP_RESP_DATA), OwnerDelay, 2);
+    env.mems[0].hold_reads = 1'b1;
+    reader = env.ios[0].queue_request(REQ_READ_ONCE, line);
+    txn = -1;
+    start = mhn_log::cycle;
+    while (txn < 0) begin
+      foreach (env.xbar.to_core_snp[index]) begin
+        if (env.xbar.to_core_snp[index].flit.tgt_id == node_id_t'(Owner)) begin
+          txn = int'(env.xbar.to_core_snp[index].flit.txn_id);
+        end
+      end
+      env.wait_cycles(1);
+      if (mhn_log::cycle - start > 2000) mhn_log::fatal("the owner was never snooped");
+    end
+    env.model.strays_expected = 1'b1;
+    env.xbar.inject_rsp(0, stray_rsp(StrayResponder, txn));
+    env.wait_cycles(40);
+
+    rsp_logged = 0;
+    dat_logged = 0;
+    dat_seen   = 1'b0;
+    for (int round = 0; round < Rounds; round++) begin
+      write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_UNEXP));
+      read_reg(0, REG_UNEXP_COUNT, count_before);
+      stray_data(DataSource, txn, data);
+      env.wait_cycles(round);
+      env.xbar.inject_rsp(0, stray_rsp(RspSource, txn));
+      env.wait_cycles(30);
+      read_reg(0, REG_UNEXP_COUNT, count_after);
+      read_reg(0, REG_UNEXP_INFO, info);
+      mhn_log::info($sformatf("round %0d: UNEXP_COUNT +%0d, UNEXP_INFO %08h", round,
+                              count_after - count_before, info));
+      if (count_after - count_before != 2) begin
+        mhn_log::error($sformatf("round %0d: UNEXP_COUNT rose by %0d, expected 2", round,
+                                 count_after - count_before));
+      end
+      if (!info[31]) begin
+        mhn_log::error($sformatf("round %0d: UNEXP_INFO not valid", round));
+      end else if (info[30]) begin
+        dat_logged++;
+        dat_seen = 1'b1;
+        if (info[14:8] != 7'(DataSource) || info[23:16] != 8'(txn) ||
+            info[27:24] != 4'(DAT_SNP_RESP_DATA)) begin
+          mhn_log::error($sformatf("round %0d: UNEXP_INFO %08h for snoop data from %0d", round,
+                                   info, DataSource));
+        end
+      end else begin
+        rsp_logged++;
+        if (dat_seen) begin
+          mhn_log::error($sformatf("round %0d: the later RSP logged after snoop data was", round));
+        end
+        if (info[14:8] != 7'(RspSource) || info[23:16] != 8'(txn) ||
+            info[27:24] != 4'(RSP_SNP_RESP)) begin
+          mhn_log::error($sformatf("round %0d: UNEXP_INFO %08h for a SnpResp from %0d", round,
+                                   info, RspSource));
+        end
+      end
+    end
+    if (rsp_logged == 0 || dat_logged == 0) begin
+      mhn_log::error($sformatf("the rounds logged %0d responses and %0d snoop data, expected both",
+                               rsp_logged, dat_logged));
+    end
+
+    // The owner's own answer is late and counted as well, then the read ends
+    write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_UNEXP));
+    read_reg(0, REG_UNEXP_COUNT, count_before);
+    env.mems[0].hold_reads = 1'b0;
+    env.wait_io_done(reader, 2 * OwnerDelay);
+    env.wait_quiet();
+    read_reg(0, REG_UNEXP_COUNT, count_after);
+    read_reg(0, REG_UNEXP_INFO, info);
+    if (count_after - count_before != 2 || !info[31] || info[14:8] != 7'(Owner)) begin
+      mhn_log::error($sformatf("late owner data: UNEXP_COUNT rose by %0d, UNEXP_INFO %08h",
+                               count_after - count_before, info));
+    end
+    write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_UNEXP));
+    checkpoint();
+    env.finish($sformatf(
+               "stray snoop data and SnpResp in %0d rounds: %0d logged the response first, %0d the data",
+               Rounds, rsp_logged, dat_logged));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Offline cores: common steps
+// ----------------------------------------------------------------------------
+
+class mhn_offline_test extends mhn_test;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  // Drop every line of the core without an Evict and mark it offline at
+  // both slices, with the traffic quiet
+  task take_offline(int core);
+    line_addr_t held[$];
+    env.wait_quiet();
+    foreach (env.cores[core].lines[line]) held.push_back(line);
+    foreach (held[index]) env.cores[core].silent_drop(held[index]);
+    env.cores[core].go_offline();
+    env.rule_check.offline[core] = 1'b1;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      bit [31:0] mask;
+      bit [11:0] reg_addr;
+      reg_addr = (core < 32) ? REG_OFFLINE_LO : REG_OFFLINE_HI;
+      read_reg(slice, reg_addr, mask);
+      write_reg(slice, reg_addr, mask | 32'(1 << (core % 32)));
+      env.model.set_offline(slice, core, 1'b1);
+    end
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// A read whose owner is offline
+// ----------------------------------------------------------------------------
+
+// The owner holds two lines in UC, drops them without an Evict and is taken
+// offline with no purge, so both entries still name it. A ReadShared and a
+// ReadUnique of the lines send no snoop, take their data from memory and
+// keep the tracker index as DBID.
+class test_offline_owner_read extends mhn_offline_test;
+  localparam int Owner = 7;
+  localparam int SharedReader = 12;
+  localparam int UniqueReader = 13;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  function void expect_tracker_dbid(mhn_core_req handle, string what);
+    if (handle.dbid < 0 || handle.dbid >= NUM_TRK) begin
+      mhn_log::error($sformatf("%s carried DBID %0d, not a tracker index", what, handle.dbid));
+    end
+  endfunction
+
+  task run();
+    line_addr_t  shared_line;
+    line_addr_t  unique_line;
+    mhn_core_req handle;
+    int unsigned snoops_before;
+    no_backpressure();
+    boot();
+    shared_line = fresh_line(0);
+    unique_line = fresh_line(0);
+    make_owned(Owner, shared_line, 1'b0);
+    make_owned(Owner, unique_line, 1'b0);
+    take_offline(Owner);
+    snoops_before = env.cores[Owner].snoops;
+
+    request(SharedReader, REQ_READ_SHARED, shared_line, handle);
+    expect_grant(handle, ST_SC, HOME_NODE_BASE);
+    expect_tracker_dbid(handle, "ReadShared");
+    expect_state(shared_line, $sformatf("SH2(%0d,%0d)", Owner, SharedReader));
+
+    request(UniqueReader, REQ_READ_UNIQUE, unique_line, handle);
+    expect_grant(handle, ST_UC, HOME_NODE_BASE);
+    expect_tracker_dbid(handle, "ReadUnique");
+    expect_state(unique_line, $sformatf("EX(%0d)", UniqueReader));
+
+    if (env.cores[Owner].snoops != snoops_before) begin
+      mhn_log::error($sformatf("the offline owner got %0d snoops",
+                               env.cores[Owner].snoops - snoops_before));
+    end
+    checkpoint();
+    env.finish("reads of an offline owner's lines served from memory on their trackers");
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// A back-invalidation whose targets are all offline
+// ----------------------------------------------------------------------------
+
+// Two cores own every way of one set and are taken offline without a purge.
+// With the victim directory disabled, a seventeenth miss in the set
+// back-invalidates a way in place. No snoop leaves, memory is not written,
+// and CNT_BINV_OTHER counts it.
+class test_binv_all_offline extends mhn_offline_test;
+  localparam int FirstOwner = 7;
+  localparam int SecondOwner = 8;
+  localparam int Reader = 20;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    line_addr_t  lines         [$];
+    mhn_core_req handle;
+    int          set;
+    int unsigned snoops_before;
+    int unsigned writes_before [$];
+    int unsigned snp_out_before;
+    bit [31:0]   overflow_before;
+    bit [31:0]   other_before;
+    bit [31:0]   overflow_after;
+    bit [31:0]   other_after;
+    no_backpressure();
+    boot();
+    set_victim_enable(0, 1'b0);
+    set = $urandom_range(NUM_SETS - 1);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      lines.push_back(fresh_line(0, set));
+      make_owned((way % 2 == 0) ? FirstOwner : SecondOwner, lines[way], 1'b0);
+    end
+    take_offline(FirstOwner);
+    take_offline(SecondOwner);
+    env.wait_quiet();
+
+    snoops_before  = env.cores[FirstOwner].snoops + env.cores[SecondOwner].snoops;
+    snp_out_before = env.snoops_sent[0];
+    foreach (lines[way]) writes_before.push_back(env.mems[0].writes_of(lines[way]));
+    read_reg(0, REG_CNT_BINV_OVF, overflow_before);
+    read_reg(0, REG_CNT_BINV_OTHER, other_before);
+
+    request(Reader, REQ_READ_SHARED, fresh_line(0, set), handle);
+    expect_grant(handle, ST_UC, HOME_NODE_BASE);
+    env.wait_quiet();
+
+    read_reg(0, REG_CNT_BINV_OVF, overflow_after);
+    read_reg(0, REG_CNT_BINV_OTHER, other_after);
+    if (other_after - other_before != 1 || overflow_after != overflow_before) begin
+      mhn_log::error($sformatf("CNT_BINV_OTHER rose by %0d and CNT_BINV_OVF by %0d, expected 1 and 0",
+                               other_after - other_before, overflow_after - overflow_before));
+    end
+    if (env.snoops_sent[0] != snp_out_before ||
+        env.cores[FirstOwner].snoops + env.cores[SecondOwner].snoops != snoops_before) begin
+      mhn_log::error($sformatf("%0d snoops left the slice for offline owners",
+                               env.snoops_sent[0] - snp_out_before));
+    end
+    foreach (lines[way]) begin
+      if (env.mems[0].writes_of(lines[way]) != writes_before[way]) begin
+        mhn_log::error($sformatf("way %0d line %s was written to memory", way,
+                                 mhn_addr::str(lines[way])));
+      end
+    end
+    checkpoint();
+    env.finish($sformatf("back-invalidation of offline owners: CNT_BINV_OTHER %0d, %0d lines lost silently",
+                         other_after, env.sb.silent_binv_lines));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// CleanUnique from a core that dropped its copy
+// ----------------------------------------------------------------------------
+
+// The entry lists the core by a pointer, so the slice answers Comp UC without
+// data. The requester checker reports the broken rule once, the core keeps
+// the line in I, and the next reader gets memory data after a SnpResp I.
+class test_cu_after_drop extends mhn_test;
+  localparam int Dropper = 21;
+  localparam int Sharer = 22;
+  localparam int Reader = 23;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    line_addr_t  line;
+    mhn_core_req handle;
+    int unsigned violations_before;
+    no_backpressure();
+    boot();
+    line = fresh_line(0);
+    read_shared(Dropper, line);
+    read_shared(Sharer, line);
+    expect_state(line, $sformatf("SH2(%0d,%0d)", Dropper, Sharer));
+    env.wait_quiet();
+    env.cores[Dropper].silent_drop(line);
+
+    violations_before                = env.rule_check.violations;
+    env.rule_check.allowed_violations = 1;
+    request(Dropper, REQ_CLEAN_UNIQUE, line, handle);
+    expect_grant(handle, ST_UC);
+    if (handle.got_data) mhn_log::error("the CleanUnique got CompData from a pointer entry");
+    if (env.rule_check.violations - violations_before != 1) begin
+      mhn_log::error($sformatf("the requester checker reported %0d broken rules, expected 1",
+                               env.rule_check.violations - violations_before));
+    end
+    env.rule_check.allowed_violations = 0;
+    if (env.cores[Dropper].state_of(line) != CS_I) begin
+      mhn_log::error("the core installed a line with no data");
+    end
+    expect_state(line, $sformatf("EX(%0d)", Dropper));
+
+    request(Reader, REQ_READ_SHARED, line, handle);
+    expect_grant(handle, ST_SC, HOME_NODE_BASE);
+    expect_state(line, $sformatf("SH2(%0d,%0d)", Dropper, Reader));
+    checkpoint();
+    env.finish("CleanUnique after a silent drop: Comp UC, line kept in I, next read from memory");
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Selection by +test=NAME
 // ----------------------------------------------------------------------------
 
 function automatic mhn_test mhn_datpath_test_create(string name, mhn_env env);
   test_stream_hold_handover stream_hold_test;
+  test_unexp_snoop_together unexp_together_test;
+  test_offline_owner_read   offline_owner_test;
+  test_binv_all_offline     binv_offline_test;
+  test_cu_after_drop        cu_after_drop_test;
   case (name)
+    "offline_owner_read": begin
+      offline_owner_test = new(env);
+      return offline_owner_test;
+    end
+    "binv_all_offline": begin
+      binv_offline_test = new(env);
+      return binv_offline_test;
+    end
+    "cu_after_drop": begin
+      cu_after_drop_test = new(env);
+      return cu_after_drop_test;
+    end
+    "unexp_snoop_together": begin
+      unexp_together_test = new(env);
+      return unexp_together_test;
+    end
     "stream_hold_handover": begin
       stream_hold_test = new(env);
       return stream_hold_test;
