@@ -693,7 +693,10 @@ purges a set while a write frees a way and a victim entry is promoted
 into it. ``top_purge_live`` and ``top_purge_live_vic`` keep the traffic
 of the other cores running while the core is marked offline and purged,
 as the models do.
-The rules 5.23 to 5.25 have no test of their own.
+Rule 5.23 has no test of its own. ``top_offline_owner_read`` covers rule
+5.24, ``top_binv_all_offline`` rule 5.25, and ``top_cu_after_drop`` sends
+the CleanUnique that rule 5.26 forbids and checks what the specification
+says then happens.
 
 The pipeline model also reproduces 6.9 (``ack_entry_drops_lock_pipe``:
 a miss demotes the way that a CompAck entry locks, failed check: lock
