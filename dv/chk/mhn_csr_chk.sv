@@ -9,33 +9,34 @@ module mhn_csr_chk
 #(
     parameter int NUM_IRQ = 6
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      apb_psel,
-    input logic                      apb_penable,
-    input logic                      apb_pwrite,
-    input logic                      apb_pready,
-    input logic     [APB_DATA_W-1:0] apb_prdata,
-    input logic                      apb_pslverr,
-    input logic                      irq_err,
-    input logic                      csr_req_open,
-    input logic                      dir_csr_scrub_done,
-    input logic     [   NUM_IRQ-1:0] irq_status,
-    input logic     [   NUM_IRQ-1:0] irq_enable,
-    input logic                      csr_dir_purge_valid,
-    input set_idx_t                  csr_dir_purge_set,
-    input core_id_t                  csr_dir_purge_core,
-    input logic                      dir_csr_purge_ready,
-    input logic                      dir_csr_purge_done,
-    input logic                      purge_start,
-    input logic                      purge_accept,
-    input logic                      purge_refuse,
-    input logic                      purge_done,
-    input logic     [           2:0] purge_in_flight,
-    input logic                      dir_csr_retire_ovf,
-    input logic                      scrub_done,
-    input logic                      snp_csr_unexp_valid,
-    input logic                      snp_csr_unexp_data_valid
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        apb_psel,
+    input logic                        apb_penable,
+    input logic                        apb_pwrite,
+    input logic                        apb_pready,
+    input logic       [APB_DATA_W-1:0] apb_prdata,
+    input logic                        apb_pslverr,
+    input logic                        irq_err,
+    input logic                        csr_req_open,
+    input logic                        dir_csr_scrub_done,
+    input logic       [   NUM_IRQ-1:0] irq_status,
+    input logic       [   NUM_IRQ-1:0] irq_enable,
+    input logic                        csr_dir_purge_valid,
+    input set_idx_t                    csr_dir_purge_set,
+    input core_id_t                    csr_dir_purge_core,
+    input logic                        dir_csr_purge_ready,
+    input logic                        dir_csr_purge_done,
+    input logic                        purge_start,
+    input logic                        purge_accept,
+    input logic                        purge_refuse,
+    input logic                        purge_done,
+    input logic       [           2:0] purge_in_flight,
+    input logic                        dir_csr_retire_ovf,
+    input logic                        scrub_done,
+    input logic                        snp_csr_unexp_valid,
+    input logic                        snp_csr_unexp_data_valid,
+    input slice_idx_t                  strap_slice_idx
 );
 
   // APB: no wait state and never an error
@@ -119,7 +120,14 @@ module mhn_csr_chk
     end
   end
 
+  // A test that must reach the case names the slice that must reach it
   final begin
+    int expect_slice;
+    if ($value$plusargs(
+            "expect_unexp_together=%d", expect_slice
+        ) && expect_slice == int'(strap_slice_idx) && unexp_together == 0) begin
+      $error("no cycle had an unexpected snoop response and snoop data together");
+    end
     if (unexp_together != 0) begin
       $display("[cover] %m: %0d cycles with an unexpected snoop response and snoop data together",
                unexp_together);

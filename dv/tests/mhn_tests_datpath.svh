@@ -291,14 +291,17 @@ endclass
 // A read whose owner is offline
 // ----------------------------------------------------------------------------
 
-// The owner holds two lines in UC, drops them without an Evict and is taken
-// offline with no purge, so both entries still name it. A ReadShared and a
-// ReadUnique of the lines send no snoop, take their data from memory and
-// keep the tracker index as DBID.
+// The owner holds four lines in UC, drops them without an Evict and is taken
+// offline with no purge, so every entry still names it. A ReadShared and a
+// ReadUnique of two lines send no snoop, take their data from memory and
+// keep the tracker index as DBID. A MakeUnique of the third gets Comp with
+// no SnpInvalidate, and a ReadOnce of the fourth reads memory with no
+// SnpOnce and leaves the entry as it was.
 class test_offline_owner_read extends mhn_offline_test;
   localparam int Owner = 7;
   localparam int SharedReader = 12;
   localparam int UniqueReader = 13;
+  localparam int MakeUniqueCore = 14;
 
   function new(mhn_env env);
     super.new(env);
@@ -313,7 +316,10 @@ class test_offline_owner_read extends mhn_offline_test;
   task run();
     line_addr_t  shared_line;
     line_addr_t  unique_line;
+    line_addr_t  make_line;
+    line_addr_t  once_line;
     mhn_core_req handle;
+    mhn_io_req   once;
     int unsigned snoops_before;
     no_backpressure();
     boot();
@@ -321,6 +327,10 @@ class test_offline_owner_read extends mhn_offline_test;
     unique_line = fresh_line(0);
     make_owned(Owner, shared_line, 1'b0);
     make_owned(Owner, unique_line, 1'b0);
+    make_line = fresh_line(0);
+    once_line = fresh_line(0);
+    make_owned(Owner, make_line, 1'b0);
+    make_owned(Owner, once_line, 1'b0);
     take_offline(Owner);
     snoops_before = env.cores[Owner].snoops;
 
@@ -333,6 +343,14 @@ class test_offline_owner_read extends mhn_offline_test;
     expect_grant(handle, ST_UC, HOME_NODE_BASE);
     expect_tracker_dbid(handle, "ReadUnique");
     expect_state(unique_line, $sformatf("EX(%0d)", UniqueReader));
+
+    request(MakeUniqueCore, REQ_MAKE_UNIQUE, make_line, handle);
+    expect_grant(handle, ST_UC);
+    expect_state(make_line, $sformatf("EX(%0d)", MakeUniqueCore));
+
+    io_request(0, REQ_READ_ONCE, once_line, once);
+    if (once.err != ERR_OK) mhn_log::error("the ReadOnce of the offline owner's line failed");
+    expect_state(once_line, $sformatf("EX(%0d)", Owner));
 
     if (env.cores[Owner].snoops != snoops_before) begin
       mhn_log::error($sformatf("the offline owner got %0d snoops",
@@ -347,10 +365,12 @@ endclass
 // A back-invalidation whose targets are all offline
 // ----------------------------------------------------------------------------
 
-// Two cores own every way of one set and are taken offline without a purge.
-// With the victim directory disabled, a seventeenth miss in the set
-// back-invalidates a way in place. No snoop leaves, memory is not written,
-// and CNT_BINV_OTHER counts it.
+// Two cores own every way of one set, or share every line of it with
+// +shared, and are taken offline without a purge. With the victim directory
+// disabled, a seventeenth miss in the set back-invalidates a way in place
+// (CNT_BINV_OTHER). With +victim the victim directory is enabled and filled
+// from the set first, so the next miss back-invalidates a victim entry
+// (CNT_BINV_OVF). No snoop leaves and memory is not written.
 class test_binv_all_offline extends mhn_offline_test;
   localparam int FirstOwner = 7;
   localparam int SecondOwner = 8;
@@ -371,13 +391,23 @@ class test_binv_all_offline extends mhn_offline_test;
     bit [31:0]   other_before;
     bit [31:0]   overflow_after;
     bit [31:0]   other_after;
+    bit          shared;
+    bit          victim;
+    int          line_count;
+    shared = $test$plusargs("shared");
+    victim = $test$plusargs("victim");
     no_backpressure();
     boot();
-    set_victim_enable(0, 1'b0);
-    set = $urandom_range(NUM_SETS - 1);
-    for (int way = 0; way < NUM_WAYS; way++) begin
+    set_victim_enable(0, victim);
+    set        = $urandom_range(NUM_SETS - 1);
+    line_count = victim ? NUM_WAYS + NUM_VIC : NUM_WAYS;
+    for (int index = 0; index < line_count; index++) begin
       lines.push_back(fresh_line(0, set));
-      make_owned((way % 2 == 0) ? FirstOwner : SecondOwner, lines[way], 1'b0);
+      if (shared) begin
+        make_shared(lines[index], '{FirstOwner, SecondOwner});
+      end else begin
+        make_owned((index % 2 == 0) ? FirstOwner : SecondOwner, lines[index], 1'b0);
+      end
     end
     take_offline(FirstOwner);
     take_offline(SecondOwner);
@@ -395,24 +425,28 @@ class test_binv_all_offline extends mhn_offline_test;
 
     read_reg(0, REG_CNT_BINV_OVF, overflow_after);
     read_reg(0, REG_CNT_BINV_OTHER, other_after);
-    if (other_after - other_before != 1 || overflow_after != overflow_before) begin
-      mhn_log::error($sformatf("CNT_BINV_OTHER rose by %0d and CNT_BINV_OVF by %0d, expected 1 and 0",
-                               other_after - other_before, overflow_after - overflow_before));
+    if (other_after - other_before != (victim ? 0 : 1) ||
+        overflow_after - overflow_before != (victim ? 1 : 0)) begin
+      mhn_log::error($sformatf("CNT_BINV_OTHER rose by %0d and CNT_BINV_OVF by %0d, expected %0d and %0d",
+                               other_after - other_before, overflow_after - overflow_before,
+                               victim ? 0 : 1, victim ? 1 : 0));
     end
     if (env.snoops_sent[0] != snp_out_before ||
         env.cores[FirstOwner].snoops + env.cores[SecondOwner].snoops != snoops_before) begin
       mhn_log::error($sformatf("%0d snoops left the slice for offline owners",
                                env.snoops_sent[0] - snp_out_before));
     end
-    foreach (lines[way]) begin
-      if (env.mems[0].writes_of(lines[way]) != writes_before[way]) begin
-        mhn_log::error($sformatf("way %0d line %s was written to memory", way,
-                                 mhn_addr::str(lines[way])));
+    foreach (lines[index]) begin
+      if (env.mems[0].writes_of(lines[index]) != writes_before[index]) begin
+        mhn_log::error($sformatf("line %0d %s was written to memory", index,
+                                 mhn_addr::str(lines[index])));
       end
     end
     checkpoint();
-    env.finish($sformatf("back-invalidation of offline owners: CNT_BINV_OTHER %0d, %0d lines lost silently",
-                         other_after, env.sb.silent_binv_lines));
+    env.finish($sformatf(
+               "back-invalidation of offline %s: CNT_BINV_OTHER %0d, CNT_BINV_OVF %0d, %0d lines lost silently",
+               shared ? "sharers" : "owners", other_after, overflow_after,
+               env.sb.silent_binv_lines));
   endtask
 endclass
 
