@@ -22,50 +22,60 @@ module tb_mhn_trk_ack;
   // Device under test
   // ==========================================================================
 
-  logic                       clk;
-  logic                       rst_n;
-  logic                       offer_valid;
-  ack_idx_t                   offer_entry;
-  logic                       claim_valid;
-  trk_idx_t                   claim_trk;
-  trk_idx_t                   stream_trk;
-  logic                       stream_hit;
-  ack_idx_t                   stream_entry;
-  logic                       handover_valid;
-  ack_idx_t                   handover_entry;
-  line_t                      handover_line;
-  loc_t                       handover_loc;
-  state_t                     handover_state;
-  core_id_t                   handover_core;
-  logic                       handover_tail;
-  trk_idx_t                   handover_next;
-  logic                       append_valid;
-  ack_idx_t                   append_entry;
-  trk_idx_t                   append_trk;
-  logic                       comp_ack_valid;
-  dbid_t                      comp_ack_dbid;
-  node_id_t                   comp_ack_src_id;
-  txn_id_t                    comp_ack_txn_id;
-  logic         [NUM_TRK-1:0] woken;
-  logic                       lock_drop;
-  trk_lock_t                  lock_out             [NUM_ACK];
-  line_t                      line_out             [NUM_ACK];
-  logic         [NUM_ACK-1:0] tail_out;
-  logic                       uncorr_valid;
-  dir_ecc_log_t               uncorr;
-  logic                       reinstall_valid;
-  ack_idx_t                   reinstall_entry;
-  line_t                      reinstall_line;
-  loc_t                       reinstall_loc;
-  state_t                     reinstall_state;
-  logic                       reinstall_ready;
-  logic                       reinstall_done;
-  logic                       reinstall_retry;
-  ack_idx_t                   reinstall_done_entry;
-  loc_t                       reinstall_done_loc;
-  logic                       unexp_valid;
-  unexp_log_t                 unexp;
-  logic         [    ACK_W:0] active;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        offer_valid;
+  ack_idx_t                    offer_entry;
+  logic                        claim_valid;
+  trk_idx_t                    claim_trk;
+  trk_idx_t                    stream_trk;
+  logic                        stream_hit;
+  ack_idx_t                    stream_entry;
+  logic                        handover_valid;
+  ack_idx_t                    handover_entry;
+  line_t                       handover_line;
+  loc_t                        handover_loc;
+  state_t                      handover_state;
+  core_id_t                    handover_core;
+  logic                        handover_tail;
+  trk_idx_t                    handover_next;
+  logic                        handover_lost;
+  logic                        append_valid;
+  ack_idx_t                    append_entry;
+  trk_idx_t                    append_trk;
+  logic                        comp_ack_valid;
+  dbid_t                       comp_ack_dbid;
+  node_id_t                    comp_ack_src_id;
+  txn_id_t                     comp_ack_txn_id;
+  logic         [ NUM_TRK-1:0] woken;
+  logic                        lock_drop;
+  trk_lock_t                   lock_out             [NUM_ACK];
+  line_t                       line_out             [NUM_ACK];
+  logic         [ NUM_ACK-1:0] tail_out;
+  logic                        uncorr_valid;
+  dir_ecc_log_t                uncorr;
+  logic                        reinstall_valid;
+  ack_idx_t                    reinstall_entry;
+  line_t                       reinstall_line;
+  loc_t                        reinstall_loc;
+  state_t                      reinstall_state;
+  logic                        reinstall_ready;
+  logic                        reinstall_done;
+  logic                        reinstall_retry;
+  logic                        reinstall_park;
+  logic                        reinstall_wait;
+  binv_idx_t                   reinstall_slot;
+  logic                        wake_event;
+  logic                        purge_valid;
+  set_idx_t                    purge_set;
+  core_id_t                    purge_core;
+  logic         [NUM_BINV-1:0] cleared_event;
+  logic         [NUM_BINV-1:0] cleared_recent;
+  ack_idx_t                    reinstall_done_entry;
+  loc_t                        reinstall_done_loc;
+  logic                        unexp_valid;
+  unexp_log_t                  unexp;
+  logic         [     ACK_W:0] active;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -88,6 +98,7 @@ module tb_mhn_trk_ack;
       .trk_ack_handover_core       (handover_core),
       .trk_ack_handover_tail       (handover_tail),
       .trk_ack_handover_next       (handover_next),
+      .trk_ack_handover_lost       (handover_lost),
       .haz_ack_append_valid        (append_valid),
       .haz_ack_append_entry        (append_entry),
       .haz_ack_append_trk          (append_trk),
@@ -100,6 +111,9 @@ module tb_mhn_trk_ack;
       .ack_dir_lock                (lock_out),
       .ack_haz_line                (line_out),
       .ack_haz_tail                (tail_out),
+      .purge_valid                 (purge_valid),
+      .purge_set                   (purge_set),
+      .purge_core                  (purge_core),
       .dir_ack_uncorr_valid        (uncorr_valid),
       .dir_ack_uncorr              (uncorr),
       .ack_dir_reinstall_valid     (reinstall_valid),
@@ -110,6 +124,13 @@ module tb_mhn_trk_ack;
       .dir_ack_reinstall_ready     (reinstall_ready),
       .dir_ack_reinstall_done      (reinstall_done),
       .dir_ack_reinstall_retry     (reinstall_retry),
+      .dir_ack_reinstall_kept      (reinstall_retry),
+      .dir_ack_reinstall_park      (reinstall_park),
+      .dir_ack_reinstall_wait      (reinstall_wait),
+      .dir_ack_reinstall_slot      (reinstall_slot),
+      .wake_event                  (wake_event),
+      .cleared_event               (cleared_event),
+      .cleared_recent              (cleared_recent),
       .dir_ack_reinstall_done_entry(reinstall_done_entry),
       .dir_ack_reinstall_done_loc  (reinstall_done_loc),
       .ack_csr_unexp_valid         (unexp_valid),
@@ -141,6 +162,12 @@ module tb_mhn_trk_ack;
     bit            busy;
     int            busy_age;
     int            age;
+    bit            watch;
+    int            watch_count;
+    bit            parked;
+    bit            on_slot;
+    int            park_slot;
+    bit            woken;
   } model_entry_t;
 
   model_entry_t model                        [ NUM_ACK];
@@ -211,6 +238,15 @@ module tb_mhn_trk_ack;
   int           count_ack_while_in_flight;
   int           count_loss_after_ack;
   int           count_retries_after_ack;
+  int           count_watch_cycles;
+  int           count_handover_carried;
+  int           count_purge_edits;
+  int           count_purge_handover;
+  int           count_parks;
+  int           count_park_woken;
+  int           count_park_at_once;
+  int           wake_pct;
+  int           count_watch_losses;
 
   function automatic void fail(string text);
     $error("cycle %0d: %s", cycle, text);
@@ -224,6 +260,10 @@ module tb_mhn_trk_ack;
       model[entry].busy   = 1'b0;
       model[entry].loc    = '0;
       model[entry].age    = 0;
+      model[entry].watch  = 1'b0;
+      model[entry].parked = 1'b0;
+      model[entry].woken  = 1'b0;
+      model[entry].watch_count = LOST_WATCH - 1;
     end
     for (int slot = 0; slot < NumLines; slot++) begin
       chain[slot].delete();
@@ -235,6 +275,31 @@ module tb_mhn_trk_ack;
     drop_expected     = 1'b0;
     active_expected   = 0;
     first_after_reset = 1'b1;
+  endfunction
+
+  // A state with a purged core: its pointer leaves EX, SH1, SH2 or SH3 and
+  // the higher pointers move down. Other formats are kept.
+  function automatic state_t purged(state_t state, core_id_t core);
+    state_t   next;
+    core_id_t kept  [$];
+    int       count;
+    bit       found;
+    count = (state.fmt == FMT_EX || state.fmt == FMT_SH1) ? 1 : (state.fmt == FMT_SH2) ? 2 :
+        (state.fmt == FMT_SH3) ? 3 : 0;
+    found = 1'b0;
+    for (int position = 0; position < count; position++) begin
+      if (!found && state.sharers[position*CORE_W+:CORE_W] == core) found = 1'b1;
+      else kept.push_back(state.sharers[position*CORE_W+:CORE_W]);
+    end
+    if (!found) return state;
+    next = '0;
+    foreach (kept[position]) next.sharers[position*CORE_W+:CORE_W] = kept[position];
+    unique case (kept.size())
+      0:       next.fmt = FMT_INV;
+      1:       next.fmt = FMT_SH1;
+      default: next.fmt = FMT_SH2;
+    endcase
+    return next;
   endfunction
 
   function automatic bit holding(int entry);
@@ -292,8 +357,12 @@ module tb_mhn_trk_ack;
     bit   [NUM_ACK-1:0] ack_hit;
     bit   [NUM_ACK-1:0] uncorr_hit;
     bit   [NUM_ACK-1:0] release_entry;
+    bit   [NUM_ACK-1:0] finished_entry;
+    bit   [NUM_ACK-1:0] watch_entry;
     bit   [NUM_ACK-1:0] back_entry;
     bit   [NUM_ACK-1:0] retry_entry;
+    bit   [NUM_ACK-1:0] park_entry;
+    bit   [NUM_ACK-1:0] wait_entry;
     bit   [NUM_ACK-1:0] tail_expected;
     bit   [NUM_ACK-1:0] locked_before;
     bit   [NUM_TRK-1:0] woken_expected;
@@ -335,7 +404,7 @@ module tb_mhn_trk_ack;
     if (!any_free) count_full_cycles++;
     for (int index = 0; index < NUM_ACK; index++) begin
       bit locked;
-      locked = holding(index) && model[index].loc.valid;
+      locked = holding(index) && model[index].loc.valid && !model[index].watch;
       if (lock_out[index].loc.valid !== locked) begin
         fail($sformatf(
              "entry %0d lock valid %b, expected %b", index, lock_out[index].loc.valid, locked));
@@ -360,12 +429,31 @@ module tb_mhn_trk_ack;
     // Directory events of this cycle: uncorrectable way, re-install answer
     claim_valid     = 1'b0;
     handover_valid  = 1'b0;
+    handover_lost   = 1'b0;
     append_valid    = 1'b0;
     comp_ack_valid  = 1'b0;
     uncorr_valid    = 1'b0;
     reinstall_done  = 1'b0;
     reinstall_retry = 1'b0;
+    reinstall_park  = 1'b0;
+    reinstall_wait  = 1'b0;
+    reinstall_slot  = binv_idx_t'($urandom);
     uncorr          = '0;
+    // Wake events and CLEARED slots, registered as the trackers see them
+    wake_event      = ($urandom_range(99) < wake_pct);
+    // A purge operation on the set of a held line, naming one of its cores
+    purge_valid     = ($urandom_range(99) < wake_pct / 2);
+    purge_set       = set_idx_t'($urandom);
+    purge_core      = core_id_t'($urandom);
+    entry           = pick_entry(($urandom_range(1) == 0) ? M_HOLDING : M_ACKED);
+    if (purge_valid && entry >= 0) begin
+      purge_set  = line_set(line_value[model[entry].slot]);
+      purge_core = model[entry].state.sharers[$urandom_range(2)*CORE_W+:CORE_W];
+    end
+    cleared_event = '0;
+    if ($urandom_range(99) < wake_pct) cleared_event[$urandom_range(NUM_BINV-1)] = 1'b1;
+    cleared_recent = '0;
+    if ($urandom_range(99) < wake_pct) cleared_recent[$urandom_range(NUM_BINV-1)] = 1'b1;
     if ($urandom_range(999) < uncorr_pct) begin
       uncorr_valid = 1'b1;
       uncorr.set   = set_idx_t'($urandom);
@@ -388,8 +476,14 @@ module tb_mhn_trk_ack;
       reinstall_done_loc   = back_loc;
       // Retry instead of done
       if (reinstall_mode && $urandom_range(99) < retry_pct) begin
-        reinstall_done  = 1'b0;
-        reinstall_retry = 1'b1;
+        reinstall_done = 1'b0;
+        unique case ($urandom_range(
+            2
+        ))
+          0:       reinstall_retry = 1'b1;
+          1:       reinstall_park = 1'b1;
+          default: reinstall_wait = 1'b1;
+        endcase
       end
     end
     reinstall_ready = ($urandom_range(99) < ready_pct);
@@ -437,6 +531,8 @@ module tb_mhn_trk_ack;
       handover_core = core_id_t'(head_src[handover_slot]);
       handover_tail = (chain[handover_slot].size() == 1);
       handover_next = handover_tail ? trk_idx_t'($urandom) : trk_idx_t'(chain[handover_slot][1]);
+      // A loss that the tracker saw between the beats of a streamed CompData
+      handover_lost = reinstall_mode && ($urandom_range(99) < handover_loss_pct);
       // Loss of the way being handed over
       if (reinstall_mode && !uncorr_valid && $urandom_range(99) < handover_loss_pct) begin
         uncorr_valid = 1'b1;
@@ -505,6 +601,8 @@ module tb_mhn_trk_ack;
       if (ack_hit[index]) unexp_expected = 1'b0;
       back_entry[index]  = (back_pick == index) && reinstall_done;
       retry_entry[index] = (back_pick == index) && reinstall_retry;
+      park_entry[index]  = (back_pick == index) && reinstall_park;
+      wait_entry[index]  = (back_pick == index) && reinstall_wait;
       uncorr_hit[index]  = 1'b0;
       if (uncorr_valid) begin
         if (handover_valid && handover_entry == ack_idx_t'(index)) begin
@@ -514,8 +612,17 @@ module tb_mhn_trk_ack;
         end
       end
       // Leaves once acknowledged, with no re-install owed or still in flight
-      release_entry[index] = (ack_hit[index] || model[index].status == M_ACKED) &&
-          !model[index].need && !uncorr_hit[index] && (!model[index].busy || back_entry[index]);
+      finished_entry[index] = (ack_hit[index] || model[index].status == M_ACKED) &&
+          !model[index].need && !uncorr_hit[index] && !model[index].parked &&
+          (!model[index].busy || back_entry[index]);
+      // A finished entry with a main-array lock hides it and keeps its line
+      // for the watch, and while lost pulses follow
+      watch_entry[index] = holding(index) && model[index].loc.valid && !model[index].loc.in_vic &&
+          !back_entry[index];
+      release_entry[index] = finished_entry[index] && (!watch_entry[index] ||
+          (model[index].watch && model[index].watch_count == 0 && !uncorr_valid));
+      if (finished_entry[index] && !release_entry[index]) count_watch_cycles++;
+      if (model[index].watch && uncorr_hit[index]) count_watch_losses++;
       if (ack_hit[index] && !release_entry[index]) count_ack_waits_reinstall++;
       if (release_entry[index] && back_entry[index]) count_acked_released_by_done++;
       if (ack_hit[index] && model[index].need) count_ack_while_owed++;
@@ -623,12 +730,30 @@ module tb_mhn_trk_ack;
     active_now = 0;
     for (int index = 0; index < NUM_ACK; index++) begin
       if (model[index].status != M_FREE) active_now++;
-      locked_before[index] = holding(index) && model[index].loc.valid;
+      locked_before[index] = holding(index) && model[index].loc.valid && !model[index].watch;
+    end
+    // A wake event while a re-install is in the directory lets its PARK send
+    // again at once. One in the cycle the re-install is sent was seen by it.
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (model[index].busy && wake_event && !park_entry[index] && !wait_entry[index]) begin
+        model[index].woken = 1'b1;
+      end
     end
     if (reinstall_valid && reinstall_ready) begin
       model[reinstall_entry].need     = 1'b0;
       model[reinstall_entry].busy     = 1'b1;
       model[reinstall_entry].busy_age = 0;
+      model[reinstall_entry].woken    = 1'b0;
+      model[reinstall_entry].parked   = 1'b0;
+    end
+    for (int index = 0; index < NUM_ACK; index++) begin
+      if (!finished_entry[index] || release_entry[index] || !watch_entry[index]) begin
+        model[index].watch       = 1'b0;
+        model[index].watch_count = LOST_WATCH - 1;
+      end else begin
+        if (model[index].watch && model[index].watch_count != 0) model[index].watch_count--;
+        model[index].watch = 1'b1;
+      end
     end
     for (int index = 0; index < NUM_ACK; index++) begin
       if (model[index].busy) model[index].busy_age++;
@@ -640,9 +765,33 @@ module tb_mhn_trk_ack;
         else count_dones_invalid++;
       end
       if (retry_entry[index]) begin
+        // The CLEARED of its own back-invalidation moves the lock
         model[index].busy = 1'b0;
         model[index].need = 1'b1;
+        model[index].loc  = back_loc;
         count_retries++;
+      end
+      // PARK waits for a wake event and WAIT for the CLEARED of its slot,
+      // unless one came after the re-install was sent
+      if (model[index].parked) begin
+        if (model[index].on_slot ? cleared_event[model[index].park_slot] : wake_event) begin
+          model[index].parked = 1'b0;
+          model[index].need   = 1'b1;
+          count_park_woken++;
+        end
+      end
+      if (park_entry[index] || wait_entry[index]) begin
+        model[index].busy = 1'b0;
+        if (park_entry[index] ? (model[index].woken || wake_event) :
+            (cleared_recent[reinstall_slot] || cleared_event[reinstall_slot])) begin
+          model[index].need = 1'b1;
+          count_park_at_once++;
+        end else begin
+          model[index].parked    = 1'b1;
+          model[index].on_slot   = wait_entry[index];
+          model[index].park_slot = reinstall_slot;
+          count_parks++;
+        end
       end
       if (uncorr_hit[index]) begin
         model[index].need = 1'b1;
@@ -660,6 +809,14 @@ module tb_mhn_trk_ack;
           head_src[model[index].slot]   = node_id_t'($urandom_range(NUM_CORES - 1));
           head_age[model[index].slot]   = 0;
           count_wakes++;
+        end
+      end
+    end
+    if (purge_valid) begin
+      for (int index = 0; index < NUM_ACK; index++) begin
+        if (holding(index) && line_set(line_value[model[index].slot]) == purge_set) begin
+          if (purged(model[index].state, purge_core) != model[index].state) count_purge_edits++;
+          model[index].state = purged(model[index].state, purge_core);
         end
       end
     end
@@ -684,10 +841,22 @@ module tb_mhn_trk_ack;
         model[entry].need = 1'b1;
         count_handover_losses++;
       end
+      if (handover_lost) begin
+        model[entry].need = 1'b1;
+        count_handover_carried++;
+      end
+      if (purge_valid && line_set(handover_line) == purge_set) begin
+        model[entry].state = purged(handover_state, purge_core);
+        count_purge_handover++;
+      end
     end
     // Any lock that went away is a drop, seen in the next cycle
     for (int index = 0; index < NUM_ACK; index++) begin
-      if (locked_before[index] && !(holding(index) && model[index].loc.valid)) drop_next = 1;
+      if (locked_before[index] && !(holding(
+              index
+          ) && model[index].loc.valid && !model[index].watch)) begin
+        drop_next = 1;
+      end
     end
     if (arrive_slot >= 0) begin
       tracker_busy[arrive_trk] = 1'b1;
@@ -762,6 +931,12 @@ module tb_mhn_trk_ack;
     uncorr_valid    = 1'b0;
     reinstall_done  = 1'b0;
     reinstall_retry = 1'b0;
+    reinstall_park  = 1'b0;
+    reinstall_wait  = 1'b0;
+    wake_event      = 1'b0;
+    cleared_event   = '0;
+    cleared_recent  = '0;
+    purge_valid     = 1'b0;
     #1;
     if (offer_valid !== 1'b0 || reinstall_valid !== 1'b0 || unexp_valid !== 1'b0 ||
         lock_drop !== 1'b0 || woken !== '0) begin
@@ -819,6 +994,13 @@ module tb_mhn_trk_ack;
     uncorr            = '0;
     reinstall_done    = 1'b0;
     reinstall_retry   = 1'b0;
+    reinstall_park    = 1'b0;
+    reinstall_wait    = 1'b0;
+    wake_event        = 1'b0;
+    cleared_event     = '0;
+    cleared_recent    = '0;
+    purge_valid       = 1'b0;
+    wake_pct          = 10;
     reinstall_ready   = 1'b0;
     retry_pct         = 0;
     owing_ack_pct     = 0;
@@ -879,7 +1061,16 @@ module tb_mhn_trk_ack;
         "CompAcks while owed %0d, in flight %0d, losses after CompAck %0d, retries after CompAck %0d",
         count_ack_while_owed, count_ack_while_in_flight, count_loss_after_ack,
         count_retries_after_ack);
-    if (reinstall_mode && (count_retries == 0 || count_reinstall_stalls == 0 ||
+    $display("cycles watching a hidden lock %0d, losses while watching %0d", count_watch_cycles,
+             count_watch_losses);
+    $display("losses carried by a hand-over %0d", count_handover_carried);
+    $display("purges that changed a kept state %0d, at a hand-over %0d", count_purge_edits,
+             count_purge_handover);
+    $display("re-installs parked %0d, sent again after a wake %0d, at once after a recent one %0d",
+             count_parks, count_park_woken, count_park_at_once);
+    if (reinstall_mode && (count_watch_losses == 0 || count_handover_carried == 0 ||
+        count_parks == 0 || count_park_woken == 0 || count_park_at_once == 0 ||
+        count_retries == 0 || count_reinstall_stalls == 0 ||
         count_ack_while_owed == 0 || count_ack_while_in_flight == 0 ||
         count_loss_after_ack == 0 || count_retries_after_ack == 0 ||
         count_dones_moved == 0 || count_dones_invalid == 0 || count_handover_losses == 0 ||
@@ -891,7 +1082,8 @@ module tb_mhn_trk_ack;
         count_wakes == 0 || count_append_at_handover == 0 || count_arrive_at_release == 0 ||
         count_unknown == 0 || count_stale == 0 || count_wrong_src == 0 || count_early == 0 ||
         count_duplicate == 0 || count_uncorr == 0 || count_ack_waits_reinstall == 0 ||
-        count_reset_occupied == 0 || count_stream_hits == 0) begin
+        count_reset_occupied == 0 || count_stream_hits == 0 || count_watch_cycles == 0 ||
+        count_purge_edits == 0) begin
       fail("a required case was not reached");
     end
     if (error_count == 0) $display("TEST PASSED");
