@@ -15,3 +15,4 @@ dv/chk/mhn_sp_ram_chk.sv
 dv/chk/mhn_top_chk.sv
 dv/chk/mhn_trk_chk.sv
 dv/chk/mhn_trk_ack_chk.sv
+dv/chk/mhn_coh_chk.sv

@@ -48,6 +48,7 @@ class mhn_env;
   int unsigned        irq_seen            [TB_SLICES];
   int unsigned        max_request_age;
   bit                 binv_monitor;
+  bit                 dat_out_held        [TB_SLICES];
   int                 binv_busy_max       [TB_SLICES];
 
   function new(virtual mhn_port_if vif0, virtual mhn_port_if vif1);
@@ -368,7 +369,7 @@ class mhn_env;
       vif.dat_in_flit   = dat_busy[slice] ? dat_now[slice] : '0;
       vif.snp_ready     = !cfg.chance(cfg.output_stall_pct);
       vif.rsp_out_ready = !cfg.chance(cfg.output_stall_pct);
-      vif.dat_out_ready = !cfg.chance(cfg.output_stall_pct);
+      vif.dat_out_ready = !dat_out_held[slice] && !cfg.chance(cfg.output_stall_pct);
       mems[slice].drive();
     end
   endfunction

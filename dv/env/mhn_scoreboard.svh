@@ -2,12 +2,25 @@
 // mhn_scoreboard.svh  Data, ownership and directory checks
 // ============================================================================
 
+// Lost-entry pulse of a slice, with the lock that named the way at the row
+// read and at the pulse (lock index, or -1)
+typedef struct {
+  int unsigned cycle;
+  int          set;
+  int          way;
+  int          held_at_read;
+  int          held_at_pulse;
+} lost_entry_t;
+
 // Directory contents as the slices hold them, filled by the backdoor module
 virtual class mhn_dir_access;
   pure virtual task read_row(int slice, int set, output dir_row_t row);
   pure virtual task write_row(int slice, int set, dir_row_t row);
   pure virtual task read_victim(int slice, int index, output vic_entry_t entry);
   pure virtual function int binv_busy_count(int slice);
+  pure virtual function void lost_entries(int slice, output lost_entry_t entries[$]);
+  pure virtual function void reinstall_holds(int slice, output int ack_parks, output int trk_parks,
+                                             output int waits);
 endclass
 
 mhn_dir_access dir_access;
