@@ -110,6 +110,27 @@ class mhn_coh_test extends mhn_ecc_test;
     lost_seen = all.size();
   endtask
 
+  // Waits for the next lost-entry report of the slice, with a limit
+  task wait_report(int target, int limit, output lost_entry_t reports[$]);
+    int unsigned start;
+    start = mhn_log::cycle;
+    forever begin
+      new_reports(target, reports);
+      if (reports.size() != 0 || mhn_log::cycle - start > limit) break;
+      env.wait_cycles(1);
+    end
+    foreach (reports[index]) begin
+      mhn_log::info($sformatf(
+                    "slice %0d set %0d way %0d lost, lock %0d at the row read, %0d at the report",
+                    target,
+                    reports[index].set,
+                    reports[index].way,
+                    reports[index].held_at_read,
+                    reports[index].held_at_pulse
+                    ));
+    end
+  endtask
+
   // A line that no client held at the row read is no longer tracked. Its
   // holders treat that as a machine check and drop their copies.
   function void forget_line(line_addr_t line);
@@ -484,12 +505,364 @@ class test_stream_lost extends mhn_coh_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// Steps with the victim directory disabled
+// ----------------------------------------------------------------------------
+
+class mhn_inplace_test extends mhn_coh_test;
+  localparam int FirstFiller = 20;
+
+  int next_filler;
+
+  function new(mhn_env env);
+    super.new(env);
+    next_filler = FirstFiller;
+  endfunction
+
+  // Fresh lines of the set, each owned in UC by a filler core of its own
+  // where the fillers allow, until the set holds the given number
+  task fill_set(int set, int count, output line_addr_t lines[$]);
+    int holders[$][$];
+    lines.delete();
+    for (int index = 0; index < count; index++) begin
+      lines.push_back(fresh_line(slice, set));
+      holders.push_back('{next_filler});
+      next_filler = next_filler == NUM_CORES - 1 ? FirstFiller : next_filler + 1;
+    end
+    build_lines(lines, holders);
+  endtask
+
+  // Held snoop responses of back-invalidations, delivered from now on
+  task release_snoop_responses(int target);
+    for (int index = 0; index < env.xbar.to_slice_rsp[target].size(); index++) begin
+      if (env.xbar.to_slice_rsp[target][index].flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED} &&
+          env.xbar.to_slice_rsp[target][index].flit.txn_id >= txn_id_t'(SNP_TXN_BINV_BASE)) begin
+        env.xbar.to_slice_rsp[target][index].due = mhn_log::cycle;
+      end
+    end
+  endtask
+
+  function int held_snoop_responses(int target);
+    int count;
+    count = 0;
+    for (int index = 0; index < env.xbar.to_slice_rsp[target].size(); index++) begin
+      if (env.xbar.to_slice_rsp[target][index].flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED} &&
+          env.xbar.to_slice_rsp[target][index].flit.txn_id >= txn_id_t'(SNP_TXN_BINV_BASE)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task wait_held_snoop_responses(int target, int count);
+    int unsigned start;
+    start = mhn_log::cycle;
+    while (held_snoop_responses(target) < count) begin
+      if (mhn_log::cycle - start > 5000) begin
+        mhn_log::fatal($sformatf("%0d of %0d back-invalidation responses held after 5000 cycles",
+                                 held_snoop_responses(target), count));
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+endclass
+
+// ----------------------------------------------------------------------------
+// A CompAck entry's re-install answered PARK
+// ----------------------------------------------------------------------------
+
+// With the victim directory disabled, every way of a set is locked by a
+// read whose CompAck is held on the mesh. One of those ways is lost. Its
+// CompAck entry's re-install finds no free way and no way that an in-place
+// back-invalidation may take, so it is answered PARK, and it must not be
+// sent again before a wake event. The bound checker mhn_coh_chk asserts
+// that. One CompAck is let in after a while, which is the wake event.
+class test_ack_reinstall_park extends mhn_inplace_test;
+  localparam int FirstReader = 20;
+  localparam int Later = 12;
+  localparam int Checker = 13;
+  localparam int ParkHold = 300;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    line_addr_t  lines    [$];
+    mhn_core_req reads    [$];
+    mhn_core_req later;
+    int          set;
+    int          way;
+    int          ack_parks;
+    int          trk_parks;
+    int          waits;
+    int          handed;
+    lost_entry_t reports  [$];
+    int          errors_before;
+    bit   [31:0] overflow;
+    bit   [31:0] other;
+    no_backpressure();
+    boot();
+    set_victim_enable(slice, 1'b0);
+    set = 100;
+
+    // Every way of the set locked by a read whose CompAck is held
+    for (int index = 0; index < NUM_WAYS; index++) begin
+      lines.push_back(fresh_line(slice, set));
+      env.xbar.add_rule(1'b0, FirstReader + index, HOME_NODE_BASE + slice, int'(RSP_COMP_ACK),
+                        Hold, 1);
+      reads.push_back(env.cores[FirstReader+index].queue_request(REQ_READ_SHARED, lines[index]));
+    end
+    handed = 0;
+    foreach (reads[index]) begin
+      env.wait_done(reads[index]);
+      handed += held_by_entry(reads[index].dbid);
+    end
+    if (!held_by_entry(reads[0].dbid)) begin
+      mhn_log::error($sformatf("read of %s not handed to a CompAck entry (DBID %0d)",
+                               mhn_addr::str(lines[0]), reads[0].dbid));
+    end
+    env.wait_cycles(20);
+
+    // The loss, reported by a miss of the same set, which parks as well
+    errors_before = mhn_log::errors;
+    find_way(slice, lines[0], way);
+    if (way < 0) begin
+      mhn_log::fatal($sformatf("%s is in no way of set %0d", mhn_addr::str(lines[0]), set));
+    end
+    double_error_at(slice, set, way);
+    later = env.cores[Later].queue_request(REQ_READ_SHARED, fresh_line(slice, set));
+    wait_report(slice, 2000, reports);
+    if (reports.size() != 1 || reports[0].way != way || reports[0].held_at_read < NUM_TRK) begin
+      mhn_log::error($sformatf("%0d lost-entry reports, expected one for way %0d held by an entry",
+                               reports.size(), way));
+    end
+    env.wait_cycles(ParkHold);
+
+    // One lock drops, which wakes the parked re-install and the miss
+    release_acks(slice, FirstReader + NUM_WAYS - 1, mhn_log::cycle);
+    env.wait_cycles(ParkHold);
+    for (int index = 1; index < NUM_WAYS - 1; index++) begin
+      release_acks(slice, FirstReader + index, mhn_log::cycle);
+    end
+    env.wait_done(later);
+    release_acks(slice, FirstReader, mhn_log::cycle);
+    env.wait_quiet();
+    dir_access.reinstall_holds(slice, ack_parks, trk_parks, waits);
+    if (ack_parks == 0) mhn_log::error("no re-install of a CompAck entry was answered PARK");
+    check_binv_counters(slice, overflow, other);
+    clear_errors(slice);
+    end_step(Checker, lines[0], 0, errors_before);
+    env.finish($sformatf(
+               "%0d of %0d reads handed over, re-installs answered PARK: %0d of CompAck entries, %0d of trackers; WAIT %0d; back-invalidations in place %0d",
+               handed,
+               NUM_WAYS,
+               ack_parks,
+               trk_parks,
+               waits,
+               other
+               ));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// An owner whose kept way is lost before it writes
+// ----------------------------------------------------------------------------
+
+// With the victim directory disabled, a miss in a full set starts an
+// in-place back-invalidation and parks as its owner. A double error is
+// placed in the drained way while its snoop response waits on the mesh, so
+// that the way is found uncorrectable when it is cleared and kept for the
+// owner, before the owner has written anything. The owner must complete, the
+// retired way must stay INV, and every line must stay tracked.
+class test_owner_kept_way_lost extends mhn_inplace_test;
+  localparam int Miss = 11;
+  localparam int Checker = 13;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    line_addr_t  lines   [$];
+    line_addr_t  line;
+    line_addr_t  drained;
+    mhn_core_req miss;
+    lost_entry_t reports [$];
+    int          set;
+    int          way;
+    int          miss_way;
+    int          index;
+    int          owner_core;
+    bit   [31:0] value;
+    no_backpressure();
+    env.cfg.cache_lines = 16;
+    boot();
+    set_victim_enable(slice, 1'b0);
+    set = 200;
+    fill_set(set, NUM_WAYS, lines);
+
+    // The miss parks as owner of an in-place back-invalidation
+    env.xbar.add_rule(1'b0, -1, HOME_NODE_BASE + slice, int'(RSP_SNP_RESP), Hold, 1);
+    line = fresh_line(slice, set);
+    miss = env.cores[Miss].queue_request(REQ_READ_UNIQUE, line);
+    wait_held_snoop_responses(slice, 1);
+    index = -1;
+    for (int position = 0; position < env.xbar.to_slice_rsp[slice].size(); position++) begin
+      if (env.xbar.to_slice_rsp[slice][position].flit.opcode == RSP_SNP_RESP) index = position;
+    end
+    owner_core = int'(env.xbar.to_slice_rsp[slice][index].flit.src_id);
+    // The fillers of the set are cores FirstFiller up, one line each
+    if (owner_core < FirstFiller || owner_core >= FirstFiller + NUM_WAYS) begin
+      mhn_log::fatal($sformatf("back-invalidation snooped core %0d, no filler of set %0d",
+                               owner_core, set));
+    end
+    drained = lines[owner_core-FirstFiller];
+    find_way(slice, drained, way);
+    if (way < 0) begin
+      show_set(slice, set);
+      mhn_log::fatal($sformatf("drained line %s of core %0d in no way", mhn_addr::str(drained),
+                               owner_core));
+    end
+    env.wait_cycles(10);
+    double_error_at(slice, set, way);
+    env.wait_cycles(10);
+    release_snoop_responses(slice);
+    env.wait_done(miss);
+    env.wait_quiet();
+
+    // The drained way was lost while kept for the owner
+    new_reports(slice, reports);
+    if (reports.size() == 0 || reports[0].way != way) begin
+      mhn_log::error($sformatf("%0d lost-entry reports, expected one for way %0d of set %0d",
+                               reports.size(), way, set));
+    end else begin
+      mhn_log::info($sformatf(
+                    "way %0d of set %0d reported lost, lock %0d at the row read and %0d at the report",
+                    way,
+                    set,
+                    reports[0].held_at_read,
+                    reports[0].held_at_pulse
+                    ));
+    end
+    find_way(slice, line, miss_way);
+    read_reg(slice, REG_RETIRE0, value);
+    if (value[31] && value[3:0] == 4'(way) && miss_way == way) begin
+      mhn_log::error($sformatf("%s placed in retired way %0d of set %0d", mhn_addr::str(line), way,
+                               set));
+    end
+    checkpoint();
+    clear_errors(slice);
+    take_unique(Checker, line);
+    env.finish($sformatf(
+               "owner kept way %0d of set %0d lost before its write, line placed in way %0d",
+               way,
+               set,
+               miss_way
+               ));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// A purge crossing a held CompAck, then the entry's way is lost
+// ----------------------------------------------------------------------------
+
+// A CompAck entry holds the state that its read wrote, which lists a core
+// that is then purged (a sharer, or with +purge_reader the reader itself).
+// After the purge completes, the entry's way is lost and re-installed. The
+// purged core must never be listed or snooped again.
+class test_purge_held_ack_lost extends mhn_coh_test;
+  localparam int Sharer = 9;
+  localparam int Other = 12;
+  localparam int Reader = 11;
+  localparam int Later = 14;
+  localparam int Checker = 13;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    line_addr_t  line;
+    mhn_core_req read;
+    mhn_core_req later;
+    lost_entry_t reports [$];
+    bit   [31:0] status;
+    int unsigned start;
+    int          set;
+    int          way;
+    int          purged;
+    int          listing;
+    bit          purge_reader;
+    purge_reader = $test$plusargs("purge_reader");
+    purged = purge_reader ? Reader : Sharer;
+    no_backpressure();
+    boot();
+    set = 300;
+
+    // SH2, then a third reader whose data streams from memory
+    line = fresh_line(slice, set);
+    make_shared(line, '{Sharer, Other});
+    env.xbar.add_rule(1'b0, Reader, HOME_NODE_BASE + slice, int'(RSP_COMP_ACK), Hold, 1);
+    read = env.cores[Reader].queue_request(REQ_READ_SHARED, line);
+    env.wait_done(read);
+    if (!held_by_entry(read.dbid)) begin
+      mhn_log::error($sformatf("read of %s not handed to a CompAck entry (DBID %0d)",
+                               mhn_addr::str(line), read.dbid));
+    end
+    mhn_log::info($sformatf("%s held by a CompAck entry as %s", mhn_addr::str(line),
+                            env.model.state_of(line).str()));
+
+    // The core drops its copy, goes offline and is purged
+    env.cores[purged].drop_line(line);
+    mark_offline(purged);
+    write_reg(slice, REG_PURGE_TARGET, purged);
+    write_reg(slice, REG_CTRL, 32'h3);
+    start = mhn_log::cycle;
+    do begin
+      read_reg(slice, REG_STATUS, status);
+      if (mhn_log::cycle - start > 30000) mhn_log::fatal("purge busy after 30000 cycles");
+    end while (status[1]);
+    env.model.apply_purge(slice, purged);
+    count_listing(slice, purged, "after the purge", listing);
+
+    // The entry's way is lost and re-installed while the CompAck is held
+    find_way(slice, line, way);
+    if (way < 0) mhn_log::fatal($sformatf("%s is in no way of set %0d", mhn_addr::str(line), set));
+    double_error_at(slice, set, way);
+    later = env.cores[Later].queue_request(REQ_READ_SHARED, fresh_line(slice, set));
+    env.wait_done(later);
+    env.wait_cycles(50);
+    new_reports(slice, reports);
+    if (reports.size() != 1 || reports[0].held_at_read < NUM_TRK) begin
+      mhn_log::error($sformatf("%0d lost-entry reports, expected one for a way held by an entry",
+                               reports.size()));
+    end
+    count_listing(slice, purged, "after the re-install", listing);
+    release_acks(slice, Reader, mhn_log::cycle);
+    env.wait_quiet();
+    count_listing(slice, purged, "after the CompAck", listing);
+    clear_errors(slice);
+
+    // A ReadUnique must snoop the remaining holders and never the purged core
+    take_unique(Checker, line);
+    checkpoint();
+    count_listing(slice, purged, "at the end", listing);
+    env.finish($sformatf("purge of core %0d across a held CompAck of %s, then way %0d lost",
+                         purged, mhn_addr::str(line), way));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Selection by +test=NAME
 // ----------------------------------------------------------------------------
 
 function automatic mhn_test mhn_coh_test_create(string name, mhn_env env);
   test_lock_drop_sweep lock_drop_test;
   test_stream_lost     stream_test;
+  test_ack_reinstall_park  park_test;
+  test_owner_kept_way_lost owner_test;
+  test_purge_held_ack_lost purge_test;
   case (name)
     "lock_drop_sweep": begin
       lock_drop_test = new(env);
@@ -498,6 +871,18 @@ function automatic mhn_test mhn_coh_test_create(string name, mhn_env env);
     "stream_lost": begin
       stream_test = new(env);
       return stream_test;
+    end
+    "ack_reinstall_park": begin
+      park_test = new(env);
+      return park_test;
+    end
+    "owner_kept_way_lost": begin
+      owner_test = new(env);
+      return owner_test;
+    end
+    "purge_held_ack_lost": begin
+      purge_test = new(env);
+      return purge_test;
     end
     default: return null;
   endcase
