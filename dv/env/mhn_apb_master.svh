@@ -21,6 +21,13 @@ class mhn_apb_master;
     vif.paddr   = '0;
     vif.pwdata  = '0;
     vif.pstrb   = '0;
+    vif.pprot   = '0;
+  endfunction
+
+  // PPROT is ignored by the slice. Every transfer drives a value that
+  // changes with the address, so that no access runs with it tied to 0.
+  function bit [2:0] protection(bit [APB_ADDR_W-1:0] addr);
+    return 3'(addr[4:2]) ^ 3'b101;
   endfunction
 
   // Setup phase from the next falling edge, access phase one cycle later
@@ -34,6 +41,7 @@ class mhn_apb_master;
     vif.paddr   = addr;
     vif.pwdata  = write ? wdata : '0;
     vif.pstrb   = write ? 4'hf : 4'h0;
+    vif.pprot   = protection(addr);
     @(negedge vif.clk);
     vif.penable = 1'b1;
     waited      = 0;
@@ -76,6 +84,7 @@ class mhn_apb_master;
     vif.paddr   = addr;
     vif.pwdata  = data;
     vif.pstrb   = strobe;
+    vif.pprot   = protection(addr);
     @(negedge vif.clk);
     vif.penable = 1'b1;
     @(posedge vif.clk);

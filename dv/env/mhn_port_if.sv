@@ -72,6 +72,7 @@ interface mhn_port_if
   logic      [  APB_ADDR_W-1:0] paddr;
   logic      [  APB_DATA_W-1:0] pwdata;
   logic      [APB_DATA_W/8-1:0] pstrb;
+  logic      [             2:0] pprot;
   logic                         pready;
   logic      [  APB_DATA_W-1:0] prdata;
   logic                         pslverr;

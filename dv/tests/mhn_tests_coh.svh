@@ -854,6 +854,263 @@ class test_purge_held_ack_lost extends mhn_coh_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// Byte strobes on RETIRE_FREE
+// ----------------------------------------------------------------------------
+
+// Two ways of a set are lost in one row read and fill retire entries 0 and
+// 1. Writes to RETIRE_FREE free an entry only when PSTRB[0] is set, whatever
+// the data in the other bytes.
+class test_retire_free_strobes extends mhn_coh_test;
+  localparam int FirstHolder = 20;
+  localparam int Reader = 12;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task expect_retired(bit [NUM_RETIRE-1:0] expected, string when);
+    bit [31:0] value;
+    for (int entry = 0; entry < NUM_RETIRE; entry++) begin
+      read_reg(slice, REG_RETIRE0 + 12'(4 * entry), value);
+      if (value[31] != expected[entry]) begin
+        mhn_log::error($sformatf("%s: RETIRE%0d valid %0d, expected %0d", when, entry, value[31],
+                                 expected[entry]));
+      end
+    end
+  endtask
+
+  task run();
+    line_addr_t  lines  [$];
+    int          holders[$] [$];
+    int          ways   [$];
+    lost_entry_t reports[$];
+    mhn_core_req handle;
+    int          set;
+    no_backpressure();
+    boot();
+    set = 500;
+    for (int index = 0; index < 2; index++) begin
+      lines.push_back(fresh_line(slice, set));
+      holders.push_back('{FirstHolder + index});
+    end
+    build_lines(lines, holders);
+    foreach (lines[index]) begin
+      int way;
+      find_way(slice, lines[index], way);
+      if (way < 0) mhn_log::fatal($sformatf("%s in no way", mhn_addr::str(lines[index])));
+      ways.push_back(way);
+      double_error_at(slice, set, way);
+    end
+
+    // One read of the row loses both ways, and the lines are forgotten
+    request(Reader, REQ_READ_SHARED, fresh_line(slice, set), handle);
+    wait_report(slice, 200, reports);
+    env.wait_cycles(20);
+    foreach (lines[index]) forget_line(lines[index]);
+    expect_retired(8'h03, "after the loss");
+
+    // Strobes without byte 0 free nothing, byte 0 alone frees
+    write_strobed(REG_RETIRE_FREE, 32'hffff_ffff, 4'b1110);
+    expect_retired(8'h03, "after a write without PSTRB[0]");
+    write_strobed(REG_RETIRE_FREE, 32'h0000_0302, 4'b0001);
+    expect_retired(8'h01, "after freeing entry 1 with PSTRB[0]");
+    write_strobed(REG_RETIRE_FREE, 32'h0101_0100, 4'b1111);
+    expect_retired(8'h01, "after a write of 0 to bit 0");
+    write_strobed(REG_RETIRE_FREE, 32'hff00_0001, 4'b1001);
+    expect_retired(8'h00, "after freeing entry 0");
+    write_reg(slice, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+    env.finish($sformatf("ways %0d and %0d of set %0d retired and freed through byte strobes",
+                         ways[0], ways[1], set));
+  endtask
+
+  task write_strobed(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe);
+    env.apbs[slice].write_strobed(addr, data, strobe);
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Victim directory overflow counted in the full build
+// ----------------------------------------------------------------------------
+
+// Sets past their ways demote one line per extra miss until every victim
+// entry is valid. The next demotion back-invalidates a victim entry, which
+// CNT_BINV_OVF counts. Any write clears the counter.
+class test_binv_ovf_count extends mhn_coh_test;
+  localparam int FirstHolder = 20;
+  localparam int Extra = 2;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    line_addr_t lines  [$];
+    int         holders[$] [$];
+    int         sets;
+    int         extra_per_set;
+    int         holder;
+    bit  [31:0] overflow;
+    bit  [31:0] other;
+    bit  [31:0] value;
+    no_backpressure();
+    env.cfg.cache_lines = 32;
+    boot();
+
+    // NUM_VIC plus Extra demotions spread over enough sets
+    extra_per_set = NUM_WAYS - 3;
+    sets = (NUM_VIC + Extra + extra_per_set - 1) / extra_per_set;
+    holder = FirstHolder;
+    for (int set = 0; set < sets; set++) begin
+      for (int index = 0; index < NUM_WAYS + extra_per_set; index++) begin
+        lines.push_back(fresh_line(slice, 600 % NUM_SETS + set));
+        holders.push_back('{holder});
+        holder = holder == NUM_CORES - 1 ? FirstHolder : holder + 1;
+      end
+    end
+    build_lines(lines, holders);
+    env.wait_quiet();
+
+    check_binv_counters(slice, overflow, other);
+    if (overflow < Extra) begin
+      mhn_log::error($sformatf("CNT_BINV_OVF %0d after %0d demotions into %0d victim entries",
+                               overflow, sets * extra_per_set, NUM_VIC));
+    end
+    if (other != 0) mhn_log::error($sformatf("CNT_BINV_OTHER %0d with the victim directory on", other));
+    write_reg(slice, REG_CNT_BINV_OVF, 32'h0);
+    read_reg(slice, REG_CNT_BINV_OVF, value);
+    if (value != 0) mhn_log::error($sformatf("CNT_BINV_OVF reads %0d after a write", value));
+    checkpoint();
+    env.finish($sformatf("%0d demotions into %0d victim entries, CNT_BINV_OVF %0d",
+                         sets * extra_per_set, NUM_VIC, overflow));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// A purge that leaves a locked victim entry INV
+// ----------------------------------------------------------------------------
+
+// Every way of a set is locked by a read whose CompAck is held, so a miss of
+// the target core has no eligible way and is placed in a victim entry, which
+// its own held CompAck keeps locked. The target goes offline and is purged,
+// which leaves that entry INV under the lock. The purged core must not be
+// listed, the entry must be reusable once the lock drops, and every line
+// must stay tracked.
+class test_purge_victim_locked extends mhn_ecc_test;
+  localparam int FirstReader = 20;
+  localparam int Target = 9;
+  localparam int Prober = 12;
+  localparam int Checker = 13;
+  localparam int Hold = 1000000;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task find_victim(line_addr_t line, output int found, output vic_entry_t entry);
+    found = -1;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      vic_entry_t candidate;
+      dir_access.read_victim(0, index, candidate);
+      if (candidate.vstate != VIC_FREE && mhn_scoreboard::victim_line(candidate.line, 0) == line) begin
+        found = index;
+        entry = candidate;
+      end
+    end
+  endtask
+
+  task release_acks(int source);
+    for (int index = 0; index < env.xbar.to_slice_rsp[0].size(); index++) begin
+      if (env.xbar.to_slice_rsp[0][index].flit.src_id == node_id_t'(source) &&
+          env.xbar.to_slice_rsp[0][index].flit.opcode == RSP_COMP_ACK) begin
+        env.xbar.to_slice_rsp[0][index].due = mhn_log::cycle;
+      end
+    end
+  endtask
+
+  task run();
+    line_addr_t  lines   [$];
+    mhn_core_req reads   [$];
+    mhn_core_req read;
+    line_addr_t  line;
+    vic_entry_t  entry;
+    vic_entry_t  after;
+    bit   [31:0] status;
+    int unsigned start;
+    int          index;
+    int          index_after;
+    int          listing;
+    int          set;
+    no_backpressure();
+    boot();
+    set = 700;
+
+    for (int reader = 0; reader < NUM_WAYS; reader++) begin
+      lines.push_back(fresh_line(0, set));
+      env.xbar.add_rule(1'b0, FirstReader + reader, HOME_NODE_BASE, int'(RSP_COMP_ACK), Hold, 1);
+      reads.push_back(env.cores[FirstReader+reader].queue_request(REQ_READ_SHARED, lines[reader]));
+    end
+    foreach (reads[position]) env.wait_done(reads[position]);
+
+    // The target's miss lands in a victim entry, its CompAck held
+    line = fresh_line(0, set);
+    env.xbar.add_rule(1'b0, Target, HOME_NODE_BASE, int'(RSP_COMP_ACK), Hold, 1);
+    read = env.cores[Target].queue_request(REQ_READ_UNIQUE, line);
+    env.wait_done(read);
+    expect_grant(read, ST_UC);
+    env.wait_cycles(20);
+    find_victim(line, index, entry);
+    if (index < 0) begin
+      show_set(0, set);
+      mhn_log::fatal($sformatf("%s of core %0d in no victim entry", mhn_addr::str(line), Target));
+    end
+
+    // Silent drop, offline and purge with the entry still locked
+    env.cores[Target].drop_line(line);
+    mark_offline(Target);
+    write_reg(0, REG_PURGE_TARGET, Target);
+    write_reg(0, REG_CTRL, 32'h3);
+    start = mhn_log::cycle;
+    do begin
+      read_reg(0, REG_STATUS, status);
+      if (mhn_log::cycle - start > 30000) mhn_log::fatal("purge busy after 30000 cycles");
+    end while (status[1]);
+    env.model.apply_purge(0, Target);
+    dir_access.read_victim(0, index, after);
+    mhn_log::info($sformatf("victim entry %0d of %s: state %0d format %0d before, %0d format %0d after the purge",
+                            index, mhn_addr::str(line), entry.vstate, entry.fmt, after.vstate, after.fmt));
+    if (after.vstate == VIC_VALID && after.fmt != FMT_INV) begin
+      mhn_dir_entry decoded;
+      decoded = mhn_scoreboard::decode(after.fmt, after.sharers);
+      if (decoded.lists(Target)) mhn_log::error($sformatf("victim entry %0d lists core %0d after the purge", index, Target));
+    end
+    count_listing(0, Target, "after the purge", listing);
+
+    // The locks drop, then a probe of the set and a ReadUnique of the line
+    release_acks(Target);
+    for (int reader = 0; reader < NUM_WAYS; reader++) release_acks(FirstReader + reader);
+    env.wait_quiet();
+    find_victim(line, index_after, after);
+    if (index_after >= 0 && after.fmt != FMT_INV) begin
+      mhn_log::info($sformatf("%s still in victim entry %0d after the CompAcks", mhn_addr::str(line),
+                              index_after));
+    end
+    begin
+      mhn_core_req probe;
+      request(Prober, REQ_READ_UNIQUE, fresh_line(0, set), probe);
+      expect_grant(probe, ST_UC);
+    end
+    begin
+      mhn_core_req take;
+      request(Checker, REQ_READ_UNIQUE, line, take);
+      expect_grant(take, ST_UC);
+    end
+    checkpoint();
+    count_listing(0, Target, "at the end", listing);
+    env.finish($sformatf("purge of core %0d with its victim entry %0d locked", Target, index));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Selection by +test=NAME
 // ----------------------------------------------------------------------------
 
@@ -863,6 +1120,9 @@ function automatic mhn_test mhn_coh_test_create(string name, mhn_env env);
   test_ack_reinstall_park  park_test;
   test_owner_kept_way_lost owner_test;
   test_purge_held_ack_lost purge_test;
+  test_retire_free_strobes strobe_test;
+  test_binv_ovf_count      ovf_test;
+  test_purge_victim_locked victim_test;
   case (name)
     "lock_drop_sweep": begin
       lock_drop_test = new(env);
@@ -883,6 +1143,18 @@ function automatic mhn_test mhn_coh_test_create(string name, mhn_env env);
     "purge_held_ack_lost": begin
       purge_test = new(env);
       return purge_test;
+    end
+    "retire_free_strobes": begin
+      strobe_test = new(env);
+      return strobe_test;
+    end
+    "binv_ovf_count": begin
+      ovf_test = new(env);
+      return ovf_test;
+    end
+    "purge_victim_locked": begin
+      victim_test = new(env);
+      return victim_test;
     end
     default: return null;
   endcase
