@@ -370,13 +370,13 @@ class test_stream_lost extends mhn_coh_test;
         beats_seen++;
         // DAT out, and so RREADY, held low between the beats
         if (beats_seen == 1 && stall_between > 0) begin
-          env.dat_out_held[slice] = 1'b1;
+          env.dat_out_hold[slice] = 1'b1;
           stall_left = stall_between;
         end
       end
       if (stall_left > 0) begin
         stall_left--;
-        if (stall_left == 0) env.dat_out_held[slice] = 1'b0;
+        if (stall_left == 0) env.dat_out_hold[slice] = 1'b0;
       end
       @(negedge env.vifs[slice].clk);
       dir_access.lost_entries(slice, all);
