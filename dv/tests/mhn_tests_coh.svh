@@ -604,7 +604,7 @@ class test_ack_reinstall_park extends mhn_inplace_test;
     no_backpressure();
     boot();
     set_victim_enable(slice, 1'b0);
-    set = 100;
+    set = 100 % NUM_SETS;
 
     // Every way of the set locked by a read whose CompAck is held
     for (int index = 0; index < NUM_WAYS; index++) begin
@@ -699,7 +699,7 @@ class test_owner_kept_way_lost extends mhn_inplace_test;
     env.cfg.cache_lines = 16;
     boot();
     set_victim_enable(slice, 1'b0);
-    set = 200;
+    set = 200 % NUM_SETS;
     fill_set(set, NUM_WAYS, lines);
 
     // The miss parks as owner of an in-place back-invalidation
@@ -798,7 +798,7 @@ class test_purge_held_ack_lost extends mhn_coh_test;
     purged = purge_reader ? Reader : Sharer;
     no_backpressure();
     boot();
-    set = 300;
+    set = 300 % NUM_SETS;
 
     // SH2, then a third reader whose data streams from memory
     line = fresh_line(slice, set);
@@ -888,7 +888,7 @@ class test_retire_free_strobes extends mhn_coh_test;
     int          set;
     no_backpressure();
     boot();
-    set = 500;
+    set = 500 % NUM_SETS;
     for (int index = 0; index < 2; index++) begin
       lines.push_back(fresh_line(slice, set));
       holders.push_back('{FirstHolder + index});
@@ -1042,7 +1042,7 @@ class test_purge_victim_locked extends mhn_ecc_test;
     int          set;
     no_backpressure();
     boot();
-    set = 700;
+    set = 700 % NUM_SETS;
 
     for (int reader = 0; reader < NUM_WAYS; reader++) begin
       lines.push_back(fresh_line(0, set));
