@@ -20,7 +20,8 @@ module mhn_coh_chk
 );
 
   localparam int ClientW = $clog2(NUM_LOCK);
-  localparam int LockDepth = 4;
+  localparam int ReadDepth = 4;
+  localparam int LockDepth = 6;
 
   typedef enum logic [1:0] {
     HOLD_NONE,
@@ -29,13 +30,16 @@ module mhn_coh_chk
   } hold_e;
 
   // One lost-entry pulse, with the lock owners seen at the row read (four
-  // cycles earlier) and at the pulse. The testbench reads this log.
+  // cycles earlier), at the pulse, and in any cycle from the acceptance of
+  // the operation (six cycles earlier) to the pulse. The testbench reads
+  // this log.
   typedef struct {
     int unsigned cycle;
     int          set;
     int          way;
     int          held_at_read;
     int          held_at_pulse;
+    int          held_since_accept;
   } lost_report_t;
 
   lost_report_t lost_log            [$];
@@ -205,8 +209,14 @@ module mhn_coh_chk
       report.cycle         = cycle_count;
       report.set           = int'(dir_trk_lost.set);
       report.way           = int'(dir_trk_lost.way);
-      report.held_at_read  = lock_owner(LockDepth, dir_trk_lost.set, dir_trk_lost.way);
+      report.held_at_read  = lock_owner(ReadDepth, dir_trk_lost.set, dir_trk_lost.way);
       report.held_at_pulse = lock_owner(0, dir_trk_lost.set, dir_trk_lost.way);
+      report.held_since_accept = -1;
+      for (int depth = LockDepth; depth >= 0; depth--) begin
+        if (report.held_since_accept < 0) begin
+          report.held_since_accept = lock_owner(depth, dir_trk_lost.set, dir_trk_lost.way);
+        end
+      end
       lost_log.push_back(report);
     end
   end

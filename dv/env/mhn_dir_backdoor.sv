@@ -89,6 +89,8 @@ module mhn_dir_backdoor;
           entry.way           = tb_mhn.u_slice0.`MHN_COH_CHK.lost_log[index].way;
           entry.held_at_read  = tb_mhn.u_slice0.`MHN_COH_CHK.lost_log[index].held_at_read;
           entry.held_at_pulse = tb_mhn.u_slice0.`MHN_COH_CHK.lost_log[index].held_at_pulse;
+          entry.held_since_accept =
+              tb_mhn.u_slice0.`MHN_COH_CHK.lost_log[index].held_since_accept;
           entries.push_back(entry);
         end
       end else begin
@@ -99,6 +101,8 @@ module mhn_dir_backdoor;
           entry.way           = tb_mhn.u_slice1.`MHN_COH_CHK.lost_log[index].way;
           entry.held_at_read  = tb_mhn.u_slice1.`MHN_COH_CHK.lost_log[index].held_at_read;
           entry.held_at_pulse = tb_mhn.u_slice1.`MHN_COH_CHK.lost_log[index].held_at_pulse;
+          entry.held_since_accept =
+              tb_mhn.u_slice1.`MHN_COH_CHK.lost_log[index].held_since_accept;
           entries.push_back(entry);
         end
       end

@@ -3,13 +3,15 @@
 // ============================================================================
 
 // Lost-entry pulse of a slice, with the lock that named the way at the row
-// read and at the pulse (lock index, or -1)
+// read, at the pulse, and in any cycle since the operation was accepted
+// (lock index, or -1)
 typedef struct {
   int unsigned cycle;
   int          set;
   int          way;
   int          held_at_read;
   int          held_at_pulse;
+  int          held_since_accept;
 } lost_entry_t;
 
 // Directory contents as the slices hold them, filled by the backdoor module

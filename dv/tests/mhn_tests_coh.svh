@@ -182,8 +182,9 @@ endclass
 // +tracker_lock, by the tracker itself (data forwarded by the owner).
 // A double error is placed in that way, and a request for another line of
 // the set reads the row. The CompAck and that request are then delivered
-// with every offset in the sweep. Whatever the offset, a line whose way was
-// locked when the row was read must stay tracked.
+// with every offset in the sweep. Whatever the offset, a line whose way lock
+// was shown when the reporting lookup was accepted, or later, must stay
+// tracked, and a line whose lock had gone before is lost.
 class test_lock_drop_sweep extends mhn_coh_test;
   localparam int Owner = 10;
   localparam int Reader = 11;
@@ -196,7 +197,8 @@ class test_lock_drop_sweep extends mhn_coh_test;
   bit tracker_lock;
   int window_hits;
   int read_held;
-  int read_free;
+  int held_count;
+  int free_count;
 
   function new(mhn_env env);
     super.new(env);
@@ -253,23 +255,26 @@ class test_lock_drop_sweep extends mhn_coh_test;
       end
     end
     if (reports.size() != 0) begin
+      int owner;
+      owner = reports[0].held_since_accept;
       if (reports[0].held_at_read >= 0) read_held++;
-      else read_free++;
-      holder = reports[0].held_at_read < 0 ? "no" : (reports[0].held_at_read >= NUM_TRK ?
-                                                      "CompAck entry" : "tracker");
-      if (reports[0].held_at_read >= 0 && (reports[0].held_at_read >= NUM_TRK) == tracker_lock) begin
-        mhn_log::error($sformatf("offset %0d: way locked by lock %0d, expected a %s", offset,
-                                 reports[0].held_at_read, tracker_lock ? "tracker" : "CompAck entry"));
+      if (owner >= 0) held_count++;
+      else free_count++;
+      holder = owner < 0 ? "no" : (owner >= NUM_TRK ? "CompAck entry" : "tracker");
+      if (owner >= 0 && (owner >= NUM_TRK) == tracker_lock) begin
+        mhn_log::error($sformatf("offset %0d: way locked by lock %0d, expected a %s", offset, owner,
+                                 tracker_lock ? "tracker" : "CompAck entry"));
       end
-      if (reports[0].held_at_read >= 0 && reports[0].held_at_pulse < 0) window_hits++;
+      if (owner >= 0 && reports[0].held_at_pulse < 0) window_hits++;
       mhn_log::info($sformatf(
-                    "offset %0d: %s lock %s at the row read, %s at the report",
+                    "offset %0d: %s lock shown %s the reporting lookup was accepted, %s at the row read, %s at the report",
                     offset,
                     holder,
+                    owner >= 0 ? "since" : "nowhere since",
                     reports[0].held_at_read >= 0 ? "held" : "free",
                     reports[0].held_at_pulse >= 0 ? "held" : "free"
                     ));
-      if (reports[0].held_at_read < 0) begin
+      if (owner < 0) begin
         forget_line(line);
         lines_lost++;
       end else begin
@@ -293,19 +298,20 @@ class test_lock_drop_sweep extends mhn_coh_test;
       trial(offset, first_set + offset - offset_min);
     end
     if (window_hits == 0) begin
-      mhn_log::error("no offset dropped the lock between the row read and the report");
+      mhn_log::error("no offset dropped the lock between the acceptance of the lookup and the report");
     end
-    if (read_free == 0) mhn_log::error("no offset dropped the lock before the row read");
+    if (free_count == 0) mhn_log::error("no offset dropped the lock before the lookup was accepted");
     report_failed_steps("offsets that lost a line locked at the row read:");
     env.finish($sformatf(
-               "%s lock, offsets %0d to %0d on slice %0d: held at the row read %0d times (%0d dropped before the report), free %0d times, %0d lines to keep, %0d lost",
+               "%s lock, offsets %0d to %0d on slice %0d: shown at the acceptance of the lookup or later %0d times (%0d at the row read, %0d gone before the report), never %0d times, %0d lines to keep, %0d lost",
                tracker_lock ? "tracker" : "CompAck entry",
                offset_min,
                offset_max,
                slice,
+               held_count,
                read_held,
                window_hits,
-               read_free,
+               free_count,
                lines_kept,
                lines_lost
                ));
@@ -455,14 +461,14 @@ class test_stream_lost extends mhn_coh_test;
         mhn_log::error($sformatf("offset %0d: %0d CompData beats seen", offset, beats_seen));
       end
       mhn_log::info($sformatf(
-                    "offset %0d: report %s (beats %0d and %0d cycles from it), lock %s at the row read",
+                    "offset %0d: report %s (beats %0d and %0d cycles from it), lock %s since the lookup was accepted",
                     offset,
                     place,
                     int'(beat_tick[0]) - int'(report_tick),
                     int'(beat_tick[1]) - int'(report_tick),
-                    reports[0].held_at_read >= 0 ? "held" : "free"
+                    reports[0].held_since_accept >= 0 ? "held" : "free"
                     ));
-      if (reports[0].held_at_read < 0) forget_line(line);
+      if (reports[0].held_since_accept < 0) forget_line(line);
       else kept_count++;
     end
     clear_errors(slice);
