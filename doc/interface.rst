@@ -1197,6 +1197,11 @@ for the line starts. A transaction still in that time when its entry is reported
 it. The cores that held a line that no transaction held when its row was read are no longer
 tracked, which software handles as a machine-check event.
 
+A request whose way was freed for it by a back-invalidation in place (section 6.8) has written
+nothing there until its lookup is repeated. A loss reported on that way before then needs no
+re-install. The request goes on, and its line is placed as a miss that allocates would be placed,
+never in the retired way.
+
 =====================================================================================================
 10 Directory
 =====================================================================================================
@@ -1512,7 +1517,8 @@ The purge makes one purge operation on each set, in set order from 0 to the last
 in the layout configuration). STATUS.PURGE_BUSY falls and STATUS.PURGE_DONE rises when the
 operation on the last set has been decided. PURGE_DONE stays set until the next accepted start or
 reset. At that point no way and no valid victim entry holds a pointer to the purged core, except
-as listed below, unless a request of that core has added it again.
+as listed below, unless a request of that core has added it again. A re-install (section 9.5) made
+after the purge operation on its set never lists the purged core.
 
 A purge operation on set S for core C reads row S and changes it as follows, and writes it back
 whole:

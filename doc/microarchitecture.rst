@@ -244,7 +244,9 @@ element of ``trk_dir_lock`` goes invalid from the next cycle, as at a release, w
 keeps its location, line and chain position and still matches ``dir_trk_lost``. It releases in the
 cycle ``LOST_WATCH`` (6, ``mhn_pkg``) after the finish, or the first later cycle without a pulse.
 Its chain successor wakes then. A pulse that names the hidden location takes the client back to a
-re-install, and the lock is shown again from the next cycle. A lock on a victim entry is never
+re-install, and the lock is shown again from the next cycle. A tracker that holds a location kept
+for it by a CLEARED response, before its replay is answered DONE, matches no pulse. The way holds
+nothing of its line, so its loss needs no re-install, and the replay is decided as any lookup. A lock on a victim entry is never
 reported lost and is released at once. Operations accepted after the lock is hidden do not see it,
 and a pulse caused by them finds the line as one that no client held.
 
@@ -268,10 +270,18 @@ retry     A wake event (to want)
 slot      The CLEARED response of the slot (to want)
 ========= ===================================================================================
 
-A CompAck entry sends its re-install again at once after PARK without ``binv_owner`` or WAIT, and
-after the CLEARED response that names it as owner (``dir_ack_reinstall_retry``). It does not wait
-for a wake event, so a re-install that finds no room keeps the port busy until a lock drops.
+A CompAck entry follows the same rules. After PARK without ``binv_owner`` it waits for a wake
+event, after WAIT for the CLEARED response of the slot, and in both cases it sends again at once
+when the event came after its re-install was accepted. After the CLEARED response that names it as
+owner it sends again at once. No client sends a parked or waiting operation again without a wake
+event or CLEARED response since it was accepted, which the bound checker of ``mhn_trk`` asserts.
 
+
+``mhn_trk`` also sees every purge operation in the cycle the directory accepts it
+(``dir_trk_purge_valid`` with ``dir_trk_purge_set`` and ``dir_trk_purge_core``). Every tracker in
+its flow and every CompAck entry whose line is in that set removes the purged core from the state
+that it keeps for a re-install, as the purge removes it from a way (``shr_remove``). A CompAck
+entry that takes a hand-over in that cycle removes it from the state handed over.
 
 Purge operations come from ``mhn_csr`` on a port of their own. They pass D0 to D3 like any
 operation, with the set in the low bits of ``line``, and are never cancelled by ``trk_dir_kill``.
@@ -328,6 +338,11 @@ Net                                  Direction Meaning
                                                line now lives at ``loc``.
 ``dir_ack_reinstall_retry``          dir > ack Pulse with ``dir_ack_reinstall_done_entry``: the
                                                re-install of that entry must be sent again.
+``dir_ack_reinstall_park``,          dir > ack Pulse with ``dir_ack_reinstall_done_entry``: the
+``dir_ack_reinstall_wait``                     re-install was answered PARK without a slot, or WAIT
+                                               on slot ``dir_ack_reinstall_slot``.
+``wake_event``, ``cleared_*``        trk > ack The registered wake event and CLEARED slots that the
+                                               trackers use (section 3.2).
 ``ack_csr_unexp*``                   ack > csr Pulse: a CompAck in the range of the table was dropped.
 ``ack_csr_active``                   ack > csr Registered number of entries that are not free.
 ==================================== ========= ========================================================

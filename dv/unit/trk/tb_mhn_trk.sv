@@ -86,6 +86,9 @@ module tb_mhn_trk;
   logic                           trk_dat_alloc_valid;
   agent_t                         trk_dat_alloc_agent;
   logic                           lost_valid;
+  logic                           purge_valid;
+  set_idx_t                       purge_set;
+  core_id_t                       purge_core;
   dir_ecc_log_t                   lost;
   logic                           trk_dat_alloc_operand;
   logic                           trk_dat_amo_valid;
@@ -142,6 +145,9 @@ module tb_mhn_trk;
       .trk_dir_lock          (trk_dir_lock),
       .dir_trk_lost_valid    (lost_valid),
       .dir_trk_lost          (lost),
+      .dir_trk_purge_valid   (purge_valid),
+      .dir_trk_purge_set     (purge_set),
+      .dir_trk_purge_core    (purge_core),
       .dir_binv_start_valid  (dir_binv_start_valid),
       .dir_binv_start        (dir_binv_start),
       .binv_dir_busy         (binv_dir_busy),
@@ -291,6 +297,13 @@ module tb_mhn_trk;
     int       hide_from;
     int       show_from;
     int       hide_pulses;
+    bit       parked;
+    int       park_kind;
+    int       wait_slot;
+    bit       wake_allowed;
+    bit       woken;
+    int       wake_cycle;
+    int       accept_cycle;
     node_id_t src;
     state_t   state;
     bit       acked;
@@ -501,6 +514,12 @@ module tb_mhn_trk;
   int           cov_lost_trk;
   int           cov_lost_entry;
   int           cov_lost_watch;
+  int           cov_entry_wake;
+  int           cov_purge_edit;
+  int           cov_kept_lost;
+  int           cov_claim_meet;
+  int           cov_purge_reinstall;
+  int           cov_entry_park_held;
   int           cov_stream_loss;
   int           cov_stream_loss_carried;
   bit           cov_stream_offsets             [           4];
@@ -520,6 +539,30 @@ module tb_mhn_trk;
 
   function automatic core_id_t pointer(state_t state, int position);
     return state.sharers[position*CORE_W+:CORE_W];
+  endfunction
+
+  // A state with a core purged: EX and SH1 of it become INV, SH2 and SH3
+  // lose its pointer and the higher pointers move down, COARSE is kept
+  function automatic state_t purged(state_t state, core_id_t core);
+    state_t   next;
+    core_id_t kept  [$];
+    int       count;
+    next = state;
+    count = (state.fmt == FMT_EX || state.fmt == FMT_SH1) ? 1 : (state.fmt == FMT_SH2) ? 2 :
+        (state.fmt == FMT_SH3) ? 3 : 0;
+    if (count == 0) return state;
+    for (int position = 0; position < count; position++) begin
+      if (pointer(state, position) != core) kept.push_back(pointer(state, position));
+    end
+    if (kept.size() == count) return state;
+    next.sharers = '0;
+    foreach (kept[position]) next.sharers[position*CORE_W+:CORE_W] = kept[position];
+    unique case (kept.size())
+      0:       next.fmt = FMT_INV;
+      1:       next.fmt = FMT_SH1;
+      default: next.fmt = FMT_SH2;
+    endcase
+    return next;
   endfunction
 
   function automatic bit lists_core(state_t state, core_id_t core);
@@ -950,6 +993,17 @@ module tb_mhn_trk;
         rec[index].idle_ports = 0;
         rec[index].lost_ports = 0;
         if (rec[index].park_kind == ParkRetry) cov_wake++;
+      end
+    end
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (!ack_entry[entry].held) continue;
+      if (!(ack_entry[entry].in_dir || ack_entry[entry].park_kind == ParkRetry)) continue;
+      if (when >= ack_entry[entry].accept_cycle) ack_entry[entry].wake_allowed = 1'b1;
+      if (when >= ack_entry[entry].accept_cycle + 2 && !ack_entry[entry].woken) begin
+        ack_entry[entry].woken      = 1'b1;
+        ack_entry[entry].wake_cycle = when;
+        ack_entry[entry].idle_ports = 0;
+        if (ack_entry[entry].park_kind == ParkRetry) cov_entry_wake++;
       end
     end
   endfunction
@@ -1428,7 +1482,19 @@ module tb_mhn_trk;
                    trk_dir_req.state != ack_entry[entry].state) begin
         fail($sformatf("re-install fields of CompAck entry %0d are wrong", entry));
       end
-      ack_entry[entry].in_dir = 1'b1;
+      if (ack_entry[entry].parked && !ack_entry[entry].wake_allowed) begin
+        fail($sformatf(
+             "re-install of CompAck entry %0d (park kind %0d) before its wake event",
+             entry,
+             ack_entry[entry].park_kind
+             ));
+      end
+      ack_entry[entry].in_dir       = 1'b1;
+      ack_entry[entry].parked       = 1'b0;
+      ack_entry[entry].park_kind    = ParkNone;
+      ack_entry[entry].woken        = 1'b0;
+      ack_entry[entry].wake_allowed = (last_wake_cycle >= cycle);
+      ack_entry[entry].accept_cycle = cycle;
     end else begin
       if (rec[index].busy && rec[index].stream_entry >= 0 && !rec[index].handed) begin
         fail($sformatf("re-install of tracker %0d between the beats of its CompData", index));
@@ -1477,6 +1543,44 @@ module tb_mhn_trk;
 
   // Locks that name the lost way in the pulse cycle owe a re-install. A
   // tracker that hands over in that cycle passes the debt to its entry.
+  // A purge operation accepted at the directory port removes its core from
+  // the state that every tracker and CompAck entry of the set keeps for a
+  // re-install
+  task automatic observe_purge();
+    if (!purge_valid) return;
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (!rec[index].busy || !rec[index].looked_up || rec[index].atomic) continue;
+      if (line_set(slot_line[rec[index].slot]) != purge_set) continue;
+      if (lists_core(rec[index].flow.next, purge_core)) cov_purge_edit++;
+      rec[index].flow.next = purged(rec[index].flow.next, purge_core);
+    end
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (!(ack_entry[entry].claimed || ack_entry[entry].held)) continue;
+      if (line_set(slot_line[ack_entry[entry].slot]) != purge_set) continue;
+      if (lists_core(ack_entry[entry].state, purge_core)) cov_purge_edit++;
+      ack_entry[entry].state = purged(ack_entry[entry].state, purge_core);
+    end
+    purge_valid <= 1'b0;
+  endtask
+
+  task automatic drive_purge_on(int pick, core_id_t core);
+    purge_valid <= 1'b1;
+    purge_set   <= trk_dir_lock[pick].set;
+    purge_core  <= core;
+  endtask
+
+  // Claims of a Comp, a buffer send and a first streamed beat that meet in
+  // one cycle, with an entry offered. The claims and their DBIDs are checked
+  // by the response checks, and the count shows that the case ran.
+  task automatic observe_claim_meet();
+    int candidates;
+    if (!u_dut.u_handover.ack_offer_valid) return;
+    candidates = int'(|(u_dut.rsp_sent & u_dut.entry_handover_ready)) +
+        int'(|(u_dut.send_accepted & u_dut.entry_handover_ready)) +
+        int'(stream_beat && !stream_last && u_dut.entry_stream_ready[dat_trk_rid]);
+    if (candidates >= 2) cov_claim_meet++;
+  endtask
+
   task automatic observe_lost();
     loc_t loc;
     int   entry;
@@ -1523,6 +1627,11 @@ module tb_mhn_trk;
         ack_entry[rec[index].entry].lost_owed  = 1'b1;
         ack_entry[rec[index].entry].idle_ports = 0;
         cov_lost_entry++;
+      end else if (rec[index].busy && rec[index].reserved && !rec[index].looked_up) begin
+        // A location kept by a CLEARED response holds nothing of the line
+        // yet, so its loss needs no re-install. The replay goes elsewhere.
+        rec[index].reserved = 1'b0;
+        cov_kept_lost++;
       end else if (rec[index].busy && !rec[index].lost_owed && rec[index].stream_entry >= 0) begin
         // A streaming tracker keeps the loss for its entry
         rec[index].lost_owed = 1'b1;
@@ -1547,6 +1656,11 @@ module tb_mhn_trk;
     port_idle = dir_trk_req_ready && !trk_dir_req_valid && u_dut.u_lookup.budget_ok;
     for (int entry = 0; entry < NUM_ACK; entry++) begin
       if (!ack_entry[entry].lost_owed || ack_entry[entry].in_dir) continue;
+      // A parked re-install waits for its wake event, as a tracker does
+      if (ack_entry[entry].parked &&
+          (!ack_entry[entry].woken || cycle < ack_entry[entry].wake_cycle + 2)) begin
+        continue;
+      end
       if (port_idle) ack_entry[entry].idle_ports++;
       if (ack_entry[entry].idle_ports > RetryIdleLimit + 1) begin
         fail($sformatf("CompAck entry %0d did not ask for its re-install", entry));
@@ -1859,11 +1973,20 @@ module tb_mhn_trk;
     response.client_ack     = 1'b1;
     if (forced_result == ForceWait && binv[forced_slot].busy) begin
       response.result = DIR_RES_WAIT;
-      response.slot   = binv_idx_t'(forced_slot);
+      response.slot = binv_idx_t'(forced_slot);
+      ack_entry[entry].parked = 1'b1;
+      ack_entry[entry].park_kind = ParkWait;
+      ack_entry[entry].wait_slot = forced_slot;
+      ack_entry[entry].wake_allowed  = (binv[forced_slot].cleared_cycle >=
+                                        ack_entry[entry].accept_cycle);
+      ack_entry[entry].woken = 1'b0;
       cov_reinstall_wait++;
       cov_entry_wait++;
     end else if (forced_result == ForceParkRetry) begin
-      response.result = DIR_RES_PARK;
+      response.result            = DIR_RES_PARK;
+      ack_entry[entry].parked    = 1'b1;
+      ack_entry[entry].park_kind = ParkRetry;
+      if (ack_entry[entry].woken) ack_entry[entry].wake_cycle = cycle + 1;
       cov_reinstall_park++;
       cov_entry_park++;
     end else begin
@@ -1944,6 +2067,15 @@ module tb_mhn_trk;
         rec[index].wake_cycle   = cycle;
         rec[index].idle_ports   = 0;
         rec[index].lost_ports   = 0;
+      end
+    end
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (ack_entry[entry].held && ack_entry[entry].park_kind == ParkWait &&
+          ack_entry[entry].wait_slot == slot && !ack_entry[entry].woken) begin
+        ack_entry[entry].wake_allowed = 1'b1;
+        ack_entry[entry].woken        = 1'b1;
+        ack_entry[entry].wake_cycle   = cycle;
+        ack_entry[entry].idle_ports   = 0;
       end
     end
     note_wake(cycle);
@@ -3150,6 +3282,8 @@ module tb_mhn_trk;
       if (trace_trk >= 0) trace_cycle();
       check_rsp_out();
       observe_lost();
+      observe_purge();
+      observe_claim_meet();
       observe_wakes();
       check_slots();
       observe_cleared();
@@ -3201,6 +3335,9 @@ module tb_mhn_trk;
   task automatic quiet_inputs();
     lost_valid           <= 1'b0;
     lost                 <= '0;
+    purge_valid          <= 1'b0;
+    purge_set            <= '0;
+    purge_core           <= '0;
     req_trk_alloc        <= '0;
     req_trk_rsp_valid    <= 1'b0;
     req_trk_rsp          <= '0;
@@ -3429,8 +3566,12 @@ module tb_mhn_trk;
     end
     table_ok = (cov_handover_comp != 0) && (cov_handover_send != 0) && (cov_handover_stream != 0) &&
         (cov_entry_ack != 0) && (cov_behind_entry != 0);
-    if (table_on && !table_ok && test_name != "lost_window" && test_name != "stream_loss") begin
+    if (table_on && !table_ok && test_name != "lost_window" && test_name != "stream_loss" &&
+        test_name != "purge_reinstall" && test_name != "kept_lost") begin
       fail("a CompAck table case was not reached");
+    end
+    if ((test_name == "ack" || test_name == "mix") && cov_claim_meet == 0) begin
+      fail("no claims met in one cycle");
     end
     if ((test_name == "ack" || test_name == "mix") && cov_table_full == 0) begin
       fail("no response met a full CompAck table");
@@ -3446,7 +3587,10 @@ module tb_mhn_trk;
       fail("an atomic case was not reached");
     end
     reinstall_ok = (cov_lost_trk != 0) && (cov_reinstall_done != 0);
-    if (test_name == "reinstall") reinstall_ok &= (cov_entry_wait != 0) && (cov_entry_park != 0);
+    if (test_name == "reinstall") begin
+      reinstall_ok &= (cov_entry_wait != 0) && (cov_entry_park != 0) &&
+          (cov_entry_park_held != 0) && (cov_entry_wake != 0);
+    end
     if (test_name == "reinstall") begin
       reinstall_ok &= (cov_lost_entry != 0) && (cov_reinstall_park != 0) &&
           (cov_reinstall_wait != 0) && (cov_reinstall_owner != 0) &&
@@ -3454,6 +3598,9 @@ module tb_mhn_trk;
     end
     if ((test_name == "reinstall" || test_name == "mix") && !reinstall_ok) begin
       fail("a re-install case was not reached");
+    end
+    if (test_name == "purge_reinstall" && (cov_purge_edit < 2 || cov_purge_reinstall < 2)) begin
+      fail("a purge did not reach both re-install cases");
     end
     if (test_name == "stream_loss") begin
       for (int offset = 0; offset <= 3; offset++) begin
@@ -3859,10 +4006,27 @@ module tb_mhn_trk;
         else forced_result = ForceWait;
       end
       drive_lost_on(NUM_TRK + entry);
-      repeat (30) @(posedge clk);
+      // A parked re-install waits for a wake event, which another read makes
+      if (round == 1) begin
+        repeat (12) @(posedge clk);
+        #1;
+        if (ack_entry[entry].parked && !ack_entry[entry].woken) cov_entry_park_held++;
+        issue_alloc(31, REQ_READ_ONCE, 21, PriorShOther);
+      end
+      waited = 0;
+      while (ack_entry[entry].held && ack_entry[entry].lost_owed && waited < 300) begin
+        @(posedge clk);
+        waited++;
+      end
       #1;
       if (ack_entry[entry].held && ack_entry[entry].lost_owed) begin
-        fail($sformatf("directed: entry %0d never re-installed", entry));
+        fail($sformatf(
+             "directed: entry %0d never re-installed (round %0d, park kind %0d, woken %b)",
+             entry,
+             round,
+             ack_entry[entry].park_kind,
+             ack_entry[entry].woken
+             ));
       end
       hold_entry_acks = 1'b0;
       wait_idle(2000);
@@ -4037,6 +4201,101 @@ module tb_mhn_trk;
     ways_only = 1'b0;
   endtask
 
+  // A purge of the set between the lookup and the loss: the re-install of a
+  // tracker and of a CompAck entry must leave the purged core out
+  task automatic directed_purge_reinstall();
+    int       waited;
+    int       entry;
+    core_id_t core;
+    quiet_directed();
+    ways_only = 1'b1;
+    max_delay = 8;
+
+    // Tracker: a ReadShared of a line shared by another core
+    issue_alloc(36, REQ_READ_SHARED, 8, PriorShOther);
+    hold_entry_acks = 1'b1;
+    wait_lock(36);
+    core = pointer(rec[36].flow.next, 0);
+    drive_purge_on(36, core);
+    @(posedge clk);
+    #1;
+    drive_lost_on(36);
+    waited = 0;
+    while (rec[36].busy && rec[36].reinstall_count == 0 && !rec[36].handed && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    #1;
+    if (rec[36].reinstall_count != 0 && !lists_core(rec[36].flow.next, core)) cov_purge_reinstall++;
+
+    // CompAck entry: the same once the entry holds the line
+    issue_alloc(37, REQ_READ_SHARED, 9, PriorShOther);
+    waited = 0;
+    entry  = -1;
+    while (entry < 0 && waited < 300) begin
+      @(posedge clk);
+      waited++;
+      if (rec[37].handed && ack_entry[rec[37].entry].held &&
+          cycle > ack_entry[rec[37].entry].lock_from + 1) begin
+        entry = rec[37].entry;
+      end
+    end
+    #1;
+    if (entry < 0 || trk_dir_lock[NUM_TRK+entry].loc.in_vic) begin
+      fail("directed: no CompAck entry held a way for the purge case");
+    end else begin
+      core = pointer(ack_entry[entry].state, 0);
+      drive_purge_on(NUM_TRK + entry, core);
+      @(posedge clk);
+      #1;
+      drive_lost_on(NUM_TRK + entry);
+      waited = 0;
+      while (ack_entry[entry].lost_owed && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      #1;
+      if (!ack_entry[entry].lost_owed && !lists_core(ack_entry[entry].state, core)) begin
+        cov_purge_reinstall++;
+      end
+    end
+    hold_entry_acks = 1'b0;
+    wait_idle(4000);
+    ways_only = 1'b0;
+  endtask
+
+  // An owner parked on the clear of its back-invalidation holds the kept
+  // location from the CLEARED response. A loss of that way before its replay
+  // is written needs no re-install, and the replay is placed elsewhere.
+  task automatic directed_kept_lost();
+    int waited;
+    quiet_directed();
+    for (int round = 0; round < 4 && cov_kept_lost == 0; round++) begin
+      park_percent = 100;
+      slot_first   = 1'b1;
+      owners_only  = 1'b1;
+      issue_alloc(38, REQ_READ_UNIQUE, 10 + round, PriorShOther);
+      waited = 0;
+      while (!(rec[38].reserved && cycle >= rec[38].lock_from && !rec[38].looked_up) &&
+             rec[38].busy && waited < 3000) begin
+        @(posedge clk);
+        #1;
+        waited++;
+        if (rec[38].park_kind == ParkOwner) park_percent = 0;
+      end
+      park_percent = 0;
+      slot_first   = 1'b0;
+      owners_only  = 1'b0;
+      if (rec[38].reserved && !rec[38].looked_up && trk_dir_lock[38].loc.valid &&
+          !trk_dir_lock[38].loc.in_vic) begin
+        drive_lost_on(38);
+      end
+      wait_idle(20000);
+      if (rec[38].reinstall_count != 0) fail("directed: the owner re-installed a kept way");
+    end
+    if (cov_kept_lost == 0) fail("directed: no loss of a kept way before the replay");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -4114,6 +4373,12 @@ module tb_mhn_trk;
       end
       "stream_loss": begin
         directed_stream_loss();
+      end
+      "purge_reinstall": begin
+        directed_purge_reinstall();
+      end
+      "kept_lost": begin
+        directed_kept_lost();
       end
       "reinstall": begin
         directed_reinstall();
