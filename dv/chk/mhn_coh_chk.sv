@@ -15,6 +15,8 @@ module mhn_coh_chk
     input logic         dir_trk_rsp_valid,
     input dir_trk_rsp_t dir_trk_rsp,
     input trk_lock_t    trk_dir_lock      [NUM_LOCK],
+    input logic            dir_binv_start_valid,
+    input dir_binv_start_t dir_binv_start,
     input logic         dir_trk_lost_valid,
     input dir_ecc_log_t dir_trk_lost
 );
@@ -183,6 +185,55 @@ module mhn_coh_chk
   c_ack_reinstall_parked :
   cover property (@(posedge clk) disable iff (!rst_n)
     rsp_holds && rsp_client >= NUM_TRK && pending_reinstall_q[rsp_client]);
+
+  // ==========================================================================
+  // Owner of a back-invalidation
+  // ==========================================================================
+
+  // The clear of a slot names the owner that its start named, a CompAck
+  // entry included, and the CLEARED response goes back to that owner
+  logic     slot_owner_valid_q[NUM_BINV];
+  logic     slot_owner_ack_q  [NUM_BINV];
+  trk_idx_t slot_owner_q      [NUM_BINV];
+  logic     clear_accept;
+  binv_idx_t clear_slot;
+
+  assign clear_accept = trk_dir_req_valid && dir_trk_req_ready && trk_dir_req.op == DIR_OP_CLEAR;
+  assign clear_slot = trk_dir_req.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_BINV; slot++) begin
+        slot_owner_valid_q[slot] <= 1'b0;
+        slot_owner_ack_q[slot]   <= 1'b0;
+        slot_owner_q[slot]       <= '0;
+      end
+    end else if (dir_binv_start_valid) begin
+      slot_owner_valid_q[dir_binv_start.slot] <= dir_binv_start.owner_valid;
+      slot_owner_ack_q[dir_binv_start.slot]   <= dir_binv_start.owner_ack;
+      slot_owner_q[dir_binv_start.slot]       <= dir_binv_start.owner;
+    end
+  end
+
+  a_clear_names_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear_accept && slot_owner_valid_q[clear_slot] |->
+    trk_dir_req.owner_valid && trk_dir_req.client_ack == slot_owner_ack_q[clear_slot] &&
+    trk_dir_req.trk == slot_owner_q[clear_slot])
+  else
+    $error(
+        "clear of slot %0d names %s %0d (owner_valid %0b), its start named %s %0d",
+        clear_slot,
+        trk_dir_req.client_ack ? "CompAck entry" : "tracker",
+        trk_dir_req.trk,
+        trk_dir_req.owner_valid,
+        slot_owner_ack_q[clear_slot] ? "CompAck entry" : "tracker",
+        slot_owner_q[clear_slot]
+    );
+
+  c_ack_owns_binv :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    dir_binv_start_valid && dir_binv_start.owner_valid && dir_binv_start.owner_ack);
 
   // ==========================================================================
   // Lost-entry log
