@@ -328,6 +328,10 @@ class test_ecc_traffic extends mhn_ecc_test;
   retired_t   retired        [$];
   bit         monitor_on;
   int         demoted_errors;
+  int         corrected_confirmed;
+  int         corrected_gone;
+  line_addr_t flipped_lines  [$];
+  coded_entry_t flipped_words[$];
   int         retired_checks;
 
   function new(mhn_env env);
@@ -634,6 +638,57 @@ class test_ecc_traffic extends mhn_ecc_test;
       mhn_log::error("irq_err high after the status is cleared");
   endtask
 
+  // Every entry corrected ahead of the fill is found again with the content
+  // that it held before its flip, in its way or in a victim entry. An entry
+  // that a back-invalidation removed meanwhile is only counted.
+  task confirm_corrected(int slice, int set);
+    foreach (flipped_lines[index]) begin
+      coded_entry_t word;
+      vic_entry_t   victim;
+      int           way;
+      int           found;
+      find_way(slice, flipped_lines[index], way);
+      if (way >= 0) begin
+        read_word(slice, set, way, word);
+        if (word != flipped_words[index]) begin
+          mhn_log::error($sformatf("%s in way %0d holds %h after its correction, expected %h",
+                                   mhn_addr::str(flipped_lines[index]), way, word,
+                                   flipped_words[index]));
+        end else begin
+          corrected_confirmed++;
+        end
+        continue;
+      end
+      found = -1;
+      for (int entry = 0; entry < NUM_VIC; entry++) begin
+        dir_access.read_victim(slice, entry, victim);
+        if (victim.vstate == VIC_VALID &&
+            mhn_scoreboard::victim_line(victim.line, slice) == flipped_lines[index]) begin
+          found = entry;
+        end
+      end
+      if (found < 0) begin
+        corrected_gone++;
+        continue;
+      end
+      dir_access.read_victim(slice, found, victim);
+      if (victim.fmt != flipped_words[index].entry.fmt ||
+          victim.sharers != flipped_words[index].entry.sharers) begin
+        mhn_log::error($sformatf(
+                       "%s demoted to victim entry %0d as format %0d sharers %h, expected %0d %h",
+                       mhn_addr::str(flipped_lines[index]),
+                       found,
+                       victim.fmt,
+                       victim.sharers,
+                       flipped_words[index].entry.fmt,
+                       flipped_words[index].entry.sharers
+                       ));
+      end else begin
+        corrected_confirmed++;
+      end
+    end
+  endtask
+
   // Fresh lines push the set past its ways, then the retire entries are
   // freed and new misses must find the way again
   task fill_and_free(int slice);
@@ -648,6 +703,8 @@ class test_ecc_traffic extends mhn_ecc_test;
       // first, because a flipped tag bit can make a way match another
       // fixed line, whose tag differs in a bit or two.
       ways.delete();
+      flipped_lines.delete();
+      flipped_words.delete();
       foreach (fixed_lines[index]) begin
         int way;
         if (mhn_addr::slice_of_line(
@@ -658,12 +715,16 @@ class test_ecc_traffic extends mhn_ecc_test;
           continue;
         end
         find_way(slice, fixed_lines[index], way);
-        if (way >= 0) ways.push_back(way);
+        if (way >= 0) begin
+          ways.push_back(way);
+          flipped_lines.push_back(fixed_lines[index]);
+        end
       end
       foreach (ways[index]) begin
         coded_entry_t original;
         coded_entry_t corrupted;
         flip_bits(slice, sets[position], ways[index], '{random_bit()}, original, corrupted);
+        flipped_words.push_back(original);
         demoted_errors++;
       end
       for (int index = 0; index < NUM_WAYS; index++) begin
@@ -671,6 +732,7 @@ class test_ecc_traffic extends mhn_ecc_test;
                           REQ_READ_UNIQUE, fresh_line(slice, sets[position])));
       end
       foreach (handles[index]) env.wait_done(handles[index]);
+      confirm_corrected(slice, sets[position]);
     end
     env.wait_cycles(20);
     expect_reg(slice, REG_ECC_LOG, 32'h8000_0000, 0, "ECC_LOG after the fill");
@@ -762,13 +824,15 @@ class test_ecc_traffic extends mhn_ecc_test;
     stop_traffic();
     env.wait_quiet();
     env.finish($sformatf(
-               "%0d single errors rewritten (%0d confirmed by a witness), %0d double errors retired and freed (%0d injections overwritten), %0d retired-way samples, %0d single errors ahead of demotions",
+               "%0d single errors rewritten (%0d confirmed by a witness), %0d double errors retired and freed (%0d injections overwritten), %0d retired-way samples, %0d single errors ahead of demotions (%0d found corrected, %0d no longer tracked)",
                rewritten,
                confirmed,
                doubles,
                overwritten,
                retired_checks,
-               demoted_errors
+               demoted_errors,
+               corrected_confirmed,
+               corrected_gone
                ));
   endtask
 endclass
