@@ -830,7 +830,7 @@ ReadShared, ReadUnique, CleanUnique, MakeUnique CompAck is received, every snoop
                                                 and the memory write of any dirty snoop data is
                                                 entered, or earlier when it hands over to a
                                                 CompAck entry (below)
-Evict                                           Comp has been sent
+Evict                                           Comp has entered the RSP out register (below)
 WriteBackFull                                   both flits of CopyBackWrData are in, and their
                                                 memory write is entered when the data is dirty
 ReadOnce                                        its CompData has been handed to the data buffer
@@ -851,6 +851,12 @@ response carries the tracker index and the tracker completes as the table gives.
 read whose owner is offline is served the same way (section 6.1).
 CompData streamed from memory claims its entry at its first beat, and both flits carry the entry's
 DBID. Reset empties every entry.
+
+An Evict grants nothing and writes no memory, so its tracker completes when its Comp is placed
+in the RSP out register, which can be before the Comp leaves the slice under RSP out
+back-pressure. A later request to the line can then be served, and its snoops sent, while that
+Comp still waits. This is allowed because the evicting core holds no copy and answers such a
+snoop as section 7.2 gives, and because it never uses the DBID of the Comp.
 
 A snoop response therefore never arrives for a tracker that has been reused. The CompData flits of
 a ReadOnce can leave after its tracker has been reused, so their ``dbid`` may name a tracker that
