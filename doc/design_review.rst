@@ -186,3 +186,37 @@ A3   The table saves about 4 trackers of the      medium   The throughput test r
      target failed on the tail, which a 9% cut             per phase; make synth is rerun              ``top_throughput_poisson``, make
      of the mean is not shown to fix.                                                                  synth
 ==== ============================================ ======== =========================================== ===================================
+
+=====================================================================================================
+5 Review of the banked row array
+=====================================================================================================
+
+The banked row array (Malkoha-HN Slice Architecture, section 5.1) was reviewed from the requirements
+and the changed plan. The bank rule against the first-cycle D4 write, the parallel scrub, the bank
+spread of consecutive sets, the zero-load latency, the row widths and the flip-flop count held up
+under the cases worked. Its findings are listed in the table below.
+
+==== ============================================ ======== =========================================== ===================================
+ID   Failing case                                 Severity Fix                                         Covered by
+==== ============================================ ======== =========================================== ===================================
+B1   Victim entry 9 is the only free entry.       high     Victim and back-invalidation changes        ``dir_bank_b1_entry``,
+     Misses A (full set 0x020) and B (full set             commit at the end of D3. The operation      ``dir_bank_b1_slot``,
+     0x021) are read in consecutive cycles. A              behind checks its D2 choices against that   ``dir_bank_b1_target``,
+     demotes line X into entry 9 in D3, and B,             commit in its own D3, takes the second      ``dir_bank_b1_corrected``,
+     choosing again before A's claim shows,                candidate chosen in D2 or is answered       ``dir_vic_claim_pair`` (each also
+     overwrites X while its core holds it in M.            REPLAY, and no stage holds for a victim     ``_pnr``), ``top_bank_b1`` and
+     The same with the last back-invalidation              change (specification 10.6)                 ``top_bank_b1_pnr``, pipeline model
+     slot leaves an entry draining for ever.                                                           variant ``no_second_choice_check``
+B2   A holds one more cycle for a corrected row.  high     A corrected row takes a second D2 pass.     ``dir_bank_b2_corrected``,
+     B behind it keeps its row, so C in D1                 The operation in D1, whose row has no       ``dir_bank_b2_uncorrectable`` (each
+     cannot register its own, and D's read                 register to go to, is cancelled and sent    also ``_pnr``), ``top_ecc_rate``
+     replaces the macro output. C decides on D's           again from D0 ahead of new operations       and ``top_ecc_rate_pnr`` (single-bit
+     row and writes it into C's set. If D's bank           (specification 10.6)                        errors under full-rate traffic)
+     is A's, D's read meets A's write.
+B3   At 0.45 requests per cycle, 8 cycles saved   low      The occupancy gain is stated as about 4     ``top_throughput_455`` with seeds
+     per lookup is 3.6 trackers, not 7.                    trackers. The tail claim does not depend    1 to 4 and
+                                                           on it.                                      ``top_throughput_poisson_455`` with
+                                                                                                       seeds 1 and 2, which report mean
+                                                                                                       busy trackers, TRK_HWM and the
+                                                                                                       mean wait for the port
+==== ============================================ ======== =========================================== ===================================
