@@ -132,7 +132,8 @@ not counted. Flip-flops inside the RAM macros are not counted by either tool.
 3.2 Results
 -----------
 
-The table below gives the figures measured by ``make synth``.
+The table below gives the figures measured by ``make synth`` on the full configuration with the
+banked directory (eight banks of 256 rows).
 
 .. list-table::
    :header-rows: 1
@@ -143,23 +144,23 @@ The table below gives the figures measured by ``make synth``.
      - State
    * - Flip-flops outside the macros, register record of synthesis
      - at most 28,000
-     - 26,034
+     - 27,245
      - met
    * - Flip-flops outside the macros, Yosys ``stat``
      - at most 28,000
-     - 26,730
+     - 27,941
      - met
    * - Worst setup slack at the slow corner, layout estimate of synthesis
      - at least 0 ps
-     - +72 ps
+     - +62 ps
      - met
    * - Worst setup slack at the slow corner, ideal clocks, wires by fan-out
      - (reported only)
-     - -978 ps
+     - -1,147 ps
      - before any repair
    * - Cells
      - (reported only)
-     - 244,310
+     - 247,896
      -
 
 The flip-flops of each unit instance are given in the table below, with the architecture's budget
@@ -173,13 +174,13 @@ for the units inside each instance.
      - Yosys
      - Budget
    * - ``u_trk`` (trackers, ``mhn_haz``, ``mhn_binv``, CompAck table)
-     - 10,675
-     - 11,316
+     - 11,163
+     - 11,804
      - 9,900
    * - ``u_dir`` (pipeline, retire table, ``mhn_vic``)
-     - 6,486
-     - 6,486
-     - 6,300
+     - 7,209
+     - 7,209
+     - 7,200
    * - ``u_dat`` (with ``mhn_amo``)
      - 5,483
      - 5,488
@@ -205,13 +206,33 @@ for the units inside each instance.
      - 2
      -
    * - Total
-     - 26,034
-     - 26,730
-     - 26,700
+     - 27,245
+     - 27,941
+     - 27,600
 
-The slice meets the target, while the trackers, the directory with the victim directory, the data
-buffer and the intake are above their unit budgets. Three changes brought the count down from
-28,137 (register record) and 28,834 (Yosys). Each tracker keeps its opcode and a two-bit flow
+The budgets are those of the architecture with the banked row array (``mhn_dir`` pipeline 3,100 and
+``mhn_vic`` 4,100, the channel registers of 1,500 being spread over the units). The slice meets the
+target by 59 flip-flops (Yosys), while the trackers, the data buffer, the intake and, by 9, the
+directory are above their unit budgets.
+
+The banked array added 723 flip-flops to ``u_dir`` against the single-port pipeline (6,486). The
+new D3 row register holds 767, the operation cancelled behind a corrected row 67, the second free
+and refill candidates and the register of the commit ahead 15, and the queue of uncorrectable rows
+56 more than the single queued row before. Against that, the stage registers hold 116 fewer, the
+D1 victim match 57 fewer and the slot busy bits 8 fewer.
+
+The first build of the banked array counted 28,087 by Yosys (27,391 by the register record, 7,459
+in ``u_dir``), over the target, and four changes in the directory took 250 out of it. The fields
+that only one kind of operation uses (the opcode and source of a lookup, the state of a
+re-install, the slot, location and owner flag of a clear, the core of a purge) share one 21-bit
+field, which saved 145 over the four stage registers and the cancel register. The queue of
+uncorrectable rows keeps its three rows in shifting slots instead of a four-entry FIFO, which saved
+32. The victim match registered in D1 is kept as an index, because no two entries that are not free
+hold one line, which saved 57. The back-invalidation busy bits are read in D3, where a start by
+the operation ahead already shows, instead of being sampled in D2 beside a start register, which
+saved 16.
+
+Earlier savings in other units are unchanged. Each tracker keeps its opcode and a two-bit flow
 variant in place of its flow fields and keeps the progress of an atomic in spare bits of its state,
 which saved 1,088. The round-robin arbiters keep their last grant as a pointer instead of a mask,
 which saved 504, 477 of them in ``u_trk``. The atomic ALU writes its results straight into the
@@ -220,11 +241,21 @@ write-pending bit, which saved 511 in ``u_dat``. The line store of the data buff
 bits with byte valids) takes 4,624 of ``u_dat``, so its budget cannot be met while the lines stay
 in flip-flops.
 
-The slack by ideal clocks is measured before timing repair and without a
-clock tree, so only the slack of the layout estimate is judged. The
-unrepaired figure is listed because it shows the longest logic. The latest path
-of the layout estimate runs from the phase register of a tracker to the
-chain link of a CompAck entry in ``u_trk``.
+The slack by ideal clocks is measured before timing repair and without a clock tree, so only the
+slack of the layout estimate is judged. The unrepaired figure is listed because it shows the
+longest logic. The latest path of the layout estimate runs from the line of the operation in D0
+(``op_d0``) through the compare with every victim entry, which keeps the back-invalidation target
+off the line of an operation behind, and the walk of the 63-bit victim PLRU, to the registered
+target of D2 (``u_vic.choice_d3``), with 62 ps to spare.
+
+The bank select and read mux were timed on the netlist of the same run, with ideal clocks and
+wires estimated from the area, before repair. The read path from a macro output (218 ps
+clock-to-output in the 256 x 256 macro) through the bank mux to ``read_row_d2`` arrives at 477 ps,
+with 2,064 ps to spare. The bank select from ``op_d1`` to ``read_row_d2`` has 1,287 ps to spare and
+the read enable from ``op_d0`` to the macros 1,038 ps. The D4 write address from ``set_d4`` to the
+macro address pins misses by 218 ps before repair, because one unsized gate drives the 16 address
+loads of a bank. These four figures come from the timing report of synthesis on the netlist, not
+from a make target, and only the layout estimate above covers them after repair.
 
 4 Layout of the reduced build
 =============================
