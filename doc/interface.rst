@@ -1619,7 +1619,8 @@ the mesh are dropped, requesters forget their outstanding requests and credits, 
 drops its outstanding AXI transactions. Memory contents may be kept.
 
 After reset the slice scrubs the directory. It writes every row once with all-zero data, which is
-INV entries with valid check bits and a zero PLRU, 2,048 writes (256 in the layout configuration).
+INV entries with valid check bits and a zero PLRU. All banks are written in the same cycles, so the
+scrub takes 256 cycles (128 in the layout configuration, section 10.2).
 When the scrub is done, STATUS.SCRUB_DONE is set and ``req_in_ready`` may rise. While the scrub
 runs, the slice handles the items below:
 
