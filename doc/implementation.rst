@@ -290,9 +290,11 @@ negative or missing, or if the equivalence check ends without a proof.
 4.2 Results
 -----------
 
-The table below gives the figures measured by ``make pnr`` on the current RTL,
-with every step in one run. Slacks are taken after extraction of the routed
-design.
+The table below gives the figures measured by ``make pnr`` with every step in
+one run, on the RTL before the banked directory, whose layout build held its
+directory in four 256 x 256 macros. ``make pnr`` has not been run on the
+banked directory with its 30 macros of 128 x 64. Slacks are taken after
+extraction of the routed design.
 
 .. list-table::
    :header-rows: 1
