@@ -38,20 +38,31 @@ module mhn_dir_retire
   // Report slots
   // ==========================================================================
 
-  // At most two rows can carry uncorrectable entries at once: the one that
-  // stops new lookups and the one read just before it.
-  logic                    active_valid;
-  set_idx_t                active_set;
-  logic     [NUM_WAYS-1:0] active_ways;
-  logic                    queued_valid;
-  set_idx_t                queued_set;
-  logic     [NUM_WAYS-1:0] queued_ways;
+  // A second pass stops new operations, but up to three rows behind it
+  // were accepted before, and each can carry uncorrectable entries too
+  localparam int QueueDepth = 3;
 
-  logic     [NUM_WAYS-1:0] report_way_onehot;
-  logic     [NUM_WAYS-1:0] lower_ways;
-  logic     [   WAY_W-1:0] report_way;
-  logic     [NUM_WAYS-1:0] active_left;
-  logic                    active_last;
+  logic                      active_valid;
+  set_idx_t                  active_set;
+  logic     [  NUM_WAYS-1:0] active_ways;
+  logic                      queued_valid;
+  set_idx_t                  queued_set;
+  logic     [  NUM_WAYS-1:0] queued_ways;
+  logic                      queue_push;
+  logic                      queue_push_ready;
+  logic                      queue_pop;
+  logic                      active_take;
+
+  logic     [QueueDepth-1:0] slot_valid;
+  set_idx_t                  slot_set          [QueueDepth];
+  logic     [  NUM_WAYS-1:0] slot_ways         [QueueDepth];
+  logic     [QueueDepth-1:0] slot_load;
+
+  logic     [  NUM_WAYS-1:0] report_way_onehot;
+  logic     [  NUM_WAYS-1:0] lower_ways;
+  logic     [     WAY_W-1:0] report_way;
+  logic     [  NUM_WAYS-1:0] active_left;
+  logic                      active_last;
 
   // Lowest way first
   always_comb begin
@@ -72,25 +83,71 @@ module mhn_dir_retire
     end
   end
 
-  assign active_left = active_ways & ~report_way_onehot;
-  assign active_last = active_valid && (active_left == '0);
+  assign active_left      = active_ways & ~report_way_onehot;
+  assign active_last      = active_valid && (active_left == '0);
+  assign active_take      = !active_valid || active_last;
+
+  // A report goes straight to the active slot when nothing waits
+  assign queue_pop        = active_take && queued_valid;
+  assign queue_push       = report_valid && !(active_take && !queued_valid);
+
+  // Queue in slots that shift down on a pop, filled from the bottom
+  assign queued_valid     = slot_valid[0];
+  assign queued_set       = slot_set[0];
+  assign queued_ways      = slot_ways[0];
+  assign queue_push_ready = !slot_valid[QueueDepth-1] || queue_pop;
+
+  // The queue never overflows, which the bound checker asserts from this net
+  logic unused_queue;
+  assign unused_queue = queue_push_ready;
+
+  always_comb begin
+    for (int slot = 0; slot < QueueDepth; slot++) begin
+      if (queue_pop) begin
+        slot_load[slot] = queue_push && (slot == QueueDepth - 1 ? slot_valid[slot] :
+            (slot_valid[slot] && !slot_valid[slot+1]));
+      end else begin
+        slot_load[slot] = queue_push && !slot_valid[slot] && ((slot == 0) || slot_valid[slot-1]);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_valid <= 1'b0;
-      queued_valid <= 1'b0;
+      slot_valid <= '0;
     end else begin
-      if (!active_valid || active_last) begin
-        active_valid <= queued_valid || report_valid;
-        queued_valid <= queued_valid && report_valid;
-      end else begin
-        queued_valid <= queued_valid || report_valid;
+      for (int slot = 0; slot < QueueDepth; slot++) begin
+        if (slot_load[slot]) begin
+          slot_valid[slot] <= 1'b1;
+        end else if (queue_pop) begin
+          slot_valid[slot] <= (slot < QueueDepth - 1) ? slot_valid[slot+1] : 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!active_valid || active_last) begin
+    for (int slot = 0; slot < QueueDepth; slot++) begin
+      if (slot_load[slot]) begin
+        slot_set[slot]  <= report_set;
+        slot_ways[slot] <= report_ways;
+      end else if (queue_pop && (slot < QueueDepth - 1)) begin
+        slot_set[slot]  <= slot_set[slot+1];
+        slot_ways[slot] <= slot_ways[slot+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_valid <= 1'b0;
+    end else if (active_take) begin
+      active_valid <= queued_valid || report_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (active_take) begin
       if (queued_valid) begin
         active_set  <= queued_set;
         active_ways <= queued_ways;
@@ -100,11 +157,6 @@ module mhn_dir_retire
       end
     end else begin
       active_ways <= active_left;
-    end
-
-    if (report_valid && (queued_valid || (active_valid && !active_last))) begin
-      queued_set  <= report_set;
-      queued_ways <= report_ways;
     end
   end
 

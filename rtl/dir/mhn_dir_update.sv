@@ -36,26 +36,37 @@ module mhn_dir_update
   // Flow
   // ==========================================================================
 
-  set_idx_t set;
-  flow_t    flow;
-  flow_t    reinstall_flow;
-  logic     new_valid;
-  entry_t   new_entry;
-  logic     is_reinstall;
-  logic     is_purge;
+  set_idx_t     set;
+  flow_t        flow;
+  flow_t        reinstall_flow;
+  logic         new_valid;
+  entry_t       new_entry;
+  logic         is_reinstall;
+  logic         is_purge;
 
-  assign is_reinstall = (op.op == DIR_OP_REINSTALL);
-  assign is_purge     = (op.op == DIR_OP_PURGE);
+  lookup_info_t lookup_info;
+  clear_info_t  clear_info;
+  state_t       reinstall_state;
+  core_id_t     purge_core;
+
+  assign is_reinstall    = (op.op == DIR_OP_REINSTALL);
+  assign is_purge        = (op.op == DIR_OP_PURGE);
+  assign lookup_info     = info_lookup(op.info);
+  assign clear_info      = info_clear(op.info);
+  assign reinstall_state = info_state(op.info);
+  assign purge_core      = info_core(op.info);
 
   // A re-install writes the state that its client's lookup wrote, and has no
   // flow of its own
   always_comb begin
     reinstall_flow      = '0;
-    reinstall_flow.next = op.state;
+    reinstall_flow.next = reinstall_state;
   end
 
   assign set = line_set(op.line);
-  assign flow = is_reinstall ? reinstall_flow : flow_decode(op.opcode, match.prior, op.src_id);
+  assign flow = is_reinstall ? reinstall_flow : flow_decode(
+      lookup_info.opcode, match.prior, lookup_info.src_id
+  );
   assign new_valid = (flow.next.fmt != FMT_INV);
 
   // A way that the flow leaves invalid keeps its tag, because every invalid
@@ -87,6 +98,10 @@ module mhn_dir_update
   // ==========================================================================
 
   logic is_clear;
+  logic hit_replay;
+  logic target_replay;
+  logic replay;
+  logic start_candidate;
   logic clear_way;
   logic clear_entry;
   logic wait_way;
@@ -115,14 +130,19 @@ module mhn_dir_update
   logic refill;
 
   assign is_clear = (op.op == DIR_OP_CLEAR);
-  assign clear_way = is_clear && !op.loc.in_vic;
-  assign clear_entry = is_clear && op.loc.in_vic;
+  assign clear_way = is_clear && !clear_info.loc.in_vic;
+  assign clear_entry = is_clear && clear_info.loc.in_vic;
+
+  // The commit ahead changed the victim entry that holds the line, so its
+  // state is stale
+  assign hit_replay = !is_clear && !is_purge && !match.hit && vic.hit && vic.hit_taken;
 
   // A pinned way or a draining entry is left alone until its clear
   assign wait_way = !is_clear && !is_purge && match.hit && match.pinned;
-  assign wait_entry = !is_clear && !is_purge && !match.hit && vic.hit && vic.draining;
+  assign wait_entry = !is_clear && !is_purge && !match.hit && vic.hit && vic.draining &&
+      !vic.hit_taken;
   assign hold = wait_way || wait_entry;
-  assign lookup = !is_clear && !is_purge && !hold;
+  assign lookup = !is_clear && !is_purge && !hold && !hit_replay;
 
   assign way_hit = lookup && match.hit;
   assign entry_hit = lookup && !match.hit && vic.hit;
@@ -149,13 +169,16 @@ module mhn_dir_update
   assign straight_now = straight && entry_open;
 
   assign start_in_place = (demote || promote_blocked) && !victim_enable && slot_free;
-  assign start_entry = need_entry && victim_enable && !vic.free_valid && vic.target_valid &&
+  assign start_candidate = need_entry && victim_enable && !vic.free_valid && vic.target_valid &&
       slot_free;
-  assign park = (need_entry && !demote_now && !straight_now) || promote_blocked;
+  assign target_replay = start_candidate && vic.target_taken;
+  assign start_entry = start_candidate && !vic.target_taken;
+  assign park = ((need_entry && !demote_now && !straight_now) || promote_blocked) && !target_replay;
+  assign replay = hit_replay || target_replay;
 
   // A way left free takes a victim entry of the set, unless it is kept for a
   // parked tracker
-  assign way_freed = (way_hit && !new_valid) || (clear_way && !op.owner_valid);
+  assign way_freed = (way_hit && !new_valid) || (clear_way && !clear_info.owner_valid);
   assign refill = way_freed && vic.refill_valid;
 
   // ==========================================================================
@@ -182,11 +205,11 @@ module mhn_dir_update
     way_index = match.way;
     way_entry = new_entry;
     if (refill) begin
-      way_index = clear_way ? op.loc.index[WAY_W-1:0] : match.way;
+      way_index = clear_way ? clear_info.loc.index[WAY_W-1:0] : match.way;
       way_entry = refill_way_entry;
     end else if (clear_way) begin
-      way_index = op.loc.index[WAY_W-1:0];
-      way_entry = row.entries[op.loc.index[WAY_W-1:0]];
+      way_index = clear_info.loc.index[WAY_W-1:0];
+      way_entry = row.entries[clear_info.loc.index[WAY_W-1:0]];
       way_entry.fmt = FMT_INV;
       way_entry.sharers = '0;
     end else if (way_hit) begin
@@ -266,7 +289,7 @@ module mhn_dir_update
     if (refill) begin
       lookup_commit.index = vic.refill_index;
     end else if (clear_entry) begin
-      lookup_commit.index = op.loc.index[VIC_W-1:0];
+      lookup_commit.index = clear_info.loc.index[VIC_W-1:0];
     end else if (promote_free || entry_drop) begin
       lookup_commit.index = vic.hit_index;
     end else if (promote_swap) begin
@@ -313,7 +336,7 @@ module mhn_dir_update
     state_t old_state;
 
     assign old_state = {row.entries[way].fmt, row.entries[way].sharers};
-    assign purged_states[way] = pinned_ways[way] ? old_state : shr_remove(old_state, op.core);
+    assign purged_states[way] = pinned_ways[way] ? old_state : shr_remove(old_state, purge_core);
     assign freed_ways[way] = (old_state.fmt != FMT_INV) && (purged_states[way].fmt == FMT_INV) &&
         !locked_ways[way];
   end
@@ -330,7 +353,7 @@ module mhn_dir_update
     end
   end
 
-  assign purged_refill = shr_remove({refill_entry.fmt, refill_entry.sharers}, op.core);
+  assign purged_refill = shr_remove({refill_entry.fmt, refill_entry.sharers}, purge_core);
   assign purge_refill  = (freed_ways != '0) && vic.refill_valid && (purged_refill.fmt != FMT_INV);
 
   logic [PLRU_W-1:0] purge_plru_next;
@@ -371,7 +394,7 @@ module mhn_dir_update
 
   assign vic_purge.valid = is_purge;
   assign vic_purge.set = set;
-  assign vic_purge.core = op.core;
+  assign vic_purge.core = purge_core;
 
   // ==========================================================================
   // Back-invalidation start
@@ -404,9 +427,9 @@ module mhn_dir_update
   // Response
   // ==========================================================================
 
-  // A parked miss or a waiting lookup writes only a row that the second pass
-  // corrected
-  assign row_write = !(park || hold) || corrected;
+  // A parked, waiting or replayed lookup writes only a row that the second
+  // pass corrected
+  assign row_write = !(park || hold || replay) || corrected;
 
   always_comb begin
     rsp             = '0;
@@ -424,9 +447,11 @@ module mhn_dir_update
     rsp.client_ack  = op.client_ack;
     if (is_clear) begin
       rsp.result      = DIR_RES_CLEARED;
-      rsp.loc         = op.loc;
-      rsp.slot        = op.slot;
-      rsp.owner_valid = op.owner_valid;
+      rsp.loc         = clear_info.loc;
+      rsp.slot        = clear_info.slot;
+      rsp.owner_valid = clear_info.owner_valid;
+    end else if (replay) begin
+      rsp.result = DIR_RES_REPLAY;
     end else if (hold) begin
       rsp.result = DIR_RES_WAIT;
       rsp.slot   = wait_way ? match.pin_slot : vic.drain_slot;

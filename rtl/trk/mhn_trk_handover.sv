@@ -299,8 +299,9 @@ module mhn_trk_handover
   assign ack_lock_moved = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE) &&
       ack_answer_loc.valid && (dir_trk_rsp.loc != ack_answer_loc);
   assign ack_reinstall_done = ack_answer && (dir_trk_rsp.result == DIR_RES_DONE);
-  assign ack_reinstall_retry = ack_answer && (dir_trk_rsp.result == DIR_RES_CLEARED) &&
-      dir_trk_rsp.owner_valid;
+  assign ack_reinstall_retry = ack_answer &&
+      (((dir_trk_rsp.result == DIR_RES_CLEARED) && dir_trk_rsp.owner_valid) ||
+       (dir_trk_rsp.result == DIR_RES_REPLAY));
   assign ack_reinstall_park = ack_answer && (dir_trk_rsp.result == DIR_RES_PARK) &&
       !dir_trk_rsp.binv_owner;
   assign ack_reinstall_wait = ack_answer && (dir_trk_rsp.result == DIR_RES_WAIT);
