@@ -395,3 +395,83 @@ The open points of the implementation flows are listed in the table below.
    * - The minimum output delay is 0 % of the period on every output.
      - Hold at the receiving side is not budgeted beyond the clock
        uncertainty.
+
+7 Victim directory overflow
+===========================
+
+The overflow target asks that the back-invalidations for overflow with the
+victim directory enabled be at most one fifth of those with it disabled, in
+the overflow test of the specification (section 13). ``top_ovf_ratio`` runs
+that test, and ``dv/chk/mhn_vic_perf.sv`` is bound to the directory of each
+slice to show where victim entries are placed, refilled and lost. The
+monitor reports only in the overflow tests.
+
+7.1 Expected excess
+-------------------
+
+With 19,648 lines placed uniformly over 2,048 sets, the number of lines of
+one set follows the binomial distribution with n = 19,648 and p = 1/2,048
+(mean 9.6). The lines above 16 per set, summed over the sets, come to 76.9
+on average (77.0 with the Poisson distribution), in about 39 sets. That
+excess is larger than the 64 victim entries, so even with every entry in
+use and every freed way refilled, some overflow must go to
+back-invalidation at this occupancy. The figures are computed, not
+measured.
+
+7.2 Measured occupancy and losses
+---------------------------------
+
+The table below gives the monitor's figures for slice 0 with the victim
+directory enabled. Both runs are ``top_ovf_ratio`` with seed 1, measured
+with ``make test TESTS=top_ovf_ratio``, the second with the plusarg
+``+churn=400`` added. The means are taken over the fill and the churn,
+and the samples every 10,000 cycles show the occupancy during the churn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Churn 100
+     - Churn 400
+   * - Back-invalidations in the churn, enabled and disabled
+     - 46 and 171 (ratio 0.269)
+     - 224 and 652 (ratio 0.344)
+   * - Valid entries, samples during the churn
+     - 54 to 61
+     - 61 to 64
+   * - Cycles with all 64 entries in use, over the whole run
+     - 10.6 %
+     - 18.8 %
+   * - Ways freed and ways refilled
+     - 6,328 and 113
+     - 25,249 and 552
+   * - Freed ways not refilled although the set had a valid entry (locked,
+       draining or written by the operation ahead)
+     - 0
+     - 0
+   * - Misses that filled a free way while an entry of the set stayed
+     - 0
+     - 0
+   * - Mean number of valid entries in a set with a free way
+     - 0.00
+     - 0.00
+   * - Back-invalidations of an entry whose set had a free way
+     - 0 of 53
+     - 0 of 231
+
+No entry was lost to a missed refill, a lock or a draining state in either
+run, and no entry was back-invalidated while its set had room. Every way
+freed without a refill was in a set with no victim entry. The test drives
+no purge, so the known case of a purge that empties the refill candidate
+of its set does not occur in it.
+
+7.3 Result
+----------
+
+The target is missed, and the loss is in capacity, not in placement. The
+victim directory is full or nearly full through the churn, and the
+expected excess of the test's placement (76.9 lines) is above its 64
+entries. The ratio grows with the churn length, from 0.269 with a churn of
+100 to 0.344 with a churn of 400, as the run moves from the fill, where the
+victim directory starts empty, toward a steady state. The size stays 64,
+as required, and no further placement rule is in the RTL.
