@@ -423,9 +423,10 @@ measured.
 
 The table below gives the monitor's figures for slice 0 with the victim
 directory enabled. Both runs are ``top_ovf_ratio`` with seed 1, measured
-with ``make test TESTS=top_ovf_ratio``, the second with the plusarg
-``+churn=400`` added. The means are taken over the fill and the churn,
-and the samples every 10,000 cycles show the occupancy during the churn.
+with ``make test TESTS=top_ovf_ratio``, the second after adding the
+plusarg ``+churn=400`` to the test's line of ``dv/tests.list``. The means
+are taken over the fill and the churn, and the samples every 10,000 cycles
+show the occupancy during the churn.
 
 .. list-table::
    :header-rows: 1
