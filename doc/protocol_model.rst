@@ -10,10 +10,12 @@ which are run by the rumur model checker. ``model/mhn_msg.m`` models the
 messages between the requesters and the home node, with the home-side
 serialization, the directory formats, the victim directory,
 back-invalidation, the CompAck table, retry and credit grant, and an
-offline core with its purge. ``model/mhn_pipe.m`` models the directory pipeline cycle by cycle from D0
-to D4, with the single port, the same-set stall, the victim edits decided
-in D3, the back-invalidation clear, the locks of the CompAck table and the
-wake events of parked lookups.
+offline core with its purge. ``model/mhn_pipe.m`` models the banked
+directory pipeline cycle by cycle from D0 to D4, with one lookup per cycle,
+the bank rule, the same-set stall, the victim edits committed at the end of
+D3, the check of the D2 choices in D3, the cancel behind a corrected row,
+the back-invalidation clear, the locks of the CompAck table and the wake
+events of parked lookups.
 
 ``scripts/run_models.sh`` builds each configuration as a copy of a model
 with its constants set, compiles the generated checker with
@@ -253,15 +255,33 @@ every configuration.
 
 The pipeline model has two sets of one way, one victim entry, four lines
 (two per set), two lookups in flight or parked, a clear operation of the
-back-invalidation and one CompAck entry. A lookup leaves its line valid or
-invalid. Each clock the port takes the pending D4 write, or else one read
-of a set that is not stalled. Every stage works from the state at the
-start of the cycle, and the row write and its victim edits take effect at
-the end of it. The row is registered from the read. The victim compare and
-the lock masks are registered in D1, and D3 decides on the registered row,
-the registered masks together with the locks taken since, and the victim
-state with the edits of operations in D4 applied. An entry matched by an
-operation in D1 to D3 counts as locked.
+back-invalidation and one CompAck entry. In the configuration pipe each
+set is a bank of its own, and in pipe_one_bank both sets share one bank.
+A lookup leaves its line valid or invalid.
+
+Each cycle one lookup or clear may enter D0, and every stage holds at most
+one operation. A lookup is not accepted while an operation on its set is
+anywhere between D0 and its D4 write, while a stage holds, or when the
+operation that will be in D3 beside its D0 cycle is in its bank, so that
+its D1 read never meets that operation's D4 write. Every stage works from
+the state at the start of the cycle. The row is read and registered in D1,
+together with the victim compare and the lock masks. In D2 the operation
+drops a match on an entry that the commit of the last cycle gave another
+line, and registers the victim state as its D2 choices see it, which lacks
+the commit of the operation deciding in D3 in the same cycle. D3 decides
+on the registered row, the registered masks together with the locks taken
+since, and the D2 choices. If the operation just ahead changed the victim
+entry at the end of its D3, and the decision reads or writes that entry,
+the operation is replayed: it goes back to the port with no edit, because
+the model has no second entry to choose. Otherwise the victim edit takes
+effect at the end of D3 and the row write at the end of D4.
+
+The decision of a lookup may need the second pass of a corrected row,
+chosen freely as it enters D3. Its first D3 cycle then holds: the
+operation in D2 stays, the operations in D1 and D0 are cancelled and go
+back to the port, no lookup is accepted, and the commit of the operation
+ahead stays registered, so that the deciding cycle still checks against
+it. An entry matched by an operation in D1 to D3 counts as locked.
 
 A finished lookup that leaves its line valid keeps its way or victim entry
 locked until it is released, or it hands its line and lock to the CompAck
@@ -283,9 +303,9 @@ Check                          Meaning
 ============================== ===========================================================
 decision on a stale row        The row used in D3 equals the stored row of its set
 own write pending              No write of the same set is due when D3 decides
-stale victim match             The D1 match agrees with the victim state seen in D3
-two claims of one entry        A free victim entry is never claimed while an earlier claim
-                               of it is still to be written
+stale victim match             The D1 match, after the drop in D2, agrees with the victim
+                               state of the D2 choices
+read and write in one bank     No D1 read meets a D4 write of its bank in one cycle
 no line lost or duplicated     Every line is stored once exactly when the sequential result
                                of the committed operations says it is tracked
 no line held twice             No line is in its way and the victim entry at once
@@ -322,8 +342,15 @@ msg_ack_chain   pass   46,345    11       54.18 11       31.82
 msg_purge       pass   130,425   13       52.26 9        32.08
 msg_purge_ack   pass   35,586    8        51.52 6        30.58
 msg_purge_drain pass   668,853   142      49.51 54       28.93
-pipe            pass   497,953   12       53.95 8        25.31
+pipe            pass   664,529   61       69.95
+pipe_one_bank   pass   596,337   60       82.79
 =============== ====== ========= ======== ===== ======== =====
+
+The two pipeline rows were measured after the model was changed to the
+banked pipeline, with ``scripts/run_models.sh`` run directly for the
+pipeline configurations and variants only (``MODEL_BUILD_JOBS=2``), so
+their time and load stand in the first pair of columns and the second pair
+is empty. The single-port text of the model had 497,953 states.
 
 The margin to the 300 s limit shrinks with the load. msg_chain took 287 s
 at a load of 57, and in a run of an earlier text of the model with the
@@ -346,7 +373,8 @@ and was run alone with ``scripts/run_models.sh``. A later ``make model``
 run with every configuration and variant, at loads of 16 to 38, passed
 every configuration (msg_chain in 144 s) and reproduced every variant. The multi-threaded search can reach a different
 failing check first, so the state count of a variant differs between
-runs.
+runs. The rows of the pipeline variants come from the run of the banked
+pipeline model above, and the message-model rows were not run again.
 
 =========================== ========== ======= ======== =====
 Variant                     Result     States  Time (s) Load
@@ -356,16 +384,18 @@ snponce_marks_clean         reproduced 14,811  1        58.12
 early_io_write_completion   reproduced 732     0        59.23
 chain_behind_binv           reproduced 367,621 53       59.23
 request_during_eviction     reproduced 7,407   1        68.09
-no_same_set_stall           reproduced 411     0        68.09
-pending_victim_edits_hidden reproduced 68,540  2        68.09
+no_same_set_stall           reproduced 435     0        85.99
+no_second_choice_check      reproduced 81,178  7        85.99
+hold_drops_edit             reproduced 88,339  6        87.29
+no_bank_rule                reproduced 340     0        86.95
 ack_entry_drops_chain       reproduced 127     0        69.13
 ack_entry_drops_lock        reproduced 129     0        69.13
 ack_release_no_wake         reproduced 385     0        69.13
-ack_entry_drops_lock_pipe   reproduced 2,655   0        69.13
-ack_release_no_wake_pipe    reproduced 99,462  3        69.13
-clear_keeps_no_entry        reproduced 336,934 11       70.08
-wake_lost_in_pipeline       reproduced 52,658  2        69.95
-freeing_not_a_wake_event    reproduced 102,561 2        69.63
+ack_entry_drops_lock_pipe   reproduced 6,665   0        86.95
+ack_release_no_wake_pipe    reproduced 209,330 18       86.95
+clear_keeps_no_entry        reproduced 413,250 39       85.54
+wake_lost_in_pipeline       reproduced 63,227  5        88.56
+freeing_not_a_wake_event    reproduced 198,287 18       89.60
 purge_edits_draining        reproduced 179,691 31       69.63
 purge_refills_locked_way    reproduced 28,250  4        67.10
 purge_keeps_way_pointer     reproduced 1,511   0        47.82
@@ -422,9 +452,12 @@ the dirty data to memory through the home.
 requester counts its credits and may spend one on any of its retried
 requests.
 
-5.12 D3 decides on the victim state with the edits of every earlier
-operation that has not yet written applied. The registered D1 match
-only names the entry.
+5.12 Victim-directory and back-invalidation changes take effect at the
+end of D3. The D2 choices lack the commit of the operation deciding in D3
+in the same cycle, so D3 checks them against that commit and replays the
+operation when the commit changed an entry that the decision reads or
+writes. The first D3 cycle of a corrected row keeps that commit
+registered for the deciding cycle.
 
 5.13 A tracker that parks without starting a back-invalidation replays
 after the next wake event. The wake events are the completion of a
@@ -516,7 +549,8 @@ Counterexample                         Directed test
                                        testbench's requester checker
 6.6 Same-set stall removed             ``dir_directed`` (same-set requests back
                                        to back)
-6.7 Victim edits hidden from D3        ``top_victim_claims``
+6.7 Second choice not checked          ``top_victim_claims``, and the banked
+                                       directory's tests of B1 (to be written)
 6.8 CompAck entry outside the chain    ``top_ack_chain``
 6.9 CompAck entry without the lock     ``dir_vic_locks`` (CompAck-entry locks
                                        on ways and victim entries)
@@ -532,6 +566,8 @@ Counterexample                         Directed test
                                        ``top_purge_locked_way_s2`` and
                                        ``top_purge_locked_way_pnr``
 6.16 Purge leaves the way unchanged    ``top_purge_offline``
+6.17 Corrected row behind a claim      To be written with the banked directory
+6.18 Bank rule removed                 To be written with the banked directory
 ====================================== ==========================================
 
 6.1 CleanUnique on a COARSE entry (``no_coarse_cleanunique_rule``,
@@ -581,11 +617,13 @@ on set 0 read the row in successive free cycles. The first writes in D4
 while the second decides in D3 on the row it read before that write.
 Failed check: decision on a stale row or own write pending.
 
-6.7 Victim edits hidden from D3 (``pending_victim_edits_hidden``, pipe).
-An operation on set 1 decides in D3 to demote its way into the free
-victim entry. In the next cycle, while that write is due, an operation
-on set 0 decides from the stored victim state and claims the same entry.
-Failed check: two claims of one entry.
+6.7 Second choice not checked (``no_second_choice_check``, pipe). Both
+sets hold a line and the victim entry is free. A miss on set 1 decides in
+D3 and demotes its line into the entry. A miss on set 0, in D2 in the same
+cycle, sees the entry free and in the next cycle demotes its own line into
+it without the check of rule 5.12, so the first demoted line is lost.
+Failed check: no line lost or duplicated. This is case B1 of the design
+review.
 
 6.8 CompAck entry outside the chain (``ack_entry_drops_chain``,
 msg_upgrade). Core 1 sends ReadUnique for A and core 0 ReadShared for A,
@@ -694,9 +732,34 @@ lookup parked on locks held by two CompAck entries is never woken, failed
 check: parked operations are woken).
 
 A probe that counted the D1 match as locked only from D2 onward found no
-failure in the pipeline model, because D3 decides on the victim state
-with pending edits applied (rule 5.12). The lock from D1 is kept as the
-architecture states it.
+failure in the single-port text of the pipeline model, where D3 decided on
+the victim state with the pending edits applied. It was not repeated on
+the banked text. The lock from D1 is kept as the architecture states it.
+
+6.17 Corrected row behind a claim (``hold_drops_edit``, pipe). Set 0
+holds line 0, set 1 holds line 2 and the victim entry is free. A miss for
+line 3 (set 1) and a miss for line 1 (set 0) enter the pipeline in
+consecutive cycles. The first decides in D3 and demotes line 2 into the
+entry. The second, in D2 in that cycle, sees the entry free, and its row
+needs the second pass, so its first D3 cycle holds. Without the last
+sentence of rule 5.12 the hold cycle registers "no commit" over the
+commit of the first miss, the deciding cycle finds nothing to check, and
+the second miss demotes line 0 into the entry over line 2. Failed check:
+no line lost or duplicated. The directed test for the banked directory
+has exactly one free victim entry, full sets 0x020 and 0x021 (banks 0 and
+1), a single-bit error in one way of set 0x021, and misses to both sets
+accepted in consecutive cycles, and it requires that the second miss
+replays or takes another entry and that the demoted line of the first
+stays tracked.
+
+6.18 Bank rule removed (``no_bank_rule``, pipe_one_bank). With both sets
+in one bank, an operation on set 0 is in D2 when a lookup on set 1 is
+accepted into D0. The lookup's D1 read falls in the cycle of the
+operation's D4 write. Failed check: read and write in one bank. The
+directed test for the banked directory offers a lookup of set 0x028 one
+cycle behind an operation on set 0x020 (both bank 0) and requires that
+the lookup enters D0 no earlier than that operation's D4 cycle and
+decides on the row that it wrote.
 
 7. Limits of the models
 =======================
@@ -759,10 +822,16 @@ the time limit or is outside the protocol.
   in the outstanding-write table, and a CompAck entry is claimed in the
   same step as the response that names it.
 
-The pipeline model leaves out the protocol flows, the ECC extra cycle in
-D3, the ordering of replays against new lookups, more than one victim
-entry (and with it the choice of another entry when the PLRU entry is
-matched in D1), more than two lookups, more than one CompAck entry, the
+The pipeline model leaves out the protocol flows, the ordering of replays
+and cancelled lookups against new lookups, more than one victim entry
+(and with it the second candidate of rule 5.12, so every taken choice is
+answered with a replay, and the choice of another entry when the PLRU
+entry is matched in D1), back-invalidation slots (a choice of a taken
+slot is not modelled), more than two sets and two lookups, a stage hold
+for any reason other than a corrected row, the macro output of a bank (each
+operation keeps its row in its own record, so case B2 of the design
+review, a row replaced by the next read of its bank, is checked only
+through the cancel rule and not reproduced), more than one CompAck entry, the
 victim enable bit with its in-place back-invalidation and pinned ways,
 the uncorrectable way under a CompAck lock, and the purge. The ordering of
 a purge operation against a promotion in D1 to D4 is therefore checked

@@ -8,15 +8,18 @@
 
 const
   SET_COUNT  : 2;     -- one way per set
+  BANK_COUNT : 2;     -- set s is in bank s mod BANK_COUNT
   LINE_COUNT : 4;     -- lines 0 and 1 in set 0, lines 2 and 3 in set 1
   LOOKUP_COUNT : 2;   -- lookups in flight or parked
   OP_COUNT   : LOOKUP_COUNT + 1;   -- the last one is the back-invalidation clear
   ACK_COUNT  : 1;     -- CompAck table entries
   ACK_TABLE  : true;  -- finished lookups may hand over to the CompAck table
+  CORRECTED  : true;  -- a row may need the second pass of a corrected row in D3
   NO_LINE    : LINE_COUNT;
 
 type
   SetIndex : 0 .. SET_COUNT - 1;
+  BankIndex : 0 .. BANK_COUNT - 1;
   Line     : 0 .. LINE_COUNT - 1;
   LineOr   : 0 .. LINE_COUNT;
   OpIndex  : 0 .. OP_COUNT - 1;
@@ -45,6 +48,9 @@ type
     install  : boolean;     -- new state valid, else INV
     row      : LineOr;      -- row registered in D1
     match    : VictimState; -- victim compare registered for D2
+    seen     : Victim;      -- victim state of the last D2 cycle, for the D2 choices
+    second   : boolean;     -- the corrected row's second D3 cycle is still to come
+    frees    : boolean;     -- the decision frees the way or the victim entry
     newRow   : LineOr;      -- decided in D3, written in D4
     newVic   : Victim;
     vicEdit  : boolean;
@@ -69,6 +75,7 @@ var
   op      : array [OpIndex] of Operation;
   ack     : array [AckIndex] of AckEntry;
   tracked : array [Line] of boolean;   -- sequential result of every committed operation
+  edited  : boolean;   -- the D3 decision of the last cycle changed the victim entry
 
 -- =============================================================================
 -- Lines and stages
@@ -78,6 +85,11 @@ function SetOf(l: Line): SetIndex;
 begin
   if l < 2 then return 0; end;
   return 1;
+end;
+
+function BankOf(s: SetIndex): BankIndex;
+begin
+  return s % BANK_COUNT;
 end;
 
 function InFlight(s: Stage): boolean;
@@ -95,8 +107,28 @@ begin
   return true;
 end;
 
--- D3 sees the victim edits of earlier operations that have not yet written.
-function PendingEditsVisible(): boolean;
+-- A read does not enter D0 beside an operation of its bank in D3.
+function BankRule(): boolean;
+begin
+  return true;
+end;
+
+-- D3 checks the D2 choices against the victim edit of the operation just
+-- ahead and replays the operation when that edit changed the entry.
+function SecondChoiceCheck(): boolean;
+begin
+  return true;
+end;
+
+-- A stage that holds cancels the operations in D1 and D0.
+function HoldCancels(): boolean;
+begin
+  return true;
+end;
+
+-- The first D3 cycle of a corrected row registers the victim edit of the
+-- operation ahead again, so that the deciding cycle checks against it.
+function HoldKeepsEdit(): boolean;
 begin
   return true;
 end;
@@ -142,18 +174,18 @@ begin
   end;
 end;
 
--- Victim state as D3 sees it, with the edits of earlier operations not yet written.
-function VictimView(): Victim;
+-- Row of a set with the write due in D4 applied
+function RowView(s: SetIndex): LineOr;
 var
-  v : Victim;
+  row : LineOr;
 begin
-  v := victim;
+  row := ram[s];
   for j: OpIndex do
-    if PendingEditsVisible() & op[j].stage = D4 & op[j].vicEdit then
-      v := op[j].newVic;
+    if op[j].stage = D4 & op[j].kind = Lookup & SetOf(op[j].line) = s then
+      row := op[j].newRow;
     end;
   end;
-  return v;
+  return row;
 end;
 
 -- Locks of finished lookups, of decisions due to write and of CompAck entries
@@ -212,13 +244,6 @@ end;
 function VictimFreeFor(v: Victim; i: OpIndex): boolean;
 begin
   return v.state = VicFree & (v.kept = OP_COUNT | v.kept = i);
-end;
-
-procedure AssertNoPendingClaim(i: OpIndex);
-begin
-  assert !exists j: OpIndex do
-    j != i & op[j].stage = D4 & op[j].vicEdit & op[j].newVic.state != VicFree
-  end "two operations claim one victim entry";
 end;
 
 function Looking(s: Stage): boolean;
@@ -293,13 +318,11 @@ begin
     op[i].newRow := l;
     op[i].location := LocWay;
   elsif !wayLocked & VictimFreeFor(v, i) then
-    AssertNoPendingClaim(i);
     op[i].newRow := l;
     op[i].newVic := ValidVictim(row, VicValid);
     op[i].vicEdit := true;
     op[i].location := LocWay;
   elsif wayLocked & VictimFreeFor(v, i) then
-    AssertNoPendingClaim(i);
     op[i].newVic := ValidVictim(l, VicValid);
     op[i].vicEdit := true;
     op[i].location := LocVictim;
@@ -313,6 +336,12 @@ begin
   end;
 end;
 
+-- The decision of a lookup reads or writes the victim entry.
+function UsesVictim(i: OpIndex): boolean;
+begin
+  return op[i].vicEdit | op[i].location = LocVictim;
+end;
+
 procedure Decide(i: OpIndex);
 var
   l    : Line;
@@ -324,7 +353,6 @@ var
 begin
   l := op[i].line;
   s := SetOf(l);
-  v := VictimView();
   kept := op[i].owner;
   row := op[i].row;
 
@@ -332,17 +360,15 @@ begin
   assert !exists j: OpIndex do j != i & op[j].stage = D4 & SetOf(op[j].line) = s end
     "decision with a write of its own set still pending";
 
-  hitV := v.state != VicFree & v.line = l;
-  assert hitV = (op[i].match != VicFree) | op[i].kind = BinvClear "decision on a stale victim match";
-
   op[i].newRow := row;
-  op[i].newVic := v;
   op[i].vicEdit := false;
   op[i].parks := false;
   op[i].owner := false;
   op[i].location := LocNone;
 
   if op[i].kind = BinvClear then
+    -- the clear names its entry, so it decides on the stored state
+    v := victim;
     assert v.state = VicDraining & v.line = l "clear of an entry that is not draining";
     op[i].newVic := FreeVictim();
     if ClearKeepsEntry() then
@@ -351,6 +377,12 @@ begin
     op[i].vicEdit := true;
     return;
   end;
+
+  -- a lookup decides on the choices of its last D2 cycle
+  v := op[i].seen;
+  op[i].newVic := v;
+  hitV := v.state != VicFree & v.line = l;
+  assert hitV = (op[i].match != VicFree) "stale victim match";
 
   Choose(i, v, row, hitV);
   assert !(kept & op[i].parks) "owner parked again after its back-invalidation";
@@ -376,6 +408,9 @@ begin
   woken := op[i].woken;
   undefine op[i].row;
   undefine op[i].match;
+  undefine op[i].seen;
+  undefine op[i].second;
+  undefine op[i].frees;
   undefine op[i].newRow;
   undefine op[i].newVic;
   undefine op[i].vicEdit;
@@ -401,27 +436,64 @@ begin
   end;
 end;
 
+-- Send an operation back to the port, as a replay ahead of new lookups.
+procedure Resend(i: OpIndex);
+var
+  owner : boolean;
+  woken : boolean;
+begin
+  owner := op[i].owner;
+  woken := op[i].woken;
+  undefine op[i].row;
+  undefine op[i].match;
+  undefine op[i].seen;
+  undefine op[i].second;
+  undefine op[i].frees;
+  undefine op[i].newRow;
+  undefine op[i].newVic;
+  undefine op[i].vicEdit;
+  undefine op[i].parks;
+  undefine op[i].lockWay;
+  undefine op[i].lockVic;
+  op[i].stage := Wait;
+  op[i].location := LocNone;
+  op[i].owner := owner;
+  op[i].woken := woken;
+end;
+
+-- =============================================================================
+-- D3 commit of the victim entry
+-- =============================================================================
+
+procedure CommitVictim(i: OpIndex);
+var
+  l : Line;
+begin
+  l := op[i].line;
+  op[i].frees := op[i].vicEdit & victim.state = VicValid & op[i].newVic.state = VicFree
+                 | op[i].kind = Lookup & op[i].row != NO_LINE & op[i].newRow = NO_LINE;
+  if op[i].vicEdit then
+    victim := op[i].newVic;
+  end;
+  if op[i].kind = BinvClear then
+    tracked[l] := false;
+  elsif !op[i].parks then
+    tracked[l] := op[i].install;
+  end;
+end;
+
 -- =============================================================================
 -- D4 write
 -- =============================================================================
 
 procedure Commit(i: OpIndex);
 var
-  l     : Line;
-  s     : SetIndex;
   frees : boolean;
   owner : OpOr;
 begin
-  l := op[i].line;
-  s := SetOf(l);
-  frees := ram[s] != NO_LINE & op[i].newRow = NO_LINE
-           | op[i].vicEdit & victim.state = VicValid & op[i].newVic.state = VicFree;
-  ram[s] := op[i].newRow;
-  if op[i].vicEdit then
-    victim := op[i].newVic;
-  end;
+  frees := op[i].frees;
+  ram[SetOf(op[i].line)] := op[i].newRow;
   if op[i].kind = BinvClear then
-    tracked[l] := false;
     owner := op[i].keptFor;
     undefine op[i];
     op[i].stage := Idle;
@@ -430,9 +502,6 @@ begin
     end;
     WakeParked();
   else
-    if !op[i].parks then
-      tracked[l] := op[i].install;
-    end;
     Retire(i);
     if FreeingWakes() & frees then
       WakeParked();
@@ -444,18 +513,43 @@ end;
 -- Clock
 -- =============================================================================
 
--- Every stage works from the state at the start of the cycle, and the row
--- write and its victim edits take effect at the end of it.
-ruleset r: OpOr do
+-- A corrected row holds D3 for one cycle in its first D3 cycle.
+function Holding(): boolean;
+begin
+  return exists j: OpIndex do op[j].stage = D3 & op[j].second end;
+end;
+
+-- A lookup may enter D0 when its set is not in flight, no stage holds, and
+-- the operation that will be in D3 beside its D0 cycle (now in D2) is in
+-- another bank, so that its D1 read never meets that operation's D4 write.
+function Accepted(r: OpIndex): boolean;
+begin
+  return op[r].stage = Wait & !SetStalled(r) & !Holding()
+         & !(BankRule() & exists j: OpIndex do
+               op[j].stage = D2 & BankOf(SetOf(op[j].line)) = BankOf(SetOf(op[r].line))
+             end);
+end;
+
+-- Every stage works from the state at the start of the cycle. The victim
+-- edit of D3 and the row write of D4 take effect at the end of it. A rule
+-- instance names the lookup that enters D0 (OP_COUNT for none) and whether
+-- the operation that enters D3 needs the second pass of a corrected row.
+ruleset r: OpOr; c: boolean do
   rule "clock"
-    r = OP_COUNT
-    | op[r].stage = Wait & !SetStalled(r) & !exists j: OpIndex do op[j].stage = D4 end
+    (r = OP_COUNT | Accepted(r))
+    & (!c | CORRECTED & !Holding() & exists j: OpIndex do op[j].stage = D2 end)
   ==>
   var
-    writer : OpOr;
-    before : array [OpIndex] of Stage;
+    writer  : OpOr;
+    hold    : boolean;
+    edit    : boolean;
+    replay  : boolean;
+    owner   : boolean;
+    before  : array [OpIndex] of Stage;
   begin
     writer := OP_COUNT;
+    hold := Holding();
+    edit := false;
     for j: OpIndex do
       before[j] := op[j].stage;
       if op[j].stage = D4 then
@@ -464,9 +558,12 @@ ruleset r: OpOr do
       end;
     end;
 
-    -- D1 victim compare and lock masks
+    -- D1 row read, victim compare and lock masks
     for j: OpIndex do
-      if before[j] = D0 then
+      if before[j] = D1 then
+        assert writer = OP_COUNT | BankOf(SetOf(op[writer].line)) != BankOf(SetOf(op[j].line))
+          "read and write in one bank in one cycle";
+        op[j].row := ram[SetOf(op[j].line)];
         if victim.line = op[j].line then
           op[j].match := victim.state;
         else
@@ -474,14 +571,41 @@ ruleset r: OpOr do
         end;
         op[j].lockWay := WayLocked(SetOf(op[j].line), j);
         op[j].lockVic := VictimHeld(j);
-        op[j].stage := D1;
       end;
     end;
 
-    -- D3 decision
+    -- D2 choices, from the victim state before this cycle's D3 edit. The
+    -- edit of the last cycle, made while this operation was in D1, drops
+    -- its match when the entry now holds another line.
+    for j: OpIndex do
+      if before[j] = D2 then
+        if op[j].match != VicFree & !(victim.state != VicFree & victim.line = op[j].line) then
+          op[j].match := VicFree;
+        end;
+        op[j].seen := victim;
+      end;
+    end;
+
+    -- D3 decision and victim edit
     for j: OpIndex do
       if before[j] = D3 then
-        Decide(j);
+        if op[j].second then
+          op[j].second := false;
+          if HoldKeepsEdit() then
+            edit := edited;
+          end;
+        else
+          owner := op[j].owner;
+          Decide(j);
+          replay := SecondChoiceCheck() & edited & op[j].kind = Lookup & UsesVictim(j);
+          if replay then
+            op[j].owner := owner;
+            Resend(j);
+          else
+            CommitVictim(j);
+            edit := op[j].vicEdit;
+          end;
+        end;
       end;
     end;
 
@@ -490,21 +614,37 @@ ruleset r: OpOr do
       Commit(writer);
     end;
 
-    -- advance
+    -- advance, or hold D2 and cancel D1 and D0 behind a corrected row
     for j: OpIndex do
       switch before[j]
         case D3:
-          op[j].stage := D4;
+          if op[j].stage = D3 & !hold then
+            op[j].stage := D4;
+          end;
         case D2:
-          op[j].stage := D3;
+          if !hold then
+            op[j].stage := D3;
+            op[j].second := c;
+          end;
         case D1:
-          op[j].stage := D2;
+          if !hold then
+            op[j].stage := D2;
+          elsif HoldCancels() then
+            Resend(j);
+          end;
+        case D0:
+          if !hold then
+            op[j].stage := D1;
+          elsif HoldCancels() then
+            Resend(j);
+          end;
       end;
     end;
     if r != OP_COUNT then
       op[r].stage := D0;
-      op[r].row := ram[SetOf(op[r].line)];
+      op[r].second := false;
     end;
+    edited := edit;
   end;
 end;
 
@@ -548,8 +688,9 @@ ruleset i: OpIndex do
     owner : OpOr;
   begin
     owner := OP_COUNT;
+    -- the owner is known from the start, and may still be in D4
     for j: OpIndex do
-      if op[j].stage = Parked & op[j].owner then owner := j; end;
+      if (op[j].stage = Parked | op[j].stage = D4 & op[j].parks) & op[j].owner then owner := j; end;
     end;
     NewOperation(i, BinvClear, victim.line, false);
     op[i].keptFor := owner;
@@ -613,6 +754,7 @@ begin
     ack[a].busy := false;
   end;
   for l: Line do tracked[l] := false; end;
+  edited := false;
 end;
 
 -- =============================================================================
@@ -621,7 +763,7 @@ end;
 
 invariant "no line held twice"
   forall s: SetIndex do
-    !(ram[s] != NO_LINE & victim.state != VicFree & victim.line = ram[s])
+    !(RowView(s) != NO_LINE & victim.state != VicFree & victim.line = RowView(s))
   end;
 
 invariant "victim entries hold lines"
@@ -629,7 +771,7 @@ invariant "victim entries hold lines"
 
 invariant "no line lost or duplicated"
   forall l: Line do
-    tracked[l] = (ram[SetOf(l)] = l | victim.state != VicFree & victim.line = l)
+    tracked[l] = (RowView(SetOf(l)) = l | victim.state != VicFree & victim.line = l)
   end;
 
 invariant "lock locations hold their lines"
@@ -640,7 +782,7 @@ invariant "lock locations hold their lines"
   end
   & forall a: AckIndex do
       ack[a].busy
-      -> (ack[a].location = LocWay -> ram[SetOf(ack[a].line)] = ack[a].line)
+      -> (ack[a].location = LocWay -> RowView(SetOf(ack[a].line)) = ack[a].line)
          & (ack[a].location = LocVictim -> victim.state = VicValid & victim.line = ack[a].line)
     end;
 

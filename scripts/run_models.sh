@@ -29,6 +29,7 @@ configurations=(
   "msg_purge_ack mhn_msg TRACKER_COUNT=1 REQUEST_LIMIT=1 SHARER_POINTERS=2 PURGE=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
   "msg_purge_drain mhn_msg LINE_COUNT=3 TRACKER_COUNT=2 REQUEST_LIMIT=2 LINE_USERS=2 OFFLINE_CORE=1 PURGE=true SILENT_DROPS=false CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "pipe         mhn_pipe"
+  "pipe_one_bank mhn_pipe BANK_COUNT=1"
 )
 
 # =============================================================================
@@ -45,7 +46,9 @@ variants=(
   "chain_behind_binv@msg_chain@/^function JoinBinvChain/,/^end;/s/return .*;/return true;/@one operation per line|exclusive ownership"
   "request_during_eviction@msg_retry@/^function EvictionDone/,/^end;/s/return .*;/return true;/;/^invariant \"requester waits for its own eviction\"/,/;\$/d@directory superset|last write"
   "no_same_set_stall@pipe@/^function SameSetStall/,/^end;/s/return true;/return false;/@stale row|write of its own set still pending"
-  "pending_victim_edits_hidden@pipe@/^function PendingEditsVisible/,/^end;/s/return true;/return false;/@claim one victim entry|lost or duplicated"
+  "no_second_choice_check@pipe@/^function SecondChoiceCheck/,/^end;/s/return true;/return false;/@lost or duplicated|held twice"
+  "hold_drops_edit@pipe@/^function HoldKeepsEdit/,/^end;/s/return true;/return false;/@lost or duplicated|held twice"
+  "no_bank_rule@pipe_one_bank@/^function BankRule/,/^end;/s/return true;/return false;/@read and write in one bank"
   "ack_entry_drops_chain@msg_upgrade@/^function EntryKeepsChain/,/^end;/s/return true;/return false;/@exclusive ownership|superset|last write|one operation per line"
   "ack_entry_drops_lock@msg_ack@/^function EntryKeepsLock/,/^end;/s/return true;/return false;/@lock locations|one operation per line|superset"
   "ack_release_no_wake@msg_ack@/^function AckDropWakes/,/^end;/s/return true;/return false;/@parked trackers are woken"
