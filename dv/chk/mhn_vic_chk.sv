@@ -10,7 +10,7 @@ module mhn_vic_chk
 (
     input logic                        clk,
     input logic                        rst_n,
-    input vic_entry_t                  entry_q       [ NUM_VIC],
+    input vic_entry_t                  entry_q        [ NUM_VIC],
     input vic_commit_t                 commit,
     input logic                        valid_d1,
     input dir_stage_op_t               op_d1,
@@ -23,12 +23,15 @@ module mhn_vic_chk
     input logic          [NUM_VIC-1:0] hit_entries_d2,
     input logic                        advance_d2,
     input vic_match_t                  vic_match_d3,
-    input trk_lock_t                   trk_dir_lock  [NUM_LOCK],
+    input trk_lock_t                   trk_dir_lock   [NUM_LOCK],
     input logic                        claim_valid_q,
     input vic_idx_t                    claim_index_q,
-    input binv_pin_t                   binv_dir_pin  [NUM_BINV],
+    input binv_pin_t                   binv_dir_pin   [NUM_BINV],
     input logic                        victim_enable,
-    input vic_purge_t                  purge
+    input vic_purge_t                  purge,
+    input logic          [NUM_VIC-1:0] match_q,
+    input logic                        dropped_valid_q,
+    input vic_idx_t                    dropped_index_q
 );
 
   // ==========================================================================
@@ -131,6 +134,35 @@ module mhn_vic_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       frees && (old_entry.vstate == VIC_VALID) && (op_d3.op != DIR_OP_CLEAR) |->
       !locked_by_other);
+
+  // ==========================================================================
+  // Pins and dropped matches
+  // ==========================================================================
+
+  // Every draining entry is named by the pin of a busy slot, so the slot of a
+  // hit on a draining entry always comes from a pin
+  logic [NUM_VIC-1:0] unpinned;
+
+  always_comb begin
+    for (int index = 0; index < NUM_VIC; index++) begin
+      unpinned[index] = (entry_q[index].vstate == VIC_DRAINING);
+      for (int slot = 0; slot < NUM_BINV; slot++) begin
+        if (binv_dir_pin[slot].valid && binv_dir_pin[slot].loc.in_vic &&
+            (binv_dir_pin[slot].loc.index[VIC_W-1:0] == VIC_W'(index))) begin
+          unpinned[index] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_draining_pinned :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) unpinned == '0);
+
+  // The commit made in the D1 cycle of an operation never replaces or frees
+  // an entry that the operation matched, because both would be on one set
+  a_drop_unused :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      valid_d2 && dropped_valid_q |-> !match_q[dropped_index_q]);
 
   // ==========================================================================
   // Unique lines
@@ -273,25 +305,28 @@ module mhn_vic_chk
 endmodule
 
 bind mhn_dir mhn_vic_chk u_mhn_vic_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .entry_q       (u_vic.entry_q),
-    .commit        (vic_commit),
-    .valid_d1      (valid_d1),
-    .op_d1         (op_d1),
-    .valid_d2      (valid_d2),
-    .op_d2         (op_d2),
-    .valid_d3      (valid_d3),
-    .op_d3         (op_d3),
-    .row_write_d3  (row_write_d3),
-    .new_row_d3    (new_row_d3),
-    .hit_entries_d2(u_vic.hit_entries),
-    .advance_d2    (advance_d2),
-    .vic_match_d3  (vic_match_d3),
-    .trk_dir_lock  (trk_dir_lock),
-    .claim_valid_q (claim_valid_q),
-    .claim_index_q (claim_index_q),
-    .binv_dir_pin  (binv_dir_pin),
-    .victim_enable (victim_enable_q),
-    .purge         (vic_purge)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .entry_q        (u_vic.entry_q),
+    .commit         (vic_commit),
+    .valid_d1       (valid_d1),
+    .op_d1          (op_d1),
+    .valid_d2       (valid_d2),
+    .op_d2          (op_d2),
+    .valid_d3       (valid_d3),
+    .op_d3          (op_d3),
+    .row_write_d3   (row_write_d3),
+    .new_row_d3     (new_row_d3),
+    .hit_entries_d2 (u_vic.hit_entries),
+    .advance_d2     (advance_d2),
+    .vic_match_d3   (vic_match_d3),
+    .trk_dir_lock   (trk_dir_lock),
+    .claim_valid_q  (claim_valid_q),
+    .claim_index_q  (claim_index_q),
+    .binv_dir_pin   (binv_dir_pin),
+    .victim_enable  (victim_enable_q),
+    .purge          (vic_purge),
+    .match_q        (u_vic.match_q),
+    .dropped_valid_q(u_vic.dropped_valid_q),
+    .dropped_index_q(u_vic.dropped_index_q)
 );
