@@ -549,8 +549,8 @@ Counterexample                         Directed test
                                        testbench's requester checker
 6.6 Same-set stall removed             ``dir_directed`` (same-set requests back
                                        to back)
-6.7 Second choice not checked          ``top_victim_claims``, and the banked
-                                       directory's tests of B1 (to be written)
+6.7 Second choice not checked          ``top_victim_claims`` and
+                                       ``dir_vic_claim_pair``
 6.8 CompAck entry outside the chain    ``top_ack_chain``
 6.9 CompAck entry without the lock     ``dir_vic_locks`` (CompAck-entry locks
                                        on ways and victim entries)
@@ -566,8 +566,10 @@ Counterexample                         Directed test
                                        ``top_purge_locked_way_s2`` and
                                        ``top_purge_locked_way_pnr``
 6.16 Purge leaves the way unchanged    ``top_purge_offline``
-6.17 Corrected row behind a claim      To be written with the banked directory
-6.18 Bank rule removed                 To be written with the banked directory
+6.17 Corrected row behind a claim      ``dir_vic_claim_pair`` and
+                                       ``dir_vic_claim_pair_pnr``
+6.18 Bank rule removed                 ``dir_vic_claim_pair`` and
+                                       ``dir_vic_claim_pair_pnr``
 ====================================== ==========================================
 
 6.1 CleanUnique on a COARSE entry (``no_coarse_cleanunique_rule``,
@@ -745,21 +747,25 @@ needs the second pass, so its first D3 cycle holds. Without the last
 sentence of rule 5.12 the hold cycle registers "no commit" over the
 commit of the first miss, the deciding cycle finds nothing to check, and
 the second miss demotes line 0 into the entry over line 2. Failed check:
-no line lost or duplicated. The directed test for the banked directory
-has exactly one free victim entry, full sets 0x020 and 0x021 (banks 0 and
-1), a single-bit error in one way of set 0x021, and misses to both sets
-accepted in consecutive cycles, and it requires that the second miss
-replays or takes another entry and that the demoted line of the first
-stays tracked.
+no line lost or duplicated. The directed test ``dir_vic_claim_pair``
+(and its layout-build run) leaves exactly one free victim entry, fills
+sets 0x020 and 0x021, offers a miss to each back to back, and then does
+the same on sets 0x022 and 0x023 with a single-bit error in one way of
+set 0x023. After each pair it compares the rows and the victim entries
+with the testbench's model, so a demoted line that is overwritten fails
+it. The single-port directory accepts a read only every other cycle, so
+the two misses are not yet in D2 and D3 together, and the test bites
+only once the pipeline is banked.
 
 6.18 Bank rule removed (``no_bank_rule``, pipe_one_bank). With both sets
 in one bank, an operation on set 0 is in D2 when a lookup on set 1 is
 accepted into D0. The lookup's D1 read falls in the cycle of the
-operation's D4 write. Failed check: read and write in one bank. The
-directed test for the banked directory offers a lookup of set 0x028 one
-cycle behind an operation on set 0x020 (both bank 0) and requires that
-the lookup enters D0 no earlier than that operation's D4 cycle and
-decides on the row that it wrote.
+operation's D4 write. Failed check: read and write in one bank. The last
+part of ``dir_vic_claim_pair`` offers misses to sets 0x024 and 0x02c
+(bank 4 of the full build) back to back and compares both rows with the
+model afterwards. It checks the rows that result, not the cycle in which
+the second lookup enters D0, and like the rest of the test it bites only
+on the banked pipeline.
 
 7. Limits of the models
 =======================

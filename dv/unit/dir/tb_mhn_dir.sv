@@ -2799,6 +2799,58 @@ module tb_mhn_dir;
     check_rows(1'b1);
   endtask
 
+  // Two misses in full sets of neighbouring sets, back to back, with one
+  // free victim entry. The second miss sees the entry free in D2 while the
+  // first claims it in D3, once with a plain row and once with a corrected
+  // one. Then two misses on sets of one bank, back to back.
+  task automatic test_claim_pair();
+    int spare;
+    spare = 'h30;
+    for (int pass = 0; pass < 2; pass++) begin
+      int first_set;
+      int second_set;
+      first_set  = 'h20 + 2 * pass;
+      second_set = first_set + 1;
+      $display("claim pair: last free victim entry, second row %s",
+               pass == 0 ? "plain" : "corrected");
+      fill(0, first_set, 6000, NUM_WAYS);
+      fill(0, second_set, 6000, NUM_WAYS);
+      if (free_entries() > 1) fill(0, spare, 7000 + 100 * pass, NUM_WAYS + free_entries() - 1);
+      while (free_entries() == 0) begin
+        line_t line;
+        int    entry;
+        if (!victim_line(spare, line, entry)) fail("no victim line of the spare set");
+        run_op(0, line, REQ_EVICT, only_core(victim.entries[entry].holders), 1'b0, ResDone);
+      end
+      if (free_entries() != 1) fail("the victim directory does not have exactly one free entry");
+      if (pass == 1) inject(second_set, 0, FaultSingle);
+      start(1, first_set, 6050, REQ_READ_SHARED, 1);
+      start(2, second_set, 6050, REQ_READ_SHARED, 2);
+      wait_tracker(1);
+      wait_tracker(2);
+      expect_result(1, ResDone, 0);
+      check_victim();
+      release_all();
+      drain();
+      check_rows(1'b1);
+      check_victim();
+    end
+
+    $display("claim pair: two misses on sets of one bank");
+    fill(0, 'h24, 6000, NUM_WAYS - 1);
+    fill(0, 'h2c, 6000, NUM_WAYS - 1);
+    start(1, 'h24, 6050, REQ_READ_SHARED, 1);
+    start(2, 'h2c, 6050, REQ_READ_SHARED, 2);
+    wait_tracker(1);
+    wait_tracker(2);
+    expect_result(1, ResDone, 0);
+    expect_result(2, ResDone, 0);
+    release_all();
+    drain();
+    check_rows(1'b1);
+    check_victim();
+  endtask
+
   // Victim directory disabled: in-place back-invalidation, pins and clears
   task automatic test_disabled();
     int    set;
@@ -3842,6 +3894,7 @@ module tb_mhn_dir;
       "vic_stall": test_stall();
       "vic_binv_corrected": test_binv_corrected();
       "vic_claim_corrected": test_claim_corrected();
+      "vic_claim_pair": test_claim_pair();
       "vic_random": test_random(operations, hot_sets, 1'b1, 1'b1);
       "purge": test_purge();
       "purge_random": test_purge_random(operations, hot_sets);
