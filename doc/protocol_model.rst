@@ -753,9 +753,11 @@ sets 0x020 and 0x021, offers a miss to each back to back, and then does
 the same on sets 0x022 and 0x023 with a single-bit error in one way of
 set 0x023. After each pair it compares the rows and the victim entries
 with the testbench's model, so a demoted line that is overwritten fails
-it. The single-port directory accepts a read only every other cycle, so
-the two misses are not yet in D2 and D3 together, and the test bites
-only once the pipeline is banked.
+it. The banked directory corrects a row by a second D2 pass, which
+cancels the operation in D1, rather than by holding D3 as the model does,
+so its choices are made again after the commit ahead and this case cannot
+arise there. On that directory the plain pair reaches the second free
+entry choice of the D3 check, and both builds of the test pass.
 
 6.18 Bank rule removed (``no_bank_rule``, pipe_one_bank). With both sets
 in one bank, an operation on set 0 is in D2 when a lookup on set 1 is
@@ -764,8 +766,7 @@ operation's D4 write. Failed check: read and write in one bank. The last
 part of ``dir_vic_claim_pair`` offers misses to sets 0x024 and 0x02c
 (bank 4 of the full build) back to back and compares both rows with the
 model afterwards. It checks the rows that result, not the cycle in which
-the second lookup enters D0, and like the rest of the test it bites only
-on the banked pipeline.
+the second lookup enters D0.
 
 7. Limits of the models
 =======================
@@ -837,7 +838,9 @@ slot is not modelled), more than two sets and two lookups, a stage hold
 for any reason other than a corrected row, the macro output of a bank (each
 operation keeps its row in its own record, so case B2 of the design
 review, a row replaced by the next read of its bank, is checked only
-through the cancel rule and not reproduced), more than one CompAck entry, the
+through the cancel rule and not reproduced), the second D2 pass by which
+the banked directory corrects a row (the model holds D3 instead, as the
+architecture's pipeline table states it), more than one CompAck entry, the
 victim enable bit with its in-place back-invalidation and pinned ways,
 the uncorrectable way under a CompAck lock, and the purge. The ordering of
 a purge operation against a promotion in D1 to D4 is therefore checked
