@@ -422,12 +422,12 @@ measured.
 ---------------------------------
 
 The table below gives the monitor's figures for slice 0 with the victim
-directory enabled. All three runs are ``top_ovf_ratio`` with seed 1,
-measured with ``make test TESTS=top_ovf_ratio``, the second and third
-after adding the plusarg ``+churn=400`` or ``+churn=1000`` to the test's
-line of ``dv/tests.list``. The means are taken over the fill and the
-churn, and the samples every 10,000 cycles show the occupancy during the
-churn.
+directory enabled, on the banked directory pipeline. All three runs are
+``top_ovf_ratio`` with seed 1, measured with ``make test
+TESTS=top_ovf_ratio``, the second and third after adding the plusarg
+``+churn=400`` or ``+churn=1000`` to the test's line of
+``dv/tests.list``. The means are taken over the fill and the churn, and
+the samples every 10,000 cycles show the occupancy during the churn.
 
 .. list-table::
    :header-rows: 1
@@ -437,31 +437,26 @@ churn.
      - Churn 400
      - Churn 1000
    * - Back-invalidations in the churn, enabled and disabled
-     - 46 and 171 (ratio 0.269)
-     - 224 and 652 (ratio 0.344)
-     - 393 and 1,571 (ratio 0.250)
+     - 35 and 170 (ratio 0.206)
+     - 221 and 654 (ratio 0.338)
+     - 396 and 1,575 (ratio 0.251)
    * - Valid entries, samples during the churn
-     - 54 to 61
-     - 61 to 64
-     - 47 to 64
+     - 54 to 63
+     - 51 to 64
+     - 44 to 64
    * - Cycles with all 64 entries in use, over the whole run
-     - 10.6 %
-     - 18.8 %
-     - 14.8 %
+     - 9.0 %
+     - 19.9 %
+     - 17.0 %
    * - Ways freed and ways refilled
-     - 6,328 and 113
-     - 25,249 and 552
-     - 63,272 and 1,469
-   * - Freed ways not refilled although the set had a valid entry (locked
-       in D2 or written by the operation ahead)
+     - 6,329 and 118
+     - 25,244 and 544
+     - 63,273 and 1,458
+   * - Freed ways not refilled although the set had a victim entry
+       (locked in D2, draining or written by the operation ahead)
      - 0
      - 0
      - 0
-   * - Freed ways not refilled because the only entry of the set was
-       draining
-     - 0
-     - 0
-     - 1
    * - Misses that filled a free way while an entry of the set stayed
      - 0
      - 0
@@ -471,16 +466,20 @@ churn.
      - 0.00
      - 0.00
    * - Back-invalidations of an entry whose set had a free way
-     - 0 of 53
-     - 0 of 231
-     - 0 of 400
+     - 0 of 42
+     - 0 of 228
+     - 0 of 403
 
 No entry was lost to a missed refill or a lock in any run, and no entry
 was back-invalidated while its set had room. Every way freed without a
-refill was in a set with no valid victim entry, and in one case of the
-longest run the set's only entry was already draining, which cannot be
-moved. The test drives no purge, so the known case of a purge that empties
-the refill candidate of its set does not occur in it.
+refill was in a set with no victim entry. The test drives no purge, so the
+known case of a purge that empties the refill candidate of its set does
+not occur in it.
+
+The same three runs on the single-port directory, before the row array
+was banked, gave ratios of 0.269 (46 and 171), 0.344 (224 and 652) and
+0.250 (393 and 1,571), with no loss of either kind except one freed way,
+in the longest run, whose set's only entry was already draining.
 
 7.3 Result
 ----------
@@ -489,7 +488,8 @@ The target is missed, and the loss is in capacity, not in placement. The
 victim directory is full or nearly full through the churn, and the
 expected excess of the test's placement (76.9 lines) is above its 64
 entries. The ratio does not settle with the churn length in these runs
-(0.269, 0.344 and 0.250 for churns of 100, 400 and 1,000 per core), which
-shows how far one address stream moves it, and stays above 0.2 in all
-three. The size stays 64, as required, and no further placement rule is
-in the RTL.
+(0.206, 0.338 and 0.251 for churns of 100, 400 and 1,000 per core), and a
+change of pipeline timing alone moved the shortest run from 0.269 to
+0.206, which shows how much one address stream and its timing move it.
+It stays above 0.2 in every run. The size stays 64, as required, and no
+further placement rule is in the RTL.
