@@ -428,3 +428,101 @@ The open points of the implementation flows are listed in the table below.
    * - The minimum output delay is 0 % of the period on every output.
      - Hold at the receiving side is not budgeted beyond the clock
        uncertainty.
+
+7 Victim directory overflow
+===========================
+
+The overflow target asks that the back-invalidations for overflow with the
+victim directory enabled be at most one fifth of those with it disabled, in
+the overflow test of the specification (section 13). ``top_ovf_ratio`` runs
+that test, and ``dv/chk/mhn_vic_perf.sv`` is bound to the directory of each
+slice to show where victim entries are placed, refilled and lost. The
+monitor reports only in the overflow tests.
+
+7.1 Expected excess
+-------------------
+
+With 19,648 lines placed uniformly over 2,048 sets, the number of lines of
+one set follows the binomial distribution with n = 19,648 and p = 1/2,048
+(mean 9.6). The lines above 16 per set, summed over the sets, come to 76.9
+on average (77.0 with the Poisson distribution), in about 39 sets. That
+excess is larger than the 64 victim entries, so even with every entry in
+use and every freed way refilled, some overflow must go to
+back-invalidation at this occupancy. The figures are computed, not
+measured.
+
+7.2 Measured occupancy and losses
+---------------------------------
+
+The table below gives the monitor's figures for slice 0 with the victim
+directory enabled, on the banked directory pipeline. All three runs are
+``top_ovf_ratio`` with seed 1, measured with ``make test
+TESTS=top_ovf_ratio``, the second and third after adding the plusarg
+``+churn=400`` or ``+churn=1000`` to the test's line of
+``dv/tests.list``. The means are taken over the fill and the churn, and
+the samples every 10,000 cycles show the occupancy during the churn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Churn 100
+     - Churn 400
+     - Churn 1000
+   * - Back-invalidations in the churn, enabled and disabled
+     - 35 and 170 (ratio 0.206)
+     - 221 and 654 (ratio 0.338)
+     - 396 and 1,575 (ratio 0.251)
+   * - Valid entries, samples during the churn
+     - 54 to 63
+     - 51 to 64
+     - 44 to 64
+   * - Cycles with all 64 entries in use, over the whole run
+     - 9.0 %
+     - 19.9 %
+     - 17.0 %
+   * - Ways freed and ways refilled
+     - 6,329 and 118
+     - 25,244 and 544
+     - 63,273 and 1,458
+   * - Freed ways not refilled although the set had a victim entry
+       (locked in D2, draining or written by the operation ahead)
+     - 0
+     - 0
+     - 0
+   * - Misses that filled a free way while an entry of the set stayed
+     - 0
+     - 0
+     - 0
+   * - Mean number of valid entries in a set with a free way
+     - 0.00
+     - 0.00
+     - 0.00
+   * - Back-invalidations of an entry whose set had a free way
+     - 0 of 42
+     - 0 of 228
+     - 0 of 403
+
+No entry was lost to a missed refill or a lock in any run, and no entry
+was back-invalidated while its set had room. Every way freed without a
+refill was in a set with no victim entry. The test drives no purge, so the
+known case of a purge that empties the refill candidate of its set does
+not occur in it.
+
+The same three runs on the single-port directory, before the row array
+was banked, gave ratios of 0.269 (46 and 171), 0.344 (224 and 652) and
+0.250 (393 and 1,571), with no loss of either kind except one freed way,
+in the longest run, whose set's only entry was already draining.
+
+7.3 Result
+----------
+
+The target is missed, and the loss is in capacity, not in placement. The
+victim directory is full or nearly full through the churn, and the
+expected excess of the test's placement (76.9 lines) is above its 64
+entries. The ratio does not settle with the churn length in these runs
+(0.206, 0.338 and 0.251 for churns of 100, 400 and 1,000 per core), and a
+change of pipeline timing alone moved the shortest run from 0.269 to
+0.206, which shows how much one address stream and its timing move it.
+It stays above 0.2 in every run. The size stays 64, as required, and no
+further placement rule is in the RTL.

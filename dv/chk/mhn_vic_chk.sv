@@ -28,7 +28,11 @@ module mhn_vic_chk
     input vic_idx_t                    claim_index_q,
     input binv_pin_t                   binv_dir_pin [NUM_BINV],
     input logic                        victim_enable,
-    input vic_purge_t                  purge
+    input vic_purge_t                  purge,
+    input logic                        match_valid_q,
+    input vic_idx_t                    match_index_q,
+    input logic                        dropped_valid_q,
+    input vic_idx_t                    dropped_index_q
 );
 
   // ==========================================================================
@@ -133,6 +137,35 @@ module mhn_vic_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       frees && (old_entry.vstate == VIC_VALID) && (op_d3.op != DIR_OP_CLEAR) |->
       !locked_by_other);
+
+  // ==========================================================================
+  // Pins and dropped matches
+  // ==========================================================================
+
+  // Every draining entry is named by the pin of a busy slot, so the slot of a
+  // hit on a draining entry always comes from a pin
+  logic [NUM_VIC-1:0] unpinned;
+
+  always_comb begin
+    for (int index = 0; index < NUM_VIC; index++) begin
+      unpinned[index] = (entry_q[index].vstate == VIC_DRAINING);
+      for (int slot = 0; slot < NUM_BINV; slot++) begin
+        if (binv_dir_pin[slot].valid && binv_dir_pin[slot].loc.in_vic &&
+            (binv_dir_pin[slot].loc.index[VIC_W-1:0] == VIC_W'(index))) begin
+          unpinned[index] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_draining_pinned :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) unpinned == '0);
+
+  // The commit made in the D1 cycle of an operation never replaces or frees
+  // an entry that the operation matched, because both would be on one set
+  a_drop_unused :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      valid_d2 && dropped_valid_q && match_valid_q |-> (match_index_q != dropped_index_q));
 
   // ==========================================================================
   // Unique lines
@@ -274,25 +307,29 @@ module mhn_vic_chk
 endmodule
 
 bind mhn_dir mhn_vic_chk u_mhn_vic_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .entry_q      (u_vic.entry_q),
-    .commit       (vic_commit),
-    .valid_d1     (valid_d1),
-    .op_d1        (op_d1),
-    .valid_d2     (valid_d2),
-    .op_d2        (op_d2),
-    .valid_d3     (valid_d3),
-    .op_d3        (op_d3),
-    .row_write_d3 (row_write_d3),
-    .new_row_d3   (new_row_d3),
-    .match_d1     (u_vic.match_d1),
-    .advance_d2   (advance_d2),
-    .vic_match_d3 (vic_match_d3),
-    .trk_dir_lock (trk_dir_lock),
-    .claim_valid_q(claim_valid_q),
-    .claim_index_q(claim_index_q),
-    .binv_dir_pin (binv_dir_pin),
-    .victim_enable(victim_enable_q),
-    .purge        (vic_purge)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .entry_q        (u_vic.entry_q),
+    .commit         (vic_commit),
+    .valid_d1       (valid_d1),
+    .op_d1          (op_d1),
+    .valid_d2       (valid_d2),
+    .op_d2          (op_d2),
+    .valid_d3       (valid_d3),
+    .op_d3          (op_d3),
+    .row_write_d3   (row_write_d3),
+    .new_row_d3     (new_row_d3),
+    .match_d1       (u_vic.match_d1),
+    .advance_d2     (advance_d2),
+    .vic_match_d3   (vic_match_d3),
+    .trk_dir_lock   (trk_dir_lock),
+    .claim_valid_q  (claim_valid_q),
+    .claim_index_q  (claim_index_q),
+    .binv_dir_pin   (binv_dir_pin),
+    .victim_enable  (victim_enable_q),
+    .purge          (vic_purge),
+    .match_valid_q  (u_vic.match_valid_q),
+    .match_index_q  (u_vic.match_index_q),
+    .dropped_valid_q(u_vic.dropped_valid_q),
+    .dropped_index_q(u_vic.dropped_index_q)
 );
