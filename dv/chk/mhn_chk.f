@@ -3,9 +3,11 @@ dv/chk/mhn_axi_chk.sv
 dv/chk/mhn_csr_chk.sv
 dv/chk/mhn_dat_chk.sv
 dv/chk/mhn_dir_chk.sv
+dv/chk/mhn_dir_prop.sv
 dv/chk/mhn_vic_chk.sv
 dv/chk/mhn_fifo_chk.sv
 dv/chk/mhn_haz_chk.sv
+dv/chk/mhn_haz_prop.sv
 dv/chk/mhn_req_in_chk.sv
 dv/chk/mhn_rr_arb_chk.sv
 dv/chk/mhn_rst_sync_chk.sv

@@ -6,5 +6,6 @@ rtl/mhn_if_pkg.sv
 -f rtl/csr/mhn_csr.f
 dv/chk/mhn_sp_ram_chk.sv
 dv/chk/mhn_dir_chk.sv
+dv/chk/mhn_dir_prop.sv
 dv/chk/mhn_vic_chk.sv
 dv/unit/dir/tb_mhn_dir.sv

@@ -7,5 +7,6 @@ rtl/common/mhn_fifo.sv
 dv/chk/mhn_rr_arb_chk.sv
 dv/chk/mhn_fifo_chk.sv
 dv/chk/mhn_haz_chk.sv
+dv/chk/mhn_haz_prop.sv
 dv/chk/mhn_trk_chk.sv
 dv/unit/trk/tb_mhn_trk.sv
