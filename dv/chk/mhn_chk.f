@@ -2,6 +2,7 @@ dv/chk/mhn_amo_chk.sv
 dv/chk/mhn_axi_chk.sv
 dv/chk/mhn_csr_chk.sv
 dv/chk/mhn_dat_chk.sv
+dv/chk/mhn_dat_prop.sv
 dv/chk/mhn_dir_chk.sv
 dv/chk/mhn_dir_prop.sv
 dv/chk/mhn_vic_chk.sv

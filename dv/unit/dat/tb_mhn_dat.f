@@ -7,5 +7,6 @@ dv/chk/mhn_fifo_chk.sv
 dv/chk/mhn_rr_arb_chk.sv
 dv/chk/mhn_skid_chk.sv
 dv/chk/mhn_dat_chk.sv
+dv/chk/mhn_dat_prop.sv
 dv/chk/mhn_amo_chk.sv
 dv/unit/dat/tb_mhn_dat.sv
