@@ -9,19 +9,19 @@ module mhn_dat_prop
 #(
     parameter int SEND_COUNT_W = 2
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            alloc_fire,
-    input logic                            dat_trk_alloc_ready,
-    input logic        [     DATBUF_W-1:0] dat_trk_alloc_line,
-    input logic                            trk_dat_free_valid,
-    input logic        [     DATBUF_W-1:0] trk_dat_free_line,
-    input logic                            wq_push,
-    input logic        [     DATBUF_W-1:0] wq_push_line,
-    input logic        [   NUM_DATBUF-1:0] line_owned,
-    input logic        [SEND_COUNT_W-1:0] line_sends        [NUM_DATBUF],
-    input logic        [   NUM_DATBUF-1:0] write_pending,
-    input logic        [   NUM_DATBUF-1:0] event_pending_next
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    alloc_fire,
+    input logic                    dat_trk_alloc_ready,
+    input logic [    DATBUF_W-1:0] dat_trk_alloc_line,
+    input logic                    trk_dat_free_valid,
+    input logic [    DATBUF_W-1:0] trk_dat_free_line,
+    input logic                    wq_push,
+    input logic [    DATBUF_W-1:0] wq_push_line,
+    input logic [  NUM_DATBUF-1:0] line_owned,
+    input logic [SEND_COUNT_W-1:0] line_sends         [NUM_DATBUF],
+    input logic [  NUM_DATBUF-1:0] write_pending,
+    input logic [  NUM_DATBUF-1:0] event_pending_next
 );
 
   // ==========================================================================

@@ -127,8 +127,9 @@ module mhn_dir_prop
     located_count = 0;
     located_state = '0;
     for (int way = 0; way < NUM_WAYS; way++) begin
-      if ((row_d3.entries[way].fmt != FMT_INV) &&
-          (row_d3.entries[way].tag == line_tag(op_d3.line))) begin
+      if ((row_d3.entries[way].fmt != FMT_INV) && (row_d3.entries[way].tag == line_tag(
+              op_d3.line
+          ))) begin
         located_count = located_count + 1;
         located_state = {row_d3.entries[way].fmt, row_d3.entries[way].sharers};
       end
@@ -159,7 +160,9 @@ module mhn_dir_prop
 
   a_holder_covered :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      checked_d3 |-> (holders_d3 & ~covered(located_state)) == '0);
+      checked_d3 |-> (holders_d3 & ~covered(
+      located_state
+  )) == '0);
 
   // One writer: an EX entry leaves no holder beside its owner
   a_one_writer :
@@ -169,9 +172,11 @@ module mhn_dir_prop
 
   // A back-invalidation snoops every holder of its line
   a_binv_covers :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      dir_binv_start_valid |->
-      (holders_of(dir_binv_start.line) & ~covered(dir_binv_start.state)) == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_binv_start_valid |-> (holders_of(
+      dir_binv_start.line
+  ) & ~covered(
+      dir_binv_start.state
+  )) == '0);
 
 endmodule
 

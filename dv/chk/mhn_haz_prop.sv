@@ -7,21 +7,21 @@ module mhn_haz_prop
   import mhn_flow_pkg::*;
   import mhn_if_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     trk_haz_arrive_valid,
-    input trk_idx_t                 trk_haz_arrive_trk,
-    input line_t                    trk_haz_arrive_line,
-    input logic                     haz_trk_chained,
-    input logic                     binv_haz_start_valid,
-    input binv_idx_t                binv_haz_start_slot,
-    input line_t                    binv_haz_start_line,
-    input logic                     binv_haz_clear_valid,
-    input binv_idx_t                binv_haz_clear_slot,
-    input logic     [  NUM_TRK-1:0] trk_haz_release,
-    input logic     [  NUM_TRK-1:0] haz_trk_woken,
-    input logic     [  NUM_TRK-1:0] trk_haz_handover,
-    input line_t                    ack_haz_line        [NUM_ACK]
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    trk_haz_arrive_valid,
+    input trk_idx_t                trk_haz_arrive_trk,
+    input line_t                   trk_haz_arrive_line,
+    input logic                    haz_trk_chained,
+    input logic                    binv_haz_start_valid,
+    input binv_idx_t               binv_haz_start_slot,
+    input line_t                   binv_haz_start_line,
+    input logic                    binv_haz_clear_valid,
+    input binv_idx_t               binv_haz_clear_slot,
+    input logic      [NUM_TRK-1:0] trk_haz_release,
+    input logic      [NUM_TRK-1:0] haz_trk_woken,
+    input logic      [NUM_TRK-1:0] trk_haz_handover,
+    input line_t                   ack_haz_line        [NUM_ACK]
 );
 
   // ==========================================================================
@@ -34,14 +34,14 @@ module mhn_haz_prop
     PHASE_HEAD    = 2'h2
   } phase_e;
 
-  phase_e              phase     [NUM_TRK];
-  line_t               line      [NUM_TRK];
-  logic [ NUM_TRK-1:0] older     [NUM_TRK];
-  logic [NUM_BINV-1:0] slot_busy;
-  line_t               slot_line [NUM_BINV];
-  logic [ NUM_TRK-1:0] arriving;
-  logic [ NUM_TRK-1:0] begins;
-  line_t               begin_line[NUM_TRK];
+  phase_e                phase     [ NUM_TRK];
+  line_t                 line      [ NUM_TRK];
+  logic   [ NUM_TRK-1:0] older     [ NUM_TRK];
+  logic   [NUM_BINV-1:0] slot_busy;
+  line_t                 slot_line [NUM_BINV];
+  logic   [ NUM_TRK-1:0] arriving;
+  logic   [ NUM_TRK-1:0] begins;
+  line_t                 begin_line[ NUM_TRK];
 
   always_comb begin
     for (int trk = 0; trk < NUM_TRK; trk++) begin
