@@ -37,7 +37,7 @@ else
   ELAB_F       := $(COMMON_F)
 endif
 
-.PHONY: all lint test test-times elab model synth pnr mutants clean tool-versions \
+.PHONY: all lint test test-times elab model synth pnr mutants formal formal-deep clean tool-versions \
         tools-check
 
 all: lint test elab
@@ -144,6 +144,21 @@ pnr:
 mutants:
 	SIM_RUN=$(SIM_RUN) python3 scripts/mutants.py run --table dv/mutants.tsv \
 	  --units-file dv/mutants_ci.txt --jobs $(JOBS) --times $(TEST_TIMES)
+
+# ----------------------------------------------------------------------------
+# Formal proofs of formal/, each bounded or full as its file says
+# ----------------------------------------------------------------------------
+
+FORMAL_JOBS  ?= 2
+
+formal:
+	TMPDIR=/tmp python3 scripts/run_formal.py --dir formal --work $(BUILD_DIR)/formal \
+	  --jobs $(FORMAL_JOBS) $(PROOFS)
+
+# The deep bounded runs of the directory, outside CI
+formal-deep:
+	TMPDIR=/tmp python3 scripts/run_formal.py --dir formal --work $(BUILD_DIR)/formal \
+	  --jobs $(FORMAL_JOBS) --limit 7200 --deep $(PROOFS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,608 @@
+// ============================================================================
+// mhn_dir_inv.sv : Proof harness of the directory invariants
+// ============================================================================
+
+module mhn_dir_inv
+  import mhn_pkg::*;
+  import mhn_flow_pkg::*;
+  import mhn_if_pkg::*;
+#(
+    parameter int HARNESS_TRK    = 2,
+    parameter int NUM_AGENTS     = HARNESS_TRK + NUM_BINV,
+    parameter int AGENT_CHOICE_W = $clog2(HARNESS_TRK + NUM_BINV),
+    parameter int LINE_KEY_W     = SET_W + 2
+) (
+    input logic clk,
+
+    // Free inputs, new in every cycle
+    input logic                          present,
+    input logic     [AGENT_CHOICE_W-1:0] choice,
+    input req_op_e                       new_opcode,
+    input node_id_t                      new_src,
+    input logic     [    LINE_KEY_W-1:0] new_key,
+    input logic     [   HARNESS_TRK-1:0] complete,
+    input logic                          victim_enable,
+    input logic                          purge_offer,
+    input set_idx_t                      purge_offer_set,
+    input core_id_t                      purge_offer_core
+);
+
+  // ==========================================================================
+  // Reset and ghost choice
+  // ==========================================================================
+
+  logic started;
+  logic rst_n;
+
+  initial started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assign rst_n = started;
+
+  // Ghost line and ghost core. Neither register has a reset or an initial
+  // value, so each is a free constant of the trace. Lines differ in the set
+  // and the two low tag bits only, because the directory compares tags for
+  // equality alone and the upper bits add nothing but solver load.
+  logic     [LINE_KEY_W-1:0] ghost_key;
+  core_id_t                  ghost_core;
+  line_t                     ghost_line;
+  line_t                     new_line;
+  logic                      ghost_holds;
+
+  always_ff @(posedge clk) begin
+    ghost_key  <= ghost_key;
+    ghost_core <= ghost_core;
+  end
+
+  assign ghost_line = line_t'(ghost_key);
+  assign new_line   = line_t'(new_key);
+
+  // ==========================================================================
+  // Directory under proof
+  // ==========================================================================
+
+  logic                           trk_dir_req_valid;
+  trk_dir_req_t                   trk_dir_req;
+  logic                           dir_trk_req_ready;
+  logic                           trk_dir_kill;
+  logic                           dir_trk_rsp_valid;
+  dir_trk_rsp_t                   dir_trk_rsp;
+  trk_lock_t                      trk_dir_lock         [  NUM_LOCK];
+  logic                           dir_binv_start_valid;
+  dir_binv_start_t                dir_binv_start;
+  logic            [NUM_BINV-1:0] binv_dir_busy;
+  binv_pin_t                      binv_dir_pin         [  NUM_BINV];
+  logic                           csr_dir_purge_valid;
+  set_idx_t                       csr_dir_purge_set;
+  core_id_t                       csr_dir_purge_core;
+  logic                           dir_csr_purge_ready;
+  logic                           dir_csr_purge_done;
+  logic                           dir_csr_scrub_done;
+
+  logic                           unused_ecc_valid;
+  dir_ecc_log_t                   unused_ecc;
+  logic                           unused_vic_hit;
+  logic                           unused_binv_ovf;
+  logic                           unused_binv_other;
+  logic                           unused_lost_valid;
+  dir_ecc_log_t                   unused_lost;
+  retire_mask_t                   unused_retire_valid;
+  dir_ecc_log_t                   unused_retire        [NUM_RETIRE];
+  logic                           unused_retire_ovf;
+
+  mhn_dir u_dir (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .trk_dir_req_valid    (trk_dir_req_valid),
+      .trk_dir_req          (trk_dir_req),
+      .dir_trk_req_ready    (dir_trk_req_ready),
+      .trk_dir_kill         (trk_dir_kill),
+      .dir_trk_rsp_valid    (dir_trk_rsp_valid),
+      .dir_trk_rsp          (dir_trk_rsp),
+      .trk_dir_lock         (trk_dir_lock),
+      .dir_binv_start_valid (dir_binv_start_valid),
+      .dir_binv_start       (dir_binv_start),
+      .binv_dir_busy        (binv_dir_busy),
+      .binv_dir_pin         (binv_dir_pin),
+      .csr_dir_victim_enable(victim_enable),
+      .dir_csr_scrub_done   (dir_csr_scrub_done),
+      .dir_csr_ecc_valid    (unused_ecc_valid),
+      .dir_csr_ecc          (unused_ecc),
+      .dir_csr_vic_hit      (unused_vic_hit),
+      .dir_csr_binv_ovf     (unused_binv_ovf),
+      .dir_csr_binv_other   (unused_binv_other),
+      .dir_trk_lost_valid   (unused_lost_valid),
+      .dir_trk_lost         (unused_lost),
+      .csr_dir_purge_valid  (csr_dir_purge_valid),
+      .csr_dir_purge_set    (csr_dir_purge_set),
+      .csr_dir_purge_core   (csr_dir_purge_core),
+      .dir_csr_purge_ready  (dir_csr_purge_ready),
+      .dir_csr_purge_done   (dir_csr_purge_done),
+      .dir_csr_retire_valid (unused_retire_valid),
+      .dir_csr_retire       (unused_retire),
+      .dir_csr_retire_ovf   (unused_retire_ovf),
+      .csr_dir_retire_free  ('0)
+  );
+
+  // ==========================================================================
+  // Abstract trackers
+  // ==========================================================================
+
+  // A tracker holds one line from its first lookup to its completion
+  typedef enum logic [2:0] {
+    TRK_IDLE  = 3'h0,
+    TRK_SENT  = 3'h1,
+    TRK_HOLD  = 3'h2,
+    TRK_RETRY = 3'h3,
+    TRK_OWNER = 3'h4
+  } trk_phase_e;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE     = 2'h0,
+    SLOT_SNOOP    = 2'h1,
+    SLOT_CLEARING = 2'h2
+  } slot_phase_e;
+
+  // Only the first HARNESS_TRK trackers send operations. The others and the
+  // CompAck entries hold no lock.
+  trk_phase_e                        trk_phase    [HARNESS_TRK];
+  line_t                             trk_line     [HARNESS_TRK];
+  req_op_e                           trk_opcode   [HARNESS_TRK];
+  node_id_t                          trk_src      [HARNESS_TRK];
+  loc_t                              trk_loc      [HARNESS_TRK];
+
+  slot_phase_e                       slot_phase   [   NUM_BINV];
+  dir_binv_start_t                   slot_start   [   NUM_BINV];
+
+  logic            [HARNESS_TRK-1:0] trk_active;
+  logic            [HARNESS_TRK-1:0] trk_leaving;
+  logic            [   NUM_BINV-1:0] slot_leaving;
+
+  always_comb begin
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      trk_active[trk]  = (trk_phase[trk] != TRK_IDLE);
+      trk_leaving[trk] = (trk_phase[trk] == TRK_HOLD) && complete[trk];
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      slot_leaving[slot] = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED) &&
+          (32'(dir_trk_rsp.slot) == slot);
+    end
+  end
+
+  // Port request of the chosen agent
+  logic      choice_is_slot;
+  trk_idx_t  chosen_trk;
+  binv_idx_t chosen_slot;
+  logic      chosen_ready;
+
+  assign choice_is_slot = (32'(choice) >= HARNESS_TRK);
+  assign chosen_trk     = trk_idx_t'(choice);
+  assign chosen_slot    = binv_idx_t'(32'(choice) - HARNESS_TRK);
+
+  always_comb begin
+    if (choice_is_slot) begin
+      chosen_ready = (32'(choice) < NUM_AGENTS) && (slot_phase[chosen_slot] == SLOT_SNOOP);
+    end else begin
+      chosen_ready = (trk_phase[chosen_trk] == TRK_IDLE) || (trk_phase[chosen_trk] == TRK_RETRY);
+    end
+  end
+
+  assign trk_dir_req_valid = rst_n && present && chosen_ready;
+
+  always_comb begin
+    trk_dir_req = '0;
+    if (choice_is_slot) begin
+      trk_dir_req.op          = DIR_OP_CLEAR;
+      trk_dir_req.slot        = chosen_slot;
+      trk_dir_req.loc         = slot_start[chosen_slot].loc;
+      trk_dir_req.line        = slot_start[chosen_slot].line;
+      trk_dir_req.trk         = slot_start[chosen_slot].owner;
+      trk_dir_req.owner_valid = slot_start[chosen_slot].owner_valid;
+      trk_dir_req.client_ack  = slot_start[chosen_slot].owner_ack;
+    end else if (trk_phase[chosen_trk] == TRK_IDLE) begin
+      trk_dir_req.op     = DIR_OP_LOOKUP;
+      trk_dir_req.trk    = chosen_trk;
+      trk_dir_req.opcode = new_opcode;
+      trk_dir_req.src_id = new_src;
+      trk_dir_req.line   = new_line;
+    end else begin
+      trk_dir_req.op     = DIR_OP_LOOKUP;
+      trk_dir_req.trk    = chosen_trk;
+      trk_dir_req.opcode = trk_opcode[chosen_trk];
+      trk_dir_req.src_id = trk_src[chosen_trk];
+      trk_dir_req.line   = trk_line[chosen_trk];
+      trk_dir_req.replay = 1'b1;
+    end
+  end
+
+  logic port_accept;
+  logic new_lookup_accept;
+
+  assign port_accept = trk_dir_req_valid && dir_trk_req_ready;
+  assign new_lookup_accept = port_accept && !choice_is_slot && (trk_phase[chosen_trk] == TRK_IDLE);
+
+  // Same-line order: an arrival whose line is held by another tracker or a
+  // slot is chained, so its lookup is cancelled in the next cycle. A slot
+  // started in the arrival cycle holds its line, and a tracker or slot that
+  // leaves in that cycle does not.
+  logic chained;
+
+  always_comb begin
+    chained = dir_binv_start_valid && (dir_binv_start.line == new_line);
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      if (trk_active[trk] && !trk_leaving[trk] && (trk_line[trk] == new_line)) begin
+        chained = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if ((slot_phase[slot] != SLOT_FREE) && !slot_leaving[slot] &&
+          (slot_start[slot].line == new_line)) begin
+        chained = 1'b1;
+      end
+    end
+  end
+
+  logic     kill_q;
+  trk_idx_t kill_trk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_q     <= 1'b0;
+      kill_trk_q <= '0;
+    end else begin
+      kill_q     <= new_lookup_accept && chained;
+      kill_trk_q <= chosen_trk;
+    end
+  end
+
+  assign trk_dir_kill = kill_q;
+
+  // Requests as the specification lets requesters send them
+  always_comb begin
+    if (trk_dir_req_valid && !choice_is_slot && (trk_phase[chosen_trk] == TRK_IDLE)) begin
+      assume (32'(new_src) < NUM_REQ);
+      assume (op_is_atomic(
+          new_opcode
+      ) || (op_is_core(
+          new_opcode
+      ) && (32'(new_src) < NUM_CORES)) || (op_is_io(
+          new_opcode
+      ) && (32'(new_src) >= NUM_CORES)));
+      if ((new_src == node_id_t'(ghost_core)) && (new_line == ghost_line) && ghost_holds) begin
+        assume ((new_opcode != REQ_READ_SHARED) && (new_opcode != REQ_READ_UNIQUE));
+      end
+    end
+  end
+
+  // Tracker phases
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+        trk_phase[trk] <= TRK_IDLE;
+        trk_loc[trk]   <= '0;
+      end
+    end else begin
+      for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+        if (trk_leaving[trk]) begin
+          trk_phase[trk] <= TRK_IDLE;
+          trk_loc[trk]   <= '0;
+        end
+      end
+
+      if (port_accept && !choice_is_slot) begin
+        trk_phase[chosen_trk] <= TRK_SENT;
+        if (trk_phase[chosen_trk] == TRK_IDLE) begin
+          trk_line[chosen_trk]   <= new_line;
+          trk_opcode[chosen_trk] <= new_opcode;
+          trk_src[chosen_trk]    <= new_src;
+        end
+      end
+
+      if (kill_q) begin
+        trk_phase[kill_trk_q] <= TRK_IDLE;
+      end
+
+      if (dir_trk_rsp_valid) begin
+        unique case (dir_trk_rsp.result)
+          DIR_RES_DONE: begin
+            trk_phase[dir_trk_rsp.trk] <= TRK_HOLD;
+            trk_loc[dir_trk_rsp.trk]   <= dir_trk_rsp.loc;
+          end
+          DIR_RES_PARK: begin
+            trk_phase[dir_trk_rsp.trk] <= dir_trk_rsp.binv_owner ? TRK_OWNER : TRK_RETRY;
+          end
+          DIR_RES_CLEARED: begin
+            if (dir_trk_rsp.owner_valid) begin
+              trk_phase[dir_trk_rsp.trk] <= TRK_RETRY;
+              trk_loc[dir_trk_rsp.trk]   <= dir_trk_rsp.loc;
+            end
+          end
+          default: begin
+            trk_phase[dir_trk_rsp.trk] <= TRK_RETRY;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Locks of the trackers, and none from the CompAck table
+  always_comb begin
+    for (int index = 0; index < NUM_LOCK; index++) begin
+      trk_dir_lock[index] = '0;
+    end
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      trk_dir_lock[trk].loc = trk_loc[trk];
+      trk_dir_lock[trk].set = line_set(trk_line[trk]);
+    end
+  end
+
+  // ==========================================================================
+  // Abstract back-invalidation slots
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_BINV; slot++) begin
+        slot_phase[slot] <= SLOT_FREE;
+        slot_start[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < NUM_BINV; slot++) begin
+        if (slot_leaving[slot]) begin
+          slot_phase[slot] <= SLOT_FREE;
+        end
+      end
+      if (port_accept && choice_is_slot) begin
+        slot_phase[chosen_slot] <= SLOT_CLEARING;
+      end
+      if (dir_binv_start_valid) begin
+        slot_phase[dir_binv_start.slot] <= SLOT_SNOOP;
+        slot_start[dir_binv_start.slot] <= dir_binv_start;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      binv_dir_busy[slot]      = (slot_phase[slot] != SLOT_FREE);
+      binv_dir_pin[slot].valid = (slot_phase[slot] != SLOT_FREE);
+      binv_dir_pin[slot].loc   = slot_start[slot].loc;
+      binv_dir_pin[slot].set   = line_set(slot_start[slot].line);
+    end
+  end
+
+  // ==========================================================================
+  // Purge requests
+  // ==========================================================================
+
+  // A waiting purge holds its fields, and never names the ghost core, which
+  // software takes offline only once it holds no line
+  logic     purge_waiting_q;
+  set_idx_t purge_set_q;
+  core_id_t purge_core_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_waiting_q <= 1'b0;
+      purge_set_q     <= '0;
+      purge_core_q    <= '0;
+    end else begin
+      purge_waiting_q <= csr_dir_purge_valid && !dir_csr_purge_ready;
+      purge_set_q     <= csr_dir_purge_set;
+      purge_core_q    <= csr_dir_purge_core;
+    end
+  end
+
+  assign csr_dir_purge_valid = rst_n && (purge_waiting_q || purge_offer);
+  assign csr_dir_purge_set   = purge_waiting_q ? purge_set_q : purge_offer_set;
+  assign csr_dir_purge_core  = purge_waiting_q ? purge_core_q : purge_offer_core;
+
+  always_comb begin
+    assume (purge_offer_core != ghost_core);
+  end
+
+
+  // ==========================================================================
+  // Ghost holder
+  // ==========================================================================
+
+  // The ghost core holds the ghost line from a DONE answer that grants it a
+  // copy until an answer sends it an invalidating snoop, its own request ends
+  // with no copy, or a back-invalidation of the line asks for its clear.
+  logic  ghost_done;
+  flow_t ghost_flow;
+
+  assign ghost_done = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE) &&
+      (trk_line[dir_trk_rsp.trk] == ghost_line);
+  assign ghost_flow = dir_trk_rsp.flow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ghost_holds <= 1'b0;
+    end else begin
+      if (ghost_done) begin
+        if (trk_src[dir_trk_rsp.trk] == node_id_t'(ghost_core)) begin
+          ghost_holds <= (ghost_flow.grant != ST_I);
+        end else if (((ghost_flow.snp_op == SNP_UNIQUE) ||
+                      (ghost_flow.snp_op == SNP_INVALIDATE) ||
+                      (ghost_flow.snp_op == SNP_UNIQUE_FWD)) && (ghost_flow.snp_tgt != TGT_NONE)) begin
+          ghost_holds <= 1'b0;
+        end
+      end
+      if (port_accept && choice_is_slot && (slot_start[chosen_slot].line == ghost_line)) begin
+        ghost_holds <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Committed directory view
+  // ==========================================================================
+
+  // The row array with the pending D4 write laid over it, and the victim
+  // entries, which commit at the end of D3
+  set_idx_t                ghost_set;
+  tag_t                    ghost_tag;
+  dir_row_t                bank_rows     [NUM_DIR_BANKS];
+  dir_row_t                stored_row;
+  entry_t   [NUM_WAYS-1:0] view_entries;
+  logic     [NUM_WAYS-1:0] in_ways;
+  logic     [ NUM_VIC-1:0] in_entries;
+  state_t                  located_state;
+  int                      located_count;
+
+  assign ghost_set = line_set(ghost_line);
+  assign ghost_tag = line_tag(ghost_line);
+
+  for (genvar bank = 0; bank < NUM_DIR_BANKS; bank++) begin : gen_bank_view
+    assign bank_rows[bank] = u_dir.gen_bank[bank].u_ram.gen_flops.storage[mhn_dir_pkg::set_row(
+        ghost_set
+    )];
+  end
+
+  assign stored_row = bank_rows[mhn_dir_pkg::set_bank(ghost_set)];
+
+  always_comb begin
+    located_state = '0;
+    located_count = 0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (u_dir.valid_d4 && (u_dir.set_d4 == ghost_set)) begin
+        view_entries[way] = u_dir.write_row_d4.entries[way];
+      end else begin
+        view_entries[way] = stored_row.ways[way].entry;
+      end
+      in_ways[way] = (view_entries[way].fmt != FMT_INV) && (view_entries[way].tag == ghost_tag);
+      if (in_ways[way]) begin
+        located_state = {view_entries[way].fmt, view_entries[way].sharers};
+        located_count = located_count + 1;
+      end
+    end
+    for (int index = 0; index < NUM_VIC; index++) begin
+      in_entries[index] = (u_dir.u_vic.entry_q[index].vstate != VIC_FREE) &&
+          (u_dir.u_vic.entry_q[index].line == ghost_line);
+      if (in_entries[index]) begin
+        located_state = {u_dir.u_vic.entry_q[index].fmt, u_dir.u_vic.entry_q[index].sharers};
+        located_count = located_count + 1;
+      end
+    end
+  end
+
+  // Pointer or coarse-group cover of the ghost core, from the entry format
+  function automatic logic covers_ghost(state_t state, core_id_t core);
+    logic [CORE_W-1:0] ptr0;
+    logic [CORE_W-1:0] ptr1;
+    logic [CORE_W-1:0] ptr2;
+    ptr0 = state.sharers[CORE_W-1:0];
+    ptr1 = state.sharers[2*CORE_W-1:CORE_W];
+    ptr2 = state.sharers[3*CORE_W-1:2*CORE_W];
+    unique case (state.fmt)
+      FMT_EX, FMT_SH1: return ptr0 == core;
+      FMT_SH2:         return (ptr0 == core) || (ptr1 == core);
+      FMT_SH3:         return (ptr0 == core) || (ptr1 == core) || (ptr2 == core);
+      FMT_COARSE:      return state.sharers[core[CORE_W-1:2]];
+      default:         return 1'b0;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  logic checking;
+
+  assign checking = rst_n && dir_csr_scrub_done;
+
+  // Invariant 1: tracked in exactly one place, with a superset of holders
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      a_line_unique : assert (located_count <= 1);
+      a_holder_tracked : assert (!ghost_holds || (located_count == 1));
+      a_holder_covered : assert (!ghost_holds || covers_ghost(located_state, ghost_core));
+    end
+  end
+
+  // One writer: an EX entry names the only core that may hold the line
+  always_ff @(posedge clk) begin
+    if (checking && ghost_holds && (located_state.fmt == FMT_EX)) begin
+      a_one_writer : assert (located_state.sharers[CORE_W-1:0] == ghost_core);
+    end
+  end
+
+  // A back-invalidation snoops every holder of its line
+  always_ff @(posedge clk) begin
+    if (checking && dir_binv_start_valid && (dir_binv_start.line == ghost_line) && ghost_holds) begin
+      a_binv_covers : assert (covers_ghost(dir_binv_start.state, ghost_core));
+    end
+  end
+
+  // A slot is started only while free, and an answer reaches only a tracker
+  // that waits for one
+  always_ff @(posedge clk) begin
+    if (checking && dir_binv_start_valid) begin
+      a_slot_free : assert (slot_phase[dir_binv_start.slot] == SLOT_FREE);
+    end
+    if (checking && dir_trk_rsp_valid && (dir_trk_rsp.result != DIR_RES_CLEARED)) begin
+      a_rsp_client :
+      assert ((32'(dir_trk_rsp.trk) < HARNESS_TRK) && (trk_phase[dir_trk_rsp.trk] == TRK_SENT));
+    end
+    if (checking && dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED)) begin
+      a_cleared_slot : assert (slot_phase[dir_trk_rsp.slot] == SLOT_CLEARING);
+    end
+  end
+
+  // Purge share: at most PURGE_SHARE - 1 tracker grants while a purge waits
+  int purge_grants;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_grants <= 0;
+    end else if (!csr_dir_purge_valid || dir_csr_purge_ready) begin
+      purge_grants <= 0;
+    end else if (port_accept) begin
+      purge_grants <= purge_grants + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      a_purge_share : assert (purge_grants <= mhn_dir_pkg::PURGE_SHARE - 1);
+    end
+  end
+
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
+
+  logic in_vic_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_vic_q <= 1'b0;
+    end else begin
+      in_vic_q <= (in_entries != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      c_answer : cover (dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE));
+      c_held : cover (ghost_holds);
+      c_purge : cover (dir_csr_purge_done && (purge_grants == 0));
+    end
+  end
+
+`ifdef MHN_FV_DEEP
+  // Moves between the two directories, beyond the depth of the short run
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      c_demoted : cover (ghost_holds && (in_entries != '0));
+      c_promoted : cover (ghost_holds && in_vic_q && (in_ways != '0));
+      c_binv : cover (dir_binv_start_valid && (dir_binv_start.line == ghost_line) && ghost_holds);
+    end
+  end
+`endif
+
+endmodule
