@@ -78,8 +78,9 @@ module mhn_dir_prop
   // Lines of a set with an uncorrectable way are lost, as the specification
   // allows, so their holders are dropped
   always_ff @(posedge clk or negedge rst_n) begin
-    core_mask_t mask;
-    line_t      line;
+    core_mask_t   mask;
+    line_t        line;
+    lookup_info_t lookup;
     if (!rst_n) begin
       holders.delete();
     end else begin
@@ -95,8 +96,9 @@ module mhn_dir_prop
              (flow.snp_op == SNP_UNIQUE_FWD)) && (flow.snp_tgt != TGT_NONE)) begin
           mask = '0;
         end
-        if (32'(op_d3.src_id) < NUM_CORES) begin
-          mask[op_d3.src_id[CORE_W-1:0]] = (flow.grant != ST_I);
+        lookup = info_lookup(op_d3.info);
+        if (32'(lookup.src_id) < NUM_CORES) begin
+          mask[lookup.src_id[CORE_W-1:0]] = (flow.grant != ST_I);
         end
         holders[op_d3.line] = mask;
       end
