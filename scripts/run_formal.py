@@ -77,6 +77,34 @@ def kind_text(proof):
 # ----------------------------------------------------------------------------
 
 
+def descendants(root):
+    """Process ids below root, read from /proc."""
+    children = {}
+    for entry in Path("/proc").iterdir():
+        if entry.name.isdigit():
+            try:
+                fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+            except OSError:
+                continue
+            children.setdefault(int(fields[1]), []).append(int(entry.name))
+    found = []
+    pending = [root]
+    while pending:
+        for child in children.get(pending.pop(), []):
+            found.append(child)
+            pending.append(child)
+    return found
+
+
+def stop_tree(root):
+    """Kill sby and every solver under it; sby starts its engines in groups of their own."""
+    for pid in [root] + descendants(root):
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
 def run_one(proof, work, limit):
     name = proof["file"].stem + (f"_{proof['task']}" if proof["task"] else "")
     folder = work / name
@@ -95,7 +123,7 @@ def run_one(proof, work, limit):
             process.wait(timeout=limit)
             timed_out = False
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            stop_tree(process.pid)
             process.wait()
             timed_out = True
         RUNNING.discard(process)
@@ -146,10 +174,7 @@ def main():
     # A run stopped from outside takes its proofs with it
     def stop(signum, frame):
         for process in list(RUNNING):
-            try:
-                os.killpg(process.pid, signal.SIGKILL)
-            except ProcessLookupError:
-                pass
+            stop_tree(process.pid)
         print(f"formal: stopped by signal {signum}")
         print("formal: FAIL")
         os._exit(1)
