@@ -1,0 +1,213 @@
+=============================
+Malkoha-HN formal proofs
+=============================
+
+1 Proofs
+========
+
+The properties that simulation misses most easily are proved with
+SymbiYosys on the proof build (``MHN_CFG_PROOF``: 4 sets of 2 ways in 2 banks
+of 2 rows, 4 victim entries, 4 trackers, 2 back-invalidation slots, 2
+CompAck entries). Each proof is a ``.sby`` file in ``formal/`` with a small
+harness module beside it. The harness holds the unit under proof, drives its
+inputs as the specification lets its neighbours drive them, and states each
+property as an immediate assertion, because the Yosys front end takes no
+implication or sequence. The same properties are written as concurrent
+assertions in bound checkers (section 4), so that every simulation run
+checks them as well.
+
+A proof is full when k-induction closes, and bounded otherwise. A bounded
+proof holds for every input sequence of the stated number of cycles from
+reset, reset cycle included. Every proof file also has a reach task of cover
+statements, which shows that the harness reaches the states that the proof
+is about within the stated depth.
+
+The proofs are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Properties
+     - Kind
+   * - ``mhn_dir_inv``
+     - ``mhn_dir`` with ``mhn_vic``
+     - Invariant 1 of the requirements: a line is in at most one of the two
+       directories, in exactly one while a core may hold it, and its entry
+       covers every such core. An EX entry names the only core that may hold
+       the line. A back-invalidation snoops every holder of its line. A slot
+       is started only while free, and an answer reaches only a tracker or
+       slot that waits for one. At most three tracker grants pass a waiting
+       purge.
+     - bounded, 14 cycles (``make formal``)
+   * - ``mhn_haz_order``
+     - ``mhn_haz``
+     - Same-line lookups start in arrival order, with at most one tracker
+       head per line. Only a waiting tracker is woken. A waiting tracker
+       always has a holder of its line ahead of it, so its wake-up is not
+       lost.
+     - full (k-induction, depth 3)
+   * - ``mhn_dat_lines_own``
+     - ``mhn_dat_lines``
+     - A buffer line is reserved for one owner at a time, and only once its
+       sends and memory write are out. The unit's record of owners and uses
+       matches the owners. One memory write per buffer line at a time. An
+       idle line is always offered, so no line leaks.
+     - full (k-induction, depth 4)
+
+2 Harnesses
+===========
+
+2.1 Directory
+-------------
+
+The directory proof follows one ghost line and one ghost core, both free
+constants of the trace. Lines differ in the set and the two low tag bits,
+because the directory compares tags for equality only. The harness holds the
+following abstractions of the rest of the slice:
+
+* Two abstract trackers send lookups and replays. A new lookup carries any
+  opcode and requester of its class. The ghost core sends ReadShared and
+  ReadUnique only while it holds no copy. A new lookup whose line another
+  tracker or a slot holds, or a slot starts in that cycle, is cancelled by
+  ``trk_dir_kill`` in the next cycle, as a chained request is.
+* A tracker answered DONE holds its location as its lock from the next cycle
+  until it completes, at any later cycle. PARK, WAIT and REPLAY send it back
+  to the port at any later cycle. PARK with ``binv_owner`` waits for the
+  CLEARED answer that names it, whose location it then holds as its lock.
+* Two abstract back-invalidation slots take every start, show busy and their
+  pin from the next cycle, and send their clear at any later cycle. They free
+  at the CLEARED answer.
+* A purge request holds until it is accepted and never names the ghost core,
+  because software takes a core offline only once it holds no line.
+* The victim enable bit changes at will. The CompAck entries and trackers 2
+  and 3 hold no lock, and no row error is injected.
+
+The ghost core holds the ghost line from a DONE answer that grants it a copy
+(``flow.grant`` other than I) until a DONE answer to another requester
+carries an invalidating snoop (SnpUnique, SnpInvalidate or SnpUniqueFwd), its
+own request ends with no copy, or a back-invalidation of the line sends its
+clear. The directory is read as the row array with the pending D4 write laid
+over it, and the victim entries, which commit at the end of D3.
+
+2.2 Hazard chains
+-----------------
+
+Arrivals come from idle trackers, on two lines. A head releases at any time,
+and a slot starts on a line that no busy slot holds and clears at any later
+cycle. Hand-over to the CompAck table is not driven. The order properties
+close by induction together with invariants of the chains: every waiting
+tracker is the successor of exactly one tracker or slot of its line, a
+successor arrived after its predecessor, arrival order is a strict total
+order, and the tail of a line is its latest arrival.
+
+2.3 Data buffer lines
+---------------------
+
+Reservations, frees, sends, memory writes and buffer events come at will,
+with the trackers' limits: a tracker frees or sends only a line it owns, keeps
+at most three sends of a line pending and enters at most one memory write per
+reservation.
+
+3 Running
+=========
+
+``make formal`` runs every short task of ``formal/`` two at a time through
+``scripts/run_formal.py``, which prints one line per task with its verdict,
+time and kind. It fails on a failed, undecided (UNKNOWN), timed-out or
+erroneous task, a line it cannot parse, or a missing tool. A task is stopped
+after 600 s. Continuous integration runs it after the tests.
+``make formal-deep`` runs the deep tasks of the directory proof, outside CI,
+with a limit of two hours per task.
+
+The times below were measured by ``make formal`` with two tasks at a time,
+on an eight-core machine shared with other work (load average 20 to 50).
+The whole run took 82 s of wall time, within the five minutes aimed at. It
+was not measured on a quiet machine of two cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Verdict
+     - Wall time (s)
+   * - ``mhn_dir_inv`` prove
+     - PASS, bounded at 14 cycles
+     - 79
+   * - ``mhn_dir_inv`` reach
+     - PASS, every cover within 12 cycles
+     - 29
+   * - ``mhn_haz_order`` prove
+     - PASS, full
+     - 18
+   * - ``mhn_haz_order`` reach
+     - PASS, every cover within 8 cycles
+     - 3
+   * - ``mhn_dat_lines_own`` prove
+     - PASS, full
+     - 3
+   * - ``mhn_dat_lines_own`` reach
+     - PASS, every cover within 12 cycles
+     - 4
+
+4 Bound checkers
+================
+
+The simulation forms of the properties are the files below, bound to their
+units in every testbench that holds them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Checks
+   * - ``dv/chk/mhn_dir_prop.sv``
+     - ``mhn_dir``
+     - At every D3 decision, for the line of the operation: at most one
+       location, exactly one while a core may hold the line, an entry that
+       covers every such core, and no holder beside an EX owner. Every
+       back-invalidation start covers the holders of its line. Holders are
+       followed for every line from the DONE answers as in section 2.1, and
+       dropped for the lines of a set with an uncorrectable way.
+   * - ``dv/chk/mhn_haz_prop.sv``
+     - ``mhn_haz``
+     - Arrival order, one head per line, wake-up of waiting trackers only,
+       and no waiting tracker without a holder ahead (a CompAck entry of the
+       line counts as a holder).
+   * - ``dv/chk/mhn_dat_prop.sv``
+     - ``mhn_dat_lines``
+     - Reservation of unowned idle lines only, frees by owners only, one
+       memory write per line at a time, and no leak of idle lines.
+
+5 Limits
+========
+
+The open points of the proofs are listed below.
+
+* The directory proof is bounded at 14 cycles in ``make formal``. It covers
+  allocation, hits, the answers to a held line and the purge share (the
+  reach task finds a DONE answer and a purge at cycle 8 and a ghost holder at
+  cycle 9), but a demotion or a promotion of the ghost line needs about three
+  lookups of one set, four cycles apart, and is beyond that depth. Invariant 1
+  across promotion and demotion is therefore not proved yet.
+  ``make formal-deep`` (a bounded proof of 24 cycles and covers of up to 26
+  cycles that include the demotion and promotion of a held ghost line) was
+  run once for 17 minutes on the shared machine and stopped before it ended.
+  By then the bounded proof had found no failure in the first 17 cycles, and
+  the reach task had reached a back-invalidation of a held ghost line at
+  cycle 18 but no demotion or promotion up to that cycle. The bound checker
+  of section 4 checks the invariant in every simulation, demotions and
+  promotions included.
+* The directory harness drives two of the four trackers, no CompAck entry,
+  no re-install and no row error. Lines differ only in the set and two tag
+  bits.
+* Tracker and CompAck entry allocation and back-invalidation slot allocation
+  in ``mhn_trk`` are not proved. The directory proof checks only that the
+  directory starts free slots.
+* The wake-up of a tracker parked by the directory (PARK without an owner)
+  is not proved. The hazard proof covers the wake-up of chained requests,
+  without hand-over to the CompAck table.
+* The purge bound is proved as a grant count within the bounded depth, not as
+  progress of a whole purge.
