@@ -42,12 +42,16 @@ module mhn_vic_chk
   logic       swaps;
   logic       locked_by_other;
   logic       pinned_by_op_slot;
+  vic_state_e first_state;
 
   assign old_entry = entry_q[commit.index];
   assign inserts   = commit.write && (commit.entry.vstate == VIC_VALID) && !commit.keep_line;
   assign frees     = commit.write && (commit.entry.vstate == VIC_FREE);
   assign drains    = commit.write && (commit.entry.vstate == VIC_DRAINING);
   assign swaps     = inserts && (old_entry.vstate == VIC_VALID);
+
+  // The simulator used for coverage cannot take $past of an element of the port array
+  assign first_state = entry_q[0].vstate;
 
   // Locks of other trackers as the directory sees them in D3, with the claim
   // of the previous operation that the lock inputs do not show yet
@@ -250,9 +254,7 @@ module mhn_vic_chk
 
   c_purge_frees_entry :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      purge_valid_q && (entry_q[0].vstate == VIC_FREE) && ($past(
-      entry_q[0].vstate
-  ) == VIC_VALID));
+      purge_valid_q && (first_state == VIC_FREE) && ($past(first_state) == VIC_VALID));
 
   c_insert_free :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)

@@ -74,9 +74,9 @@ class mhn_env;
     // The I/O requesters are built without drawing on this thread's random
     // state, so that runs without them keep the stimulus of their seed
     begin
-      process self;
-      string  state;
-      self  = process::self();
+      std::process self;
+      string       state;
+      self  = std::process::self();
       state = self.get_randstate();
       for (int index = 0; index < NUM_IO; index++)
       ios[index] = new(NUM_CORES + index, cfg, xbar, sb);

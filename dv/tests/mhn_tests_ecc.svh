@@ -10,8 +10,8 @@ class mhn_ecc_test extends mhn_test;
 
   localparam int NumCheck = 6;
 
-  int       check_position[ENTRY_DATA_W];
-  semaphore backdoor_key;
+  int            check_position[ENTRY_DATA_W];
+  std::semaphore backdoor_key;
 
   function new(mhn_env env);
     int position;
