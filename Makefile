@@ -37,7 +37,7 @@ else
   ELAB_F       := $(COMMON_F)
 endif
 
-.PHONY: all lint test test-times elab model synth pnr mutants clean tool-versions \
+.PHONY: all lint test test-times elab coverage model synth pnr mutants clean tool-versions \
         tools-check
 
 all: lint test elab
@@ -101,6 +101,14 @@ elab:
 	done; \
 	if [ $$status -ne 0 ]; then echo "elab: FAIL"; exit 1; fi; \
 	echo "elab: PASS"
+
+# ----------------------------------------------------------------------------
+# Coverage: lines, branches and cover points of the tests, in Verilator
+# ----------------------------------------------------------------------------
+
+coverage:
+	python3 scripts/coverage.py --jobs $(JOBS) --out $(BUILD_DIR)/coverage \
+	  --exclusions dv/coverage_exclusions.txt --times $(TEST_TIMES) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Protocol models, synthesis and layout (outside CI)
