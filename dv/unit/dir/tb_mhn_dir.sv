@@ -3428,8 +3428,8 @@ module tb_mhn_dir;
         first = $urandom_range(NUM_LOCK - 1);
         for (int step = 0; step < NUM_LOCK; step++) begin
           int client;
-          client = (first + step) % NUM_LOCK;
           bit hot;
+          client = (first + step) % NUM_LOCK;
           hot = 1'b0;
           for (int index = 0; index < hot_sets; index++) begin
             if (int'(lock_drive[client].set) == set_pool[index]) hot = 1'b1;

@@ -3344,14 +3344,20 @@ module tb_mhn_trk;
     end
   endtask
 
-  task automatic wait_for(string what, int limit, ref bit flag);
+  // Set by a forked watcher of the directed test; the simulator used for
+  // coverage takes no ref argument in a task that waits on the clock
+  bit directed_flag;
+
+  task automatic wait_for(string what, int limit);
     int waited;
     waited = 0;
-    while (!flag && waited < limit) begin
+    while (!directed_flag && waited < limit) begin
       @(posedge clk);
       waited++;
     end
-    if (!flag) fail($sformatf("directed: %s did not happen within %0d cycles", what, limit));
+    if (!directed_flag) begin
+      fail($sformatf("directed: %s did not happen within %0d cycles", what, limit));
+    end
   endtask
 
   task automatic quiet_directed();
@@ -3419,7 +3425,6 @@ module tb_mhn_trk;
   endtask
 
   task automatic directed_ack();
-    bit flag;
     int handovers;
     int full_before;
     quiet_directed();
@@ -3428,14 +3433,14 @@ module tb_mhn_trk;
     // same line waits for the CompAck
     hold_entry_acks = 1'b1;
     issue_alloc(3, REQ_READ_SHARED, 10, PriorInv);
-    flag = 1'b0;
+    directed_flag = 1'b0;
     fork
       begin
         while (!ack_entry[0].held) @(posedge clk);
-        flag = 1'b1;
+        directed_flag = 1'b1;
       end
     join_none
-    wait_for("hand-over of a streamed read to entry 0", 200, flag);
+    wait_for("hand-over of a streamed read to entry 0", 200);
     disable fork;
     @(posedge clk);
     #1;
@@ -3476,27 +3481,27 @@ module tb_mhn_trk;
       @(posedge clk);
       #1;
     end
-    flag = 1'b0;
+    directed_flag = 1'b0;
     fork
       begin
         while (free_entries() != 0) @(posedge clk);
-        flag = 1'b1;
+        directed_flag = 1'b1;
       end
     join_none
-    wait_for("a full CompAck table", 2000, flag);
+    wait_for("a full CompAck table", 2000);
     disable fork;
     full_before = cov_table_full;
     @(posedge clk);
     #1;
     issue_alloc(50, REQ_READ_UNIQUE, 10 + NUM_ACK, PriorInv);
-    flag = 1'b0;
+    directed_flag = 1'b0;
     fork
       begin
         while (rec[50].busy) @(posedge clk);
-        flag = 1'b1;
+        directed_flag = 1'b1;
       end
     join_none
-    wait_for("release of a read on its own CompAck", 2000, flag);
+    wait_for("release of a read on its own CompAck", 2000);
     disable fork;
     if (cov_table_full == full_before) fail("directed: no response met a full table");
     if (rec[50].handed) fail("directed: a read handed over to a full table");
