@@ -15,3 +15,7 @@ dv/chk/mhn_sp_ram_chk.sv
 dv/chk/mhn_top_chk.sv
 dv/chk/mhn_trk_chk.sv
 dv/chk/mhn_trk_ack_chk.sv
+dv/chk/mhn_cov_top.sv
+dv/chk/mhn_cov_req.sv
+dv/chk/mhn_cov_dir.sv
+dv/chk/mhn_cov_amo.sv

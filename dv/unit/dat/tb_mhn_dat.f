@@ -8,4 +8,5 @@ dv/chk/mhn_rr_arb_chk.sv
 dv/chk/mhn_skid_chk.sv
 dv/chk/mhn_dat_chk.sv
 dv/chk/mhn_amo_chk.sv
+dv/chk/mhn_cov_amo.sv
 dv/unit/dat/tb_mhn_dat.sv

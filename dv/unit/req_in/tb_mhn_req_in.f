@@ -5,4 +5,5 @@ rtl/mhn_if_pkg.sv
 -f rtl/req_in/mhn_req_in.f
 dv/chk/mhn_fifo_chk.sv
 dv/chk/mhn_req_in_chk.sv
+dv/chk/mhn_cov_req.sv
 dv/unit/req_in/tb_mhn_req_in.sv
