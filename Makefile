@@ -106,9 +106,12 @@ elab:
 # Coverage: lines, branches and cover points of the tests, in Verilator
 # ----------------------------------------------------------------------------
 
+# The tests marked xfail measure missed targets and are left out
+COVERAGE_OPTIONS ?= --skip-xfail
+
 coverage:
 	python3 scripts/coverage.py --jobs $(JOBS) --out $(BUILD_DIR)/coverage \
-	  --exclusions dv/coverage_exclusions.txt --times $(TEST_TIMES) $(TESTS)
+	  --exclusions dv/coverage_exclusions.txt --times $(TEST_TIMES) $(COVERAGE_OPTIONS) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Protocol models, synthesis and layout (outside CI)

@@ -304,6 +304,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=available_cores())
     parser.add_argument("--times", default="scripts/test_times.tsv")
     parser.add_argument("--timeout", type=int, default=2400, help="wall-clock seconds per step")
+    parser.add_argument("--skip-xfail", action="store_true",
+                        help="leave out the tests that the list marks as known failures")
     arguments = parser.parse_args()
     start = time.monotonic()
 
@@ -330,6 +332,12 @@ def main():
             problems.append(f"{name}: not in {arguments.list}")
         tests = [test for test in tests if test.name in wanted]
     times = read_times(arguments.times)
+    skipped = []
+    if arguments.skip_xfail:
+        skipped = sorted(test.name for test in tests if test.xfail)
+        tests = [test for test in tests if not test.xfail]
+    if not tests and not problems:
+        problems.append("no test selected")
 
     out = Path(arguments.out)
     log_dir = out / "logs"
@@ -414,7 +422,7 @@ def main():
         if status != 0 or not merged.exists():
             problems.append(f"merge failed (exit {status}, log {log_dir / 'merge.log'})")
     if problems or not merged.exists():
-        return finish(out, [], problems, failed, known, processor, start)
+        return finish(out, [], problems, failed, known, processor, start, skipped)
 
     points = read_points(merged, problems)
     annotate = out / "annotated"
@@ -494,11 +502,13 @@ def main():
                 handle.write(f"{kind} {key[0]}:{key[1]}" +
                              (f" column {key[2]} {key[3]}" if kind == "branch" else "") + "\n")
     report.append(f"unhit lines and branches: {missed_path}, annotated sources: {annotate}")
-    return finish(out, report, problems, failed, known, processor, start)
+    return finish(out, report, problems, failed, known, processor, start, skipped)
 
 
-def finish(out, report, problems, failed, known, processor, start):
+def finish(out, report, problems, failed, known, processor, start, skipped=()):
     lines = list(report)
+    if skipped:
+        lines.append(f"not run (known failures): {len(skipped)} ({', '.join(skipped)})")
     for name in failed:
         problems.append(f"test {name} failed under coverage (log {out / 'logs' / (name + '.log')})")
     if known:
