@@ -18,8 +18,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run_tests import available_cores, build_key, expected_seconds, log_verdict, read_list, \
     read_times, run_hook  # noqa: E402
 
+# The C++ of the top-level bench is large, so it is compiled with light
+# optimization: the compile dominates the processor time of a run
 VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                     "-Wno-ENUMVALUE", "-O1", "--coverage-line", "--coverage-user"]
+                     "-Wno-ENUMVALUE", "-O1", "--coverage-line", "--coverage-user",
+                     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0"]
 SCOPE_FILE = "dv/coverage.vlt"
 TARGET_PERCENT = 90.0
 
@@ -176,13 +179,13 @@ class Work:
             self.condition.notify_all()
 
 
-def run_build(build, log_dir, timeout):
+def run_build(build, log_dir, timeout, jobs):
     if build.folder.exists():
         shutil.rmtree(build.folder)
     build.folder.mkdir(parents=True)
     command = ["verilator"] + VERILATOR_OPTIONS + [
         SCOPE_FILE, "-f", build.filelist, "--top-module", build.top, "-Mdir", str(build.folder),
-        "--build-jobs", "1", "--verilate-jobs", "1"]
+        "--build-jobs", str(jobs), "--verilate-jobs", "1"]
     log = log_dir / f"build_{build.key}.log"
     # The simulator's runtime library is the same in every build, so a compiler
     # cache, where installed, compiles it once
@@ -207,9 +210,13 @@ def run_test(test, build, log_dir, data_dir, timeout):
     for stale in (log, data):
         if stale.exists():
             stale.unlink()
-    # Seed 0 would let the simulator draw its own; the list gives fixed ones
+    # Seed 0 would let the simulator draw its own; the list gives fixed ones.
+    # Registers start at zero: this simulator has two states, so a reset held
+    # low from time zero has no edge, and random values would stay in the
+    # asynchronously reset flops until the first clock. The random start
+    # states are run by make test.
     command = [str(build.folder / f"V{build.top}"), f"+verilator+seed+{int(test.seed) + 1}",
-               "+verilator+rand+reset+2", f"+verilator+coverage+file+{data}"] + test.plusargs
+               "+verilator+rand+reset+0", f"+verilator+coverage+file+{data}"] + test.plusargs
     status, elapsed, processor = run_hook(command, log, timeout)
     reason = ""
     if status is None:
@@ -368,7 +375,7 @@ def main():
                 return
             if kind == "build":
                 try:
-                    run_build(item, log_dir, arguments.timeout)
+                    run_build(item, log_dir, arguments.timeout, max(1, arguments.jobs))
                 except OSError as error:
                     item.reason = f"build did not start: {error}"
                 with lock:
