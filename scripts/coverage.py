@@ -211,10 +211,12 @@ def run_test(test, build, log_dir, data_dir, timeout):
         if stale.exists():
             stale.unlink()
     # Seed 0 would let the simulator draw its own; the list gives fixed ones.
-    # Registers start at zero: this simulator has two states, so a reset held
-    # low from time zero has no edge, and random values would stay in the
-    # asynchronously reset flops until the first clock. The random start
-    # states are run by make test.
+    # Every variable starts at zero. This simulator has two states, so a reset
+    # driven low at time zero may have no edge, and from a random start the
+    # asynchronously reset flops keep their random values until the first
+    # clock, which the benches' reset checks see. From zero no clock edge or
+    # valid comes before the reset takes effect. The random start states are
+    # run by make test.
     command = [str(build.folder / f"V{build.top}"), f"+verilator+seed+{int(test.seed) + 1}",
                "+verilator+rand+reset+0", f"+verilator+coverage+file+{data}"] + test.plusargs
     status, elapsed, processor = run_hook(command, log, timeout)
