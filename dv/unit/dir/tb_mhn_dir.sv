@@ -1577,8 +1577,8 @@ module tb_mhn_dir;
   // lowest valid unlocked entry of the set as it was read.
   function automatic void decide_purge(op_t op, bit [NUM_WAYS-1:0] way_locks,
                                        bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
-                                       ref model_set_t row, ref model_victim_t vic,
-                                       ref string notes[$]);
+                                       inout model_set_t row, inout model_victim_t vic,
+                                       inout string notes[$]);
     int                set;
     int                candidate;
     int                way;
