@@ -18,11 +18,15 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run_tests import available_cores, build_key, expected_seconds, log_verdict, read_list, \
     read_times, run_hook  # noqa: E402
 
-# The C++ of the top-level bench is large, so it is compiled with light
-# optimization: the compile dominates the processor time of a run
 VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                     "-Wno-ENUMVALUE", "-O1", "--coverage-line", "--coverage-user",
-                     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0"]
+                     "-Wno-ENUMVALUE", "-O1", "--coverage-line", "--coverage-user"]
+
+# The generated C++ is large, and its compile at the usual optimization takes
+# longer than the runs of most benches (the tracker bench: 1,020 s against
+# 150 s unoptimized). Only a bench with many tests is optimized.
+OPTIMIZED_TESTS = 20
+FAST_OPTIMIZED = "OPT_FAST=-O1 OPT_SLOW=-O0"
+FAST_PLAIN = "OPT_FAST=-O0 OPT_SLOW=-O0"
 SCOPE_FILE = "dv/coverage.vlt"
 TARGET_PERCENT = 90.0
 
@@ -183,7 +187,8 @@ def run_build(build, log_dir, timeout, jobs):
     if build.folder.exists():
         shutil.rmtree(build.folder)
     build.folder.mkdir(parents=True)
-    command = ["verilator"] + VERILATOR_OPTIONS + [
+    optimization = FAST_OPTIMIZED if len(build.tests) >= OPTIMIZED_TESTS else FAST_PLAIN
+    command = ["verilator"] + VERILATOR_OPTIONS + ["-MAKEFLAGS", optimization] + [
         SCOPE_FILE, "-f", build.filelist, "--top-module", build.top, "-Mdir", str(build.folder),
         "--build-jobs", str(jobs), "--verilate-jobs", "1"]
     log = log_dir / f"build_{build.key}.log"
