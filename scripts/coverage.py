@@ -117,11 +117,11 @@ def read_exclusions(path, problems):
             continue
         words = raw.split(None, 2)
         origin = f"{path}:{number}"
-        if len(words) < 3 or words[0] not in ("line", "branch", "cover"):
+        if len(words) < 3 or words[0] not in ("line", "branch", "cover", "test"):
             problems.append(f"{origin}: cannot parse '{raw.strip()}' "
-                            "(expected: line|branch|cover WHERE REASON)")
+                            "(expected: line|branch|cover|test WHERE REASON)")
             continue
-        if words[0] != "cover" and not re.fullmatch(r"[^:\s]+(:\d+(-\d+)?(,\d+(-\d+)?)*)?",
+        if words[0] in ("line", "branch") and not re.fullmatch(r"[^:\s]+(:\d+(-\d+)?(,\d+(-\d+)?)*)?",
                                                     words[1]):
             problems.append(f"{origin}: cannot parse place '{words[1]}'")
             continue
@@ -350,6 +350,15 @@ def main():
     if arguments.skip_xfail:
         skipped = sorted(test.name for test in tests if test.xfail)
         tests = [test for test in tests if not test.xfail]
+    left_out = []
+    for rule in exclusions:
+        if rule.kind != "test":
+            continue
+        names = [test.name for test in tests
+                 if fnmatch.fnmatch(test.name, rule.where) or test.filelist == rule.where]
+        rule.used += len(names)
+        left_out.extend(f"{name} ({rule.origin})" for name in names)
+        tests = [test for test in tests if test.name not in names]
     if not tests and not problems:
         problems.append("no test selected")
 
@@ -436,7 +445,7 @@ def main():
         if status != 0 or not merged.exists():
             problems.append(f"merge failed (exit {status}, log {log_dir / 'merge.log'})")
     if problems or not merged.exists():
-        return finish(out, [], problems, failed, known, processor, start, skipped)
+        return finish(out, [], problems, failed, known, processor, start, skipped, left_out)
 
     points = read_points(merged, problems)
     annotate = out / "annotated"
@@ -516,13 +525,15 @@ def main():
                 handle.write(f"{kind} {key[0]}:{key[1]}" +
                              (f" column {key[2]} {key[3]}" if kind == "branch" else "") + "\n")
     report.append(f"unhit lines and branches: {missed_path}, annotated sources: {annotate}")
-    return finish(out, report, problems, failed, known, processor, start, skipped)
+    return finish(out, report, problems, failed, known, processor, start, skipped, left_out)
 
 
-def finish(out, report, problems, failed, known, processor, start, skipped=()):
+def finish(out, report, problems, failed, known, processor, start, skipped=(), left_out=()):
     lines = list(report)
     if skipped:
         lines.append(f"not run (known failures): {len(skipped)} ({', '.join(skipped)})")
+    if left_out:
+        lines.append(f"not run (excluded): {len(left_out)} ({', '.join(left_out)})")
     for name in failed:
         problems.append(f"test {name} failed under coverage (log {out / 'logs' / (name + '.log')})")
     if known:
