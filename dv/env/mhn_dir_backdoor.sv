@@ -11,6 +11,9 @@
 `ifndef MHN_VIC_ENTRIES
 `define MHN_VIC_ENTRIES u_dir.u_vic.entry_q
 `endif
+`ifndef MHN_COH_CHK
+`define MHN_COH_CHK u_dir.u_mhn_coh_chk
+`endif
 `ifndef MHN_BINV_BUSY
 `define MHN_BINV_BUSY u_dir.binv_dir_busy
 `endif
@@ -24,17 +27,43 @@ module mhn_dir_backdoor;
 
   class access extends mhn_dir_access;
 
+    // Row accesses of concurrent threads go one at a time. The RAM's
+    // backdoor tasks share their address register, so a second caller in the
+    // same step was seen to get the row of the first caller's set.
+    std::semaphore key;
+    int            callers;
+
+    function new();
+      key     = new(1);
+      callers = 0;
+    endfunction
+
+    task enter();
+      key.get();
+      callers++;
+      if (callers != 1) $error("row backdoor entered by %0d callers at once", callers);
+    endtask
+
+    function void leave();
+      callers--;
+      key.put();
+    endfunction
+
     task read_row(int slice, int set, output dir_row_t row);
       logic [ROW_W-1:0] raw;
+      enter();
       if (slice == 0) tb_mhn.u_slice0.`MHN_DIR_ROW_RAM.backdoor_read(SET_W'(set), raw);
       else tb_mhn.u_slice1.`MHN_DIR_ROW_RAM.backdoor_read(SET_W'(set), raw);
       row = dir_row_t'(raw);
+      leave();
     endtask
 
     // Never in a cycle with a port access to the same set
     task write_row(int slice, int set, dir_row_t row);
+      enter();
       if (slice == 0) tb_mhn.u_slice0.`MHN_DIR_ROW_RAM.backdoor_write(SET_W'(set), ROW_W'(row));
       else tb_mhn.u_slice1.`MHN_DIR_ROW_RAM.backdoor_write(SET_W'(set), ROW_W'(row));
+      leave();
     endtask
 
     task read_victim(int slice, int index, output vic_entry_t entry);
@@ -48,6 +77,48 @@ module mhn_dir_backdoor;
       if (slice == 0) busy = tb_mhn.u_slice0.`MHN_BINV_BUSY;
       else busy = tb_mhn.u_slice1.`MHN_BINV_BUSY;
       return $countones(busy);
+    endfunction
+
+    function void lost_entries(int slice, output lost_entry_t entries[$]);
+      entries.delete();
+      if (slice == 0) begin
+        foreach (tb_mhn.u_slice0.`MHN_COH_CHK.lost_log[index]) begin
+          lost_entry_t entry;
+          entry.cycle         = tb_mhn.u_slice0.`MHN_COH_CHK.lost_log[index].cycle;
+          entry.set           = tb_mhn.u_slice0.`MHN_COH_CHK.lost_log[index].set;
+          entry.way           = tb_mhn.u_slice0.`MHN_COH_CHK.lost_log[index].way;
+          entry.held_at_read  = tb_mhn.u_slice0.`MHN_COH_CHK.lost_log[index].held_at_read;
+          entry.held_at_pulse = tb_mhn.u_slice0.`MHN_COH_CHK.lost_log[index].held_at_pulse;
+          entry.held_since_accept =
+              tb_mhn.u_slice0.`MHN_COH_CHK.lost_log[index].held_since_accept;
+          entries.push_back(entry);
+        end
+      end else begin
+        foreach (tb_mhn.u_slice1.`MHN_COH_CHK.lost_log[index]) begin
+          lost_entry_t entry;
+          entry.cycle         = tb_mhn.u_slice1.`MHN_COH_CHK.lost_log[index].cycle;
+          entry.set           = tb_mhn.u_slice1.`MHN_COH_CHK.lost_log[index].set;
+          entry.way           = tb_mhn.u_slice1.`MHN_COH_CHK.lost_log[index].way;
+          entry.held_at_read  = tb_mhn.u_slice1.`MHN_COH_CHK.lost_log[index].held_at_read;
+          entry.held_at_pulse = tb_mhn.u_slice1.`MHN_COH_CHK.lost_log[index].held_at_pulse;
+          entry.held_since_accept =
+              tb_mhn.u_slice1.`MHN_COH_CHK.lost_log[index].held_since_accept;
+          entries.push_back(entry);
+        end
+      end
+    endfunction
+
+    function void reinstall_holds(int slice, output int ack_parks, output int trk_parks,
+                                  output int waits);
+      if (slice == 0) begin
+        ack_parks = tb_mhn.u_slice0.`MHN_COH_CHK.park_ack_reinstall;
+        trk_parks = tb_mhn.u_slice0.`MHN_COH_CHK.park_trk_reinstall;
+        waits     = tb_mhn.u_slice0.`MHN_COH_CHK.wait_reinstall;
+      end else begin
+        ack_parks = tb_mhn.u_slice1.`MHN_COH_CHK.park_ack_reinstall;
+        trk_parks = tb_mhn.u_slice1.`MHN_COH_CHK.park_trk_reinstall;
+        waits     = tb_mhn.u_slice1.`MHN_COH_CHK.wait_reinstall;
+      end
     endfunction
 
   endclass
