@@ -107,12 +107,62 @@ module mhn_cov_top
   assign req_core      = req_in_flit.src_id[CORE_W-1:0];
   assign req_line      = req_in_flit.addr[PA_W-1:LINE_OFS_W];
 
-  // A writeback or evict that the core sent before the snoop reached it
-  assign crossing_write_back = req_fire && req_from_core &&
+  // ==========================================================================
+  // Outstanding writeback or evict per core
+  // ==========================================================================
+
+  // The last WriteBackFull or Evict of each core, open until its completion
+  // or RetryAck leaves
+  logic     [NUM_CORES-1:0] drop_open;
+  logic     [NUM_CORES-1:0] drop_is_write_back;
+  logic     [LINE_PA_W-1:0] drop_line          [NUM_CORES];
+  txn_id_t                  drop_txn           [NUM_CORES];
+  logic                     drop_fire;
+  logic                     drop_done;
+  core_id_t                 snoop_core;
+  core_id_t                 done_core;
+  logic                     snoop_to_core;
+
+  assign drop_fire = req_fire && req_from_core &&
+      ((req_in_flit.opcode == REQ_WRITE_BACK_FULL) || (req_in_flit.opcode == REQ_EVICT));
+  assign done_core = rsp_out_flit.tgt_id[CORE_W-1:0];
+  assign drop_done = rsp_out_fire && (rsp_out_flit.tgt_id < node_id_t'(NUM_CORES)) &&
+      drop_open[done_core] && (rsp_out_flit.txn_id == drop_txn[done_core]) &&
+      ((rsp_out_flit.opcode == RSP_COMP_DBID) || (rsp_out_flit.opcode == RSP_COMP) ||
+       (rsp_out_flit.opcode == RSP_RETRY_ACK));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_open <= '0;
+    end else begin
+      if (drop_done) begin
+        drop_open[done_core] <= 1'b0;
+      end
+      if (drop_fire) begin
+        drop_open[req_core] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drop_fire) begin
+      drop_is_write_back[req_core] <= (req_in_flit.opcode == REQ_WRITE_BACK_FULL);
+      drop_line[req_core]          <= req_line;
+      drop_txn[req_core]           <= req_in_flit.txn_id;
+    end
+  end
+
+  assign snoop_core    = snp_out_flit.tgt_id[CORE_W-1:0];
+  assign snoop_to_core = snp_fire && (snp_out_flit.tgt_id < node_id_t'(NUM_CORES)) &&
+      drop_open[snoop_core] && (drop_line[snoop_core] == snp_out_flit.addr);
+
+  // A writeback or evict and a snoop of its line cross, in either order
+  assign crossing_write_back = (req_fire && req_from_core &&
       (req_in_flit.opcode == REQ_WRITE_BACK_FULL) && snoop_open[req_core] &&
-      (snoop_line[req_core] == req_line);
-  assign crossing_evict = req_fire && req_from_core && (req_in_flit.opcode == REQ_EVICT) &&
-      snoop_open[req_core] && (snoop_line[req_core] == req_line);
+      (snoop_line[req_core] == req_line)) || (snoop_to_core && drop_is_write_back[snoop_core]);
+  assign crossing_evict = (req_fire && req_from_core && (req_in_flit.opcode == REQ_EVICT) &&
+      snoop_open[req_core] && (snoop_line[req_core] == req_line)) ||
+      (snoop_to_core && !drop_is_write_back[snoop_core]);
 
   // The requester's CompAck arrives before the forwarding owner answers
   always_comb begin
