@@ -21,12 +21,11 @@ from run_tests import available_cores, build_key, expected_seconds, log_verdict,
 VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                      "-Wno-ENUMVALUE", "-O1", "--coverage-line", "--coverage-user"]
 
-# The generated C++ is large, and its compile at the usual optimization takes
-# longer than the runs of most benches (the tracker bench: 1,020 s against
-# 150 s unoptimized). Only a bench with many tests is optimized.
-OPTIMIZED_TESTS = 20
-FAST_OPTIMIZED = "OPT_FAST=-O1 OPT_SLOW=-O0"
-FAST_PLAIN = "OPT_FAST=-O0 OPT_SLOW=-O0"
+# The generated C++ is compiled unoptimized. With optimization the tracker
+# bench took 1,020 processor seconds to compile against 150, and the top-level
+# bench did not finish one of its two compile units in 1,380 against 431 for
+# all of it, while the runs take three to four times as long unoptimized.
+COMPILE_OPTIONS = "OPT_FAST=-O0 OPT_SLOW=-O0"
 SCOPE_FILE = "dv/coverage.vlt"
 TARGET_PERCENT = 90.0
 
@@ -187,8 +186,7 @@ def run_build(build, log_dir, timeout, jobs):
     if build.folder.exists():
         shutil.rmtree(build.folder)
     build.folder.mkdir(parents=True)
-    optimization = FAST_OPTIMIZED if len(build.tests) >= OPTIMIZED_TESTS else FAST_PLAIN
-    command = ["verilator"] + VERILATOR_OPTIONS + ["-MAKEFLAGS", optimization] + [
+    command = ["verilator"] + VERILATOR_OPTIONS + ["-MAKEFLAGS", COMPILE_OPTIONS] + [
         SCOPE_FILE, "-f", build.filelist, "--top-module", build.top, "-Mdir", str(build.folder),
         "--build-jobs", str(jobs), "--verilate-jobs", "1"]
     log = log_dir / f"build_{build.key}.log"
