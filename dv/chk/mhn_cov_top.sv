@@ -4,7 +4,10 @@
 
 module mhn_cov_top
   import mhn_pkg::*;
-(
+#(
+    // Log2 of the cycles after a snoop in which a writeback of its line crosses
+    parameter int AGE_W = 7
+) (
     input logic clk,
     input logic rst_n,
 
@@ -122,6 +125,9 @@ module mhn_cov_top
   core_id_t                 snoop_core;
   core_id_t                 done_core;
   logic                     snoop_to_core;
+  logic     [NUM_CORES-1:0] snoop_recent;
+  logic     [ AGE_W-1:0]    snoop_age          [NUM_CORES];
+  logic                     snoop_before;
 
   assign drop_fire = req_fire && req_from_core &&
       ((req_in_flit.opcode == REQ_WRITE_BACK_FULL) || (req_in_flit.opcode == REQ_EVICT));
@@ -156,12 +162,32 @@ module mhn_cov_top
   assign snoop_to_core = snp_fire && (snp_out_flit.tgt_id < node_id_t'(NUM_CORES)) &&
       drop_open[snoop_core] && (drop_line[snoop_core] == snp_out_flit.addr);
 
+  // A core that answers a snoop from its pending writeback can do so before
+  // the writeback reaches home, so a snoop of the line sent to the core
+  // shortly before counts as crossing too
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_recent <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (snp_fire && (snp_out_flit.tgt_id == node_id_t'(core))) begin
+          snoop_recent[core] <= 1'b1;
+          snoop_age[core]    <= '0;
+        end else if (snoop_recent[core]) begin
+          snoop_age[core]    <= snoop_age[core] + 1'b1;
+          snoop_recent[core] <= (snoop_age[core] != '1);
+        end
+      end
+    end
+  end
+
+  assign snoop_before = req_fire && req_from_core && (snoop_open[req_core] ||
+      snoop_recent[req_core]) && (snoop_line[req_core] == req_line);
+
   // A writeback or evict and a snoop of its line cross, in either order
-  assign crossing_write_back = (req_fire && req_from_core &&
-      (req_in_flit.opcode == REQ_WRITE_BACK_FULL) && snoop_open[req_core] &&
-      (snoop_line[req_core] == req_line)) || (snoop_to_core && drop_is_write_back[snoop_core]);
-  assign crossing_evict = (req_fire && req_from_core && (req_in_flit.opcode == REQ_EVICT) &&
-      snoop_open[req_core] && (snoop_line[req_core] == req_line)) ||
+  assign crossing_write_back = (snoop_before && (req_in_flit.opcode == REQ_WRITE_BACK_FULL)) ||
+      (snoop_to_core && drop_is_write_back[snoop_core]);
+  assign crossing_evict = (snoop_before && (req_in_flit.opcode == REQ_EVICT)) ||
       (snoop_to_core && !drop_is_write_back[snoop_core]);
 
   // The requester's CompAck arrives before the forwarding owner answers
