@@ -19,3 +19,7 @@ dv/chk/mhn_top_chk.sv
 dv/chk/mhn_trk_chk.sv
 dv/chk/mhn_trk_ack_chk.sv
 dv/chk/mhn_coh_chk.sv
+dv/chk/mhn_cov_top.sv
+dv/chk/mhn_cov_req.sv
+dv/chk/mhn_cov_dir.sv
+dv/chk/mhn_cov_amo.sv

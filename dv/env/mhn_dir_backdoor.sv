@@ -30,8 +30,8 @@ module mhn_dir_backdoor;
     // Row accesses of concurrent threads go one at a time. The RAM's
     // backdoor tasks share their address register, so a second caller in the
     // same step was seen to get the row of the first caller's set.
-    semaphore key;
-    int       callers;
+    std::semaphore key;
+    int            callers;
 
     function new();
       key     = new(1);

@@ -8,4 +8,5 @@ dv/chk/mhn_sp_ram_chk.sv
 dv/chk/mhn_dir_chk.sv
 dv/chk/mhn_dir_prop.sv
 dv/chk/mhn_vic_chk.sv
+dv/chk/mhn_cov_dir.sv
 dv/unit/dir/tb_mhn_dir.sv

@@ -1685,8 +1685,8 @@ module tb_mhn_dir;
   function automatic void decide_purge(op_t op, bit [NUM_WAYS-1:0] way_locks,
                                        bit [63:0] vic_locks, bit [NUM_WAYS-1:0] bad,
                                        model_victim_t view, int written,
-                                       ref model_set_t row, ref model_victim_t vic,
-                                       ref string notes[$], output int purge_written);
+                                       inout model_set_t row, inout model_victim_t vic,
+                                       inout string notes[$], output int purge_written);
     int                set;
     int                candidate;
     int                way;
@@ -3647,8 +3647,8 @@ module tb_mhn_dir;
         first = $urandom_range(NUM_LOCK - 1);
         for (int step = 0; step < NUM_LOCK; step++) begin
           int client;
-          client = (first + step) % NUM_LOCK;
           bit hot;
+          client = (first + step) % NUM_LOCK;
           hot = 1'b0;
           for (int index = 0; index < hot_sets; index++) begin
             if (int'(lock_drive[client].set) == set_pool[index]) hot = 1'b1;
