@@ -7,4 +7,5 @@ rtl/mhn_if_pkg.sv
 dv/chk/mhn_sp_ram_chk.sv
 dv/chk/mhn_dir_chk.sv
 dv/chk/mhn_vic_chk.sv
++incdir+dv/unit/dir
 dv/unit/dir/tb_mhn_dir.sv

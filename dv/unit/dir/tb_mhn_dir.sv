@@ -3771,6 +3771,8 @@ module tb_mhn_dir;
     engine_on     = 1'b1;
   endtask
 
+`include "tb_mhn_dir_bank.svh"
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -3854,6 +3856,15 @@ module tb_mhn_dir;
         expect_event("lost_tracker");
         expect_event("reinstall_DIR_RES_DONE");
       end
+      "bank_stream": test_bank_stream();
+      "bank_write_next": test_bank_write_next();
+      "bank_b1_entry": test_bank_b1_entry();
+      "bank_b1_slot": test_bank_b1_slot();
+      "bank_b1_target": test_bank_b1_target();
+      "bank_b2_corrected": test_bank_b2(FaultSingle);
+      "bank_b2_uncorrectable": test_bank_b2(FaultDouble);
+      "bank_purge": test_bank_purge();
+      "bank_reset": test_bank_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     release_all();
