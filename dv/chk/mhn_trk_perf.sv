@@ -81,6 +81,17 @@ module mhn_trk_perf
   int                            phase_now          [PERF_COUNT];
   int                            phase_at_high      [PERF_COUNT];
   longint unsigned               cycles;
+
+  // Steady state: from 2,000 cycles after the first allocation to the last
+  localparam int SteadyWarmup = 2000;
+  longint unsigned               first_alloc_cycle;
+  longint unsigned               busy_sum;
+  longint unsigned               port_sum;
+  longint unsigned               steady_start     [3];
+  longint unsigned               steady_end       [3];
+  bit                            seen_alloc;
+  longint unsigned               steady_start_port;
+  longint unsigned               steady_end_port;
   longint unsigned               requests;
   int                            tracker_high;
   int                            table_high;
@@ -99,7 +110,7 @@ module mhn_trk_perf
   longint unsigned               port_lost_valid;
   longint unsigned               port_lost_ready;
   logic                          port_accepted_last;
-  longint unsigned               result_count       [         4];
+  longint unsigned               result_count       [         8];
 
   function automatic perf_phase_e classify(int index);
     unique case (entry_phase[index])
@@ -192,6 +203,12 @@ module mhn_trk_perf
     port_lost_valid    = 0;
     port_lost_ready    = 0;
     port_accepted_last = 1'b0;
+    seen_alloc         = 1'b0;
+    first_alloc_cycle  = 0;
+    busy_sum           = 0;
+    port_sum           = 0;
+    steady_start       = '{0, 0, 0};
+    steady_end         = '{0, 0, 0};
     foreach (result_count[result]) result_count[result] = 0;
   end
 
@@ -221,6 +238,22 @@ module mhn_trk_perf
         end
       end
       foreach (phase_now[phase]) phase_cycles[phase] += phase_now[phase];
+
+      // Cycle, busy and port-wait sums at the window edges, with requests
+      busy_sum += busy_now;
+      port_sum += phase_now[PERF_PORT];
+      if (req_trk_alloc.valid && !seen_alloc) begin
+        seen_alloc        = 1'b1;
+        first_alloc_cycle = cycles;
+      end
+      if (seen_alloc && cycles == first_alloc_cycle + SteadyWarmup) begin
+        steady_start = '{cycles, busy_sum, requests};
+        steady_start_port = port_sum;
+      end
+      if (req_trk_alloc.valid && seen_alloc && cycles > first_alloc_cycle + SteadyWarmup) begin
+        steady_end      = '{cycles, busy_sum, requests};
+        steady_end_port = port_sum;
+      end
 
       // A cycle after a free one, with a tracker waiting, that the port did not use
       if (!port_accepted_last && (phase_now[PERF_PORT] != 0)) begin
@@ -271,9 +304,24 @@ module mhn_trk_perf
       $display(
           "[perf] directory port unused with a tracker waiting, outside the cycle after an accept: %0d cycles with no request, %0d not ready",
           port_lost_valid, port_lost_ready);
-      $display("[perf] directory results: %0d DONE, %0d PARK, %0d WAIT, %0d CLEARED",
+      $display("[perf] directory results: %0d DONE, %0d PARK, %0d WAIT, %0d CLEARED, %0d REPLAY",
                result_count[DIR_RES_DONE], result_count[DIR_RES_PARK], result_count[DIR_RES_WAIT],
-               result_count[DIR_RES_CLEARED]);
+               result_count[DIR_RES_CLEARED], result_count[DIR_RES_REPLAY]);
+      $display(
+          "[perf] summary: TRK_HWM %0d, mean busy trackers %0.2f, mean port wait %0.2f cycles per request, %0.2f per port access",
+          tracker_high, (cycles == 0) ? 0.0 : real'(busy_total) / real'(cycles),
+          (requests == 0) ? 0.0 : real'(phase_cycles[PERF_PORT]) / real'(requests),
+          (port_new + port_replay == 0) ? 0.0 :
+          real'(phase_cycles[PERF_PORT]) / real'(port_new + port_replay));
+      if (steady_end[0] > steady_start[0] && steady_start[0] != 0) begin
+        $display(
+            "[perf] steady state over %0d cycles: mean busy trackers %0.2f, mean port wait %0.2f cycles per request",
+            steady_end[0] - steady_start[0],
+            real'(steady_end[1] - steady_start[1]) / real'(steady_end[0] - steady_start[0]),
+            real'(steady_end_port - steady_start_port) / real'(steady_end[2] - steady_start[2]));
+      end else begin
+        $error("[perf] the run has no steady-state window");
+      end
       $display("[perf]   %s cycles/request   share    at high-water", pad("phase", 40));
       for (int phase = 0; phase < PERF_COUNT; phase++) begin
         per_request = (requests == 0) ? 0.0 : real'(phase_cycles[phase]) / real'(requests);

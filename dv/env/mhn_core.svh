@@ -111,6 +111,7 @@ class mhn_core;
   int              next_txn;
   int              fills;
   int unsigned     next_issue;
+  int unsigned     slice_turn;
 
   // Statistics
   int unsigned     issued;
@@ -147,6 +148,7 @@ class mhn_core;
     directed.delete();
     fills      = 0;
     next_issue = 0;
+    slice_turn = 0;
     random_on  = 1'b0;
     offline    = 1'b0;
   endfunction
@@ -380,6 +382,8 @@ class mhn_core;
   function void open_loop_request();
     line_addr_t dirty_lines[$];
     line_addr_t line;
+    int         slice;
+    slice = int'((slice_turn + id) % TB_SLICES);
     item.pool_size = 1;
     item.store_pct = 0;
     item.wb_pct    = cfg.wb_pct;
@@ -389,16 +393,22 @@ class mhn_core;
     end
     if (item.writeback) begin
       foreach (lines[held]) begin
-        if (lines[held].state == CS_M && !by_line.exists(held)) dirty_lines.push_back(held);
+        if (lines[held].state == CS_M && !by_line.exists(held) &&
+            (!cfg.balance_slices || mhn_addr::slice_of_line(held) == slice)) begin
+          dirty_lines.push_back(held);
+        end
       end
       if (dirty_lines.size() != 0) begin
         void'(issue(REQ_WRITE_BACK_FULL, dirty_lines[$urandom_range(dirty_lines.size()-1, 0)]));
         requests_left--;
+        slice_turn++;
         return;
       end
     end
-    line = mhn_addr::line_of(
-        mhn_addr::make_pa(26'($urandom()), 11'($urandom()), $urandom_range(TB_SLICES - 1, 0)));
+    // With balanced slices each core sends its requests to the slices in turn
+    line = mhn_addr::line_of(mhn_addr::make_pa(26'($urandom()), 11'($urandom()),
+                                               cfg.balance_slices ? slice :
+                                                                    $urandom_range(TB_SLICES - 1, 0)));
     if (by_line.exists(line) || lines.exists(line)) return;
     while (lines.size() + fills >= cfg.cache_lines) begin
       line_addr_t clean[$];
@@ -409,6 +419,7 @@ class mhn_core;
     end
     void'(issue(item.upgrade ? REQ_READ_UNIQUE : REQ_READ_SHARED, line));
     requests_left--;
+    slice_turn++;
   endfunction
 
   function void random_request();

@@ -154,6 +154,7 @@ class mhn_cfg;
   bit open_loop          = 1'b0;
   int issue_per_10k      = 147;
   int issue_period       = 0;
+  bit balance_slices     = 1'b0;
 
   // Run
   int requests_per_core  = 40;
@@ -183,6 +184,7 @@ class mhn_cfg;
     void'($value$plusargs("io_outstanding=%d", io_outstanding));
     void'($value$plusargs("atomic_pct=%d", atomic_pct));
     void'($value$plusargs("issue10k=%d", issue_per_10k));
+    if ($test$plusargs("balance")) balance_slices = 1'b1;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("verbose=%d", verbose));
   endfunction
