@@ -924,30 +924,30 @@ class test_ecc_retire_full extends mhn_test;
 
     // Eight errors fill the table in order
     for (int entry = 0; entry < 8; entry++) begin
-      corrupt_way(300 + entry, 15);
+      corrupt_way((300 + entry) % NUM_SETS, 15);
       expect_reg(0, REG_RETIRE0 + 12'(4 * entry), 32'h87ff_000f, {
-                 1'b1, 4'h0, 11'(300 + entry), 12'h0, 4'd15}, $sformatf(
+                 1'b1, 4'h0, 11'((300 + entry) % NUM_SETS), 12'h0, 4'd15}, $sformatf(
                  "RETIRE%0d after error %0d", entry, entry));
       write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
     end
     expect_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_RETIRE_OVF), 0, "RETIRE_OVF with the table full");
 
     // The ninth is logged but not entered
-    corrupt_way(400, 15);
+    corrupt_way(400 % NUM_SETS, 15);
     expect_reg(0, REG_IRQ_STATUS, 32'h18, 32'h18, "ECC_UNCORR and RETIRE_OVF after the ninth");
-    expect_reg(0, REG_ECC_LOG, 32'h87ff_000f, {1'b1, 4'h0, 11'd400, 12'h0, 4'd15},
+    expect_reg(0, REG_ECC_LOG, 32'h87ff_000f, {1'b1, 4'h0, 11'(400 % NUM_SETS), 12'h0, 4'd15},
                "ECC_LOG of the ninth");
     for (int entry = 0; entry < 8; entry++) begin
       read_reg(0, REG_RETIRE0 + 12'(4 * entry), value);
-      if (value[26:16] == 11'd400) mhn_log::error("the ninth way was entered in a full table");
+      if (value[26:16] == 11'(400 % NUM_SETS)) mhn_log::error("the ninth way was entered in a full table");
     end
 
     // Software frees entry 3, and the next error takes it
     write_reg(0, REG_IRQ_STATUS, 32'h18);
     write_reg(0, REG_RETIRE_FREE, 32'h8);
     expect_reg(0, REG_RETIRE0 + 12'hc, 32'h8000_0000, 0, "RETIRE3 after it is freed");
-    corrupt_way(500, 14);
-    expect_reg(0, REG_RETIRE0 + 12'hc, 32'h87ff_000f, {1'b1, 4'h0, 11'd500, 12'h0, 4'd14},
+    corrupt_way(500 % NUM_SETS, 14);
+    expect_reg(0, REG_RETIRE0 + 12'hc, 32'h87ff_000f, {1'b1, 4'h0, 11'(500 % NUM_SETS), 12'h0, 4'd14},
                "RETIRE3 after the next error");
     expect_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_RETIRE_OVF), 0, "RETIRE_OVF after a free entry");
     checkpoint();
@@ -1003,7 +1003,7 @@ class test_ecc_inflight extends mhn_test;
     boot();
     no_backpressure();
     write_reg(0, REG_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
-    set  = 700;
+    set  = 700 % NUM_SETS;
     line = fresh_line(0, set);
     make_owned(Owner, line, 1'b0);
 

@@ -1371,7 +1371,7 @@ endclass
 // ----------------------------------------------------------------------------
 
 class test_ecc_retire_fill extends mhn_ecc_test;
-  localparam int Set = 300;
+  localparam int Set = 300 % NUM_SETS;
   localparam int Broken = 2;
   localparam int Before = 4;
   localparam int Fill = 20;

@@ -19,6 +19,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_amo.svh"
   `include "mhn_tests_regs.svh"
   `include "mhn_tests_ecc.svh"
+  `include "mhn_tests_bank.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -71,6 +72,8 @@ package mhn_tests_pkg;
     test_purge_promotion     purge_promotion_test;
     test_write_then_read_wid_full wid_full_test;
     mhn_test                 ecc_test;
+    ecc_test = mhn_bank_test_create(name, env);
+    if (ecc_test != null) return ecc_test;
     ecc_test = mhn_ecc_test_create(name, env);
     if (ecc_test != null) return ecc_test;
     case (name)
