@@ -3859,6 +3859,7 @@ module tb_mhn_dir;
       "bank_stream": test_bank_stream();
       "bank_write_next": test_bank_write_next();
       "bank_b1_entry": test_bank_b1_entry();
+      "bank_b1_corrected": test_bank_b1_corrected();
       "bank_b1_slot": test_bank_b1_slot();
       "bank_b1_target": test_bank_b1_target();
       "bank_b2_corrected": test_bank_b2(FaultSingle);

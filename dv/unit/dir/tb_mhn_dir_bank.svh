@@ -276,6 +276,33 @@
     check_rows(1'b1);
   endtask
 
+  // The second miss has a corrected row, so its D3 holds one cycle while
+  // the claim of the miss ahead is still the one it must check against
+  task automatic test_bank_b1_corrected();
+    int set_a;
+    int set_b;
+    int spare;
+    set_a = BankBase;
+    set_b = BankBase + 1;
+    spare = BankBase + 2;
+    for (int free = 1; free <= 2; free++) begin
+      bank_fresh($sformatf("b1 corrected: second miss on a corrected row, %0d free entries", free));
+      bank_full_sets(set_a, set_b, spare, free);
+      inject(set_b, 5, FaultSingle);
+      hold_clears = 1'b1;
+      bank_window();
+      bank_pair(1, set_a, 3050, 2, set_b, 3150);
+      expect_result(1, ResDone, 0);
+      if (free == 1) expect_result(2, ResParkOwner);
+      else expect_result(2, ResDone, 0);
+      if (free_entries() != 0) fail("a free victim entry was left");
+      $display("b1 corrected: second miss replayed %0d times", bank_replay_count[2]);
+      release_all();
+      drain();
+      check_rows(1'b1);
+    end
+  endtask
+
   task automatic test_bank_b1_slot();
     int set_a;
     int set_b;
