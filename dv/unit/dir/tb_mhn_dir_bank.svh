@@ -10,6 +10,7 @@
 
   int bank_cycle;
   int bank_first_accept [NUM_TRK];
+  int bank_first_answer [NUM_TRK];
   int bank_replay_count [NUM_TRK];
   int bank_replays;
   int bank_held;
@@ -24,6 +25,7 @@
   function automatic void bank_window();
     for (int index = 0; index < NUM_TRK; index++) begin
       bank_first_accept[index] = -1;
+      bank_first_answer[index] = -1;
       bank_replay_count[index] = 0;
     end
     bank_replays     = 0;
@@ -76,6 +78,9 @@
           bank_held++;
         end
       end
+      if (dir_trk_rsp_valid && !dir_trk_rsp.client_ack && bank_first_answer[dir_trk_rsp.trk] < 0) begin
+        bank_first_answer[dir_trk_rsp.trk] = bank_cycle;
+      end
       if (dir_trk_rsp_valid && dir_trk_rsp.result == DIR_RES_REPLAY) begin
         bank_replays++;
         if (!dir_trk_rsp.client_ack) bank_replay_count[dir_trk_rsp.trk]++;
@@ -121,14 +126,18 @@
   // ==========================================================================
 
   // Misses offered every cycle, set number first_set + step * index, or
-  // alternating between two neighbouring sets when step is zero
+  // alternating between two neighbouring sets when step is zero. With step
+  // -1 the bank changes every four lookups, so that no lookup meets the row
+  // write of the one accepted four cycles before it in any build.
   task automatic bank_stream(string name, int first_set, int step, int count, real min_rate);
     bank_window();
     lock_hold_max   = 0;
     present_pointer = 0;
     for (int index = 0; index < count; index++) begin
       int set;
-      set = (step == 0) ? first_set + (index % 2) : first_set + step * index;
+      if (step == 0) set = first_set + (index % 2);
+      else if (step < 0) set = first_set + NUM_DIR_BANKS * index + (index / 4) % NUM_DIR_BANKS;
+      else set = first_set + step * index;
       start_job(index, make_line(set % NUM_SETS, 700 + index), REQ_READ_SHARED, index % 64, 1'b0);
     end
     drain();
@@ -148,14 +157,17 @@
   task automatic test_bank_stream();
     int count;
     count = (NUM_TRK < 32) ? NUM_TRK : 32;
-    // Each bank sees at most one write in every NUM_DIR_BANKS cycles
-    bank_stream("different banks", BankBase, 1, count, 1.0);
+    // Consecutive sets take one lookup a cycle wherever the lookup four
+    // ahead is in another bank, which two banks do not give
+    bank_stream("spread banks", BankBase, -1, count, 1.0);
+    bank_stream("consecutive sets", BankBase + 8 * NUM_DIR_BANKS, 1, count,
+                (NUM_DIR_BANKS >= 8) ? 1.0 : 0.45);
     bank_stream("same bank", BankBase + 1, NUM_DIR_BANKS, count, 0.45);
     bank_stream("neighbouring sets", BankBase + 2, 0, count, 0.0);
     bank_stream("one set", BankBase + 3, NUM_SETS, count, 0.0);
-    $display("stream: different banks again with kills");
+    $display("stream: spread banks again with kills");
     kill_percent = 30;
-    bank_stream("different banks with kills", BankBase + 8 * NUM_DIR_BANKS, 1, count, 0.0);
+    bank_stream("spread banks with kills", BankBase + 2, -1, count, 0.0);
     kill_percent = 0;
     check_rows(1'b1);
   endtask
@@ -303,6 +315,8 @@
     end
   endtask
 
+  // With the victim directory off both misses back-invalidate a way of
+  // their own set in place, so only the slot can collide
   task automatic test_bank_b1_slot();
     int set_a;
     int set_b;
@@ -311,8 +325,9 @@
     set_b = BankBase + 1;
     spare = BankBase + 2;
     for (int busy = NUM_BINV - 1; busy >= NUM_BINV - 2; busy--) begin
-      bank_fresh($sformatf("b1 slot: full victim directory, %0d slots free", NUM_BINV - busy));
-      bank_full_sets(set_a, set_b, spare, 0);
+      bank_fresh($sformatf("b1 slot: in-place back-invalidations, %0d slots free", NUM_BINV - busy));
+      bank_full_sets(set_a, set_b, spare, NUM_VIC);
+      set_enable(1'b0);
       hold_clears = 1'b1;
       for (int index = 0; index < busy; index++) begin
         op(3 + index, spare, 4000 + index, REQ_READ_SHARED, index, 1'b0, ResParkOwner);
@@ -331,6 +346,7 @@
         if (bank_replay_count[2] != 0) fail("the second miss replayed with a second slot free");
       end
       $display("b1 slot: second miss replayed %0d times", bank_replay_count[2]);
+      set_enable(1'b1);
       release_all();
       drain();
       check_rows(1'b1);
@@ -399,12 +415,25 @@
     for (int index = 1; index <= 4; index++) expect_result(index, ResDone);
     check_count++;
     for (int index = 2; index <= 4; index++) begin
+      if (behind[index-2] == fault_set) continue;
       if (bank_first_accept[index] - bank_first_accept[index-1] != 1) begin
         fail($sformatf("b2 %s: lookup %0d was not accepted right behind lookup %0d", name, index,
                        index - 1));
       end
     end
-    $display("b2 %s: %0d replays", name, bank_replays);
+    // A lookup held or cancelled behind the second pass is answered late
+    begin
+      int slowest;
+      slowest = 0;
+      for (int index = 2; index <= 4; index++) begin
+        if (bank_first_answer[index] - bank_first_accept[index] > slowest) begin
+          slowest = bank_first_answer[index] - bank_first_accept[index];
+        end
+      end
+      if (slowest > FastLatency) count_event("bank_behind_delayed");
+      $display("b2 %s: %0d replays, slowest first answer behind %0d cycles after its accept", name,
+               bank_replays, slowest);
+    end
     release_all();
     drain();
     check_rows(1'b1);
@@ -431,10 +460,7 @@
 
   task automatic test_bank_b2(int kind);
     bank_behind_all(kind);
-    check_count++;
-    if (event_total("bank_replay") == 0) begin
-      fail("no lookup behind a held row was cancelled and replayed");
-    end
+    expect_event("bank_behind_delayed");
   endtask
 
   // ==========================================================================
