@@ -2,12 +2,27 @@
 // mhn_scoreboard.svh  Data, ownership and directory checks
 // ============================================================================
 
+// Lost-entry pulse of a slice, with the lock that named the way at the row
+// read, at the pulse, and in any cycle since the operation was accepted
+// (lock index, or -1)
+typedef struct {
+  int unsigned cycle;
+  int          set;
+  int          way;
+  int          held_at_read;
+  int          held_at_pulse;
+  int          held_since_accept;
+} lost_entry_t;
+
 // Directory contents as the slices hold them, filled by the backdoor module
 virtual class mhn_dir_access;
   pure virtual task read_row(int slice, int set, output dir_row_t row);
   pure virtual task write_row(int slice, int set, dir_row_t row);
   pure virtual task read_victim(int slice, int index, output vic_entry_t entry);
   pure virtual function int binv_busy_count(int slice);
+  pure virtual function void lost_entries(int slice, output lost_entry_t entries[$]);
+  pure virtual function void reinstall_holds(int slice, output int ack_parks, output int trk_parks,
+                                             output int waits);
 endclass
 
 mhn_dir_access dir_access;
@@ -34,6 +49,7 @@ class mhn_scoreboard;
   int unsigned   ownership_checks;
   int unsigned   directory_checks;
   int unsigned   lines_compared;
+  int unsigned   silent_binv_lines;
   int unsigned   victim_lines_seen;
 
   function void clear();
@@ -321,7 +337,19 @@ class mhn_scoreboard;
       end
     end
     foreach (model.lines[line]) begin
+      int holders[$];
+      bit any_online;
       if (mhn_addr::slice_of_line(line) != slice || found.exists(line)) continue;
+
+      // A back-invalidation whose every target is offline sends no snoop,
+      // so the ports never show it
+      model.lines[line].state.holders(holders);
+      any_online = 1'b0;
+      foreach (holders[index]) if (!model.offline[slice][holders[index]]) any_online = 1'b1;
+      if (model.lines[line].state.fmt != FMT_INV && holders.size() != 0 && !any_online) begin
+        silent_binv_lines++;
+        continue;
+      end
       if (model.lines[line].state.fmt != FMT_INV) begin
         mhn_log::error($sformatf(
                        "directory: slice %0d lost %s, model %s",
