@@ -19,6 +19,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_amo.svh"
   `include "mhn_tests_regs.svh"
   `include "mhn_tests_ecc.svh"
+  `include "mhn_tests_bank.svh"
   `include "mhn_tests_coh.svh"
   `include "mhn_tests_datpath.svh"
 
@@ -74,6 +75,8 @@ package mhn_tests_pkg;
     test_write_then_read_wid_full wid_full_test;
     mhn_test                 ecc_test;
     mhn_test                 datpath_test;
+    ecc_test = mhn_bank_test_create(name, env);
+    if (ecc_test != null) return ecc_test;
     ecc_test = mhn_ecc_test_create(name, env);
     if (ecc_test != null) return ecc_test;
     ecc_test = mhn_coh_test_create(name, env);
