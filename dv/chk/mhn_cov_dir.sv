@@ -138,7 +138,7 @@ module mhn_cov_dir
   `MHN_COV_D3(c_reinstall, op_d3.op == DIR_OP_REINSTALL)
   `MHN_COV_D3(c_purge, purge_d3)
   `MHN_COV_D3(c_clean_unique_coarse,
-              (op_d3.op == DIR_OP_LOOKUP) && (op_d3.opcode == REQ_CLEAN_UNIQUE) &&
+              (op_d3.op == DIR_OP_LOOKUP) && (info_lookup(op_d3.info).opcode == REQ_CLEAN_UNIQUE) &&
               dir_trk_rsp.hit && (dir_trk_rsp.prior.fmt == FMT_COARSE))
 
   // ==========================================================================
