@@ -900,6 +900,9 @@ class test_retire_free_strobes extends mhn_coh_test;
       holders.push_back('{FirstHolder + index});
     end
     build_lines(lines, holders);
+
+    // Locks and the watch after them are gone, so that both lines are lost
+    env.wait_cycles(50);
     foreach (lines[index]) begin
       int way;
       find_way(slice, lines[index], way);
