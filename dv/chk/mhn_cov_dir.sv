@@ -15,30 +15,30 @@ module mhn_cov_dir
     input dir_trk_rsp_t dir_trk_rsp,
 
     // D3 operation and its decision
-    input logic                           valid_d3,
-    input dir_stage_op_t                  op_d3,
-    input logic                           purge_d3,
+    input logic                         valid_d3,
+    input dir_stage_op_t                op_d3,
+    input logic                         purge_d3,
     input logic          [  PLRU_W-1:0] plru_d3,
     input logic          [NUM_WAYS-1:0] locked_ways_d3,
     input logic          [NUM_WAYS-1:0] pinned_ways_d3,
     input logic          [NUM_WAYS-1:0] bad_ways_d3,
-    input logic                           promote_free,
-    input logic                           promote_swap,
-    input logic                           promote_blocked,
-    input logic                           entry_update,
-    input logic                           entry_drop,
-    input logic                           fill_free,
-    input logic                           demote_now,
-    input logic                           straight_now,
-    input logic                           start_in_place,
-    input logic                           start_entry,
-    input logic                           wait_way,
-    input logic                           wait_entry,
-    input logic                           refill,
+    input logic                         promote_free,
+    input logic                         promote_swap,
+    input logic                         promote_blocked,
+    input logic                         entry_update,
+    input logic                         entry_drop,
+    input logic                         fill_free,
+    input logic                         demote_now,
+    input logic                         straight_now,
+    input logic                         start_in_place,
+    input logic                         start_entry,
+    input logic                         wait_way,
+    input logic                         wait_entry,
+    input logic                         refill,
 
     // Victim entries and back-invalidation slots
-    input vic_entry_t                     entry_q      [NUM_VIC],
-    input logic          [NUM_BINV-1:0] binv_dir_busy
+    input vic_entry_t                entry_q      [NUM_VIC],
+    input logic       [NUM_BINV-1:0] binv_dir_busy
 );
 
   localparam int PromotionWindow = 8;
@@ -47,12 +47,14 @@ module mhn_cov_dir
   // Format transitions of lookups
   // ==========================================================================
 
-  logic lookup_done;
+  logic         lookup_done;
+  lookup_info_t lookup_info_d3;
 
+  assign lookup_info_d3 = info_lookup(op_d3.info);
   assign lookup_done = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE) &&
       valid_d3 && (op_d3.op == DIR_OP_LOOKUP);
 
-`define MHN_COV_FMT(label, from, to) \
+  `define MHN_COV_FMT(label, from, to) \
   label : cover property (@(posedge clk) disable iff (rst_n !== 1'b1) \
       lookup_done && (dir_trk_rsp.prior.fmt == from) && (dir_trk_rsp.flow.next.fmt == to));
 
@@ -76,13 +78,13 @@ module mhn_cov_dir
   `MHN_COV_FMT(c_fmt_coarse_ex, FMT_COARSE, FMT_EX)
   `MHN_COV_FMT(c_fmt_coarse_inv, FMT_COARSE, FMT_INV)
 
-`undef MHN_COV_FMT
+  `undef MHN_COV_FMT
 
   // ==========================================================================
   // Responses
   // ==========================================================================
 
-`define MHN_COV_RESULT(label, kind) \
+  `define MHN_COV_RESULT(label, kind) \
   label : cover property (@(posedge clk) disable iff (rst_n !== 1'b1) \
       dir_trk_rsp_valid && (dir_trk_rsp.result == kind));
 
@@ -91,16 +93,16 @@ module mhn_cov_dir
   `MHN_COV_RESULT(c_result_wait, DIR_RES_WAIT)
   `MHN_COV_RESULT(c_result_cleared, DIR_RES_CLEARED)
 
-`undef MHN_COV_RESULT
+  `undef MHN_COV_RESULT
 
   // ==========================================================================
   // Victim directory decisions
   // ==========================================================================
 
-  logic [WAY_W-1:0] plru_way;
-  logic             plru_valid;
-  logic [ PLRU_W-1:0] plru_unused;
-  logic             plru_way_locked;
+  logic [ WAY_W-1:0] plru_way;
+  logic              plru_valid;
+  logic [PLRU_W-1:0] plru_unused;
+  logic              plru_way_locked;
 
   // Way that the set's PLRU names when no way is excluded
   mhn_plru_tree #(
@@ -117,7 +119,7 @@ module mhn_cov_dir
 
   assign plru_way_locked = plru_valid && locked_ways_d3[plru_way];
 
-`define MHN_COV_D3(label, condition) \
+  `define MHN_COV_D3(label, condition) \
   label : cover property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d3 && (condition));
 
   `MHN_COV_D3(c_promote_free, promote_free)
@@ -137,19 +139,19 @@ module mhn_cov_dir
   `MHN_COV_D3(c_refill_way, refill)
   `MHN_COV_D3(c_reinstall, op_d3.op == DIR_OP_REINSTALL)
   `MHN_COV_D3(c_purge, purge_d3)
-  `MHN_COV_D3(c_clean_unique_coarse,
-              (op_d3.op == DIR_OP_LOOKUP) && (op_d3.opcode == REQ_CLEAN_UNIQUE) &&
-              dir_trk_rsp.hit && (dir_trk_rsp.prior.fmt == FMT_COARSE))
+  `MHN_COV_D3(
+      c_clean_unique_coarse,
+      (op_d3.op == DIR_OP_LOOKUP) && (lookup_info_d3.opcode == REQ_CLEAN_UNIQUE) && dir_trk_rsp.hit && (dir_trk_rsp.prior.fmt == FMT_COARSE))
 
   // ==========================================================================
   // Errors with transactions in flight
   // ==========================================================================
 
-  `MHN_COV_D3(c_uncorrectable_set_busy, (bad_ways_d3 != '0) &&
-              ((locked_ways_d3 != '0) || (pinned_ways_d3 != '0)))
+  `MHN_COV_D3(c_uncorrectable_set_busy,
+              (bad_ways_d3 != '0) && ((locked_ways_d3 != '0) || (pinned_ways_d3 != '0)))
   `MHN_COV_D3(c_uncorrectable_locked_way, (bad_ways_d3 & locked_ways_d3) != '0)
 
-`undef MHN_COV_D3
+  `undef MHN_COV_D3
 
   // ==========================================================================
   // Back-invalidation and a full victim directory
@@ -177,8 +179,7 @@ module mhn_cov_dir
   c_binv_all_slots :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) busy_slots == NUM_BINV);
   c_vic_full_all_slots :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      vic_full && (busy_slots == NUM_BINV));
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) vic_full && (busy_slots == NUM_BINV));
   // Every entry pinned needs as many slots as entries
   c_vic_full_all_pinned :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) vic_all_draining);
@@ -219,10 +220,14 @@ module mhn_cov_dir
 
   c_purge_after_promotion :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      purge_d3 && (promotion_age < PromotionWindow) && (promotion_set == line_set(op_d3.line)));
+      purge_d3 && (promotion_age < PromotionWindow) && (promotion_set == line_set(
+      op_d3.line
+  )));
   c_promotion_after_purge :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      promotion && (purge_age < PromotionWindow) && (purge_set == line_set(op_d3.line)));
+      promotion && (purge_age < PromotionWindow) && (purge_set == line_set(
+      op_d3.line
+  )));
 
 endmodule
 
