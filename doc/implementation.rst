@@ -133,7 +133,10 @@ not counted. Flip-flops inside the RAM macros are not counted by either tool.
 -----------
 
 The table below gives the figures measured by ``make synth`` on the full configuration with the
-banked directory (eight banks of 256 rows).
+banked directory (eight banks of 256 rows), before the later changes of the data buffer. A second
+run with those changes counted 27,596 flip-flops by the register record and 28,295 by Yosys, which
+misses the target by 295, because ``u_dat`` grew from 5,483 to 5,834 (5,842 by Yosys). Its slack by
+the layout estimate was +30 ps. No state has yet been removed to make up for that growth.
 
 .. list-table::
    :header-rows: 1
