@@ -209,10 +209,10 @@ B1   Victim entry 9 is the only free entry.       high     Victim and back-inval
      slot leaves an entry draining for ever.                                                           variant ``no_second_choice_check``
 B2   A holds one more cycle for a corrected row.  high     A corrected row takes a second D2 pass.     ``dir_bank_b2_corrected``,
      B behind it keeps its row, so C in D1                 The operation in D1, whose row has no       ``dir_bank_b2_uncorrectable`` (each
-     cannot register its own, and D's read                 register to go to, is cancelled and sent    also ``_pnr``), ``top_ecc_rate``
-     replaces the macro output. C decides on D's           again from D0 ahead of new operations       and ``top_ecc_rate_pnr`` (single-bit
-     row and writes it into C's set. If D's bank           (specification 10.6)                        errors under full-rate traffic)
-     is A's, D's read meets A's write.
+     cannot register its own, and D's read                 register to go to, is cancelled, and the    also ``_pnr``), ``top_ecc_rate``
+     replaces the macro output. C decides on D's           directory sends it again from D0 ahead of   and ``top_ecc_rate_pnr`` (single-bit
+     row and writes it into C's set. If D's bank           new operations, so its client sees only a   errors under full-rate traffic)
+     is A's, D's read meets A's write.                     later answer (specification 10.6)
 B3   At 0.45 requests per cycle, 8 cycles saved   low      The occupancy gain is stated as about 4     ``top_throughput_455`` with seeds
      per lookup is 3.6 trackers, not 7.                    trackers. The tail claim does not depend    1 to 4 and
                                                            on it.                                      ``top_throughput_poisson_455`` with
