@@ -185,8 +185,8 @@ module mhn_trk_ack
   logic      [NUM_ACK-1:0] wait_here;
   logic      [NUM_ACK-1:0] parked_q;
   logic      [NUM_ACK-1:0] on_slot_q;
-  binv_idx_t               park_slot_q[NUM_ACK];
-  logic      [NUM_ACK-1:0] woken_q;
+  binv_idx_t               park_slot  [NUM_ACK];
+  logic      [NUM_ACK-1:0] woken;
   logic      [NUM_ACK-1:0] park_over;
   logic      [NUM_ACK-1:0] park_now;
 
@@ -196,12 +196,12 @@ module mhn_trk_ack
           (dir_ack_reinstall_done_entry == ack_idx_t'(entry));
       wait_here[entry] = dir_ack_reinstall_wait &&
           (dir_ack_reinstall_done_entry == ack_idx_t'(entry));
-      park_now[entry] = (park_here[entry] && !woken_q[entry] && !wake_event) ||
+      park_now[entry] = (park_here[entry] && !woken[entry] && !wake_event) ||
           (wait_here[entry] && !cleared_recent[dir_ack_reinstall_slot] &&
            !cleared_event[dir_ack_reinstall_slot]);
       park_over[entry] = (park_here[entry] || wait_here[entry]) && !park_now[entry];
       if (parked_q[entry]) begin
-        park_over[entry] = on_slot_q[entry] ? cleared_event[park_slot_q[entry]] : wake_event;
+        park_over[entry] = on_slot_q[entry] ? cleared_event[park_slot[entry]] : wake_event;
       end
     end
   end
@@ -225,10 +225,14 @@ module mhn_trk_ack
     end
   end
 
+  localparam int SlotCountW = (BINV_W > LOST_WATCH_W) ? BINV_W : LOST_WATCH_W;
+
   logic [     NUM_ACK-1:0] finished;
   logic [     NUM_ACK-1:0] watch_needed;
+  logic [     NUM_ACK-1:0] watching;
   logic [     NUM_ACK-1:0] watch_q;
-  logic [LOST_WATCH_W-1:0] watch_count_q[NUM_ACK];
+  logic [  SlotCountW-1:0] slot_count_q [NUM_ACK];
+  logic [LOST_WATCH_W-1:0] watch_count  [NUM_ACK];
 
   // An entry is finished once it has its CompAck and no re-install is owed or
   // in flight. A way found uncorrectable in the same cycle holds it back. A
@@ -242,8 +246,18 @@ module mhn_trk_ack
           (!reinstall_busy_q[entry] || reinstall_back[entry]);
       watch_needed[entry] = lock_q[entry] && !in_vic_q[entry] && !reinstall_back[entry];
       release_now[entry] = finished[entry] && (!watch_needed[entry] ||
-          (watch_q[entry] && (watch_count_q[entry] == '0) && !dir_ack_uncorr_valid));
+          (watch_q[entry] && (watch_count[entry] == '0) && !dir_ack_uncorr_valid));
+      watching[entry] = finished[entry] && !release_now[entry] && watch_needed[entry];
     end
+  end
+
+  // One register holds the woken flag in bit 0 while a re-install is in
+  // flight, the slot while it is parked, and the watch count while a finished
+  // entry hides its lock. The three spans never overlap.
+  for (genvar entry = 0; entry < NUM_ACK; entry++) begin : gen_slot_count
+    assign watch_count[entry] = LOST_WATCH_W'(slot_count_q[entry]);
+    assign park_slot[entry]   = binv_idx_t'(slot_count_q[entry]);
+    assign woken[entry]       = slot_count_q[entry][0];
   end
 
   // ==========================================================================
@@ -307,9 +321,8 @@ module mhn_trk_ack
         next_q[entry]           <= '0;
         lock_q[entry]           <= 1'b0;
         parked_q[entry]         <= 1'b0;
-        woken_q[entry]          <= 1'b0;
         watch_q[entry]          <= 1'b0;
-        watch_count_q[entry]    <= LOST_WATCH_W'(LOST_WATCH - 1);
+        slot_count_q[entry]     <= '0;
       end else begin
         status_q[entry] <= status_next[entry];
 
@@ -349,26 +362,24 @@ module mhn_trk_ack
         if (park_over[entry] || reinstall_sent[entry]) begin
           parked_q[entry] <= 1'b0;
         end
-        if (reinstall_sent[entry]) begin
-          woken_q[entry] <= 1'b0;
-        end else if (reinstall_busy_q[entry] && wake_event) begin
-          woken_q[entry] <= 1'b1;
-        end
         if (uncorr_hit[entry] || (handover_here[entry] && trk_ack_handover_lost)) begin
           reinstall_need_q[entry] <= 1'b1;
         end
 
         lock_q[entry] <= lock_next[entry];
 
-        // Watch of a hidden lock
-        if (!finished[entry] || release_now[entry] || !watch_needed[entry]) begin
-          watch_q[entry]       <= 1'b0;
-          watch_count_q[entry] <= LOST_WATCH_W'(LOST_WATCH - 1);
-        end else begin
-          watch_q[entry] <= 1'b1;
-          if (watch_q[entry] && (watch_count_q[entry] != '0)) begin
-            watch_count_q[entry] <= watch_count_q[entry] - 1'b1;
-          end
+        // Woken flag, slot of a parked re-install, or watch of a hidden lock
+        watch_q[entry] <= watching[entry];
+        if (park_here[entry] || wait_here[entry]) begin
+          slot_count_q[entry] <= SlotCountW'(dir_ack_reinstall_slot);
+        end else if (reinstall_sent[entry]) begin
+          slot_count_q[entry] <= '0;
+        end else if (reinstall_busy_q[entry] && wake_event) begin
+          slot_count_q[entry] <= SlotCountW'(1);
+        end else if (watching[entry] && !watch_q[entry]) begin
+          slot_count_q[entry] <= SlotCountW'(LOST_WATCH - 1);
+        end else if (watching[entry] && (watch_count[entry] != '0)) begin
+          slot_count_q[entry] <= slot_count_q[entry] - 1'b1;
         end
       end
     end
@@ -378,8 +389,7 @@ module mhn_trk_ack
         claimer_q[entry] <= trk_ack_claim_trk;
       end
       if (park_here[entry] || wait_here[entry]) begin
-        on_slot_q[entry]   <= wait_here[entry];
-        park_slot_q[entry] <= dir_ack_reinstall_slot;
+        on_slot_q[entry] <= wait_here[entry];
       end
       // The state kept for a re-install loses a core that a purge of the set
       // removes, also in the hand-over cycle

@@ -147,8 +147,8 @@ module mhn_trk_entry
   // verilator lint_on UNUSEDSIGNAL
   loc_t           loc_q;
   loc_t           loc_next;
-  binv_idx_t      wait_slot_q;
-  logic           woken_q;
+  binv_idx_t      wait_slot;
+  logic           woken;
   req_op_e        opcode_q;
   node_id_t       src_id_q;
   txn_id_t        txn_id_q;
@@ -299,25 +299,43 @@ module mhn_trk_entry
   // for LOST_WATCH cycles, and for as long as lost pulses follow, because a
   // row read while the lock was visible can still report its way lost. A hit
   // in that time takes the tracker back to a re-install.
+  localparam int SlotCountW = (BINV_W > LOST_WATCH_W) ? BINV_W : LOST_WATCH_W;
+
   logic                    watch_needed;
+  logic                    watching;
   logic                    watch_q;
-  logic [LOST_WATCH_W-1:0] watch_count_q;
+  logic [  SlotCountW-1:0] slot_count_q;
+  logic [LOST_WATCH_W-1:0] watch_count;
 
   assign watch_needed = loc_q.valid && !loc_q.in_vic;
   assign release_now = flow_finished &&
-      (!watch_needed || (watch_q && (watch_count_q == '0) && !lost_valid));
+      (!watch_needed || (watch_q && (watch_count == '0) && !lost_valid));
+  assign watching = flow_finished && !release_now && watch_needed;
+
+  // One register holds the woken flag in bit 0 from the sending of a lookup
+  // or re-install to its answer, the slot from a WAIT to its CLEARED, and the
+  // watch count while a finished tracker hides its lock. The three spans
+  // never overlap, so none of the values is needed while another is held.
+  assign watch_count = LOST_WATCH_W'(slot_count_q);
+  assign wait_slot = binv_idx_t'(slot_count_q);
+  assign woken = slot_count_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      watch_q       <= 1'b0;
-      watch_count_q <= LOST_WATCH_W'(LOST_WATCH - 1);
-    end else if (!flow_finished || release_now || !watch_needed) begin
-      watch_q       <= 1'b0;
-      watch_count_q <= LOST_WATCH_W'(LOST_WATCH - 1);
+      watch_q      <= 1'b0;
+      slot_count_q <= '0;
     end else begin
-      watch_q <= 1'b1;
-      if (watch_q && (watch_count_q != '0)) begin
-        watch_count_q <= watch_count_q - 1'b1;
+      watch_q <= watching;
+      if (dir_wait) begin
+        slot_count_q <= SlotCountW'(dir_slot);
+      end else if (lookup_sent || reinstall_sent) begin
+        slot_count_q <= '0;
+      end else if (((phase_q == PH_DIR) || (reinstall_q == RI_DIR)) && wake_event) begin
+        slot_count_q <= SlotCountW'(1);
+      end else if (watching && !watch_q) begin
+        slot_count_q <= SlotCountW'(LOST_WATCH - 1);
+      end else if (watching && (watch_count != '0)) begin
+        slot_count_q <= slot_count_q - 1'b1;
       end
     end
   end
@@ -381,7 +399,7 @@ module mhn_trk_entry
         end else if (dir_park && dir_binv_owner) begin
           phase_next = PH_PARK_OWNER;
         end else if (dir_park) begin
-          phase_next = (woken_q || wake_event) ? PH_LOOKUP_REPLAY : PH_PARK_RETRY;
+          phase_next = (woken || wake_event) ? PH_LOOKUP_REPLAY : PH_PARK_RETRY;
         end else if (dir_wait) begin
           phase_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? PH_LOOKUP_REPLAY :
               PH_WAIT_SLOT;
@@ -400,7 +418,7 @@ module mhn_trk_entry
         end
       end
       PH_WAIT_SLOT: begin
-        if (cleared_event[wait_slot_q]) begin
+        if (cleared_event[wait_slot]) begin
           phase_next = PH_LOOKUP_REPLAY;
         end
       end
@@ -443,7 +461,7 @@ module mhn_trk_entry
         end else if (dir_park && dir_binv_owner) begin
           reinstall_next = RI_OWNER;
         end else if (dir_park) begin
-          reinstall_next = (woken_q || wake_event) ? RI_WANT : RI_RETRY;
+          reinstall_next = (woken || wake_event) ? RI_WANT : RI_RETRY;
         end else if (dir_wait) begin
           reinstall_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? RI_WANT :
               RI_SLOT;
@@ -462,7 +480,7 @@ module mhn_trk_entry
         end
       end
       RI_SLOT: begin
-        if (cleared_event[wait_slot_q]) begin
+        if (cleared_event[wait_slot]) begin
           reinstall_next = RI_WANT;
         end
       end
@@ -702,25 +720,12 @@ module mhn_trk_entry
         (phase_q == PH_LOOKUP_REPLAY)) && lookup_accepted);
   assign reinstall_sent = (reinstall_q == RI_WANT) && lookup_accepted && !alloc_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      woken_q <= 1'b0;
-    end else if (lookup_sent || reinstall_sent) begin
-      woken_q <= 1'b0;
-    end else if (((phase_q == PH_DIR) || (reinstall_q == RI_DIR)) && wake_event) begin
-      woken_q <= 1'b1;
-    end
-  end
-
   // Request fields
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
       opcode_q <= alloc_opcode;
       src_id_q <= alloc_src_id;
       txn_id_q <= alloc_txn_id;
-    end
-    if (dir_wait) begin
-      wait_slot_q <= dir_slot;
     end
   end
 
