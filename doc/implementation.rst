@@ -133,7 +133,9 @@ not counted. Flip-flops inside the RAM macros are not counted by either tool.
 -----------
 
 The table below gives the figures measured by ``make synth`` on the full configuration with the
-banked directory (eight banks of 256 rows).
+banked directory (eight banks of 256 rows). The Yosys counts were taken by running
+``syn/flop_stat.tcl`` on the same sources with the settings that ``make synth`` gives it, in a
+separate run beside the synthesis of ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -144,23 +146,23 @@ banked directory (eight banks of 256 rows).
      - State
    * - Flip-flops outside the macros, register record of synthesis
      - at most 28,000
-     - 27,245
+     - 27,276
      - met
    * - Flip-flops outside the macros, Yosys ``stat``
      - at most 28,000
-     - 27,941
+     - 27,975
      - met
    * - Worst setup slack at the slow corner, layout estimate of synthesis
      - at least 0 ps
-     - +62 ps
+     - +37 ps
      - met
    * - Worst setup slack at the slow corner, ideal clocks, wires by fan-out
      - (reported only)
-     - -1,147 ps
+     - -1,022 ps
      - before any repair
    * - Cells
      - (reported only)
-     - 247,896
+     - 254,207
      -
 
 The flip-flops of each unit instance are given in the table below, with the architecture's budget
@@ -174,16 +176,16 @@ for the units inside each instance.
      - Yosys
      - Budget
    * - ``u_trk`` (trackers, ``mhn_haz``, ``mhn_binv``, CompAck table)
-     - 11,163
-     - 11,804
+     - 10,843
+     - 11,484
      - 9,900
    * - ``u_dir`` (pipeline, retire table, ``mhn_vic``)
      - 7,209
      - 7,209
      - 7,200
    * - ``u_dat`` (with ``mhn_amo``)
-     - 5,483
-     - 5,488
+     - 5,834
+     - 5,842
      - 5,100
    * - ``u_axi``
      - 1,408
@@ -206,14 +208,30 @@ for the units inside each instance.
      - 2
      -
    * - Total
-     - 27,245
-     - 27,941
+     - 27,276
+     - 27,975
      - 27,600
 
 The budgets are those of the architecture with the banked row array (``mhn_dir`` pipeline 3,100 and
 ``mhn_vic`` 4,100, the channel registers of 1,500 being spread over the units). The slice meets the
-target by 59 flip-flops (Yosys), while the trackers, the data buffer, the intake and, by 9, the
-directory are above their unit budgets.
+target by 25 flip-flops (Yosys), while the trackers, the data buffer, the intake and, by 9, the
+directory are above their unit budgets. In ``u_trk`` Yosys counts 641 more than the register
+record, mostly because its FSM pass recodes the phase and re-install state of every tracker as
+one-hot (ten and six bits in place of four and three).
+
+The two-entry skid buffer of the AXI R path, which keeps RREADY in a register, added 289
+flip-flops to ``u_dat``, and the hold of a dropped lock for ``LOST_WATCH`` cycles added a watch
+flag and a three-bit count to every tracker and CompAck entry. Together they took the slice to
+28,295 by Yosys (27,596 by the register record), over the target. Two changes in the trackers
+took 320 out of it, by both counts. Each tracker keeps its woken flag, the slot that it waits for
+and the count of its lock watch in one three-bit register, because each value is needed only in
+its own span: the woken flag from the sending of a lookup or re-install to its answer, the slot
+from a WAIT to its CLEARED, and the count while a finished tracker hides its lock. This saved 256,
+four per tracker. The CompAck entries share one register in the same way between the woken flag
+of a re-install in flight, the slot of a parked re-install and the watch count, which saved 64.
+The skid buffer holds no duplicate. Its main register is the former read register, and the
+header and DBID of a beat cannot be looked up again at the head, because the tracker may have
+handed over by then.
 
 The banked array added 723 flip-flops to ``u_dir`` against the single-port pipeline (6,486). The
 new D3 row register holds 767, the operation cancelled behind a corrected row 67, the second free
@@ -246,7 +264,7 @@ slack of the layout estimate is judged. The unrepaired figure is listed because 
 longest logic. The latest path of the layout estimate runs from the line of the operation in D0
 (``op_d0``) through the compare with every victim entry, which keeps the back-invalidation target
 off the line of an operation behind, and the walk of the 63-bit victim PLRU, to the registered
-target of D2 (``u_vic.choice_d3``), with 62 ps to spare.
+target of D2 (``u_vic.choice_d3``), with 37 ps to spare.
 
 The bank select and read mux were timed on the netlist of the same run, with ideal clocks and
 wires estimated from the area, before repair. The read path from a macro output (218 ps
