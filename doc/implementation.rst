@@ -133,9 +133,7 @@ not counted. Flip-flops inside the RAM macros are not counted by either tool.
 -----------
 
 The table below gives the figures measured by ``make synth`` on the full configuration with the
-banked directory (eight banks of 256 rows). The Yosys counts were taken by running
-``syn/flop_stat.tcl`` on the same sources with the settings that ``make synth`` gives it, in a
-separate run beside the synthesis of ``make synth``.
+banked directory (eight banks of 256 rows).
 
 .. list-table::
    :header-rows: 1
