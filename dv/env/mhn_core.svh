@@ -109,6 +109,12 @@ class mhn_core;
 
   bit              random_on;
   bit              offline;
+
+  // Answers held back by a test until it releases them
+  bit              ack_hold          [line_addr_t];
+  mhn_core_req     acks_held         [line_addr_t];
+  bit              snoop_hold        [line_addr_t];
+  snp_flit_t       snoops_held       [line_addr_t] [$];
   int              requests_left;
   int              next_txn;
   int              fills;
@@ -153,6 +159,10 @@ class mhn_core;
     slice_turn = 0;
     random_on  = 1'b0;
     offline    = 1'b0;
+    ack_hold.delete();
+    acks_held.delete();
+    snoop_hold.delete();
+    snoops_held.delete();
   endfunction
 
   // A core taken offline forgets the requests that wait for a credit
@@ -174,12 +184,14 @@ class mhn_core;
     return CS_I;
   endfunction
 
+  // A held snoop counts as open traffic, so the watchdog sees a hold that a
+  // test never releases
   function int outstanding();
-    return by_txn.size();
+    return by_txn.size() + snoops_held.size();
   endfunction
 
   function bit idle();
-    return by_txn.size() == 0 && directed.size() == 0 && (!random_on || requests_left == 0);
+    return outstanding() == 0 && directed.size() == 0 && (!random_on || requests_left == 0);
   endfunction
 
   function void set_state(line_addr_t line, cache_state_e state, line_data_t data);
@@ -636,9 +648,7 @@ class mhn_core;
             end
             request.granted = flit.resp;
             request.dbid    = flit.dbid;
-            send_rsp(HOME_NODE_BASE + request.slice, request.txn, RSP_COMP_ACK, ST_I, 1'b0,
-                     flit.dbid);
-            finish(request);
+            send_comp_ack(request);
           end
           REQ_MAKE_UNIQUE: begin
             fills--;
@@ -646,9 +656,7 @@ class mhn_core;
             request.dbid    = flit.dbid;
             set_state(request.line, CS_E, sb.latest(request.line));
             store(request.line);
-            send_rsp(HOME_NODE_BASE + request.slice, request.txn, RSP_COMP_ACK, ST_I, 1'b0,
-                     flit.dbid);
-            finish(request);
+            send_comp_ack(request);
           end
           default:
           mhn_log::error($sformatf(
@@ -788,8 +796,58 @@ class mhn_core;
       error_responses++;
       drop_line(request.line);
     end
+    send_comp_ack(request);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Held answers
+  // --------------------------------------------------------------------------
+
+  // The CompAck of a read whose line is held waits for release_ack, and the
+  // request stays open until then
+  function void send_comp_ack(mhn_core_req request);
+    if (ack_hold.exists(request.line)) begin
+      acks_held[request.line] = request;
+      return;
+    end
     send_rsp(HOME_NODE_BASE + request.slice, request.txn, RSP_COMP_ACK, ST_I, 1'b0, request.dbid);
     finish(request);
+  endfunction
+
+  function void hold_ack(line_addr_t line);
+    ack_hold[line] = 1'b1;
+  endfunction
+
+  function bit ack_is_held(line_addr_t line);
+    return acks_held.exists(line);
+  endfunction
+
+  function void release_ack(line_addr_t line);
+    mhn_core_req request;
+    ack_hold.delete(line);
+    if (!acks_held.exists(line)) return;
+    request = acks_held[line];
+    acks_held.delete(line);
+    send_comp_ack(request);
+  endfunction
+
+  // Snoops to a held line are kept unanswered, with the cache unchanged,
+  // until release_snoops answers them in arrival order
+  function void hold_snoops(line_addr_t line);
+    snoop_hold[line] = 1'b1;
+  endfunction
+
+  function int snoops_waiting(line_addr_t line);
+    return snoops_held.exists(line) ? snoops_held[line].size() : 0;
+  endfunction
+
+  function void release_snoops(line_addr_t line);
+    snp_flit_t waiting[$];
+    snoop_hold.delete(line);
+    if (!snoops_held.exists(line)) return;
+    waiting = snoops_held[line];
+    snoops_held.delete(line);
+    foreach (waiting[index]) on_snp(waiting[index]);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -877,8 +935,12 @@ class mhn_core;
     mhn_core_req  writeback;
     line_data_t   data;
     bit           dirty;
+    line = flit.addr;
+    if (snoop_hold.exists(line)) begin
+      snoops_held[line].push_back(flit);
+      return;
+    end
     snoops++;
-    line  = flit.addr;
     state = state_of(line);
     mhn_log::debug($sformatf(
                    "core %0d got %s txn %0d %s in %s from %0d",
