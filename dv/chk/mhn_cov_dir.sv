@@ -36,9 +36,10 @@ module mhn_cov_dir
     input logic                           wait_entry,
     input logic                           refill,
 
-    // Victim entries and back-invalidation slots
+    // Victim entries, back-invalidation slots and locks
     input vic_entry_t                     entry_q      [NUM_VIC],
-    input logic          [NUM_BINV-1:0] binv_dir_busy
+    input logic          [NUM_BINV-1:0] binv_dir_busy,
+    input trk_lock_t                      trk_dir_lock [NUM_LOCK]
 );
 
   localparam int PromotionWindow = 8;
@@ -183,6 +184,32 @@ module mhn_cov_dir
   c_vic_full_all_pinned :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) vic_all_draining);
 
+  // Full victim directory with no entry that a back-invalidation can take
+  logic [NUM_VIC-1:0] vic_locked;
+  logic               vic_none_eligible;
+  logic               lookup_parked;
+
+  always_comb begin
+    vic_locked = '0;
+    for (int index = 0; index < NUM_LOCK; index++) begin
+      if (trk_dir_lock[index].loc.valid && trk_dir_lock[index].loc.in_vic) begin
+        vic_locked[trk_dir_lock[index].loc.index[VIC_W-1:0]] = 1'b1;
+      end
+    end
+    vic_none_eligible = 1'b1;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      vic_none_eligible = vic_none_eligible && (entry_q[index].vstate != VIC_FREE) &&
+          ((entry_q[index].vstate == VIC_DRAINING) || vic_locked[index]);
+    end
+  end
+
+  assign lookup_parked = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_PARK) &&
+      valid_d3 && (op_d3.op == DIR_OP_LOOKUP);
+
+  c_vic_full_pinned_or_locked :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      vic_none_eligible && lookup_parked);
+
   // ==========================================================================
   // Purge against a promotion of the same set
   // ==========================================================================
@@ -252,5 +279,6 @@ bind mhn_dir mhn_cov_dir u_mhn_cov_dir (
     .wait_entry       (u_update.wait_entry),
     .refill           (u_update.refill),
     .entry_q          (u_vic.entry_q),
-    .binv_dir_busy    (binv_dir_busy)
+    .binv_dir_busy    (binv_dir_busy),
+    .trk_dir_lock     (trk_dir_lock)
 );
