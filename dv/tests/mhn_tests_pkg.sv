@@ -22,6 +22,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_bank.svh"
   `include "mhn_tests_coh.svh"
   `include "mhn_tests_datpath.svh"
+  `include "mhn_tests_pinned.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -73,6 +74,7 @@ package mhn_tests_pkg;
     test_ecc_inflight        ecc_inflight_test;
     test_purge_promotion     purge_promotion_test;
     test_write_then_read_wid_full wid_full_test;
+    test_vic_all_pinned      vic_all_pinned_test;
     mhn_test                 ecc_test;
     mhn_test                 datpath_test;
     ecc_test = mhn_bank_test_create(name, env);
@@ -275,6 +277,10 @@ package mhn_tests_pkg;
       "vic_reset_mid": begin
         vic_reset_mid_test = new(env);
         return vic_reset_mid_test;
+      end
+      "vic_all_pinned": begin
+        vic_all_pinned_test = new(env);
+        return vic_all_pinned_test;
       end
       "ovf_ratio": begin
         ovf_ratio_test = new(env);
