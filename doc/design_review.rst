@@ -142,6 +142,14 @@ A full victim directory with every entry     ``top_vic_full_draining`` in the la
 pinned by back-invalidation                  entries, 8 slots): all 8 slots drain while further
                                              demotions and a hit on a draining entry wait. At most 8
                                              entries can drain at once, so the other 8 stay valid.
+                                             ``top_vic_all_pinned_pnr`` (seeds 1 to 3) and
+                                             ``top_vic_all_pinned`` (64 entries) reach the form that
+                                             every build can: 8 entries draining and every other
+                                             entry locked by a read placed there while the ways of
+                                             its set were locked. A miss to a full set parks
+                                             (``c_vic_full_pinned_or_locked``), and every request
+                                             completes after the locks and snoop answers are
+                                             released in random order.
 An uncorrectable entry in a set with a       ``top_ecc_inflight``: two bits of the way of a line held
 transaction in flight                        by a tracker (its snoop response held back 1,500 cycles)
                                              are flipped, and a request to another line of the set
