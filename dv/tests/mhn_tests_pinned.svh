@@ -2,20 +2,27 @@
 // mhn_tests_pinned.svh  Full victim directory with no entry to take
 // ============================================================================
 
-// Every victim entry is draining or locked by a read in flight, and a miss
-// that needs an entry waits. The drained entries take every slot and the
-// others are locked by reads placed straight into the victim directory while
-// every way of their set was locked, so the split is NUM_BINV draining and
-// NUM_VIC - NUM_BINV locked in every build.
+// Every victim entry is draining or locked by a read in flight, and misses
+// that need an entry wait. The locked entries are taken by reads placed
+// straight into the victim directory while every way of their set was
+// locked. The ways take 16 locks, so the layout build has room for only
+// NUM_VIC - NUM_BINV locked entries and every slot drains. The full build
+// can lock more, and +draining=N leaves slots idle with no entry to start.
 class test_vic_all_pinned extends mhn_victim_test;
   localparam int Limit = 20000;
 
-  int          held_cores[$];
-  line_addr_t  held_lines[$];
-  mhn_core_req held_reads[$];
+  int          held_cores  [$];
+  line_addr_t  held_lines  [$];
+  mhn_core_req held_reads  [$];
+
+  int          drain_count;
+  int          lock_count;
 
   function new(mhn_env env);
     super.new(env);
+    drain_count = NUM_BINV;
+    void'($value$plusargs("draining=%d", drain_count));
+    lock_count = NUM_VIC - drain_count;
   endfunction
 
   // A read whose CompAck the core keeps until release_ack
@@ -108,13 +115,19 @@ class test_vic_all_pinned extends mhn_victim_test;
     bit          [31:0] overflow;
     bit          [31:0] other;
     boot();
+    if (drain_count < 1 || drain_count > NUM_BINV ||
+        lock_count > NUM_TRK - NUM_WAYS + ((NUM_WAYS < NUM_ACK) ? NUM_WAYS : NUM_ACK)) begin
+      mhn_log::fatal(
+          $sformatf(
+          "%0d draining and %0d locked entries do not fit this build", drain_count, lock_count));
+    end
     distinct_sets(3, sets);
 
-    // Set 0 leaves NUM_BINV lines in the victim directory, set 2 is full for
+    // Set 0 leaves drain_count lines in the victim directory, set 2 is full for
     // the last miss, and the ways of set 1 are shared lines
-    own_lines(0, sets[0], 0, NUM_WAYS + NUM_BINV, 1'b0, drain_lines);
-    own_lines(0, sets[2], NUM_WAYS + NUM_BINV, NUM_WAYS, 1'b0, final_lines);
-    own_lines(0, sets[1], 2 * NUM_WAYS + NUM_BINV, NUM_WAYS, 1'b0, way_lines);
+    own_lines(0, sets[0], 0, NUM_WAYS + drain_count, 1'b0, drain_lines);
+    own_lines(0, sets[2], NUM_WAYS + drain_count, NUM_WAYS, 1'b0, final_lines);
+    own_lines(0, sets[1], 2 * NUM_WAYS + drain_count, NUM_WAYS, 1'b0, way_lines);
     share_lines(way_lines, 0);
     checkpoint();
 
@@ -129,7 +142,7 @@ class test_vic_all_pinned extends mhn_victim_test;
     // Misses of set 1 find no eligible way and go straight into the free
     // victim entries, where they stay locked while memory holds their data
     env.mems[0].hold_reads = 1'b1;
-    for (int index = 0; index < NUM_VIC - NUM_BINV; index++) begin
+    for (int index = 0; index < lock_count; index++) begin
       core = (5 * index + 2) % NUM_CORES;
       held_cores.push_back(core);
       held_lines.push_back(fresh_line(0, sets[1]));
@@ -138,13 +151,13 @@ class test_vic_all_pinned extends mhn_victim_test;
     begin
       int unsigned start;
       start = mhn_log::cycle;
-      while (env.mems[0].reads.size() < NUM_VIC - NUM_BINV) begin
+      while (env.mems[0].reads.size() < lock_count) begin
         if (mhn_log::cycle - start > Limit) begin
           env.report_stuck();
           mhn_log::fatal($sformatf(
                          "%0d of %0d memory reads after %0d cycles",
                          env.mems[0].reads.size(),
-                         NUM_VIC - NUM_BINV,
+                         lock_count,
                          Limit
                          ));
         end
@@ -175,7 +188,7 @@ class test_vic_all_pinned extends mhn_victim_test;
     // their data hand over to one and leave their trackers
     in_entries = 0;
     foreach (held_reads[index]) in_entries += int'(dbid_is_ack(dbid_t'(held_reads[index].dbid)));
-    if (in_entries != ((NUM_VIC - NUM_BINV < NUM_ACK) ? NUM_VIC - NUM_BINV : NUM_ACK)) begin
+    if (in_entries != ((lock_count < NUM_ACK) ? lock_count : NUM_ACK)) begin
       mhn_log::error($sformatf(
                      "%0d of %0d entry locks held by CompAck entries", in_entries, held_reads.size()
                      ));
@@ -187,14 +200,16 @@ class test_vic_all_pinned extends mhn_victim_test;
       env.cores[drain_owners[index]].hold_snoops(drain_lines[index]);
     end
     binv_base = env.model.binv_starts[0];
-    for (int index = 0; index < NUM_BINV; index++) begin
+    for (int index = 0; index < drain_count; index++) begin
       misses.push_back(env.cores[(7*index+3)%NUM_CORES].queue_request(
                        REQ_READ_UNIQUE, fresh_line(0, sets[$urandom_range(1, 0)])));
     end
-    wait_binv_starts(0, binv_base + NUM_BINV, Limit);
-    wait_snoops_held(drain_owners, drain_lines, NUM_BINV);
+    wait_binv_starts(0, binv_base + drain_count, Limit);
+    wait_snoops_held(drain_owners, drain_lines, drain_count);
     count_entries(free_entries, draining);
-    if (free_entries != 0 || draining != NUM_BINV || env.model.binv_in_flight(0) != NUM_BINV) begin
+    if (free_entries != 0 || draining != drain_count || env.model.binv_in_flight(
+            0
+        ) != drain_count) begin
       mhn_log::error($sformatf(
                      "%0d entries free, %0d draining and %0d slots in flight, expected 0, %0d, %0d",
                      free_entries,
@@ -202,8 +217,8 @@ class test_vic_all_pinned extends mhn_victim_test;
                      env.model.binv_in_flight(
                          0
                      ),
-                     NUM_BINV,
-                     NUM_BINV
+                     drain_count,
+                     drain_count
                      ));
     end
 
@@ -239,14 +254,14 @@ class test_vic_all_pinned extends mhn_victim_test;
       mhn_log::error($sformatf(
                      "misses refused %0d times with %0d trackers busy",
                      refused,
-                     NUM_BINV + held_reads.size() - in_entries
+                     drain_count + held_reads.size() - in_entries
                      ));
     end
-    if (env.model.binv_starts[0] != binv_base + NUM_BINV) begin
+    if (env.model.binv_starts[0] != binv_base + drain_count) begin
       mhn_log::error($sformatf(
                      "%0d back-invalidations started, expected %0d",
                      env.model.binv_starts[0] - binv_base,
-                     NUM_BINV
+                     drain_count
                      ));
     end
 
@@ -283,8 +298,8 @@ class test_vic_all_pinned extends mhn_victim_test;
     env.finish($sformatf(
                "%0d victim entries, %0d draining and %0d locked, %0d misses waited up to %0d cycles, CNT_BINV_OVF %0d",
                NUM_VIC,
-               NUM_BINV,
-               NUM_VIC - NUM_BINV,
+               drain_count,
+               lock_count,
                late_count,
                longest,
                overflow
