@@ -146,10 +146,13 @@ pinned by back-invalidation                  entries, 8 slots): all 8 slots drai
                                              ``top_vic_all_pinned`` (64 entries) reach the form that
                                              every build can: 8 entries draining and every other
                                              entry locked by a read placed there while the ways of
-                                             its set were locked. A miss to a full set parks
+                                             its set were locked. Misses to full sets park
                                              (``c_vic_full_pinned_or_locked``), and every request
                                              completes after the locks and snoop answers are
                                              released in random order.
+                                             ``top_vic_all_pinned_idle_slots`` drains 3 entries and
+                                             locks 61 in the full build, so the misses park with 5
+                                             slots idle.
 An uncorrectable entry in a set with a       ``top_ecc_inflight``: two bits of the way of a line held
 transaction in flight                        by a tracker (its snoop response held back 1,500 cycles)
                                              are flipped, and a request to another line of the set
