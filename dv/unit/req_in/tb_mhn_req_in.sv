@@ -796,6 +796,7 @@ module tb_mhn_req_in;
     wait_quiet();
     expect_last(OUT_ACCEPT, "first request after reset");
 
+    run_offline_meets_use();
     run_random();
 
     $display("accepts %0d, retries %0d, errors %0d, grants %0d", accepts, retries, errors, grants);
@@ -806,5 +807,50 @@ module tb_mhn_req_in;
     end
     $finish;
   end
+
+  // ==========================================================================
+  // Offline against a credited request
+  // ==========================================================================
+
+  // A core takes a granted credit and its credited resend reaches the intake
+  // while software marks it offline. The mark is swept over the cycles around
+  // the handshake, so that in one of them the cancellation of its credits and
+  // the use of its credit fall in the same cycle. The resend either takes the
+  // reserved tracker or is refused, and a refusal must give the reservation
+  // back, which an uncredited request then finds free.
+  task automatic run_offline_meets_use();
+    int  expected[$];
+    pa_t good;
+    good = owned_addr(48'h2_0000_5000);
+    for (int offset = 0; offset < 6; offset++) begin
+      set_busy_all(1'b1);
+      wait_cycles(3);
+      send(7'd50, 5'h01, good);
+      wait_quiet();
+      waiting[50].delete();
+      free_one(offset);
+      wait_cycles(20);
+      wait_quiet();
+      expected = '{50};
+      expect_grants(expected, "grant before the offline sweep");
+      @(negedge clk);
+      send(7'd50, 5'h01, good, 1'b1);
+      repeat (offset) @(negedge clk);
+      csr_offline_mask[50] = 1'b1;
+      wait_cycles(5);
+      wait_quiet();
+      if (outcome_log.size() != 0 && outcome_log[$] == OUT_ERROR) begin
+        send(7'd51, 5'h01, good);
+        wait_quiet();
+        expect_last(OUT_ACCEPT, $sformatf("reservation back after offline at offset %0d", offset));
+        waiting[51].delete();
+      end
+      @(negedge clk);
+      csr_offline_mask = '0;
+      set_busy_all(1'b0);
+      wait_cycles(5);
+      wait_quiet();
+    end
+  endtask
 
 endmodule
