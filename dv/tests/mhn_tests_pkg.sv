@@ -22,6 +22,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_bank.svh"
   `include "mhn_tests_coh.svh"
   `include "mhn_tests_datpath.svh"
+  `include "mhn_tests_cover.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -82,6 +83,8 @@ package mhn_tests_pkg;
     ecc_test = mhn_coh_test_create(name, env);
     if (ecc_test != null) return ecc_test;
     datpath_test = mhn_datpath_test_create(name, env);
+    if (datpath_test != null) return datpath_test;
+    datpath_test = mhn_cover_test_create(name, env);
     if (datpath_test != null) return datpath_test;
     case (name)
       "ex_fwd": begin
