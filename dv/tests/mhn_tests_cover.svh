@@ -89,15 +89,195 @@ class test_promote_free_way extends mhn_victim_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// A victim hit that waits first for a way and then for its own draining entry
+// ----------------------------------------------------------------------------
+
+// Set A holds one line beyond its ways, demoted into victim entry 0, and set
+// B fills the other victim entries, so entry 0 is the least recently used. A
+// read of the demoted line with the victim directory off cannot swap, so a
+// way of A is back-invalidated in place for it. Before that way is cleared,
+// the victim directory is turned on and a miss in B back-invalidates the
+// least recently used entry, which holds the read's own line. The read then
+// replays against a draining entry and waits again.
+class test_victim_waits extends mhn_victim_test;
+  localparam int WayDelay = 150;
+  localparam int EntryDelay = 500;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  function int valid_entries(int slice);
+    int count;
+    count = 0;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      vic_entry_t entry;
+      dir_access.read_victim(slice, index, entry);
+      if (entry.vstate == VIC_VALID) count++;
+    end
+    return count;
+  endfunction
+
+  task run();
+    int                 sets    [$];
+    line_addr_t         lines   [$];
+    line_addr_t         demoted [$];
+    vic_entry_t         entry;
+    mhn_core_req        read;
+    mhn_core_req        miss;
+    int unsigned        starts;
+    bit          [31:0] overflow;
+    bit          [31:0] other;
+    no_backpressure();
+    env.cfg.mesh_latency_min = 2;
+    env.cfg.mesh_latency_max = 4;
+    env.cfg.cache_lines      = 8;
+    env.cfg.silent_drop_pct  = 0;
+    boot();
+    distinct_sets(2, sets);
+
+    // Victim entry 0 for set A, every other entry for set B
+    own_lines(0, sets[0], 0, NUM_WAYS + 1, 1'b0, lines);
+    checkpoint();
+    victim_lines(0, sets[0], demoted);
+    if (demoted.size() != 1) begin
+      mhn_log::fatal($sformatf("%0d victim entries for one line beyond set %0d", demoted.size(),
+                               sets[0]));
+    end
+    lines.delete();
+    own_lines(0, sets[1], 20, NUM_WAYS + NUM_VIC - 1, 1'b0, lines);
+    checkpoint();
+    if (valid_entries(0) != NUM_VIC) begin
+      mhn_log::fatal($sformatf("%0d valid victim entries, expected %0d", valid_entries(0), NUM_VIC));
+    end
+
+    // The read of the demoted line waits for a way of its set
+    starts = env.model.binv_starts[0];
+    set_victim_enable(0, 1'b0);
+    env.xbar.add_rule(1'b0, -1, HOME_NODE_BASE, int'(RSP_SNP_RESP), WayDelay, 1);
+    read = env.cores[free_reader(demoted[0], 50)].queue_request(REQ_READ_SHARED, demoted[0]);
+    wait_binv_starts(0, starts + 1);
+
+    // The overflow of a miss in set B drains the demoted line's entry
+    set_victim_enable(0, 1'b1);
+    env.xbar.add_rule(1'b0, -1, HOME_NODE_BASE, int'(RSP_SNP_RESP), EntryDelay, 1);
+    miss = env.cores[free_reader(lines[0], 60)].queue_request(REQ_READ_UNIQUE,
+                                                              fresh_line(0, sets[1]));
+    wait_binv_starts(0, starts + 2);
+    env.wait_cycles(2);
+    dir_access.read_victim(0, 0, entry);
+    mhn_log::info($sformatf("victim entry 0 state %0d line %s after the overflow", entry.vstate,
+                            mhn_addr::str(mhn_scoreboard::victim_line(entry.line, 0))));
+
+    // Both end once their back-invalidations are done, the read with no other
+    // holder of its line
+    env.wait_done(read);
+    env.wait_done(miss);
+    expect_grant(read, ST_UC);
+    expect_grant(miss, ST_UC);
+    checkpoint();
+    check_binv_counters(0, overflow, other);
+    if (overflow != 1 || other != 1) begin
+      mhn_log::error($sformatf("CNT_BINV_OVF %0d and CNT_BINV_OTHER %0d, expected 1 and 1",
+                               overflow, other));
+    end
+    env.finish($sformatf("victim hit in set %0d waits for a way, then for its draining entry",
+                         sets[0]));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Purge of a set against promotions in the same set
+// ----------------------------------------------------------------------------
+
+class test_purge_meets_promotion extends mhn_victim_test;
+  localparam int Target = 9;
+  localparam int Set = 0;
+  localparam int Offsets = 17;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task purge();
+    bit [31:0] status;
+    int unsigned start;
+    write_reg(0, REG_CTRL, 32'h3);
+    start = mhn_log::cycle;
+    do begin
+      read_reg(0, REG_STATUS, status);
+      if (mhn_log::cycle - start > 40000) mhn_log::fatal("purge busy after 40000 cycles");
+    end while (status[1]);
+    if (!status[2]) mhn_log::error("PURGE_DONE clear after the purge");
+    env.model.apply_purge(0, Target);
+  endtask
+
+  // Set 0 is purged first, so a victim hit sent a few cycles before or after
+  // the purge start is promoted close to the purge of its set
+  task run();
+    line_addr_t  lines[$];
+    line_addr_t  held [$];
+    mhn_core_req hit;
+    no_backpressure();
+    env.cfg.mesh_latency_min = 2;
+    env.cfg.mesh_latency_max = 2;
+    env.cfg.cache_lines      = 8;
+    env.cfg.silent_drop_pct  = 0;
+    boot();
+    own_lines(0, Set, 10, NUM_WAYS + 1, 1'b0, lines);
+    checkpoint();
+    env.cores[Target].go_offline();
+    env.rule_check.offline[Target] = 1'b1;
+    env.model.set_offline(0, Target, 1'b1);
+    write_reg(0, REG_OFFLINE_LO, 32'(1 << Target));
+    write_reg(0, REG_PURGE_TARGET, Target);
+
+    for (int offset = 0; offset < Offsets; offset++) begin
+      victim_lines(0, Set, held);
+      if (held.size() != 1) begin
+        mhn_log::fatal($sformatf("round %0d: %0d victim entries in set %0d, expected 1", offset,
+                                 held.size(), Set));
+      end
+      fork
+        begin
+          env.wait_cycles(offset);
+          hit = env.cores[free_reader(held[0], 30 + offset)].queue_request(REQ_READ_SHARED,
+                                                                           held[0]);
+        end
+        begin
+          env.wait_cycles(Offsets / 2);
+          purge();
+        end
+      join
+      env.wait_done(hit);
+      if (hit.err != ERR_OK) mhn_log::error($sformatf("round %0d: victim hit failed", offset));
+      checkpoint();
+    end
+    env.finish($sformatf("%0d purges of set %0d, each against a victim hit sent %0d to %0d cycles from its start",
+                         Offsets, Set, -(Offsets / 2), Offsets / 2));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Selection by +test=NAME
 // ----------------------------------------------------------------------------
 
 function automatic mhn_test mhn_cover_test_create(string name, mhn_env env);
-  test_promote_free_way promote_free_way_test;
+  test_promote_free_way      promote_free_way_test;
+  test_victim_waits          victim_waits_test;
+  test_purge_meets_promotion purge_meets_promotion_test;
   case (name)
     "promote_free_way": begin
       promote_free_way_test = new(env);
       return promote_free_way_test;
+    end
+    "victim_waits": begin
+      victim_waits_test = new(env);
+      return victim_waits_test;
+    end
+    "purge_meets_promotion": begin
+      purge_meets_promotion_test = new(env);
+      return purge_meets_promotion_test;
     end
     default: return null;
   endcase
