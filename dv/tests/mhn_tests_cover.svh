@@ -33,6 +33,10 @@ class test_promote_free_way extends mhn_victim_test;
     mhn_core_req        held_hit;
     mhn_core_req        handle;
     bit          [31:0] hits;
+    if (NUM_TRK <= NUM_WAYS) begin
+      mhn_log::fatal($sformatf("%0d trackers: the test locks %0d ways and needs one more tracker",
+                               NUM_TRK, NUM_WAYS));
+    end
     no_backpressure();
     env.cfg.silent_drop_pct = 0;
     boot();
@@ -190,71 +194,82 @@ endclass
 // Purge of a set against promotions in the same set
 // ----------------------------------------------------------------------------
 
+// The purge walks the sets from 0 up, so set 0 is purged a few cycles after
+// the purge starts and the last set just before it ends. A victim hit of set
+// 0 is sent at offsets around the start and one of the last set at offsets
+// around the end, which an idle purge measured first.
 class test_purge_meets_promotion extends mhn_victim_test;
   localparam int Target = 9;
-  localparam int Set = 0;
-  localparam int Offsets = 17;
+  localparam int PurgeAt = 4;
 
   function new(mhn_env env);
     super.new(env);
   endfunction
 
-  task purge();
+  task purge(output int unsigned cycles);
     bit [31:0] status;
     int unsigned start;
-    write_reg(0, REG_CTRL, 32'h3);
     start = mhn_log::cycle;
+    write_reg(0, REG_CTRL, 32'h3);
     do begin
       read_reg(0, REG_STATUS, status);
       if (mhn_log::cycle - start > 40000) mhn_log::fatal("purge busy after 40000 cycles");
     end while (status[1]);
     if (!status[2]) mhn_log::error("PURGE_DONE clear after the purge");
     env.model.apply_purge(0, Target);
+    cycles = mhn_log::cycle - start;
   endtask
 
-  // Set 0 is purged first, so a victim hit sent a few cycles before or after
-  // the purge start is promoted close to the purge of its set
+  task sweep(int set, int first, int count);
+    line_addr_t  held[$];
+    mhn_core_req hit;
+    int unsigned cycles;
+    for (int offset = first; offset < first + count; offset++) begin
+      victim_lines(0, set, held);
+      if (held.size() != 1) begin
+        mhn_log::fatal($sformatf("offset %0d: %0d victim entries in set %0d, expected 1", offset,
+                                 held.size(), set));
+      end
+      fork
+        begin
+          env.wait_cycles(offset);
+          hit = env.cores[free_reader(held[0], 30 + offset % 32)].queue_request(REQ_READ_SHARED,
+                                                                                held[0]);
+        end
+        begin
+          env.wait_cycles(PurgeAt);
+          purge(cycles);
+        end
+      join
+      env.wait_done(hit);
+      if (hit.err != ERR_OK) mhn_log::error($sformatf("set %0d offset %0d: victim hit failed", set,
+                                                      offset));
+      checkpoint();
+    end
+  endtask
+
   task run();
     line_addr_t  lines[$];
-    line_addr_t  held [$];
-    mhn_core_req hit;
+    int unsigned walk;
     no_backpressure();
     env.cfg.mesh_latency_min = 2;
     env.cfg.mesh_latency_max = 2;
     env.cfg.cache_lines      = 8;
     env.cfg.silent_drop_pct  = 0;
     boot();
-    own_lines(0, Set, 10, NUM_WAYS + 1, 1'b0, lines);
+    own_lines(0, 0, 10, NUM_WAYS + 1, 1'b0, lines);
+    own_lines(0, NUM_SETS - 1, 40, NUM_WAYS + 1, 1'b0, lines);
     checkpoint();
     env.cores[Target].go_offline();
     env.rule_check.offline[Target] = 1'b1;
     env.model.set_offline(0, Target, 1'b1);
     write_reg(0, REG_OFFLINE_LO, 32'(1 << Target));
     write_reg(0, REG_PURGE_TARGET, Target);
-
-    for (int offset = 0; offset < Offsets; offset++) begin
-      victim_lines(0, Set, held);
-      if (held.size() != 1) begin
-        mhn_log::fatal($sformatf("round %0d: %0d victim entries in set %0d, expected 1", offset,
-                                 held.size(), Set));
-      end
-      fork
-        begin
-          env.wait_cycles(offset);
-          hit = env.cores[free_reader(held[0], 30 + offset)].queue_request(REQ_READ_SHARED,
-                                                                           held[0]);
-        end
-        begin
-          env.wait_cycles(Offsets / 2);
-          purge();
-        end
-      join
-      env.wait_done(hit);
-      if (hit.err != ERR_OK) mhn_log::error($sformatf("round %0d: victim hit failed", offset));
-      checkpoint();
-    end
-    env.finish($sformatf("%0d purges of set %0d, each against a victim hit sent %0d to %0d cycles from its start",
-                         Offsets, Set, -(Offsets / 2), Offsets / 2));
+    purge(walk);
+    sweep(0, 0, 12);
+    sweep(NUM_SETS - 1, walk - 16, 20);
+    env.finish($sformatf("32 purges against victim hits of sets 0 and %0d, idle purge %0d cycles",
+                         NUM_SETS - 1, walk));
   endtask
 endclass
 
