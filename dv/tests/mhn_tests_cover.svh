@@ -274,6 +274,142 @@ class test_purge_meets_promotion extends mhn_victim_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// Uncorrectable ways in two rows read back to back
+// ----------------------------------------------------------------------------
+
+// The second row's reports wait in the queue behind those of the first, and
+// every way of both rows must still be logged, retired in order and freed.
+class test_ecc_report_queue extends mhn_test;
+  localparam int FirstWays = 6;
+  localparam int SecondWays = 2;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task spoil(int set, int ways);
+    logic     [ROW_W-1:0] row;
+    dir_row_t             raw;
+    dir_access.read_row(0, set, raw);
+    row = ROW_W'(raw);
+    for (int way = 0; way < ways; way++) begin
+      row[way*ENTRY_W+2]  = ~row[way*ENTRY_W+2];
+      row[way*ENTRY_W+11] = ~row[way*ENTRY_W+11];
+    end
+    dir_access.write_row(0, set, dir_row_t'(row));
+  endtask
+
+  task run();
+    int          sets    [2];
+    int          ways    [2];
+    int          entry;
+    mhn_core_req handles [2];
+    no_backpressure();
+    env.cfg.mesh_latency_min = 2;
+    env.cfg.mesh_latency_max = 2;
+    boot();
+    write_reg(0, REG_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
+    sets[0] = $urandom_range(NUM_SETS - 2, 0);
+    sets[1] = sets[0] + 1;
+    ways[0] = FirstWays;
+    ways[1] = SecondWays;
+    foreach (sets[index]) spoil(sets[index], ways[index]);
+
+    // Two misses, one in each spoiled set, reach the slice in consecutive cycles
+    foreach (handles[index]) begin
+      handles[index] = env.cores[10+index].queue_request(REQ_READ_UNIQUE,
+                                                         fresh_line(0, sets[index]));
+    end
+    foreach (handles[index]) begin
+      env.wait_done(handles[index]);
+      expect_grant(handles[index], ST_UC);
+    end
+    env.wait_quiet();
+
+    // The first report is logged, and the retire table holds every way in
+    // report order
+    expect_reg(0, REG_ECC_LOG, 32'h87ff_000f, {1'b1, 4'h0, 11'(sets[0]), 12'h0, 4'd0},
+               "ECC_LOG after two spoiled rows");
+    expect_reg(0, REG_IRQ_STATUS, 32'h18, 32'(1 << IRQ_ECC_UNCORR),
+               "ECC_UNCORR without RETIRE_OVF after two spoiled rows");
+    entry = 0;
+    foreach (sets[index]) begin
+      for (int way = 0; way < ways[index]; way++) begin
+        expect_reg(0, REG_RETIRE0 + 12'(4 * entry), 32'h87ff_000f,
+                   {1'b1, 4'h0, 11'(sets[index]), 12'h0, 4'(way)},
+                   $sformatf("retire entry %0d", entry));
+        entry++;
+      end
+    end
+    expect_reg(0, REG_RETIRE0 + 12'(4 * entry), 32'h8000_0000, 0, "retire entry after the last");
+
+    // Freed, the ways are in service again
+    write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+    write_reg(0, REG_RETIRE_FREE, 32'((1 << entry) - 1));
+    for (int index = 0; index < entry; index++) begin
+      expect_reg(0, REG_RETIRE0 + 12'(4 * index), 32'h8000_0000, 0, "retire entry after the free");
+    end
+    foreach (sets[index]) read_unique(20 + index, fresh_line(0, sets[index]));
+    checkpoint();
+    env.finish($sformatf("%0d and %0d uncorrectable ways in sets %0d and %0d, read back to back",
+                         FirstWays, SecondWays, sets[0], sets[1]));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Swap and CompareSwap from cores
+// ----------------------------------------------------------------------------
+
+class test_core_swaps extends mhn_amo_test;
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task core_atomic(int core, amo_desc_t amo, line_addr_t line);
+    mhn_core_req handle;
+    handle = env.cores[core].queue_atomic(amo, line);
+    env.wait_done(handle);
+    atomics++;
+    if (handle.err != ERR_OK) begin
+      mhn_log::error($sformatf("core %0d %s on %s ended with %s", core, mhn_amo_ref::str(amo),
+                               mhn_addr::str(line), handle.err.name()));
+    end
+  endtask
+
+  // Each line is first owned dirty by another core, so the atomic takes its
+  // old value from the owner's data
+  task run();
+    line_addr_t line;
+    boot();
+    for (int size = 0; size <= 4; size++) begin
+      int         bytes;
+      int         offset;
+      amo_value_t old;
+      bytes  = mhn_amo_ref::bytes_of(size);
+      offset = (size * 24) % 64 & ~(bytes - 1);
+      if (size <= 3) begin
+        line = fresh_line(size % 2);
+        make_owned(30 + size, line, 1'b1);
+        core_atomic(3, describe(REQ_ATOMIC_SWAP, AMO_ADD, size, offset, edge_value(5, bytes)),
+                    line);
+        expect_state(line, "INV");
+      end
+      if (size >= 1) begin
+        line = fresh_line(size % 2);
+        make_owned(40 + size, line, 1'b1);
+        old = amo_value_t'(env.sb.latest(line) >> (8 * offset));
+        core_atomic(4, describe(REQ_ATOMIC_COMPARE, AMO_ADD, size, offset,
+                                old & mhn_amo_ref::mask_of(bytes), edge_value(5, bytes)), line);
+        core_atomic(5, describe(REQ_ATOMIC_COMPARE, AMO_ADD, size, offset, edge_value(5, bytes),
+                                edge_value(4, bytes)), line);
+      end
+    end
+    checkpoint();
+    env.finish($sformatf("%0d Swap and CompareSwap atomics from cores", atomics));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Selection by +test=NAME
 // ----------------------------------------------------------------------------
 
@@ -281,6 +417,8 @@ function automatic mhn_test mhn_cover_test_create(string name, mhn_env env);
   test_promote_free_way      promote_free_way_test;
   test_victim_waits          victim_waits_test;
   test_purge_meets_promotion purge_meets_promotion_test;
+  test_ecc_report_queue      ecc_report_queue_test;
+  test_core_swaps            core_swaps_test;
   case (name)
     "promote_free_way": begin
       promote_free_way_test = new(env);
@@ -293,6 +431,14 @@ function automatic mhn_test mhn_cover_test_create(string name, mhn_env env);
     "purge_meets_promotion": begin
       purge_meets_promotion_test = new(env);
       return purge_meets_promotion_test;
+    end
+    "ecc_report_queue": begin
+      ecc_report_queue_test = new(env);
+      return ecc_report_queue_test;
+    end
+    "core_swaps": begin
+      core_swaps_test = new(env);
+      return core_swaps_test;
     end
     default: return null;
   endcase
