@@ -111,16 +111,14 @@ class test_victim_waits extends mhn_victim_test;
     super.new(env);
   endfunction
 
-  function int valid_entries(int slice);
-    int count;
+  task valid_entries(int slice, output int count);
     count = 0;
     for (int index = 0; index < NUM_VIC; index++) begin
       vic_entry_t entry;
       dir_access.read_victim(slice, index, entry);
       if (entry.vstate == VIC_VALID) count++;
     end
-    return count;
-  endfunction
+  endtask
 
   task run();
     int                 sets    [$];
@@ -130,6 +128,7 @@ class test_victim_waits extends mhn_victim_test;
     mhn_core_req        read;
     mhn_core_req        miss;
     int unsigned        starts;
+    int                 valid;
     bit          [31:0] overflow;
     bit          [31:0] other;
     no_backpressure();
@@ -151,8 +150,9 @@ class test_victim_waits extends mhn_victim_test;
     lines.delete();
     own_lines(0, sets[1], 20, NUM_WAYS + NUM_VIC - 1, 1'b0, lines);
     checkpoint();
-    if (valid_entries(0) != NUM_VIC) begin
-      mhn_log::fatal($sformatf("%0d valid victim entries, expected %0d", valid_entries(0), NUM_VIC));
+    valid_entries(0, valid);
+    if (valid != NUM_VIC) begin
+      mhn_log::fatal($sformatf("%0d valid victim entries, expected %0d", valid, NUM_VIC));
     end
 
     // The read of the demoted line waits for a way of its set
