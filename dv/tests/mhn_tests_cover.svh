@@ -1,5 +1,5 @@
 // ============================================================================
-// mhn_tests_cover.svh  Short tests of rare directory and intake cases
+// mhn_tests_cover.svh  Short tests of rare directory, error and atomic cases
 // ============================================================================
 
 // ----------------------------------------------------------------------------
