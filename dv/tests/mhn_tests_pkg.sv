@@ -76,6 +76,7 @@ package mhn_tests_pkg;
     test_write_then_read_wid_full wid_full_test;
     mhn_test                 ecc_test;
     mhn_test                 datpath_test;
+    mhn_test                 cover_test;
     ecc_test = mhn_bank_test_create(name, env);
     if (ecc_test != null) return ecc_test;
     ecc_test = mhn_ecc_test_create(name, env);
@@ -84,8 +85,8 @@ package mhn_tests_pkg;
     if (ecc_test != null) return ecc_test;
     datpath_test = mhn_datpath_test_create(name, env);
     if (datpath_test != null) return datpath_test;
-    datpath_test = mhn_cover_test_create(name, env);
-    if (datpath_test != null) return datpath_test;
+    cover_test = mhn_cover_test_create(name, env);
+    if (cover_test != null) return cover_test;
     case (name)
       "ex_fwd": begin
         ex_fwd = new(env);
