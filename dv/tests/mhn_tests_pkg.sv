@@ -23,6 +23,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_coh.svh"
   `include "mhn_tests_datpath.svh"
   `include "mhn_tests_pinned.svh"
+  `include "mhn_tests_cover.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -77,6 +78,7 @@ package mhn_tests_pkg;
     test_vic_all_pinned      vic_all_pinned_test;
     mhn_test                 ecc_test;
     mhn_test                 datpath_test;
+    mhn_test                 cover_test;
     ecc_test = mhn_bank_test_create(name, env);
     if (ecc_test != null) return ecc_test;
     ecc_test = mhn_ecc_test_create(name, env);
@@ -85,6 +87,8 @@ package mhn_tests_pkg;
     if (ecc_test != null) return ecc_test;
     datpath_test = mhn_datpath_test_create(name, env);
     if (datpath_test != null) return datpath_test;
+    cover_test = mhn_cover_test_create(name, env);
+    if (cover_test != null) return cover_test;
     case (name)
       "ex_fwd": begin
         ex_fwd = new(env);
