@@ -53,7 +53,7 @@ The parameters are listed in the table below.
      - Default
      - Meaning
    * - ``DEPTH``
-     - 2048
+     - 256
      - Rows
    * - ``WIDTH``
      - 879
@@ -112,12 +112,14 @@ Any other size with 4,096 bits or more stops elaboration with an error.
    * - Under 4,096 bits
      - Flops
      - Small tables
-   * - ``DEPTH`` = 2048
-     - ``fakeram7_2048x39`` macros side by side
-     - 879-bit directory row: 23 macros, 18 bits unused
    * - ``DEPTH`` = 256
-     - ``fakeram7_256x256`` macros side by side
-     - 879-bit row of the reduced build: 4 macros
+     - ``fakeram7_256x256`` macros from bit 0 up, the rest of the width in
+       ``fakeram7_256x34`` macros
+     - 879-bit directory bank of the full build: 3 wide and 4 narrow macros,
+       25 bits unused
+   * - ``DEPTH`` = 128
+     - ``fakeram7_128x64`` macros side by side
+     - 879-bit directory bank of the layout build: 14 macros, 17 bits unused
 
 Under ``SYNTHESIS`` the macro files declare ports only, so synthesis uses the
 library cells of the same names. In simulation they are behavioural models.
@@ -225,7 +227,7 @@ bound checkers of ``dv/chk/``. The table below lists what each test covers.
      - Checks
    * - ``common_sp_ram``
      - ``mhn_sp_ram``
-     - Random accesses on 2048x879 (macros, input stage), 256x879 (macros),
+     - Random accesses on 256x879 (macros, input stage), 128x879 (macros),
        32x54 and 16x63 (flops, one with input stage) against a row model,
        read latency, held data, both backdoor tasks, reset between accesses
    * - ``common_secded``

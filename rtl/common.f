@@ -1,5 +1,4 @@
 rtl/common/mhn_secded_pkg.sv
-rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_256x34.sv
 rtl/macros/fakeram7_128x64.sv

@@ -18,7 +18,6 @@ import mutants  # noqa: E402
 # $onehot0 the Yosys front end does not take. The boxes are the same cells with
 # the same inputs on both sides, so the proof of the rest still holds.
 BOXES = [
-    "fakeram7_2048x39",
     "fakeram7_256x256",
     "fakeram7_256x34",
     "fakeram7_128x64",

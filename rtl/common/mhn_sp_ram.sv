@@ -3,7 +3,7 @@
 // ============================================================================
 
 module mhn_sp_ram #(
-    parameter int DEPTH           = 2048,
+    parameter int DEPTH           = 256,
     parameter int WIDTH           = 879,
     parameter bit REGISTER_INPUTS = 1'b0,
     parameter int ADDRESS_WIDTH   = $clog2(DEPTH)
@@ -23,7 +23,6 @@ module mhn_sp_ram #(
 
   localparam int FlopLimitBits = 4096;
   localparam bit UseFlops = (DEPTH * WIDTH) < FlopLimitBits;
-  localparam bit UseDeepMacro = !UseFlops && (DEPTH == 2048);
   localparam bit UseWideMacro = !UseFlops && (DEPTH == 256);
   localparam bit UseShortMacro = !UseFlops && (DEPTH == 128);
 
@@ -33,13 +32,12 @@ module mhn_sp_ram #(
   localparam int NarrowWidth = 34;
   localparam int WideTiles = UseWideMacro ? (WIDTH / WideWidth) : 0;
   localparam int RestWidth = WIDTH - WideTiles * WideWidth;
-  localparam int TileWidth = UseDeepMacro ? 39 : (UseWideMacro ? NarrowWidth :
-      (UseShortMacro ? 64 : WIDTH));
+  localparam int TileWidth = UseWideMacro ? NarrowWidth : (UseShortMacro ? 64 : WIDTH);
   localparam int RestTiles = (RestWidth + TileWidth - 1) / TileWidth;
   localparam int Tiles = WideTiles + RestTiles;
   localparam int PaddedWidth = WideTiles * WideWidth + RestTiles * TileWidth;
 
-  if (!UseFlops && !UseDeepMacro && !UseWideMacro && !UseShortMacro) begin : gen_unsupported
+  if (!UseFlops && !UseWideMacro && !UseShortMacro) begin : gen_unsupported
     $error("mhn_sp_ram: no macro tiling for DEPTH %0d x WIDTH %0d", DEPTH, WIDTH);
   end
 
@@ -168,27 +166,6 @@ module mhn_sp_ram #(
 
       if (IsWide) begin : gen_wide
         fakeram7_256x256 u_macro (
-            .clk    (clk),
-            .rd_out (tile_read_data),
-            .we_in  (array_write),
-            .ce_in  (array_enable),
-            .addr_in(array_address),
-            .wd_in  (tile_write_data)
-        );
-
-`ifndef SYNTHESIS
-        always @(backdoor_write_event) begin
-          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
-          backdoor_done++;
-        end
-
-        always @(backdoor_read_event) begin
-          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
-          backdoor_done++;
-        end
-`endif
-      end else if (UseDeepMacro) begin : gen_deep
-        fakeram7_2048x39 u_macro (
             .clk    (clk),
             .rd_out (tile_read_data),
             .we_in  (array_write),

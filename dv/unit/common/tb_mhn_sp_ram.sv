@@ -5,7 +5,7 @@
 module tb_mhn_sp_ram;
 
   localparam int Configs = 4;
-  localparam int Depths[Configs] = '{2048, 256, 32, 16};
+  localparam int Depths[Configs] = '{256, 128, 32, 16};
   localparam int Widths[Configs] = '{879, 879, 54, 63};
   localparam bit InputStages[Configs] = '{1'b1, 1'b0, 1'b0, 1'b1};
   localparam int MaxWidth = 879;
