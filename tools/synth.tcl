@@ -22,7 +22,6 @@ foreach lib {
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-  fakeram7_2048x39.lib
   fakeram7_256x256.lib
   fakeram7_256x34.lib
   fakeram7_128x64.lib
