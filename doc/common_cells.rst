@@ -127,18 +127,18 @@ library cells of the same names. In simulation they are behavioural models.
 2.3 Testbench access
 --------------------
 
-A testbench reads and writes rows of any instance through two tasks of the
-wrapper, which are not compiled under ``SYNTHESIS``:
+The wrapper holds no testbench access. The testbench binds
+``mhn_sp_ram_backdoor`` (``dv/chk/``) into every instance as ``u_backdoor``.
+It reaches the flop array or the ``mem`` array of each macro model by
+hierarchical name and offers two functions:
 
-- ``backdoor_write(row, row_data)`` stores ``row_data`` in every tile of the
-  row.
-- ``backdoor_read(row, row_data)`` returns the row.
+- ``write_row(row, row_data)`` stores ``row_data`` in every tile of the row.
+- ``read_row(row)`` returns the row.
 
-They are called by hierarchical name, for example
-``tb.u_dut.u_dir.u_ram.backdoor_read(set, row)``. Only one process may call
-them at a time, and not at time 0, because the tile processes may not yet
-wait for the request then. They must not be called in the same cycle as a
-port access to the same row.
+They take no simulation time and may be called from any number of processes,
+after time 0, when the tile ports are made. A row must not be written in the
+same cycle as a port access to it. ``mhn_dir_row_backdoor``, bound into
+``mhn_dir`` as ``u_row_backdoor``, gives the same two functions by set.
 
 3 SECDED
 ========
@@ -229,7 +229,8 @@ bound checkers of ``dv/chk/``. The table below lists what each test covers.
      - ``mhn_sp_ram``
      - Random accesses on 256x879 (macros, input stage), 128x879 (macros),
        32x54 and 16x63 (flops, one with input stage) against a row model,
-       read latency, held data, both backdoor tasks, reset between accesses
+       read latency, held data, both backdoor functions, reset between
+       accesses
    * - ``common_secded``
      - SECDED pair
      - Data widths 47, 57, 26 and 4: encoder against a reference built from

@@ -2,11 +2,11 @@
 // mhn_dir_backdoor.sv  Testbench access to both slice directories
 // ============================================================================
 
-// The row RAM, the victim entries and the busy slots are reached by
-// hierarchical name. The names below follow the directory unit and are the
-// only place that holds them.
-`ifndef MHN_DIR_ROW_RAM
-`define MHN_DIR_ROW_RAM u_dir
+// The directory rows, the victim entries and the busy slots are reached by
+// hierarchical name. The names below follow the directory unit and its bound
+// row backdoor, and are the only place that holds them.
+`ifndef MHN_DIR_ROWS
+`define MHN_DIR_ROWS u_dir.u_row_backdoor
 `endif
 `ifndef MHN_VIC_ENTRIES
 `define MHN_VIC_ENTRIES u_dir.u_vic.entry_q
@@ -27,43 +27,16 @@ module mhn_dir_backdoor;
 
   class access extends mhn_dir_access;
 
-    // Row accesses of concurrent threads go one at a time. The RAM's
-    // backdoor tasks share their address register, so a second caller in the
-    // same step was seen to get the row of the first caller's set.
-    std::semaphore key;
-    int            callers;
-
-    function new();
-      key     = new(1);
-      callers = 0;
-    endfunction
-
-    task enter();
-      key.get();
-      callers++;
-      if (callers != 1) $error("row backdoor entered by %0d callers at once", callers);
-    endtask
-
-    function void leave();
-      callers--;
-      key.put();
-    endfunction
-
+    // Row accesses take no time, so concurrent threads need no ordering
     task read_row(int slice, int set, output dir_row_t row);
-      logic [ROW_W-1:0] raw;
-      enter();
-      if (slice == 0) tb_mhn.u_slice0.`MHN_DIR_ROW_RAM.backdoor_read(SET_W'(set), raw);
-      else tb_mhn.u_slice1.`MHN_DIR_ROW_RAM.backdoor_read(SET_W'(set), raw);
-      row = dir_row_t'(raw);
-      leave();
+      if (slice == 0) row = dir_row_t'(tb_mhn.u_slice0.`MHN_DIR_ROWS.read_row(SET_W'(set)));
+      else row = dir_row_t'(tb_mhn.u_slice1.`MHN_DIR_ROWS.read_row(SET_W'(set)));
     endtask
 
     // Never in a cycle with a port access to the same set
     task write_row(int slice, int set, dir_row_t row);
-      enter();
-      if (slice == 0) tb_mhn.u_slice0.`MHN_DIR_ROW_RAM.backdoor_write(SET_W'(set), ROW_W'(row));
-      else tb_mhn.u_slice1.`MHN_DIR_ROW_RAM.backdoor_write(SET_W'(set), ROW_W'(row));
-      leave();
+      if (slice == 0) tb_mhn.u_slice0.`MHN_DIR_ROWS.write_row(SET_W'(set), ROW_W'(row));
+      else tb_mhn.u_slice1.`MHN_DIR_ROWS.write_row(SET_W'(set), ROW_W'(row));
     endtask
 
     task read_victim(int slice, int index, output vic_entry_t entry);

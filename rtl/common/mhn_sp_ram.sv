@@ -79,39 +79,6 @@ module mhn_sp_ram #(
   end
 
   // --------------------------------------------------------------------------
-  // Testbench access to the array
-  // --------------------------------------------------------------------------
-
-`ifndef SYNTHESIS
-  // Rows are read and written through events so that every tile takes part.
-  // One process at a time may call these tasks, and not at time 0, when the
-  // tile processes may not yet wait on the events.
-  logic [ADDRESS_WIDTH-1:0] backdoor_row;
-  logic [  PaddedWidth-1:0] backdoor_data;
-  int                       backdoor_done;
-  event                     backdoor_write_event;
-  event                     backdoor_read_event;
-
-  task automatic backdoor_write(input logic [ADDRESS_WIDTH-1:0] row,
-                                input logic [WIDTH-1:0] row_data);
-    backdoor_row  = row;
-    backdoor_data = PaddedWidth'(row_data);
-    backdoor_done = 0;
-    ->backdoor_write_event;
-    wait (backdoor_done == Tiles);
-  endtask
-
-  task automatic backdoor_read(input logic [ADDRESS_WIDTH-1:0] row,
-                               output logic [WIDTH-1:0] row_data);
-    backdoor_row  = row;
-    backdoor_done = 0;
-    ->backdoor_read_event;
-    wait (backdoor_done == Tiles);
-    row_data = backdoor_data[WIDTH-1:0];
-  endtask
-`endif
-
-  // --------------------------------------------------------------------------
   // Storage
   // --------------------------------------------------------------------------
 
@@ -125,7 +92,7 @@ module mhn_sp_ram #(
     logic [WIDTH-1:0] storage[DEPTH];
     logic [WIDTH-1:0] read_data_q;
 
-    // A plain always block, because the testbench access writes the same array
+    // A plain always block, because the testbench writes the array by name too
     always @(posedge clk) begin
       if (array_enable && array_write) begin
         storage[array_address] <= array_data;
@@ -140,17 +107,6 @@ module mhn_sp_ram #(
 
     assign padded_read_data = read_data_q;
 
-`ifndef SYNTHESIS
-    always @(backdoor_write_event) begin
-      storage[backdoor_row] = backdoor_data[WIDTH-1:0];
-      backdoor_done++;
-    end
-
-    always @(backdoor_read_event) begin
-      backdoor_data = PaddedWidth'(storage[backdoor_row]);
-      backdoor_done++;
-    end
-`endif
   end else begin : gen_macros
     for (genvar tile = 0; tile < Tiles; tile++) begin : gen_tile
       localparam bit IsWide = (tile < WideTiles);
@@ -174,17 +130,6 @@ module mhn_sp_ram #(
             .wd_in  (tile_write_data)
         );
 
-`ifndef SYNTHESIS
-        always @(backdoor_write_event) begin
-          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
-          backdoor_done++;
-        end
-
-        always @(backdoor_read_event) begin
-          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
-          backdoor_done++;
-        end
-`endif
       end else if (UseWideMacro) begin : gen_narrow
         fakeram7_256x34 u_macro (
             .clk    (clk),
@@ -195,17 +140,6 @@ module mhn_sp_ram #(
             .wd_in  (tile_write_data)
         );
 
-`ifndef SYNTHESIS
-        always @(backdoor_write_event) begin
-          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
-          backdoor_done++;
-        end
-
-        always @(backdoor_read_event) begin
-          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
-          backdoor_done++;
-        end
-`endif
       end else begin : gen_short
         fakeram7_128x64 u_macro (
             .clk    (clk),
@@ -216,17 +150,6 @@ module mhn_sp_ram #(
             .wd_in  (tile_write_data)
         );
 
-`ifndef SYNTHESIS
-        always @(backdoor_write_event) begin
-          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
-          backdoor_done++;
-        end
-
-        always @(backdoor_read_event) begin
-          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
-          backdoor_done++;
-        end
-`endif
       end
     end
   end

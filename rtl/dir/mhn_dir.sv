@@ -416,47 +416,6 @@ module mhn_dir
   // Read row of the D1 operation
   assign ram_read_data = bank_read_data[set_bank(set_d1)];
 
-`ifndef SYNTHESIS
-  // Testbench access to one row, by set
-  set_idx_t backdoor_set;
-  dir_row_t backdoor_data;
-  event     backdoor_write_event;
-  event     backdoor_read_event;
-  int       backdoor_done;
-
-  task automatic backdoor_write(input set_idx_t set, input dir_row_t row_data);
-    backdoor_set  = set;
-    backdoor_data = row_data;
-    backdoor_done = 0;
-    ->backdoor_write_event;
-    wait (backdoor_done == 1);
-  endtask
-
-  task automatic backdoor_read(input set_idx_t set, output dir_row_t row_data);
-    backdoor_set  = set;
-    backdoor_done = 0;
-    ->backdoor_read_event;
-    wait (backdoor_done == 1);
-    row_data = backdoor_data;
-  endtask
-
-  for (genvar bank = 0; bank < NUM_DIR_BANKS; bank++) begin : gen_backdoor
-    always @(backdoor_write_event) begin
-      if (set_bank(backdoor_set) == DIR_BANK_W'(bank)) begin
-        gen_bank[bank].u_ram.backdoor_write(set_row(backdoor_set), backdoor_data);
-        backdoor_done++;
-      end
-    end
-
-    always @(backdoor_read_event) begin
-      if (set_bank(backdoor_set) == DIR_BANK_W'(bank)) begin
-        gen_bank[bank].u_ram.backdoor_read(set_row(backdoor_set), backdoor_data);
-        backdoor_done++;
-      end
-    end
-  end
-`endif
-
   // ==========================================================================
   // Reset scrub
   // ==========================================================================

@@ -15,7 +15,7 @@ module fakeram7_256x34 (
 `ifndef SYNTHESIS
   logic [33:0] mem[256];
 
-  // The testbench access in the wrapper writes mem too, so no always_ff
+  // The testbench writes mem by hierarchical name too, so no always_ff
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin

@@ -88,7 +88,7 @@ module tb_mhn_sp_ram;
       for (int index = 0; index < BackdoorRows; index++) begin
         row      = pick_address();
         row_data = Width'(random_row());
-        u_dut.backdoor_write(row, row_data);
+        u_dut.u_backdoor.write_row(int'(row), row_data);
         model[int'(row)] = row_data;
       end
 
@@ -139,7 +139,7 @@ module tb_mhn_sp_ram;
       access_enable = 1'b0;
       repeat (3) @(negedge clk);
       foreach (model[address]) begin
-        u_dut.backdoor_read(AddressWidth'(address), row_data);
+        row_data = u_dut.u_backdoor.read_row(address);
         if (row_data !== model[address]) begin
           $error("%0dx%0d: backdoor row %0d mismatch", Depth, Width, address);
           error_count++;

@@ -1903,13 +1903,11 @@ module tb_mhn_dir;
   endfunction
 
   task automatic read_row(int set, output dir_row_t row);
-    logic [ROW_W-1:0] bits;
-    u_dut.backdoor_read(set_idx_t'(set), bits);
-    row = dir_row_t'(bits);
+    row = dir_row_t'(u_dut.u_row_backdoor.read_row(set_idx_t'(set)));
   endtask
 
   task automatic write_row(int set, dir_row_t row);
-    u_dut.backdoor_write(set_idx_t'(set), ROW_W'(row));
+    u_dut.u_row_backdoor.write_row(set_idx_t'(set), ROW_W'(row));
   endtask
 
   task automatic check_row(int set);
