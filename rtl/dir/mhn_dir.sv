@@ -39,19 +39,18 @@ module mhn_dir
     output logic         dir_trk_lost_valid,
     output dir_ecc_log_t dir_trk_lost,
 
-    // Purge port. Its inputs default low, so that a bench without the purge
-    // still builds.
-    input  logic     csr_dir_purge_valid = 1'b0,
-    input  set_idx_t csr_dir_purge_set = '0,
-    input  core_id_t csr_dir_purge_core = '0,
+    // Purge port
+    input  logic     csr_dir_purge_valid,
+    input  set_idx_t csr_dir_purge_set,
+    input  core_id_t csr_dir_purge_core,
     output logic     dir_csr_purge_ready,
     output logic     dir_csr_purge_done,
 
     // Retire table
     output retire_mask_t dir_csr_retire_valid,
-    output dir_ecc_log_t dir_csr_retire          [NUM_RETIRE],
+    output dir_ecc_log_t dir_csr_retire      [NUM_RETIRE],
     output logic         dir_csr_retire_ovf,
-    input  retire_mask_t csr_dir_retire_free = '0
+    input  retire_mask_t csr_dir_retire_free
 );
 
   // ==========================================================================
