@@ -186,7 +186,7 @@ the CLEARED response. A request that arrives for that line while no tracker hold
 behind the slot and woken by the CLEARED response.
 
 A slot passes through the phases below. A start whose state is INV goes straight to the clear.
-A clear operation has ``replay`` low, and its ``opcode`` and ``src_id`` are not used.
+The ``opcode`` and ``src_id`` of a clear operation are not used.
 
 ============= =========================================================================================
 Slot phase    Leaves when

@@ -214,7 +214,6 @@ module mhn_dir_inv
       trk_dir_req.opcode = trk_opcode[chosen_trk];
       trk_dir_req.src_id = trk_src[chosen_trk];
       trk_dir_req.line   = trk_line[chosen_trk];
-      trk_dir_req.replay = 1'b1;
     end
   end
 

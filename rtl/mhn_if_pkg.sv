@@ -47,7 +47,6 @@ package mhn_if_pkg;
     req_op_e   opcode;
     node_id_t  src_id;
     line_t     line;
-    logic      replay;
     binv_idx_t slot;
     loc_t      loc;
     logic      owner_valid;

@@ -237,7 +237,9 @@ module mhn_trk_perf
       tracker_acks += $countones(comp_ack_here);
       if (trk_dir_req_valid && dir_trk_req_ready) begin
         if (trk_dir_req.op != DIR_OP_LOOKUP) port_clear++;
-        else if (trk_dir_req.replay) port_replay++;
+        else if (!trk_dir_req.client_ack && entry_phase[trk_dir_req.trk] == PH_LOOKUP_REPLAY) begin
+          port_replay++;
+        end
         else port_new++;
       end
       request_client = trk_dir_req.client_ack ? (NUM_TRK + int'(trk_dir_req.trk[ACK_W-1:0])) :

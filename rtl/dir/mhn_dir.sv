@@ -702,12 +702,4 @@ module mhn_dir
       .csr_dir_retire_free (csr_dir_retire_free)
   );
 
-  // ==========================================================================
-  // Unused inputs
-  // ==========================================================================
-
-  // Replays take the same path as first lookups
-  logic unused_replay;
-  assign unused_replay = trk_dir_req.replay;
-
 endmodule

@@ -140,7 +140,6 @@ module mhn_trk
   logic           [ NUM_TRK-1:0] entry_release;
   logic           [ NUM_TRK-1:0] entry_lookup_new;
   logic           [ NUM_TRK-1:0] entry_lookup_prio;
-  logic           [ NUM_TRK-1:0] entry_lookup_replay;
   logic           [ NUM_TRK-1:0] entry_expects_ack;
   logic           [ NUM_TRK-1:0] entry_lock_dropped;
   logic           [ NUM_TRK-1:0] entry_buf_want;
@@ -298,7 +297,6 @@ module mhn_trk
       .alloc_lookup_accepted(alloc_lookup_accepted),
       .entry_lookup_new     (entry_lookup_new),
       .entry_lookup_prio    (entry_lookup_prio),
-      .entry_lookup_replay  (entry_lookup_replay),
       .entry_opcode         (entry_opcode),
       .entry_src_id         (entry_src_id),
       .haz_trk_line         (haz_trk_line),
@@ -511,7 +509,6 @@ module mhn_trk
         .release_now          (entry_release[index]),
         .lookup_new           (entry_lookup_new[index]),
         .lookup_prio          (entry_lookup_prio[index]),
-        .lookup_replay        (entry_lookup_replay[index]),
         .dir_op               (entry_dir_op[index]),
         .reinstall            (entry_reinstall[index]),
         .state                (entry_state[index]),

@@ -88,7 +88,6 @@ module mhn_trk_entry
     output logic           release_now,
     output logic           lookup_new,
     output logic           lookup_prio,
-    output logic           lookup_replay,
     output dir_op_e        dir_op,
     output trk_reinstall_e reinstall,
     output state_t         state,
@@ -741,7 +740,6 @@ module mhn_trk_entry
   assign dir_op = (reinstall_q == RI_WANT) ? DIR_OP_REINSTALL : DIR_OP_LOOKUP;
   assign reinstall = reinstall_q;
   assign state = state_q;
-  assign lookup_replay = (phase_q == PH_LOOKUP_REPLAY);
 
   assign opcode = opcode_q;
   assign src_id = src_id_q;

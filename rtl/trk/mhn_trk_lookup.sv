@@ -22,7 +22,6 @@ module mhn_trk_lookup
     // Trackers waiting for the port
     input  logic     [NUM_TRK-1:0] entry_lookup_new,
     input  logic     [NUM_TRK-1:0] entry_lookup_prio,
-    input  logic     [NUM_TRK-1:0] entry_lookup_replay,
     input  req_op_e                entry_opcode         [NUM_TRK],
     input  node_id_t               entry_src_id         [NUM_TRK],
     input  line_t                  haz_trk_line         [NUM_TRK],
@@ -145,14 +144,12 @@ module mhn_trk_lookup
       trk_dir_req.opcode = entry_opcode[queued_index];
       trk_dir_req.src_id = entry_src_id[queued_index];
       trk_dir_req.line   = haz_trk_line[queued_index];
-      trk_dir_req.replay = entry_lookup_replay[queued_index];
       trk_dir_req.state  = entry_state[queued_index];
     end else begin
       trk_dir_req.trk    = alloc_trk;
       trk_dir_req.opcode = alloc_opcode;
       trk_dir_req.src_id = alloc_src_id;
       trk_dir_req.line   = alloc_line;
-      trk_dir_req.replay = 1'b0;
     end
   end
 

@@ -2123,7 +2123,8 @@ module tb_mhn_dir;
       op.line         = trk_dir_req.line;
       op.opcode       = trk_dir_req.opcode;
       op.source       = int'(trk_dir_req.src_id);
-      op.replay       = trk_dir_req.replay;
+      op.replay       = !op.clear && !op.client_ack && !op.reinstall &&
+          trk_replay[int'(trk_dir_req.trk)];
       op.trk          = int'(trk_dir_req.trk);
       op.slot         = int'(trk_dir_req.slot);
       op.loc_in_vic   = trk_dir_req.loc.in_vic;
@@ -2304,7 +2305,6 @@ module tb_mhn_dir;
       trk_dir_req.opcode = trk_opcode[presented_trk];
       trk_dir_req.src_id = trk_src[presented_trk];
       trk_dir_req.line   = trk_line[presented_trk];
-      trk_dir_req.replay = trk_replay[presented_trk] && !trk_reinstall[presented_trk];
     end
   endfunction
 

@@ -1433,8 +1433,9 @@ module tb_mhn_trk;
     if (trk_dir_req.op != DIR_OP_LOOKUP) fail("directory operation other than a lookup or clear");
     if (rec[index].in_dir) fail($sformatf("second lookup of tracker %0d in flight", index));
     if (rec[index].looked_up) fail($sformatf("lookup of tracker %0d after its flow began", index));
-    if (trk_dir_req.replay != rec[index].parked) begin
-      fail($sformatf("replay flag %b of tracker %0d", trk_dir_req.replay, index));
+    if ((u_dut.entry_phase[index] == mhn_trk_pkg::PH_LOOKUP_REPLAY) != rec[index].parked) begin
+      fail($sformatf("tracker %0d sent as a replay %b, parked %b", index,
+                     u_dut.entry_phase[index] == mhn_trk_pkg::PH_LOOKUP_REPLAY, rec[index].parked));
     end
     if (rec[index].parked && !rec[index].wake_allowed) begin
       fail($sformatf(
@@ -1732,7 +1733,7 @@ module tb_mhn_trk;
       fail($sformatf("clear of slot %0d before it completed", slot));
     end
     if (trk_dir_req.line != binv[slot].line || trk_dir_req.loc != binv[slot].loc ||
-        trk_dir_req.owner_valid != binv[slot].owner_valid || trk_dir_req.replay ||
+        trk_dir_req.owner_valid != binv[slot].owner_valid ||
         (binv[slot].owner_valid && trk_dir_req.trk != trk_idx_t'(binv[slot].owner)) ||
         (binv[slot].owner_valid && trk_dir_req.client_ack != binv[slot].owner_ack)) begin
       fail($sformatf("clear fields of slot %0d are wrong", slot));
