@@ -10,7 +10,8 @@ module mhn_dat_chk
     parameter int NumLines    = NUM_DATBUF,
     parameter int NumKinds    = 3,
     parameter int SendCountW  = 2,
-    parameter int WriteCountW = $clog2(NUM_DATBUF + 1)
+    parameter int WriteCountW = $clog2(NUM_DATBUF + 1),
+    parameter int SlotW       = DATBUF_W + 1
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -59,6 +60,8 @@ module mhn_dat_chk
     input logic                                          trk_dat_amo_valid,
     input trk_dat_amo_t                                  trk_dat_amo,
     input logic                                          dat_trk_amo_done_valid,
+    input logic                                          amo_arith_valid,
+    input logic          [      SlotW-1:0]               amo_arith_slot,
     input logic          [   NumLines-1:0]               line_operand
 );
 
@@ -196,6 +199,24 @@ module mhn_dat_chk
       trk_dat_amo_valid, 3
   ));
 
+  // The old value is copied from the read port, which equals the windowed old
+  // result only for a legal, naturally aligned operation
+  a_amo_run_aligned :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_amo_valid |-> (trk_dat_amo.offset & beat_ofs_t'((1 << trk_dat_amo.size) - 1)) == '0);
+  a_amo_run_size :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_amo_valid |-> trk_dat_amo.size <= amo_size_t'(4) &&
+      (trk_dat_amo.size != amo_size_t'(4) || trk_dat_amo.opcode == REQ_ATOMIC_COMPARE));
+
+  // Runs in consecutive cycles never share a line, so the run write and the
+  // arithmetic write never meet
+  a_amo_lines_apart :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dat_amo_valid && amo_arith_valid |->
+      trk_dat_amo.old_line != amo_arith_slot[SlotW-1:1] &&
+      trk_dat_amo.operand_line != amo_arith_slot[SlotW-1:1]);
+
   // Slots never reserve an operand line
   a_slot_no_operand :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -220,4 +241,4 @@ module mhn_dat_chk
 
 endmodule
 
-bind mhn_dat mhn_dat_chk u_mhn_dat_chk (.*);
+bind mhn_dat mhn_dat_chk #(.SlotW(SlotW)) u_mhn_dat_chk (.*);

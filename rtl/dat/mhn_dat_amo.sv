@@ -145,27 +145,4 @@ module mhn_dat_amo
     end
   end
 
-  // ==========================================================================
-  // Assertions
-  // ==========================================================================
-
-`ifndef SYNTHESIS
-  // The old value is copied from the read port, which equals the windowed old
-  // result only for a legal, naturally aligned operation
-  a_run_aligned :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      trk_dat_amo_valid |-> (trk_dat_amo.offset & beat_ofs_t'((1 << trk_dat_amo.size) - 1)) == '0);
-  a_run_size :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      trk_dat_amo_valid |-> trk_dat_amo.size <= amo_size_t'(4) &&
-      (trk_dat_amo.size != amo_size_t'(4) || trk_dat_amo.opcode == REQ_ATOMIC_COMPARE));
-
-  // Runs in consecutive cycles never share a line, so the two writes never meet
-  a_lines_apart :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      trk_dat_amo_valid && alu_arith_valid |->
-      trk_dat_amo.old_line != tag_q.old_slot[SLOT_W-1:1] &&
-      trk_dat_amo.operand_line != tag_q.old_slot[SLOT_W-1:1]);
-`endif
-
 endmodule

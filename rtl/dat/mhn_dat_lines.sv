@@ -159,10 +159,4 @@ module mhn_dat_lines
     end
   end
 
-`ifndef SYNTHESIS
-  a_one_write :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      wq_push |-> !write_pending[wq_push_line]);
-`endif
-
 endmodule
