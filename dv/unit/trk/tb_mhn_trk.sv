@@ -34,6 +34,17 @@ module tb_mhn_trk;
   localparam int ForceParkOwner = 1;
   localparam int ForceParkRetry = 2;
   localparam int ForceWait = 3;
+  localparam int ForceWaitCleared = 4;
+
+  // Re-install WAIT cases: slot held and cleared later, or cleared while the
+  // re-install is in the directory, for a tracker and for a CompAck entry
+  localparam int WaitCases = 4;
+  localparam int WaitHeldTracker = 0;
+  localparam int WaitInFlightTracker = 1;
+  localparam int WaitHeldEntry = 2;
+  localparam int WaitInFlightEntry = 3;
+  localparam int WaitHold = 80;
+  localparam int WaitResend = 12;
 
   // Park kinds of a tracker
   localparam int ParkNone = 0;
@@ -467,6 +478,8 @@ module tb_mhn_trk;
   resp_err_e    forced_write_err;
   int           forced_result;
   int           forced_slot;
+  int           held_victim;
+  int           held_tracker;
 
   // Test selection
   string        test_name;
@@ -535,6 +548,7 @@ module tb_mhn_trk;
   int           cov_entry_ack_before_reinstall;
   int           cov_entry_wait;
   int           cov_entry_park;
+  int           cov_wait_case                  [   WaitCases];
 
   // ==========================================================================
   // Flow table of the architecture
@@ -1434,8 +1448,12 @@ module tb_mhn_trk;
     if (rec[index].in_dir) fail($sformatf("second lookup of tracker %0d in flight", index));
     if (rec[index].looked_up) fail($sformatf("lookup of tracker %0d after its flow began", index));
     if ((u_dut.entry_phase[index] == mhn_trk_pkg::PH_LOOKUP_REPLAY) != rec[index].parked) begin
-      fail($sformatf("tracker %0d sent as a replay %b, parked %b", index,
-                     u_dut.entry_phase[index] == mhn_trk_pkg::PH_LOOKUP_REPLAY, rec[index].parked));
+      fail($sformatf(
+           "tracker %0d sent as a replay %b, parked %b",
+           index,
+           u_dut.entry_phase[index] == mhn_trk_pkg::PH_LOOKUP_REPLAY,
+           rec[index].parked
+           ));
     end
     if (rec[index].parked && !rec[index].wake_allowed) begin
       fail($sformatf(
@@ -1824,6 +1842,10 @@ module tb_mhn_trk;
     response.trk      = op.trk;
     slot              = busy_slot_of(op.line);
     if (op.reinstall && forced_result == ForceWait && binv[forced_slot].busy) slot = forced_slot;
+    if (op.reinstall && forced_result == ForceWaitCleared && !binv[forced_slot].busy &&
+        binv[forced_slot].cleared_cycle >= rec[index].accept_cycle) begin
+      slot = forced_slot;
+    end
     if (op.reinstall) forced_result = ForceNone;
 
     if (slot >= 0) begin
@@ -2027,7 +2049,9 @@ module tb_mhn_trk;
     response                = '0;
     response.trk            = op.trk;
     response.client_ack     = 1'b1;
-    if (forced_result == ForceWait && binv[forced_slot].busy) begin
+    if ((forced_result == ForceWait && binv[forced_slot].busy) ||
+        (forced_result == ForceWaitCleared && !binv[forced_slot].busy &&
+         binv[forced_slot].cleared_cycle >= ack_entry[entry].accept_cycle)) begin
       response.result = DIR_RES_WAIT;
       response.slot = binv_idx_t'(forced_slot);
       ack_entry[entry].parked = 1'b1;
@@ -2861,6 +2885,14 @@ module tb_mhn_trk;
   // Inputs of the next cycle
   // ==========================================================================
 
+  // Snoop completions of a slot on the held victim line, and of the held
+  // tracker, wait until released
+  function automatic bit snoop_held(agent_t agent);
+    if (agent_is_binv(agent))
+      return held_victim >= 0 && binv[agent_binv(agent)].pool == held_victim;
+    return held_tracker >= 0 && int'(agent_trk(agent)) == held_tracker;
+  endfunction
+
   task automatic drive_snoop();
     int chosen;
     snp_trk_job_ready  <= ($urandom_range(99) < ready_percent);
@@ -2868,7 +2900,9 @@ module tb_mhn_trk;
     snp_trk_done_valid <= 1'b0;
     chosen = -1;
     for (int position = 0; position < done_queue.size(); position++) begin
-      if (done_queue[position].due <= cycle && (!done_queue[position].data || data_sent(
+      if (done_queue[position].due <= cycle && !snoop_held(
+              done_queue[position].agent
+          ) && (!done_queue[position].data || data_sent(
               done_queue[position].agent
           ))) begin
         chosen = position;
@@ -3640,7 +3674,8 @@ module tb_mhn_trk;
     table_ok = (cov_handover_comp != 0) && (cov_handover_send != 0) && (cov_handover_stream != 0) &&
         (cov_entry_ack != 0) && (cov_behind_entry != 0);
     if (table_on && !table_ok && test_name != "lost_window" && test_name != "stream_loss" &&
-        test_name != "purge_reinstall" && test_name != "kept_lost") begin
+        test_name != "purge_reinstall" && test_name != "kept_lost" &&
+        test_name != "reinstall_wait") begin
       fail("a CompAck table case was not reached");
     end
     if ((test_name == "ack" || test_name == "mix") && cov_claim_meet == 0) begin
@@ -3672,6 +3707,13 @@ module tb_mhn_trk;
     end
     if ((test_name == "reinstall" || test_name == "mix") && !reinstall_ok) begin
       fail("a re-install case was not reached");
+    end
+    if (test_name == "reinstall_wait") begin
+      for (int index = 0; index < WaitCases; index++) begin
+        if (cov_wait_case[index] == 0) begin
+          fail($sformatf("re-install WAIT case %0d was not reached", index));
+        end
+      end
     end
     if (test_name == "purge_reinstall" && (cov_purge_edit < 2 || cov_purge_reinstall < 2)) begin
       fail("a purge did not reach both re-install cases");
@@ -4114,6 +4156,246 @@ module tb_mhn_trk;
     ways_only = 1'b0;
   endtask
 
+  // ==========================================================================
+  // Re-install answered WAIT
+  // ==========================================================================
+
+  // A client's re-install is on the port in this cycle
+  function automatic bit reinstall_presented(int client);
+    if (!trk_dir_req_valid || trk_dir_req.op != DIR_OP_REINSTALL) return 1'b0;
+    if (client >= NUM_TRK) begin
+      return trk_dir_req.client_ack && int'(trk_dir_req.trk[ACK_W-1:0]) == client - NUM_TRK;
+    end
+    return !trk_dir_req.client_ack && int'(trk_dir_req.trk) == client;
+  endfunction
+
+  // A slot on a victim line, started by a parked read of tracker owner. Its
+  // snoop completion is held back until held_victim is cleared.
+  task automatic start_held_slot(int owner, int owner_slot, int victim, output int slot);
+    int waited;
+    owners_only   = 1'b1;
+    held_victim   = victim;
+    park_percent  = 100;
+    forced_victim = victim;
+    issue_alloc(owner, REQ_READ_SHARED, owner_slot, PriorInv);
+    waited = 0;
+    while (busy_slot_of(
+        slot_line[victim]
+    ) < 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    #1;
+    park_percent  = 0;
+    forced_victim = -1;
+    owners_only   = 1'b0;
+    slot          = busy_slot_of(slot_line[victim]);
+    if (slot < 0) fail("directed: no slot started for a WAIT case");
+  endtask
+
+  // The answer names the slot. With the slot held, nothing may bring the
+  // re-install back before the CLEARED of that slot: the client keeps its
+  // line, the request chained behind it is not looked up, and a lock drop of
+  // another tracker is no wake event for it. Once the CLEARED has come, the
+  // re-install goes again within WaitResend cycles. With the CLEARED between
+  // the acceptance and the answer, it goes again at once.
+  task automatic wait_case(int client, int next, int line_slot, int other, int other_slot, int slot,
+                           bit in_flight, int case_index);
+    int waited;
+    int answer_cycle;
+    int cleared_cycle;
+    int resend_cycle;
+    int wakes_before;
+    bit parked;
+    bit is_entry;
+    int entry;
+    is_entry = (client >= NUM_TRK);
+    entry    = client - NUM_TRK;
+
+    // The loss, with the slot still held or its clear just accepted
+    if (in_flight) begin
+      held_victim = -1;
+      waited      = 0;
+      while (!binv[slot].clear_sent && waited < 500) begin
+        @(posedge clk);
+        waited++;
+      end
+      #1;
+      if (!binv[slot].clear_sent) fail("directed: the held slot never sent its clear");
+      forced_result = ForceWaitCleared;
+    end else begin
+      forced_result = ForceWait;
+    end
+    forced_slot = slot;
+    drive_lost_on(client);
+
+    // The WAIT answer
+    waited = 0;
+    parked = 1'b0;
+    while (!parked && waited < 100) begin
+      @(posedge clk);
+      #1;
+      waited++;
+      parked = is_entry ? (ack_entry[entry].parked && ack_entry[entry].park_kind == ParkWait) :
+          (rec[client].parked && rec[client].park_kind == ParkWait);
+      if (!parked && forced_result == ForceNone) break;
+    end
+    if (!parked) begin
+      fail($sformatf("directed: re-install of client %0d was not answered WAIT", client));
+      forced_result = ForceNone;
+      held_victim   = -1;
+      return;
+    end
+    answer_cycle = cycle;
+
+    if (in_flight) begin
+      // The CLEARED came after the acceptance, so the re-install goes again
+      resend_cycle = -1;
+      for (int step = 0; step < WaitResend && resend_cycle < 0; step++) begin
+        if (reinstall_presented(client)) resend_cycle = cycle;
+        else begin
+          @(posedge clk);
+          #1;
+        end
+      end
+      if (resend_cycle < 0) begin
+        fail($sformatf(
+             "client %0d waited after a WAIT whose slot %0d cleared while it was in the directory",
+             client,
+             slot
+             ));
+      end else begin
+        cov_wait_case[case_index]++;
+      end
+      return;
+    end
+
+    // The client's own flow goes on, a successor arrives on the line and
+    // another tracker drops its lock
+    held_tracker = -1;
+    if (is_entry) hold_entry_acks = 1'b0;
+    wakes_before = last_wake_cycle;
+    issue_alloc(next, REQ_READ_SHARED, line_slot, PriorInv);
+    @(posedge clk);
+    #1;
+    issue_alloc(other, REQ_READ_ONCE, other_slot, PriorShOther);
+    for (int step = 0; step < WaitHold; step++) begin
+      @(posedge clk);
+      #1;
+      if (reinstall_presented(client)) begin
+        fail($sformatf(
+             "client %0d sent its re-install again before the CLEARED of slot %0d", client, slot));
+      end
+      if (rec[next].looked_up) begin
+        fail($sformatf(
+             "tracker %0d looked up behind client %0d, which owes its re-install", next, client));
+      end
+      if (is_entry ? (u_dut.u_handover.u_ack.status_q[entry] == 0) : trk_req_free[client]) begin
+        fail($sformatf("client %0d freed while its re-install waits", client));
+      end
+      if (!binv[slot].busy) fail($sformatf("directed: slot %0d cleared while held", slot));
+    end
+    if (last_wake_cycle <= wakes_before) fail("directed: no other wake event during the WAIT");
+    if (is_entry && !ack_entry[entry].acked) fail("directed: the entry's CompAck did not come");
+
+    // The CLEARED, then the re-install again
+    held_victim = -1;
+    waited      = 0;
+    while (binv[slot].busy && waited < 500) begin
+      if (reinstall_presented(client)) begin
+        fail($sformatf(
+             "client %0d sent its re-install again before the CLEARED of slot %0d", client, slot));
+      end
+      @(posedge clk);
+      #1;
+      waited++;
+    end
+    cleared_cycle = binv[slot].cleared_cycle;
+    resend_cycle  = -1;
+    while (resend_cycle < 0 && cycle <= cleared_cycle + WaitResend) begin
+      if (reinstall_presented(client)) resend_cycle = cycle;
+      else begin
+        @(posedge clk);
+        #1;
+      end
+    end
+    if (resend_cycle < 0) begin
+      fail($sformatf(
+           "client %0d did not send its re-install within %0d cycles of the CLEARED",
+           client,
+           WaitResend
+           ));
+    end else if (cleared_cycle > answer_cycle) begin
+      cov_wait_case[case_index]++;
+    end
+  endtask
+
+  task automatic directed_reinstall_wait();
+    int slot;
+    int entry;
+    int waited;
+    quiet_directed();
+    ways_only = 1'b1;
+
+    // Trackers, their snoops held until the WAIT so that their flows cannot
+    // end first, with the slot held and with the CLEARED in flight
+    for (int in_flight = 0; in_flight < 2; in_flight++) begin
+      held_tracker = 3 + in_flight;
+      issue_alloc(3 + in_flight, REQ_READ_UNIQUE, 10 + in_flight, PriorShOther);
+      wait_lock(3 + in_flight);
+      start_held_slot(8 + in_flight, 14 + in_flight, 5 + in_flight, slot);
+      if (slot >= 0) begin
+        wait_case(3 + in_flight, 12 + in_flight, 10 + in_flight, 16 + in_flight, 18 + in_flight,
+                  slot, in_flight == 1, in_flight == 1 ? WaitInFlightTracker : WaitHeldTracker);
+      end
+      held_victim  = -1;
+      held_tracker = -1;
+      wait_reinstalled(3 + in_flight);
+      wait_idle(4000);
+    end
+
+    // CompAck entries, the CompAck coming while the re-install waits
+    for (int in_flight = 0; in_flight < 2; in_flight++) begin
+      hold_entry_acks = 1'b1;
+      issue_alloc(20 + in_flight, REQ_READ_SHARED, 20 + in_flight, PriorInv);
+      waited = 0;
+      entry  = -1;
+      while (entry < 0 && waited < 300) begin
+        @(posedge clk);
+        waited++;
+        if (rec[20+in_flight].handed && ack_entry[rec[20+in_flight].entry].held &&
+            cycle > ack_entry[rec[20+in_flight].entry].lock_from + 1) begin
+          entry = rec[20+in_flight].entry;
+        end
+      end
+      #1;
+      if (entry < 0 || trk_dir_lock[NUM_TRK+entry].loc.in_vic) begin
+        fail("directed: no entry took the read on a way");
+        hold_entry_acks = 1'b0;
+        wait_idle(2000);
+        continue;
+      end
+      start_held_slot(24 + in_flight, 24 + in_flight, 6 + in_flight, slot);
+      if (slot >= 0) begin
+        wait_case(NUM_TRK + entry, 26 + in_flight, 20 + in_flight, 28 + in_flight, 22 + in_flight,
+                  slot, in_flight == 1, in_flight == 1 ? WaitInFlightEntry : WaitHeldEntry);
+      end
+      held_victim     = -1;
+      hold_entry_acks = 1'b0;
+      waited          = 0;
+      while (ack_entry[entry].held && ack_entry[entry].lost_owed && waited < 500) begin
+        @(posedge clk);
+        waited++;
+      end
+      #1;
+      if (ack_entry[entry].held && ack_entry[entry].lost_owed) begin
+        fail($sformatf("directed: entry %0d never re-installed after its WAIT", entry));
+      end
+      wait_idle(4000);
+    end
+    ways_only = 1'b0;
+  endtask
+
   // Finish and watch of each tracker, read for directed timing only
   logic [NUM_TRK-1:0] dut_flow_finished;
   logic [NUM_TRK-1:0] dut_watch;
@@ -4402,6 +4684,8 @@ module tb_mhn_trk;
     forced_write_err = ERR_OK;
     forced_result    = ForceNone;
     forced_slot      = 0;
+    held_victim      = -1;
+    held_tracker     = -1;
     beat_gap         = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "flows";
     void'($value$plusargs("trace=%d", trace_trk));
@@ -4459,6 +4743,9 @@ module tb_mhn_trk;
       end
       "kept_lost": begin
         directed_kept_lost();
+      end
+      "reinstall_wait": begin
+        directed_reinstall_wait();
       end
       "reinstall": begin
         directed_reinstall();
