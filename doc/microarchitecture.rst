@@ -58,6 +58,10 @@ at the end of D1. D2 and D3 each hold a row register, and D4 holds the write row
 and written in its first D4 cycle. The bank rule at the port keeps that write away from the D0
 read of the same bank. The scrub writes row r of every bank in cycle r after reset.
 
+The RTL holds no testbench access to the rows. ``mhn_dir_row_backdoor`` in ``dv/chk/``, bound into
+``mhn_dir``, reads and writes the row of a set through the bound backdoor of its bank's
+``mhn_sp_ram``, which names the macro models' arrays by hierarchy.
+
 A row with a check failure stays in D2 for a second pass on the corrected entries. The operation in
 D1 in the first pass cycle is cancelled, because its row leaves the macro at the end of that cycle
 and D2 cannot take it. The operation in D0 is not affected, because it reaches D2 after the second
@@ -333,7 +337,8 @@ operation is accepted. At one operation per cycle a waiting purge therefore gets
 in four. ``dir_csr_purge_ready`` is combinational and may depend on ``trk_dir_req_valid``.
 
 The nets between ``mhn_csr`` and ``mhn_dir`` for the purge and the retire table are listed in
-section 7.
+section 7. Their inputs to ``mhn_dir`` have no default value, so a bench without purges or
+retire-table software ties ``csr_dir_purge_valid`` and ``csr_dir_retire_free`` low.
 
 3.3 CompAck table
 -----------------
@@ -540,7 +545,7 @@ ones. The old line is then written to memory by ``trk_axi_aw`` with strobes all 
 results of ``mhn_amo`` are left unconnected in the data buffer, and synthesis removes the registers
 behind them. The copy of the old bytes equals ``out_old_data`` only for a legal, naturally aligned
 operation, and runs in consecutive cycles must not share a line, so that the writes of cycles t and
-t+1 never meet in one line. ``mhn_dat_amo`` asserts both rules.
+t+1 never meet in one line. The bound checker ``mhn_dat_chk`` asserts both rules.
 
 The tracker must hold both lines, with both messages in them and no send or memory write of either
 pending, when it starts a run, and it may send, write or free the lines from the cycle of
