@@ -53,7 +53,7 @@ The parameters are listed in the table below.
      - Default
      - Meaning
    * - ``DEPTH``
-     - 2048
+     - 256
      - Rows
    * - ``WIDTH``
      - 879
@@ -112,12 +112,14 @@ Any other size with 4,096 bits or more stops elaboration with an error.
    * - Under 4,096 bits
      - Flops
      - Small tables
-   * - ``DEPTH`` = 2048
-     - ``fakeram7_2048x39`` macros side by side
-     - 879-bit directory row: 23 macros, 18 bits unused
    * - ``DEPTH`` = 256
-     - ``fakeram7_256x256`` macros side by side
-     - 879-bit row of the reduced build: 4 macros
+     - ``fakeram7_256x256`` macros from bit 0 up, the rest of the width in
+       ``fakeram7_256x34`` macros
+     - 879-bit directory bank of the full build: 3 wide and 4 narrow macros,
+       25 bits unused
+   * - ``DEPTH`` = 128
+     - ``fakeram7_128x64`` macros side by side
+     - 879-bit directory bank of the layout build: 14 macros, 17 bits unused
 
 Under ``SYNTHESIS`` the macro files declare ports only, so synthesis uses the
 library cells of the same names. In simulation they are behavioural models.
@@ -125,18 +127,18 @@ library cells of the same names. In simulation they are behavioural models.
 2.3 Testbench access
 --------------------
 
-A testbench reads and writes rows of any instance through two tasks of the
-wrapper, which are not compiled under ``SYNTHESIS``:
+The wrapper holds no testbench access. The testbench binds
+``mhn_sp_ram_backdoor`` (``dv/chk/``) into every instance as ``u_backdoor``.
+It reaches the flop array or the ``mem`` array of each macro model by
+hierarchical name and offers two functions:
 
-- ``backdoor_write(row, row_data)`` stores ``row_data`` in every tile of the
-  row.
-- ``backdoor_read(row, row_data)`` returns the row.
+- ``write_row(row, row_data)`` stores ``row_data`` in every tile of the row.
+- ``read_row(row)`` returns the row.
 
-They are called by hierarchical name, for example
-``tb.u_dut.u_dir.u_ram.backdoor_read(set, row)``. Only one process may call
-them at a time, and not at time 0, because the tile processes may not yet
-wait for the request then. They must not be called in the same cycle as a
-port access to the same row.
+They take no simulation time and may be called from any number of processes,
+after time 0, when the tile ports are made. A row must not be written in the
+same cycle as a port access to it. ``mhn_dir_row_backdoor``, bound into
+``mhn_dir`` as ``u_row_backdoor``, gives the same two functions by set.
 
 3 SECDED
 ========
@@ -225,9 +227,10 @@ bound checkers of ``dv/chk/``. The table below lists what each test covers.
      - Checks
    * - ``common_sp_ram``
      - ``mhn_sp_ram``
-     - Random accesses on 2048x879 (macros, input stage), 256x879 (macros),
+     - Random accesses on 256x879 (macros, input stage), 128x879 (macros),
        32x54 and 16x63 (flops, one with input stage) against a row model,
-       read latency, held data, both backdoor tasks, reset between accesses
+       read latency, held data, both backdoor functions, reset between
+       accesses
    * - ``common_secded``
      - SECDED pair
      - Data widths 47, 57, 26 and 4: encoder against a reference built from

@@ -3,7 +3,7 @@
 // ============================================================================
 
 module mhn_sp_ram #(
-    parameter int DEPTH           = 2048,
+    parameter int DEPTH           = 256,
     parameter int WIDTH           = 879,
     parameter bit REGISTER_INPUTS = 1'b0,
     parameter int ADDRESS_WIDTH   = $clog2(DEPTH)
@@ -23,7 +23,6 @@ module mhn_sp_ram #(
 
   localparam int FlopLimitBits = 4096;
   localparam bit UseFlops = (DEPTH * WIDTH) < FlopLimitBits;
-  localparam bit UseDeepMacro = !UseFlops && (DEPTH == 2048);
   localparam bit UseWideMacro = !UseFlops && (DEPTH == 256);
   localparam bit UseShortMacro = !UseFlops && (DEPTH == 128);
 
@@ -33,13 +32,12 @@ module mhn_sp_ram #(
   localparam int NarrowWidth = 34;
   localparam int WideTiles = UseWideMacro ? (WIDTH / WideWidth) : 0;
   localparam int RestWidth = WIDTH - WideTiles * WideWidth;
-  localparam int TileWidth = UseDeepMacro ? 39 : (UseWideMacro ? NarrowWidth :
-      (UseShortMacro ? 64 : WIDTH));
+  localparam int TileWidth = UseWideMacro ? NarrowWidth : (UseShortMacro ? 64 : WIDTH);
   localparam int RestTiles = (RestWidth + TileWidth - 1) / TileWidth;
   localparam int Tiles = WideTiles + RestTiles;
   localparam int PaddedWidth = WideTiles * WideWidth + RestTiles * TileWidth;
 
-  if (!UseFlops && !UseDeepMacro && !UseWideMacro && !UseShortMacro) begin : gen_unsupported
+  if (!UseFlops && !UseWideMacro && !UseShortMacro) begin : gen_unsupported
     $error("mhn_sp_ram: no macro tiling for DEPTH %0d x WIDTH %0d", DEPTH, WIDTH);
   end
 
@@ -81,39 +79,6 @@ module mhn_sp_ram #(
   end
 
   // --------------------------------------------------------------------------
-  // Testbench access to the array
-  // --------------------------------------------------------------------------
-
-`ifndef SYNTHESIS
-  // Rows are read and written through events so that every tile takes part.
-  // One process at a time may call these tasks, and not at time 0, when the
-  // tile processes may not yet wait on the events.
-  logic [ADDRESS_WIDTH-1:0] backdoor_row;
-  logic [  PaddedWidth-1:0] backdoor_data;
-  int                       backdoor_done;
-  event                     backdoor_write_event;
-  event                     backdoor_read_event;
-
-  task automatic backdoor_write(input logic [ADDRESS_WIDTH-1:0] row,
-                                input logic [WIDTH-1:0] row_data);
-    backdoor_row  = row;
-    backdoor_data = PaddedWidth'(row_data);
-    backdoor_done = 0;
-    ->backdoor_write_event;
-    wait (backdoor_done == Tiles);
-  endtask
-
-  task automatic backdoor_read(input logic [ADDRESS_WIDTH-1:0] row,
-                               output logic [WIDTH-1:0] row_data);
-    backdoor_row  = row;
-    backdoor_done = 0;
-    ->backdoor_read_event;
-    wait (backdoor_done == Tiles);
-    row_data = backdoor_data[WIDTH-1:0];
-  endtask
-`endif
-
-  // --------------------------------------------------------------------------
   // Storage
   // --------------------------------------------------------------------------
 
@@ -127,7 +92,7 @@ module mhn_sp_ram #(
     logic [WIDTH-1:0] storage[DEPTH];
     logic [WIDTH-1:0] read_data_q;
 
-    // A plain always block, because the testbench access writes the same array
+    // A plain always block, because the testbench writes the array by name too
     always @(posedge clk) begin
       if (array_enable && array_write) begin
         storage[array_address] <= array_data;
@@ -142,17 +107,6 @@ module mhn_sp_ram #(
 
     assign padded_read_data = read_data_q;
 
-`ifndef SYNTHESIS
-    always @(backdoor_write_event) begin
-      storage[backdoor_row] = backdoor_data[WIDTH-1:0];
-      backdoor_done++;
-    end
-
-    always @(backdoor_read_event) begin
-      backdoor_data = PaddedWidth'(storage[backdoor_row]);
-      backdoor_done++;
-    end
-`endif
   end else begin : gen_macros
     for (genvar tile = 0; tile < Tiles; tile++) begin : gen_tile
       localparam bit IsWide = (tile < WideTiles);
@@ -176,38 +130,6 @@ module mhn_sp_ram #(
             .wd_in  (tile_write_data)
         );
 
-`ifndef SYNTHESIS
-        always @(backdoor_write_event) begin
-          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
-          backdoor_done++;
-        end
-
-        always @(backdoor_read_event) begin
-          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
-          backdoor_done++;
-        end
-`endif
-      end else if (UseDeepMacro) begin : gen_deep
-        fakeram7_2048x39 u_macro (
-            .clk    (clk),
-            .rd_out (tile_read_data),
-            .we_in  (array_write),
-            .ce_in  (array_enable),
-            .addr_in(array_address),
-            .wd_in  (tile_write_data)
-        );
-
-`ifndef SYNTHESIS
-        always @(backdoor_write_event) begin
-          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
-          backdoor_done++;
-        end
-
-        always @(backdoor_read_event) begin
-          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
-          backdoor_done++;
-        end
-`endif
       end else if (UseWideMacro) begin : gen_narrow
         fakeram7_256x34 u_macro (
             .clk    (clk),
@@ -218,17 +140,6 @@ module mhn_sp_ram #(
             .wd_in  (tile_write_data)
         );
 
-`ifndef SYNTHESIS
-        always @(backdoor_write_event) begin
-          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
-          backdoor_done++;
-        end
-
-        always @(backdoor_read_event) begin
-          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
-          backdoor_done++;
-        end
-`endif
       end else begin : gen_short
         fakeram7_128x64 u_macro (
             .clk    (clk),
@@ -239,17 +150,6 @@ module mhn_sp_ram #(
             .wd_in  (tile_write_data)
         );
 
-`ifndef SYNTHESIS
-        always @(backdoor_write_event) begin
-          u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
-          backdoor_done++;
-        end
-
-        always @(backdoor_read_event) begin
-          backdoor_data[Offset+:Width] = u_macro.mem[backdoor_row];
-          backdoor_done++;
-        end
-`endif
       end
     end
   end

@@ -39,19 +39,18 @@ module mhn_dir
     output logic         dir_trk_lost_valid,
     output dir_ecc_log_t dir_trk_lost,
 
-    // Purge port. Its inputs default low, so that a bench without the purge
-    // still builds.
-    input  logic     csr_dir_purge_valid = 1'b0,
-    input  set_idx_t csr_dir_purge_set = '0,
-    input  core_id_t csr_dir_purge_core = '0,
+    // Purge port
+    input  logic     csr_dir_purge_valid,
+    input  set_idx_t csr_dir_purge_set,
+    input  core_id_t csr_dir_purge_core,
     output logic     dir_csr_purge_ready,
     output logic     dir_csr_purge_done,
 
     // Retire table
     output retire_mask_t dir_csr_retire_valid,
-    output dir_ecc_log_t dir_csr_retire          [NUM_RETIRE],
+    output dir_ecc_log_t dir_csr_retire      [NUM_RETIRE],
     output logic         dir_csr_retire_ovf,
-    input  retire_mask_t csr_dir_retire_free = '0
+    input  retire_mask_t csr_dir_retire_free
 );
 
   // ==========================================================================
@@ -416,47 +415,6 @@ module mhn_dir
   // Read row of the D1 operation
   assign ram_read_data = bank_read_data[set_bank(set_d1)];
 
-`ifndef SYNTHESIS
-  // Testbench access to one row, by set
-  set_idx_t backdoor_set;
-  dir_row_t backdoor_data;
-  event     backdoor_write_event;
-  event     backdoor_read_event;
-  int       backdoor_done;
-
-  task automatic backdoor_write(input set_idx_t set, input dir_row_t row_data);
-    backdoor_set  = set;
-    backdoor_data = row_data;
-    backdoor_done = 0;
-    ->backdoor_write_event;
-    wait (backdoor_done == 1);
-  endtask
-
-  task automatic backdoor_read(input set_idx_t set, output dir_row_t row_data);
-    backdoor_set  = set;
-    backdoor_done = 0;
-    ->backdoor_read_event;
-    wait (backdoor_done == 1);
-    row_data = backdoor_data;
-  endtask
-
-  for (genvar bank = 0; bank < NUM_DIR_BANKS; bank++) begin : gen_backdoor
-    always @(backdoor_write_event) begin
-      if (set_bank(backdoor_set) == DIR_BANK_W'(bank)) begin
-        gen_bank[bank].u_ram.backdoor_write(set_row(backdoor_set), backdoor_data);
-        backdoor_done++;
-      end
-    end
-
-    always @(backdoor_read_event) begin
-      if (set_bank(backdoor_set) == DIR_BANK_W'(bank)) begin
-        gen_bank[bank].u_ram.backdoor_read(set_row(backdoor_set), backdoor_data);
-        backdoor_done++;
-      end
-    end
-  end
-`endif
-
   // ==========================================================================
   // Reset scrub
   // ==========================================================================
@@ -743,13 +701,5 @@ module mhn_dir
       .dir_csr_retire_ovf  (dir_csr_retire_ovf),
       .csr_dir_retire_free (csr_dir_retire_free)
   );
-
-  // ==========================================================================
-  // Unused inputs
-  // ==========================================================================
-
-  // Replays take the same path as first lookups
-  logic unused_replay;
-  assign unused_replay = trk_dir_req.replay;
 
 endmodule

@@ -5,7 +5,7 @@
 module tb_mhn_sp_ram;
 
   localparam int Configs = 4;
-  localparam int Depths[Configs] = '{2048, 256, 32, 16};
+  localparam int Depths[Configs] = '{256, 128, 32, 16};
   localparam int Widths[Configs] = '{879, 879, 54, 63};
   localparam bit InputStages[Configs] = '{1'b1, 1'b0, 1'b0, 1'b1};
   localparam int MaxWidth = 879;
@@ -88,7 +88,7 @@ module tb_mhn_sp_ram;
       for (int index = 0; index < BackdoorRows; index++) begin
         row      = pick_address();
         row_data = Width'(random_row());
-        u_dut.backdoor_write(row, row_data);
+        u_dut.u_backdoor.write_row(int'(row), row_data);
         model[int'(row)] = row_data;
       end
 
@@ -139,7 +139,7 @@ module tb_mhn_sp_ram;
       access_enable = 1'b0;
       repeat (3) @(negedge clk);
       foreach (model[address]) begin
-        u_dut.backdoor_read(AddressWidth'(address), row_data);
+        row_data = u_dut.u_backdoor.read_row(address);
         if (row_data !== model[address]) begin
           $error("%0dx%0d: backdoor row %0d mismatch", Depth, Width, address);
           error_count++;

@@ -1903,13 +1903,11 @@ module tb_mhn_dir;
   endfunction
 
   task automatic read_row(int set, output dir_row_t row);
-    logic [ROW_W-1:0] bits;
-    u_dut.backdoor_read(set_idx_t'(set), bits);
-    row = dir_row_t'(bits);
+    row = dir_row_t'(u_dut.u_row_backdoor.read_row(set_idx_t'(set)));
   endtask
 
   task automatic write_row(int set, dir_row_t row);
-    u_dut.backdoor_write(set_idx_t'(set), ROW_W'(row));
+    u_dut.u_row_backdoor.write_row(set_idx_t'(set), ROW_W'(row));
   endtask
 
   task automatic check_row(int set);
@@ -2125,7 +2123,8 @@ module tb_mhn_dir;
       op.line         = trk_dir_req.line;
       op.opcode       = trk_dir_req.opcode;
       op.source       = int'(trk_dir_req.src_id);
-      op.replay       = trk_dir_req.replay;
+      op.replay       = !op.clear && !op.client_ack && !op.reinstall &&
+          trk_replay[int'(trk_dir_req.trk)];
       op.trk          = int'(trk_dir_req.trk);
       op.slot         = int'(trk_dir_req.slot);
       op.loc_in_vic   = trk_dir_req.loc.in_vic;
@@ -2306,7 +2305,6 @@ module tb_mhn_dir;
       trk_dir_req.opcode = trk_opcode[presented_trk];
       trk_dir_req.src_id = trk_src[presented_trk];
       trk_dir_req.line   = trk_line[presented_trk];
-      trk_dir_req.replay = trk_replay[presented_trk] && !trk_reinstall[presented_trk];
     end
   endfunction
 
