@@ -37,7 +37,8 @@ else
   ELAB_F       := $(COMMON_F)
 endif
 
-.PHONY: all lint test test-times elab coverage model synth pnr mutants formal formal-deep clean \
+.PHONY: all lint test test-times elab coverage model synth pnr mutants mutant-proofs formal \
+        formal-deep clean \
         tool-versions \
         tools-check
 
@@ -156,6 +157,10 @@ pnr:
 mutants:
 	SIM_RUN=$(SIM_RUN) python3 scripts/mutants.py run --table dv/mutants.tsv \
 	  --units-file dv/mutants_ci.txt --jobs $(JOBS) --times $(TEST_TIMES)
+
+# Miter proofs of the rows that no test can kill, also run by make mutants
+mutant-proofs:
+	TMPDIR=/tmp python3 scripts/mutant_sby.py all
 
 # ----------------------------------------------------------------------------
 # Formal proofs of formal/, each bounded or full as its file says

@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutant_sby.py : Prove a mutant equivalent with a SymbiYosys miter
+# ============================================================================
+
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+# Miter of each proved row: harness, defines and k-induction depth. The
+# harness compares the directory with its mutated copy.
+PROOFS = {
+    "M015": {"harness": "formal/mutants/mhn_dir_miter.sv", "defines": [], "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M039": {"harness": "formal/mutants/mhn_dir_miter.sv", "defines": ["MHN_MITER_SLOTS"],
+             "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M051": {"harness": "formal/mutants/mhn_dir_miter.sv",
+             "defines": ["MHN_MITER_SLOT_DEFINED"], "depth": 1, "engine": "smtbmc bitwuzla"},
+}
+
+PACKAGES = ["rtl/mhn_pkg.sv", "rtl/mhn_flow_pkg.sv", "rtl/mhn_if_pkg.sv",
+            "rtl/common/mhn_secded_pkg.sv", "rtl/dir/mhn_dir_pkg.sv"]
+COMMON = ["rtl/common/mhn_sp_ram.sv", "rtl/common/mhn_secded_enc.sv",
+          "rtl/common/mhn_secded_dec.sv", "rtl/common/mhn_plru_tree.sv",
+          "rtl/common/mhn_fifo.sv"]
+UNIT = ["rtl/vic/mhn_vic.sv", "rtl/dir/mhn_dir_lookup.sv", "rtl/dir/mhn_dir_update.sv",
+        "rtl/dir/mhn_dir_retire.sv", "rtl/dir/mhn_dir.sv"]
+
+# Modules of the unit, renamed in the mutated copy so that both copies load
+GATE_NAMES = re.compile(r"\bmhn_(vic|dir|dir_lookup|dir_update|dir_retire)\b")
+TOOLS = ["sby", "yosys", "yosys-smtbmc", "bitwuzla"]
+
+
+def write_gate(folder, row):
+    """Mutated copy of the unit, modules renamed mhn_gate_*."""
+    import mutants
+    problem = mutants.prepare_copy(folder / "copy", row)
+    if problem:
+        return None, problem
+    for path in PACKAGES + COMMON:
+        if (folder / "copy" / path).read_text() != Path(path).read_text():
+            return None, f"{path} differs in the mutated copy, the miter shares it"
+    files = []
+    for path in UNIT:
+        text = (folder / "copy" / path).read_text()
+        target = folder / "gate" / Path(path).name.replace("mhn_", "mhn_gate_")
+        target.parent.mkdir(parents=True, exist_ok=True)
+        target.write_text(GATE_NAMES.sub(lambda match: f"mhn_gate_{match.group(1)}", text))
+        files.append(target)
+    return files, None
+
+
+def write_config(folder, proof, gate_files):
+    gold = [Path(path).resolve() for path in PACKAGES + COMMON + UNIT]
+    harness = Path(proof["harness"]).resolve()
+    sources = gold + [path.resolve() for path in gate_files] + [harness]
+    defines = " ".join(f"-D {name}" for name in ["MHN_CFG_PROOF", "SYNTHESIS"] + proof["defines"])
+    top = harness.stem
+    lines = [
+        "[options]",
+        "mode prove",
+        f"depth {proof['depth']}",
+        "",
+        "[engines]",
+        proof.get("engine", "smtbmc yices"),
+        "",
+        "[script]",
+        f"read_slang {defines} {' '.join(path.name for path in sources)} --top {top}",
+        f"prep -top {top}",
+        "",
+        "[files]",
+    ] + [str(path) for path in sources] + [""]
+    config = folder / "miter.sby"
+    config.write_text("\n".join(lines))
+    return config
+
+
+def prove(row_id, miter, arguments, table):
+    """Build and run the miter of one row. True when sby ends PASS."""
+    from mutant_eqy import stop_tree
+
+    if miter not in PROOFS:
+        print(f"mutant_sby: {row_id} FAIL (no miter for this row)")
+        return False
+    rows = [row for row in table if row["id"] == row_id]
+    if not rows:
+        print(f"mutant_sby: {row_id} FAIL (not in {arguments.table})")
+        return False
+
+    folder = Path(arguments.work) / (arguments.name or row_id)
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    gate_files, problem = write_gate(folder, rows[0])
+    if problem:
+        print(f"mutant_sby: {row_id} FAIL ({problem})")
+        return False
+    proof = dict(PROOFS[miter])
+    if arguments.depth:
+        proof["depth"] = arguments.depth
+    if arguments.engine:
+        proof["engine"] = arguments.engine
+    config = write_config(folder, proof, gate_files)
+
+    start = time.monotonic()
+    with open(folder / "sby.log", "w") as log:
+        process = subprocess.Popen(["sby", "-f", "-d", str(folder / "run"), str(config)],
+                                   stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=arguments.timeout)
+        except subprocess.TimeoutExpired:
+            stop_tree(process.pid)
+            process.wait()
+            print(f"mutant_sby: {row_id} UNDECIDED (no result within {arguments.timeout} s, "
+                  f"not a proof, log {folder}/sby.log)")
+            return False
+    seconds = time.monotonic() - start
+    status = folder / "run" / "status"
+    verdict = status.read_text().split()[0] if status.is_file() else "ERROR"
+    passed = process.returncode == 0 and verdict == "PASS"
+    print(f"mutant_sby: {row_id} {'PASS' if passed else 'FAIL'} (sby {verdict}, "
+          f"exit {process.returncode}, k-induction depth {proof['depth']}, "
+          f"{proof.get('engine', 'smtbmc yices')}, {seconds:.0f} s, log {folder}/sby.log)")
+    return passed
+
+
+def main():
+    # The table reader is imported here, because mutants.py imports this file
+    import mutants
+
+    parser = argparse.ArgumentParser(description="Prove mutants equivalent with a miter.")
+    parser.add_argument("ids", nargs="+", help="rows of the mutant table, or 'all'")
+    parser.add_argument("--table", default="dv/mutants.tsv")
+    parser.add_argument("--work", default="build/mutants/sby")
+    parser.add_argument("--name", help="run folder, if not the row's id")
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit in seconds")
+    parser.add_argument("--depth", type=int, help="k-induction depth, if not the row's own")
+    parser.add_argument("--engine", help="sby engine line, if not the row's own")
+    parser.add_argument("--like", help="use the miter of this row, to check that it fails on "
+                        "a mutant that a test kills")
+    arguments = parser.parse_args()
+    ids = sorted(PROOFS) if arguments.ids == ["all"] else arguments.ids
+
+    missing = [tool for tool in TOOLS if not shutil.which(tool)]
+    if missing:
+        print(f"mutant_sby: {' '.join(ids)} FAIL ({', '.join(missing)} not found)")
+        return 1
+    table = mutants.read_table(arguments.table)
+    failed = [row_id for row_id in ids
+              if not prove(row_id, arguments.like or row_id, arguments, table)]
+    if len(ids) > 1:
+        print(f"mutant_sby: {len(ids) - len(failed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
