@@ -211,3 +211,63 @@ The open points of the proofs are listed below.
   without hand-over to the CompAck table.
 * The purge bound is proved as a grant count within the bounded depth, not as
   progress of a whole purge.
+
+6 Mutant proofs
+===============
+
+A deliberate test bug of ``dv/mutants.tsv`` that no test can catch is proved
+equivalent by a miter, a harness that holds the directory and its mutated
+copy side by side. ``scripts/mutant_sby.py`` applies the row to a copy of the
+RTL under ``build/``, renames the modules of the copy (``mhn_gate_dir`` and
+its submodules) and runs ``formal/mutants/mhn_dir_miter.sv`` with SymbiYosys
+on the proof build. Both copies get the same inputs in every cycle. The
+harness asserts that the outputs agree and that every register pair agrees
+wherever the logic reads it (a stage payload while its stage holds an
+operation, the victim choices while D3 holds one, the row array once the
+reset scrub has written the row). The proof closes by k-induction of depth 1
+with bitwuzla, so it holds for every input sequence from reset.
+
+The outputs are compared as the port tables define them. A valid, ready or
+pulse output is compared in every cycle, and a payload while its valid is
+high. The rows proved in this way are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Inputs and invariants
+     - Outputs compared
+   * - M015
+     - The D3 operation registers load in every cycle, not only when D2
+       advances
+     - Every input free
+     - All
+   * - M039
+     - The slot of a hit on a victim entry defaults to all ones
+     - Back-invalidation slots as in the table of microarchitecture section
+       3.1: busy and pinned from the cycle after the start to the cycle
+       after the CLEARED response, one clear per slot with the location of
+       its start. Other requests are lookups and re-installs with free
+       fields. Proved in the same induction: every draining victim entry is
+       named by the pin of a busy slot, and every clear in the pipeline is
+       the only one of its slot and carries its location.
+     - All
+   * - M051
+     - The slot of a directory response defaults to all ones
+     - Every input free
+     - All, except the slot of a DONE or REPLAY answer, which the results
+       table of microarchitecture section 3 leaves undefined
+
+``make mutant-proofs`` runs the three proofs one after the other, and
+``make mutants`` runs the proof of each row after its test, so such a row is
+counted as equivalent only when its proof passed in that run. A proof that
+fails, is undecided within 600 s or cannot start (a missing tool, a row whose
+line is gone) fails the step. The other rows of the table marked equivalent
+have no miter. ``make mutants`` lists them as ``ARGUED``, an open point that
+does not fail the step, because their eqy proofs or arguments are not rerun.
+
+The miter was checked against faults that tests catch. With the harness of
+M015, row M052 (every way pinned) fails the output assertion of the
+response, and with every input free, row M039 fails the assertion on the
+drain slot, so the pin invariant is what its proof rests on.

@@ -14,6 +14,7 @@ import tempfile
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+from mutant_sby import PROOFS
 from run_tests import available_cores, expected_seconds, read_times
 
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "unit", "test", "reason"]
@@ -27,7 +28,9 @@ TABLE_HEADER = """\
 # "-", or for a row that no test can catch the proof that it is equivalent
 # ("equivalent: ...") or the reason it is waived ("waived: ..."). At most two
 # rows are waived. A row that survives with neither a test nor a finished proof
-# says so ("survives: ...") and is listed as a known issue.
+# says so ("survives: ...") and is listed as a known issue. A row with a miter
+# in scripts/mutant_sby.py counts as equivalent only when that proof passes in
+# the same run.
 """
 
 MAX_WAIVED = 2
@@ -311,7 +314,19 @@ def simulate(hook, folder, test, timeout, compile_only):
     return ("pass" if process.returncode == 0 else "fail"), log
 
 
-def run_row(row, tests, hook, root, timeout):
+def prove(row, root, timeout):
+    command = [sys.executable, str(Path(__file__).resolve().parent / "mutant_sby.py"), row["id"],
+               "--work", str(root / "sby"), "--timeout", str(timeout)]
+    result = subprocess.run(command, capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    lines = (result.stdout + result.stderr).strip().splitlines()
+    detail = lines[-1] if lines else f"mutant_sby.py exit {result.returncode}, no output"
+    if result.returncode == 0 and " PASS " in detail:
+        return row, "EQUIVALENT", detail
+    return row, "PROOF-FAIL", detail
+
+
+def run_row(row, tests, hook, root, timeout, proof_timeout):
     if row["test"] not in tests:
         return row, "NO-TEST", f"test '{row['test']}' is not in the test list"
     folder = root / row["id"]
@@ -329,8 +344,11 @@ def run_row(row, tests, hook, root, timeout):
         first = next((line for line in text.splitlines() if "ERROR" in line or "FATAL" in line),
                      "no TEST PASSED line")
         return row, "KILLED", first.strip()[:100]
+    # A row with a miter is equivalent only when its proof passes in this run
+    if row["id"] in PROOFS:
+        return prove(row, root, proof_timeout)
     if row["reason"].startswith("equivalent:"):
-        return row, "EQUIVALENT", row["reason"][:100]
+        return row, "ARGUED", "no proof in this run: " + row["reason"][12:100]
     if row["reason"].startswith("waived:"):
         return row, "WAIVED", row["reason"][:100]
     if row["reason"].startswith("survives:"):
@@ -377,7 +395,8 @@ def run(arguments):
     jobs.sort(key=lambda job: -job[0])
     with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
         futures = [pool.submit(baseline, item) if kind == "baseline" else
-                   pool.submit(run_row, item, tests, hook, root, arguments.timeout)
+                   pool.submit(run_row, item, tests, hook, root, arguments.timeout,
+                               arguments.proof_timeout)
                    for _, kind, item in jobs]
         outcomes = [future.result() for future in futures]
     baselines = [outcome for (_, kind, _), outcome in zip(jobs, outcomes) if kind == "baseline"]
@@ -402,11 +421,12 @@ def run(arguments):
                    f"{row['test']}  {detail}"
             print(line)
             summary.write(f"{row['id']}\t{verdict}\t{detail}\n")
-    # A known survivor is an open point listed with its reason. It does not
-    # fail the step, and it is never counted as killed or equivalent.
+    # A known survivor, and an equivalence whose proof did not run here, are
+    # open points listed with their reasons. They do not fail the step, and
+    # they are never counted as killed or equivalent.
     killed = counts.get("KILLED", 0)
     accepted = killed + counts.get("EQUIVALENT", 0) + counts.get("WAIVED", 0) + \
-        counts.get("KNOWN-SURVIVOR", 0)
+        counts.get("KNOWN-SURVIVOR", 0) + counts.get("ARGUED", 0)
     others = ", ".join(f"{count} {verdict.lower()}" for verdict, count in sorted(counts.items())
                        if verdict != "KILLED")
     print(f"mutants: {killed} killed of {len(results)}" + (f", {others}" if others else ""))
@@ -444,6 +464,8 @@ def main():
     run_parser.add_argument("--work", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=available_cores())
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--proof-timeout", type=int, default=600,
+                            help="wall-clock limit of one miter proof in seconds")
     run_parser.add_argument("--times", default="scripts/test_times.tsv",
                             help="expected processor seconds per test, for the order")
 
