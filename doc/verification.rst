@@ -224,8 +224,11 @@ on the proof build. Both copies get the same inputs in every cycle. The
 harness asserts that the outputs agree and that every register pair agrees
 wherever the logic reads it (a stage payload while its stage holds an
 operation, the victim choices while D3 holds one, the row array once the
-reset scrub has written the row). The proof closes by k-induction of depth 1
-with bitwuzla, so it holds for every input sequence from reset.
+reset scrub has written the row). Three facts of the original pipeline are
+proved with them: operations enter only after the reset scrub, a cancelled
+operation waits only while D3 is empty, and a read in D0 never meets the D4
+write of its bank. The proof closes by k-induction of depth 1 with bitwuzla,
+so it holds for every input sequence from reset.
 
 The outputs are compared as the port tables define them. A valid, ready or
 pulse output is compared in every cycle, and a payload while its valid is
@@ -259,6 +262,9 @@ high. The rows proved in this way are listed below.
      - All, except the slot of a DONE or REPLAY answer, which the results
        table of microarchitecture section 3 leaves undefined
 
+The proofs hold for the proof build only. The faults and the logic that
+reads them are the same at every size, but the full build is not proved.
+
 ``make mutant-proofs`` runs the three proofs one after the other, and
 ``make mutants`` runs the proof of each row after its test, so such a row is
 counted as equivalent only when its proof passed in that run. A proof that
@@ -267,7 +273,17 @@ line is gone) fails the step. The other rows of the table marked equivalent
 have no miter. ``make mutants`` lists them as ``ARGUED``, an open point that
 does not fail the step, because their eqy proofs or arguments are not rerun.
 
-The miter was checked against faults that tests catch. With the harness of
-M015, row M052 (every way pinned) fails the output assertion of the
-response, and with every input free, row M039 fails the assertion on the
-drain slot, so the pin invariant is what its proof rests on.
+``make mutant-proofs`` passed all three in 297 s of wall time and 153 s of
+processor time, 87 to 115 s a proof, on the shared eight-core machine. ``make mutants`` with ``JOBS=2`` took 499 s of wall time and 576 s
+of processor time, the three proofs included (31 rows killed, 3 equivalent,
+7 argued and 2 waived of 43). Neither was timed on a quiet machine of two
+cores.
+
+The miter was checked against faults that tests catch, and against the
+framing of each proof. With the harness of M015 the induction does not close
+for row M052 (every way pinned), which fails the assertion on the response,
+nor for row M051, which fails it once the slot of every answer is compared.
+With every input free it does not close for row M039, which fails the
+assertion on the drain slot, so the pin invariant is what that proof rests
+on. A failed induction is not a trace from reset, and none of these runs
+looked for one.

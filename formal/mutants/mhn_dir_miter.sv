@@ -14,19 +14,19 @@ module mhn_dir_miter
     input logic clk,
 
     // Free inputs, new in every cycle
-    input logic                         req_valid,
-    input trk_dir_req_t                 req,
-    input logic                         kill,
-    input trk_lock_t                    lock          [NUM_LOCK],
-    input logic         [NUM_BINV-1:0]  free_busy,
-    input binv_pin_t                    free_pin      [NUM_BINV],
-    input logic                         victim_enable,
-    input logic                         purge_valid,
-    input set_idx_t                     purge_set,
-    input core_id_t                     purge_core,
-    input retire_mask_t                 retire_free,
-    input logic                         slot_clear,
-    input binv_idx_t                    clear_slot
+    input logic                        req_valid,
+    input trk_dir_req_t                req,
+    input logic                        kill,
+    input trk_lock_t                   lock         [NUM_LOCK],
+    input logic         [NUM_BINV-1:0] free_busy,
+    input binv_pin_t                   free_pin     [NUM_BINV],
+    input logic                        victim_enable,
+    input logic                        purge_valid,
+    input set_idx_t                    purge_set,
+    input core_id_t                    purge_core,
+    input retire_mask_t                retire_free,
+    input logic                        slot_clear,
+    input binv_idx_t                   clear_slot
 );
 
   // ==========================================================================
@@ -51,7 +51,7 @@ module mhn_dir_miter
   logic                           trk_dir_req_valid;
   trk_dir_req_t                   trk_dir_req;
   logic            [NUM_BINV-1:0] binv_dir_busy;
-  binv_pin_t                      binv_dir_pin         [NUM_BINV];
+  binv_pin_t                      binv_dir_pin      [NUM_BINV];
 
   logic                           gold_req_ready;
   logic                           gold_rsp_valid;
@@ -75,8 +75,8 @@ module mhn_dir_miter
     SLOT_CLEARING = 2'h2
   } slot_phase_e;
 
-  slot_phase_e     slot_phase [NUM_BINV];
-  dir_binv_start_t slot_start [NUM_BINV];
+  slot_phase_e     slot_phase   [NUM_BINV];
+  dir_binv_start_t slot_start   [NUM_BINV];
   logic            clear_accept;
 
   always_comb begin
@@ -151,7 +151,7 @@ module mhn_dir_miter
   // The two copies
   // ==========================================================================
 
-`define MHN_MITER_DIR(MODULE, NAME)                                          \
+  `define MHN_MITER_DIR(MODULE, NAME)                                          \
   logic            NAME``_scrub_done;                                         \
   logic            NAME``_ecc_valid;                                          \
   dir_ecc_log_t    NAME``_ecc;                                                \
@@ -263,9 +263,9 @@ module mhn_dir_miter
 
   // Control registers are equal in every cycle. A stage payload is equal
   // while its stage holds an operation, which is when the logic reads it.
-`define MHN_MITER_SAME(PATH) \
+  `define MHN_MITER_SAME(PATH) \
   a_same_``PATH : assert (u_gold.PATH == u_gate.PATH);
-`define MHN_MITER_WHEN(VALID, PATH) \
+  `define MHN_MITER_WHEN(VALID, PATH) \
   if (u_gold.VALID) begin a_when_``PATH : assert (u_gold.PATH == u_gate.PATH); end
 
   always_comb begin
@@ -319,8 +319,11 @@ module mhn_dir_miter
       a_cancel_alone : assert (!(u_gold.cancel_valid_q && u_gold.valid_d3));
       a_dropped_written : assert (!u_gold.u_vic.dropped_valid_q || u_gold.u_vic.written_valid_q);
       a_bank_apart :
-      assert (!(u_gold.valid_d0 && u_gold.valid_d4 &&
-                (set_bank(u_gold.set_d0) == set_bank(u_gold.set_d4))));
+      assert (!(u_gold.valid_d0 && u_gold.valid_d4 && (set_bank(
+          u_gold.set_d0
+      ) == set_bank(
+          u_gold.set_d4
+      ))));
     end
   end
 
@@ -346,8 +349,7 @@ module mhn_dir_miter
       a_vic_dropped : assert (u_gold.u_vic.dropped_valid_q == u_gate.u_vic.dropped_valid_q);
       a_vic_written : assert (u_gold.u_vic.written_valid_q == u_gate.u_vic.written_valid_q);
       if (u_gold.u_vic.written_valid_q) begin
-        a_vic_dropped_index :
-        assert (u_gold.u_vic.dropped_index_q == u_gate.u_vic.dropped_index_q);
+        a_vic_dropped_index : assert (u_gold.u_vic.dropped_index_q == u_gate.u_vic.dropped_index_q);
       end
       if (u_gold.valid_d2) begin
         a_vic_match_valid : assert (u_gold.u_vic.match_valid_q == u_gate.u_vic.match_valid_q);
@@ -389,8 +391,7 @@ module mhn_dir_miter
       a_retire_entries : assert (u_gold.u_retire.entry_valid == u_gate.u_retire.entry_valid);
       if (u_gold.u_retire.active_valid) begin
         a_retire_active_set : assert (u_gold.u_retire.active_set == u_gate.u_retire.active_set);
-        a_retire_active_ways :
-        assert (u_gold.u_retire.active_ways == u_gate.u_retire.active_ways);
+        a_retire_active_ways : assert (u_gold.u_retire.active_ways == u_gate.u_retire.active_ways);
       end
       for (int slot = 0; slot < u_gold.u_retire.QueueDepth; slot++) begin
         if (u_gold.u_retire.slot_valid[slot]) begin
@@ -426,12 +427,17 @@ module mhn_dir_miter
 
   // Clears in flight, each the only one of its slot, with the location of
   // its start
-  logic                 stage_valid [5];
-  dir_stage_op_t        stage_op    [5];
-  int                   clears      [NUM_BINV];
+  logic          stage_valid[       5];
+  dir_stage_op_t stage_op   [       5];
+  int            clears     [NUM_BINV];
 
-  assign stage_valid = '{u_gold.valid_d0, u_gold.valid_d1, u_gold.valid_d2, u_gold.valid_d3,
-                         u_gold.cancel_valid_q};
+  assign stage_valid = '{
+          u_gold.valid_d0,
+          u_gold.valid_d1,
+          u_gold.valid_d2,
+          u_gold.valid_d3,
+          u_gold.cancel_valid_q
+      };
   assign stage_op = '{u_gold.op_d0, u_gold.op_d1, u_gold.op_d2, u_gold.op_d3, u_gold.cancel_op_q};
 
   always_comb begin
