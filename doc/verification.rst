@@ -285,5 +285,8 @@ for row M052 (every way pinned), which fails the assertion on the response,
 nor for row M051, which fails it once the slot of every answer is compared.
 With every input free it does not close for row M039, which fails the
 assertion on the drain slot, so the pin invariant is what that proof rests
-on. A failed induction is not a trace from reset, and none of these runs
-looked for one.
+on. A failed induction is not a trace from reset. A bounded run from reset
+(``scripts/mutant_sby.py M051 --like M015 --bmc --depth 10``) found the
+M051 failure at cycle 7. The same run for M039 with every input free found
+none within 12 cycles, because a draining entry needs a full victim
+directory first.

@@ -13,14 +13,14 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-# Miter of each proved row: harness, defines and k-induction depth. The
-# harness compares the directory with its mutated copy.
+# Miter of each proved row: harness, defines, k-induction depth and engine
 PROOFS = {
-    "M015": {"harness": "formal/mutants/mhn_dir_miter.sv", "defines": [], "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M015": {"harness": "formal/mutants/mhn_dir_miter.sv", "defines": [],
+             "depth": 1, "engine": "smtbmc bitwuzla"},
     "M039": {"harness": "formal/mutants/mhn_dir_miter.sv", "defines": ["MHN_MITER_SLOTS"],
              "depth": 1, "engine": "smtbmc bitwuzla"},
-    "M051": {"harness": "formal/mutants/mhn_dir_miter.sv",
-             "defines": ["MHN_MITER_SLOT_DEFINED"], "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M051": {"harness": "formal/mutants/mhn_dir_miter.sv", "defines": ["MHN_MITER_SLOT_DEFINED"],
+             "depth": 1, "engine": "smtbmc bitwuzla"},
 }
 
 PACKAGES = ["rtl/mhn_pkg.sv", "rtl/mhn_flow_pkg.sv", "rtl/mhn_if_pkg.sv",
@@ -63,7 +63,7 @@ def write_config(folder, proof, gate_files):
     top = harness.stem
     lines = [
         "[options]",
-        "mode prove",
+        f"mode {proof.get('mode', 'prove')}",
         f"depth {proof['depth']}",
         "",
         "[engines]",
@@ -105,6 +105,8 @@ def prove(row_id, miter, arguments, table):
         proof["depth"] = arguments.depth
     if arguments.engine:
         proof["engine"] = arguments.engine
+    if arguments.bmc:
+        proof["mode"] = "bmc"
     config = write_config(folder, proof, gate_files)
 
     start = time.monotonic()
@@ -125,7 +127,8 @@ def prove(row_id, miter, arguments, table):
     verdict = status.read_text().split()[0] if status.is_file() else "ERROR"
     passed = process.returncode == 0 and verdict == "PASS"
     print(f"mutant_sby: {row_id} {'PASS' if passed else 'FAIL'} (sby {verdict}, "
-          f"exit {process.returncode}, k-induction depth {proof['depth']}, "
+          f"exit {process.returncode}, "
+          f"{'bounded' if arguments.bmc else 'k-induction'} depth {proof['depth']}, "
           f"{proof.get('engine', 'smtbmc yices')}, {seconds:.0f} s, log {folder}/sby.log)")
     return passed
 
@@ -144,6 +147,8 @@ def main():
     parser.add_argument("--engine", help="sby engine line, if not the row's own")
     parser.add_argument("--like", help="use the miter of this row, to check that it fails on "
                         "a mutant that a test kills")
+    parser.add_argument("--bmc", action="store_true",
+                        help="bounded check from reset to --depth, to find a trace of a failure")
     arguments = parser.parse_args()
     ids = sorted(PROOFS) if arguments.ids == ["all"] else arguments.ids
 
