@@ -211,3 +211,82 @@ The open points of the proofs are listed below.
   without hand-over to the CompAck table.
 * The purge bound is proved as a grant count within the bounded depth, not as
   progress of a whole purge.
+
+6 Mutant proofs
+===============
+
+A deliberate test bug of ``dv/mutants.tsv`` that no test can catch is proved
+equivalent by a miter, a harness that holds the directory and its mutated
+copy side by side. ``scripts/mutant_sby.py`` applies the row to a copy of the
+RTL under ``build/``, renames the modules of the copy (``mhn_gate_dir`` and
+its submodules) and runs ``formal/mutants/mhn_dir_miter.sv`` with SymbiYosys
+on the proof build. Both copies get the same inputs in every cycle. The
+harness asserts that the outputs agree and that every register pair agrees
+wherever the logic reads it (a stage payload while its stage holds an
+operation, the victim choices while D3 holds one, the row array once the
+reset scrub has written the row). Three facts of the original pipeline are
+proved with them: operations enter only after the reset scrub, a cancelled
+operation waits only while D3 is empty, and a read in D0 never meets the D4
+write of its bank. The proof closes by k-induction of depth 1 with bitwuzla,
+so it holds for every input sequence from reset.
+
+The outputs are compared as the port tables define them. A valid, ready or
+pulse output is compared in every cycle, and a payload while its valid is
+high. The rows proved in this way are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Inputs and invariants
+     - Outputs compared
+   * - M015
+     - The D3 operation registers load in every cycle, not only when D2
+       advances
+     - Every input free
+     - All
+   * - M039
+     - The slot of a hit on a victim entry defaults to all ones
+     - Back-invalidation slots as in the table of microarchitecture section
+       3.1: busy and pinned from the cycle after the start to the cycle
+       after the CLEARED response, one clear per slot with the location of
+       its start. Other requests are lookups and re-installs with free
+       fields. Proved in the same induction: every draining victim entry is
+       named by the pin of a busy slot, and every clear in the pipeline is
+       the only one of its slot and carries its location.
+     - All
+   * - M051
+     - The slot of a directory response defaults to all ones
+     - Every input free
+     - All, except the slot of a DONE or REPLAY answer, which the results
+       table of microarchitecture section 3 leaves undefined
+
+The proofs hold for the proof build only. The faults and the logic that
+reads them are the same at every size, but the full build is not proved.
+
+``make mutant-proofs`` runs the three proofs one after the other, and
+``make mutants`` runs the proof of each row after its test, so such a row is
+counted as equivalent only when its proof passed in that run. A proof that
+fails, is undecided within 600 s or cannot start (a missing tool, a row whose
+line is gone) fails the step. The other rows of the table marked equivalent
+have no miter. ``make mutants`` lists them as ``ARGUED``, an open point that
+does not fail the step, because their eqy proofs or arguments are not rerun.
+
+``make mutant-proofs`` passed all three in 297 s of wall time and 153 s of
+processor time, 87 to 115 s a proof, on the shared eight-core machine. ``make mutants`` with ``JOBS=2`` took 499 s of wall time and 576 s
+of processor time, the three proofs included (31 rows killed, 3 equivalent,
+7 argued and 2 waived of 43). Neither was timed on a quiet machine of two
+cores.
+
+The miter was checked against faults that tests catch, and against the
+framing of each proof. With the harness of M015 the induction does not close
+for row M052 (every way pinned), which fails the assertion on the response,
+nor for row M051, which fails it once the slot of every answer is compared.
+With every input free it does not close for row M039, which fails the
+assertion on the drain slot, so the pin invariant is what that proof rests
+on. A failed induction is not a trace from reset. A bounded run from reset
+(``scripts/mutant_sby.py M051 --like M015 --bmc --depth 10``) found the
+M051 failure at cycle 7. The same run for M039 with every input free found
+none within 12 cycles, because a draining entry needs a full victim
+directory first.
