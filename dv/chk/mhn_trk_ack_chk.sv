@@ -40,7 +40,9 @@ module mhn_trk_ack_chk
     input logic                      dir_ack_uncorr_valid,
     input logic        [NUM_ACK-1:0] watch_needed,
     input logic        [NUM_ACK-1:0] watch_q,
-    input logic        [NUM_ACK-1:0] parked_q
+    input logic        [NUM_ACK-1:0] parked_q,
+    input logic        [NUM_ACK-1:0] ack_hit,
+    input logic        [NUM_ACK-1:0] finished
 );
 
   logic [NUM_ACK-1:0] claimed;
@@ -187,6 +189,42 @@ module mhn_trk_ack_chk
   // sends it before its wake event
   a_parked_idle :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (parked_q & reinstall_busy_q) == '0);
+
+  // ==========================================================================
+  // Ownership
+  // ==========================================================================
+
+  // An entry leaves FREE only by a claim and is freed only after its
+  // CompAck, so with the offer of free entries above no entry has two owners
+  for (genvar entry = 0; entry < NUM_ACK; entry++) begin : gen_owner
+    a_taken_by_claim :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        free[entry] ##1 !free[entry] |-> $past(claim_here[entry]));
+    a_freed_after_ack :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        release_now[entry] |-> (status_q[entry] == ACK_ACKED) ||
+        ((status_q[entry] == ACK_HELD) && ack_hit[entry]));
+  end
+
+  // No entry is lost: one that has its CompAck and owes nothing is free
+  // within LOST_WATCH + 1 cycles of the last uncorrectable report
+  int finished_run[NUM_ACK];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    for (int entry = 0; entry < NUM_ACK; entry++) begin
+      if (!rst_n || !finished[entry] || dir_ack_uncorr_valid) begin
+        finished_run[entry] <= 0;
+      end else begin
+        finished_run[entry] <= finished_run[entry] + 1;
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < NUM_ACK; entry++) begin : gen_not_lost
+    a_finished_frees :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        finished_run[entry] <= LOST_WATCH + 1);
+  end
 
 endmodule
 

@@ -70,7 +70,9 @@ module mhn_trk_chk
     input logic            [  NUM_TRK-1:0] stream_claim_here,
     input logic            [  NUM_TRK-1:0] entry_reinstall_owed,
     input logic                            wake_q,
-    input logic            [ NUM_BINV-1:0] cleared_q
+    input logic            [ NUM_BINV-1:0] cleared_q,
+    input logic            [  NUM_TRK-1:0] entry_lookup_prio,
+    input logic            [  NUM_TRK-1:0] lookup_accepted
 );
 
   localparam int WaitLimit = 20000;
@@ -478,6 +480,104 @@ module mhn_trk_chk
         binv_dir_busy
       }
   ));
+
+  // ==========================================================================
+  // Ownership of trackers and slots
+  // ==========================================================================
+
+  // A slot is busy exactly from its start to its CLEARED, and sends one clear
+  // for each start
+  logic [NUM_BINV-1:0] slot_clear_out;
+  logic                clear_accept;
+  logic                cleared_answer;
+
+  assign clear_accept = trk_dir_req_valid && dir_trk_req_ready && (trk_dir_req.op == DIR_OP_CLEAR);
+  assign cleared_answer = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_clear_out <= '0;
+    end else begin
+      if (cleared_answer) begin
+        slot_clear_out[dir_trk_rsp.slot] <= 1'b0;
+      end
+      if (clear_accept) begin
+        slot_clear_out[trk_dir_req.slot] <= 1'b1;
+      end
+    end
+  end
+
+  a_start_free_slot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dir_binv_start_valid |-> !binv_dir_busy[dir_binv_start.slot]);
+  a_clear_once :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      clear_accept |-> binv_dir_busy[trk_dir_req.slot] && !slot_clear_out[trk_dir_req.slot]);
+  a_cleared_busy :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      cleared_answer |-> binv_dir_busy[dir_trk_rsp.slot] && slot_clear_out[dir_trk_rsp.slot]);
+
+  for (genvar slot = 0; slot < NUM_BINV; slot++) begin : gen_slot_span
+    a_busy_from_start :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        !binv_dir_busy[slot] ##1 binv_dir_busy[slot] |->
+        $past(dir_binv_start_valid && (dir_binv_start.slot == binv_idx_t'(slot))));
+    a_free_at_cleared :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        binv_dir_busy[slot] ##1 !binv_dir_busy[slot] |->
+        $past(cleared_answer && (dir_trk_rsp.slot == binv_idx_t'(slot))));
+  end
+
+  // ==========================================================================
+  // Wake-up of parked and waiting lookups
+  // ==========================================================================
+
+  // A parked or waiting tracker asks for the port in the cycle after its wake
+  // event and keeps asking until it is accepted. The round-robin pick then
+  // lets at most NUM_TRK - 1 lookups of other trackers pass it.
+  binv_idx_t wait_slot_seen[NUM_TRK];
+  int        passed_by     [NUM_TRK];
+
+  always_ff @(posedge clk) begin
+    if (dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_WAIT) && !dir_trk_rsp.client_ack) begin
+      wait_slot_seen[dir_trk_rsp.trk] <= dir_trk_rsp.slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    for (int index = 0; index < NUM_TRK; index++) begin
+      if (!rst_n || !entry_lookup_prio[index] || lookup_accepted[index]) begin
+        passed_by[index] <= 0;
+      end else if (lookup_accepted != '0) begin
+        passed_by[index] <= passed_by[index] + 1;
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NUM_TRK; index++) begin : gen_wake
+    logic owner_cleared;
+
+    assign owner_cleared = cleared_answer && dir_trk_rsp.owner_valid && !dir_trk_rsp.client_ack &&
+        (dir_trk_rsp.trk == trk_idx_t'(index));
+
+    a_wake_parked :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        (entry_phase[index] == PH_PARK_RETRY) && wake_q |=> entry_lookup_prio[index]);
+    a_wake_waiting :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        (entry_phase[index] == PH_WAIT_SLOT) && cleared_q[wait_slot_seen[index]] |=>
+        entry_lookup_prio[index]);
+    a_wake_owner :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        (entry_phase[index] == PH_PARK_OWNER) && owner_cleared |=> entry_lookup_prio[index]);
+    a_prio_held :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        entry_lookup_prio[index] && !lookup_accepted[index] && !req_trk_alloc.valid |=>
+        entry_lookup_prio[index]);
+    a_prio_passed :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        passed_by[index] <= NUM_TRK - 1);
+  end
 
 endmodule
 
