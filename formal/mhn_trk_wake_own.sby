@@ -1,0 +1,28 @@
+# ============================================================================
+# mhn_trk_wake_own.sby : Port bound of woken tracker lookups
+# ============================================================================
+
+[tasks]
+prove
+reach
+
+[options]
+prove: mode prove
+prove: depth 4
+reach: mode cover
+reach: depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D MHN_CFG_PROOF -D SYNTHESIS mhn_pkg.sv mhn_flow_pkg.sv mhn_if_pkg.sv mhn_rr_arb.sv mhn_trk_lookup.sv mhn_trk_wake_own.sv --top mhn_trk_wake_own
+prep -top mhn_trk_wake_own
+
+[files]
+rtl/mhn_pkg.sv
+rtl/mhn_flow_pkg.sv
+rtl/mhn_if_pkg.sv
+rtl/common/mhn_rr_arb.sv
+rtl/trk/mhn_trk_lookup.sv
+formal/mhn_trk_wake_own.sv
