@@ -1,5 +1,5 @@
 # ============================================================================
-# mhn_dir_inv.sby : Directory invariants, bounded from reset
+# mhn_dir_inv.sby : Directory invariants, bounded and by k-induction
 # ============================================================================
 
 [tasks]
@@ -13,13 +13,15 @@ prove: mode bmc
 prove: depth 14
 reach: mode cover
 reach: depth 12
-deep_prove: mode bmc
-deep_prove: depth 24
+deep_prove: mode prove
+deep_prove: depth 8
 deep_reach: mode cover
-deep_reach: depth 26
+deep_reach: depth 30
 
 [engines]
-smtbmc yices
+~deep: smtbmc yices
+deep_prove: smtbmc bitwuzla
+deep_reach: btor btormc
 
 [script]
 ~deep: read_slang -D MHN_CFG_PROOF -D SYNTHESIS mhn_pkg.sv mhn_flow_pkg.sv mhn_if_pkg.sv mhn_secded_pkg.sv mhn_sp_ram.sv mhn_secded_enc.sv mhn_secded_dec.sv mhn_plru_tree.sv mhn_fifo.sv mhn_dir_pkg.sv mhn_vic.sv mhn_dir_lookup.sv mhn_dir_update.sv mhn_dir_retire.sv mhn_dir.sv mhn_dir_inv.sv --top mhn_dir_inv

@@ -60,6 +60,7 @@ module mhn_dir_inv
   assign ghost_line = line_t'(ghost_key);
   assign new_line   = line_t'(new_key);
 
+
   // ==========================================================================
   // Directory under proof
   // ==========================================================================
@@ -569,22 +570,206 @@ module mhn_dir_inv
   always_ff @(posedge clk) begin
     if (checking) begin
       a_purge_share : assert (purge_grants <= mhn_dir_pkg::PURGE_SHARE - 1);
+      a_share_count : assert (purge_grants == int'(u_dir.share_count));
+    end
+  end
+
+  // ==========================================================================
+  // Strengthening invariants
+  // ==========================================================================
+
+  // These hold in every reachable state and are proved with the rest. They
+  // let k-induction close, because an arbitrary start state would otherwise
+  // hold rows with bad check bits, retired ways, or a slot whose location no
+  // longer holds its line.
+
+  // Every stored way carries the check bits of its entry and a defined format
+  logic [NUM_DIR_BANKS*DIR_BANK_ROWS*NUM_WAYS-1:0] check_good;
+
+  for (genvar bank = 0; bank < NUM_DIR_BANKS; bank++) begin : gen_check_bank
+    for (genvar row = 0; row < DIR_BANK_ROWS; row++) begin : gen_check_row
+      dir_row_t stored;
+
+      assign stored = u_dir.gen_bank[bank].u_ram.gen_flops.storage[row];
+
+      for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_check_way
+        logic [ECC_W-1:0] expected;
+
+        mhn_secded_enc #(
+            .DATA_WIDTH (ENTRY_DATA_W),
+            .CHECK_WIDTH(ECC_W)
+        ) u_enc (
+            .data (stored.ways[way].entry),
+            .check(expected)
+        );
+
+        assign check_good[(bank*DIR_BANK_ROWS+row)*NUM_WAYS+way] =
+            (stored.ways[way].check == expected) && (stored.ways[way].entry.fmt <= FMT_COARSE);
+      end
+    end
+  end
+
+  // Committed entries of every set, with the pending D4 write laid over the
+  // row array
+  entry_t set_view[NUM_SETS][NUM_WAYS];
+
+  for (genvar set = 0; set < NUM_SETS; set++) begin : gen_set_view
+    localparam int Bank = set % NUM_DIR_BANKS;
+    localparam int Row = set / NUM_DIR_BANKS;
+
+    dir_row_t stored;
+
+    assign stored = u_dir.gen_bank[Bank].u_ram.gen_flops.storage[Row];
+
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_way_view
+      assign set_view[set][way] = (u_dir.valid_d4 && (u_dir.set_d4 == set_idx_t'(set))) ?
+          u_dir.write_row_d4.entries[way] : stored.ways[way].entry;
+    end
+  end
+
+  // A busy slot names a location that still holds its line: a pinned way, or
+  // a victim entry marked draining
+  logic [NUM_BINV-1:0] slot_located;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      entry_t way_entry;
+      vic_entry_t vic_entry;
+      way_entry = set_view[line_set(slot_start[slot].line)][WAY_W'(slot_start[slot].loc.index)];
+      vic_entry = u_dir.u_vic.entry_q[VIC_W'(slot_start[slot].loc.index)];
+      if (slot_start[slot].loc.in_vic) begin
+        slot_located[slot] = (vic_entry.vstate == VIC_DRAINING) &&
+            (vic_entry.line == slot_start[slot].line);
+      end else begin
+        slot_located[slot] = (way_entry.fmt != FMT_INV) &&
+            (way_entry.tag == line_tag(slot_start[slot].line));
+      end
+    end
+  end
+
+  // A busy slot that keeps its location for an owner has that tracker parked
+  // on it
+  logic [NUM_BINV-1:0] slot_busy;
+  logic [NUM_BINV-1:0] slot_owner_parked;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      slot_busy[slot] = (slot_phase[slot] != SLOT_FREE);
+      slot_owner_parked[slot] = !slot_start[slot].owner_valid ||
+          ((32'(slot_start[slot].owner) < HARNESS_TRK) &&
+           (trk_phase[slot_start[slot].owner] == TRK_OWNER));
+    end
+  end
+
+  // Victim entries, and the rows of D3 and D4, hold only defined states and
+  // formats
+  logic [NUM_VIC-1:0] entry_legal;
+  logic               rows_legal;
+
+  always_comb begin
+    for (int index = 0; index < NUM_VIC; index++) begin
+      entry_legal[index] = (u_dir.u_vic.entry_q[index].vstate != 2'h3) &&
+          ((u_dir.u_vic.entry_q[index].vstate == VIC_FREE) ||
+           (u_dir.u_vic.entry_q[index].fmt <= FMT_COARSE));
+    end
+    rows_legal = 1'b1;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (u_dir.valid_d3 && (u_dir.row_d3.entries[way].fmt > FMT_COARSE)) begin
+        rows_legal = 1'b0;
+      end
+      if (u_dir.valid_d4 && (u_dir.write_row_d4.entries[way].fmt > FMT_COARSE)) begin
+        rows_legal = 1'b0;
+      end
+    end
+  end
+
+  // Every operation in D0 to D3 belongs to a tracker that waits for its
+  // answer, a slot that waits for its CLEARED, or the purge, and no client
+  // has two operations in the pipeline. No row read finds a check error.
+  logic                 [         3:0] stage_valid;
+  mhn_dir_pkg::dir_stage_op_t          stage_op      [4];
+  logic                                stages_owned;
+  logic                                stages_single;
+
+  assign stage_valid = {u_dir.valid_d3, u_dir.valid_d2, u_dir.valid_d1, u_dir.valid_d0};
+  assign stage_op[0] = u_dir.op_d0;
+  assign stage_op[1] = u_dir.op_d1;
+  assign stage_op[2] = u_dir.op_d2;
+  assign stage_op[3] = u_dir.op_d3;
+
+  always_comb begin
+    int trk_uses  [HARNESS_TRK];
+    int slot_uses [NUM_BINV];
+    binv_idx_t stage_slot;
+    stages_owned  = 1'b1;
+    stages_single = 1'b1;
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      trk_uses[trk] = 0;
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      slot_uses[slot] = 0;
+    end
+    for (int stage = 0; stage < 4; stage++) begin
+      stage_slot = mhn_dir_pkg::info_clear(stage_op[stage].info).slot;
+      if (stage_valid[stage]) begin
+        unique case (stage_op[stage].op)
+          DIR_OP_LOOKUP: begin
+            if ((32'(stage_op[stage].trk) >= HARNESS_TRK) ||
+                (trk_phase[stage_op[stage].trk] != TRK_SENT)) begin
+              stages_owned = 1'b0;
+            end else begin
+              trk_uses[stage_op[stage].trk] = trk_uses[stage_op[stage].trk] + 1;
+            end
+          end
+          DIR_OP_CLEAR: begin
+            if (slot_phase[stage_slot] != SLOT_CLEARING) begin
+              stages_owned = 1'b0;
+            end
+            slot_uses[stage_slot] = slot_uses[stage_slot] + 1;
+          end
+          DIR_OP_PURGE: begin
+          end
+          default: stages_owned = 1'b0;
+        endcase
+      end
+    end
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      if (trk_uses[trk] > 1) begin
+        stages_single = 1'b0;
+      end
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (slot_uses[slot] > 1) begin
+        stages_single = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      a_stages_owned : assert (stages_owned);
+      a_stages_single : assert (stages_single);
+      a_no_check_error : assert (!u_dir.error_found_d2 || !u_dir.valid_d2);
+      a_no_second_pass : assert (!u_dir.corrected_d2 && !u_dir.cancel_valid_q);
+      a_kill_own : assert (!kill_q || (u_dir.valid_d0 && (u_dir.op_d0.op == DIR_OP_LOOKUP) &&
+                                       (u_dir.op_d0.trk == kill_trk_q)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      a_check_bits : assert (check_good == '1);
+      a_no_retire : assert (unused_retire_valid == '0);
+      a_entry_legal : assert (entry_legal == '1);
+      a_rows_legal : assert (rows_legal);
+      a_slot_located : assert ((slot_busy & ~slot_located) == '0);
+      a_slot_owner_parked : assert ((slot_busy & ~slot_owner_parked) == '0);
     end
   end
 
   // ==========================================================================
   // Reach
   // ==========================================================================
-
-  logic in_vic_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_vic_q <= 1'b0;
-    end else begin
-      in_vic_q <= (in_entries != '0);
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (checking) begin
@@ -595,14 +780,43 @@ module mhn_dir_inv
   end
 
 `ifdef MHN_FV_DEEP
-  // Moves between the two directories, beyond the depth of the short run
-  always_ff @(posedge clk) begin
-    if (checking) begin
-      c_demoted : cover (ghost_holds && (in_entries != '0));
-      c_promoted : cover (ghost_holds && in_vic_q && (in_ways != '0));
-      c_binv : cover (dir_binv_start_valid && (dir_binv_start.line == ghost_line) && ghost_holds);
+  // Moves decided in D3, and the purge that waits across a promotion of its
+  // set until it is done itself
+  logic     demote_d3;
+  logic     swap_d3;
+  logic     refill_d3;
+  logic     promote_d3;
+  logic     ghost_cleared;
+  logic     purge_crossed_q;
+
+  assign demote_d3 = u_dir.valid_d3 && u_dir.u_update.demote_now;
+  assign swap_d3 = u_dir.valid_d3 && u_dir.u_update.promote_swap;
+  assign refill_d3 = u_dir.valid_d3 && u_dir.u_update.refill;
+  assign promote_d3 = swap_d3 || refill_d3 ||
+      (u_dir.valid_d3 && u_dir.u_update.promote_free);
+  assign ghost_cleared = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED) &&
+      (slot_start[dir_trk_rsp.slot].line == ghost_line);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_crossed_q <= 1'b0;
+    end else if (dir_csr_purge_done) begin
+      purge_crossed_q <= 1'b0;
+    end else if (promote_d3 && csr_dir_purge_valid && (csr_dir_purge_set == u_dir.set_d3)) begin
+      purge_crossed_q <= 1'b1;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      c_demoted : cover (ghost_holds && demote_d3 && (u_dir.u_update.evicted_line == ghost_line));
+      c_swapped : cover (ghost_holds && swap_d3 && (u_dir.op_d3.line == ghost_line));
+      c_refilled : cover (ghost_holds && refill_d3 && (u_dir.refill_entry_d3.line == ghost_line));
+      c_cleared : cover (ghost_cleared);
+      c_purge_crossed : cover (dir_csr_purge_done && purge_crossed_q);
+    end
+  end
+
 `endif
 
 endmodule
