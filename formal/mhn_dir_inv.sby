@@ -25,7 +25,7 @@ deep_reach: btor btormc
 
 [script]
 ~deep: read_slang -D MHN_CFG_PROOF -D SYNTHESIS mhn_pkg.sv mhn_flow_pkg.sv mhn_if_pkg.sv mhn_secded_pkg.sv mhn_sp_ram.sv mhn_secded_enc.sv mhn_secded_dec.sv mhn_plru_tree.sv mhn_fifo.sv mhn_dir_pkg.sv mhn_vic.sv mhn_dir_lookup.sv mhn_dir_update.sv mhn_dir_retire.sv mhn_dir.sv mhn_dir_inv.sv --top mhn_dir_inv
-deep: read_slang -D MHN_CFG_PROOF -D SYNTHESIS -D MHN_FV_DEEP mhn_pkg.sv mhn_flow_pkg.sv mhn_if_pkg.sv mhn_secded_pkg.sv mhn_sp_ram.sv mhn_secded_enc.sv mhn_secded_dec.sv mhn_plru_tree.sv mhn_fifo.sv mhn_dir_pkg.sv mhn_vic.sv mhn_dir_lookup.sv mhn_dir_update.sv mhn_dir_retire.sv mhn_dir.sv mhn_dir_inv.sv --top mhn_dir_inv
+deep: read_slang -D MHN_CFG_PROOF -D SYNTHESIS -D MHN_FV_DEEP -D MHN_FV_STRENGTHEN mhn_pkg.sv mhn_flow_pkg.sv mhn_if_pkg.sv mhn_secded_pkg.sv mhn_sp_ram.sv mhn_secded_enc.sv mhn_secded_dec.sv mhn_plru_tree.sv mhn_fifo.sv mhn_dir_pkg.sv mhn_vic.sv mhn_dir_lookup.sv mhn_dir_update.sv mhn_dir_retire.sv mhn_dir.sv mhn_dir_inv.sv --top mhn_dir_inv
 prep -top mhn_dir_inv
 
 [files]

@@ -578,6 +578,7 @@ module mhn_dir_inv
   // Strengthening invariants
   // ==========================================================================
 
+`ifdef MHN_FV_STRENGTHEN
   // These hold in every reachable state and are proved with the rest. They
   // let k-induction close, because an arbitrary start state would otherwise
   // hold rows with bad check bits, retired ways, or a slot whose location no
@@ -766,6 +767,7 @@ module mhn_dir_inv
       a_slot_owner_parked : assert ((slot_busy & ~slot_owner_parked) == '0);
     end
   end
+`endif
 
   // ==========================================================================
   // Reach
