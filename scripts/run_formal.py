@@ -29,6 +29,7 @@ def read_tasks(path):
     tasks = []
     options = {}
     engines = []
+    tags = {}
     for raw in text.splitlines():
         line = raw.split("#", 1)[0].rstrip()
         if not line.strip():
@@ -38,14 +39,16 @@ def read_tasks(path):
             section = header.group(1)
             continue
         if section == "tasks":
-            tasks.append(line.split()[0])
+            words = line.split()
+            tasks.append(words[0])
+            tags[words[0]] = set(words)
         elif section == "options":
             match = re.match(r"^(?:(\w+):\s*)?(\w+)\s+(\S+)$", line.strip())
             if match:
                 task, key, value = match.groups()
                 options.setdefault(task, {})[key] = value
         elif section == "engines":
-            match = re.match(r"^(?:(\w+):\s*)?(.+)$", line.strip())
+            match = re.match(r"^(?:([~\w ]+):\s*)?(.+)$", line.strip())
             engines.append((match.group(1), match.group(2)))
     if not tasks:
         tasks = [None]
@@ -55,10 +58,23 @@ def read_tasks(path):
         merged.update(options.get(task, {}))
         if "mode" not in merged:
             raise SystemExit(f"formal: {path}: task {task} has no mode")
-        engine = ", ".join(text for owner, text in engines if owner in (None, task))
+        names = tags.get(task, {task})
+        engine = ", ".join(text for owner, text in engines if selected(owner, names))
         result.append({"file": path, "task": task, "mode": merged["mode"],
                        "depth": merged.get("depth", "20"), "engine": engine})
     return result
+
+
+def selected(owner, names):
+    """Whether a task with these names takes a line with this selector."""
+    if owner is None:
+        return True
+    for word in owner.split():
+        if word.startswith("~") and word[1:] not in names:
+            return True
+        if not word.startswith("~") and word in names:
+            return True
+    return False
 
 
 def kind_text(proof):
