@@ -13,14 +13,14 @@ harness module beside it. The harness holds the unit under proof, drives its
 inputs as the specification lets its neighbours drive them, and states each
 property as an immediate assertion, because the Yosys front end takes no
 implication or sequence. The same properties are written as concurrent
-assertions in bound checkers (section 4), so that every simulation run
-checks them as well.
+assertions in the bound checkers named in the table, so that every
+simulation run checks them as well.
 
-A proof is full when k-induction closes, and bounded otherwise. A bounded
-proof holds for every input sequence of the stated number of cycles from
-reset, reset cycle included. Every proof file also has a reach task of cover
-statements, which shows that the harness reaches the states that the proof
-is about within the stated depth.
+A proof is full when k-induction closes at the stated depth. Every assertion
+of a harness is part of the induction, so the strengthening invariants that
+let it close are proved with the properties they support. Every proof file
+also has a reach task of cover statements, which shows that the harness
+reaches the states that the proof is about.
 
 The proofs are listed in the table below.
 
@@ -31,6 +31,7 @@ The proofs are listed in the table below.
      - Unit
      - Properties
      - Kind
+     - Simulation form
    * - ``mhn_dir_inv``
      - ``mhn_dir`` with ``mhn_vic``
      - Invariant 1 of the requirements: a line is in at most one of the two
@@ -40,7 +41,36 @@ The proofs are listed in the table below.
        is started only while free, and an answer reaches only a tracker or
        slot that waits for one. At most three tracker grants pass a waiting
        purge.
-     - bounded, 14 cycles (``make formal``)
+     - bounded, 14 cycles (``make formal``); k-induction at depth 8 not
+       closed (``make formal-deep``)
+     - ``mhn_dir_prop``, ``mhn_dir_chk``
+   * - ``mhn_binv_own``
+     - ``mhn_binv``
+     - A back-invalidation slot is busy exactly from its start to its
+       CLEARED, so it is neither lost nor given to a second start, and it
+       sends one clear per start.
+     - full (k-induction, depth 4)
+     - ``mhn_trk_chk``
+   * - ``mhn_trk_alloc_own``
+     - ``mhn_req_in``
+     - An allocation names a free tracker. The intake never counts more
+       trackers free than there are, and counts a finished tracker from the
+       next cycle.
+     - full (k-induction, depth 4)
+     - ``mhn_trk_chk``
+   * - ``mhn_trk_ack_own``
+     - ``mhn_trk_ack``
+     - A CompAck entry is offered only while free, leaves FREE only by a
+       claim and frees only after its CompAck. An entry that owes nothing is
+       free within LOST_WATCH + 1 cycles of the last uncorrectable report.
+     - full (k-induction, depth 4)
+     - ``mhn_trk_ack_chk``
+   * - ``mhn_trk_wake_own``
+     - ``mhn_trk_lookup``
+     - A tracker whose lookup waits at the port after a wake event is passed
+       by at most NUM_TRK - 1 lookups of other trackers.
+     - full (k-induction, depth 4)
+     - ``mhn_trk_chk``
    * - ``mhn_haz_order``
      - ``mhn_haz``
      - Same-line lookups start in arrival order, with at most one tracker
@@ -48,6 +78,7 @@ The proofs are listed in the table below.
        always has a holder of its line ahead of it, so its wake-up is not
        lost.
      - full (k-induction, depth 3)
+     - ``mhn_haz_prop``
    * - ``mhn_dat_lines_own``
      - ``mhn_dat_lines``
      - A buffer line is reserved for one owner at a time, and only once its
@@ -55,6 +86,16 @@ The proofs are listed in the table below.
        matches the owners. One memory write per buffer line at a time. An
        idle line is always offered, so no line leaks.
      - full (k-induction, depth 4)
+     - ``mhn_dat_prop``
+
+The wake-up bound is split between simulation and proof. The bound checker
+of ``mhn_trk`` checks that a parked or waiting tracker asks for the port in
+the cycle after its wake event (a wake event for PARK, the CLEARED of its
+slot for WAIT, the CLEARED that names it for a slot owner), and keeps asking
+until it is accepted. ``mhn_trk_wake_own`` proves that such a request is
+then passed by at most NUM_TRK - 1 lookups of other trackers. Clears and
+CompAck re-installs go ahead of tracker lookups and are not counted, and the
+port itself may be closed by the directory.
 
 2 Harnesses
 ===========
@@ -91,7 +132,61 @@ own request ends with no copy, or a back-invalidation of the line sends its
 clear. The directory is read as the row array with the pending D4 write laid
 over it, and the victim entries, which commit at the end of D3.
 
-2.2 Hazard chains
+The k-induction of ``make formal-deep`` adds the strengthening invariants
+below as assertions of the harness (``MHN_FV_STRENGTHEN``). The bounded run
+of ``make formal`` leaves them out, because they double its time.
+
+* Every stored way carries the check bits of its entry and a defined format,
+  and the rows of D3 and D4 and every valid victim entry hold defined
+  formats. No victim entry is in the undefined state.
+* No row read in D2 finds a check error, no second pass is under way, and no
+  way is retired.
+* Every operation in D0 to D3 belongs to a tracker that waits for its
+  answer, to a slot that waits for its CLEARED, or to the purge, and no
+  tracker or slot has two operations in the pipeline.
+* A busy slot names a location that still holds its line (a valid way with
+  the line's tag, or a victim entry of the line marked draining), and a slot
+  that keeps its location for an owner has that tracker parked on it.
+
+The reach task runs 12 cycles from reset in ``make formal`` and covers a
+DONE answer, a ghost holder and a purge. The deep reach task
+(``make formal-deep``) covers the moves of the ghost line between the two
+directories: a demotion of a held ghost line into the victim directory, a
+promotion with swap of a held ghost line, a refill of a freed way by a held
+ghost line, a back-invalidation of the ghost line that completes (its
+CLEARED answer), and a purge that waits across a promotion of its set until
+it is done.
+
+2.2 Slots, trackers and CompAck entries
+---------------------------------------
+
+``mhn_binv_own`` drives ``mhn_binv`` as the directory does: a start names a
+slot that shows free, which the directory proof shows, and a CLEARED answers
+each accepted clear once. Snoop completions, data events and ready signals
+come at will. The slot phase and the clear in flight are tied to the busy
+bit as strengthening assertions.
+
+``mhn_trk_alloc_own`` drives ``mhn_req_in`` with abstract trackers, each busy
+from the cycle after its allocation until it finishes at any later cycle.
+Requests come from three cores and one I/O node, so that the proof need not
+follow the credits of all 72 requesters. The induction closes with the
+assertions that every reservation is a credit held by a requester, that the
+reservations never exceed the trackers counted free, and that no requester
+outside the four holds a credit or is owed one.
+
+``mhn_trk_ack_own`` drives ``mhn_trk_ack`` as the trackers and the directory
+do: a claim takes the offered entry and a tracker holds one claim at a time,
+a hand-over names a claimed entry, and the directory answers only a
+re-install in flight, one answer a cycle. CompAcks, purges, uncorrectable
+reports and wake events come at will.
+
+``mhn_trk_wake_own`` drives ``mhn_trk_lookup`` with free requests, under the
+rule that a woken request is held until it is accepted, which the bound
+checker of ``mhn_trk`` checks in simulation. The count of lookups that may
+still pass a waiting tracker (those between the arbiter pointer and the
+tracker, going round) is part of the proved bound.
+
+2.3 Hazard chains
 -----------------
 
 Arrivals come from idle trackers, on two lines. A head releases at any time,
@@ -102,7 +197,7 @@ tracker is the successor of exactly one tracker or slot of its line, a
 successor arrived after its predecessor, arrival order is a strict total
 order, and the tail of a line is its latest arrival.
 
-2.3 Data buffer lines
+2.4 Data buffer lines
 ---------------------
 
 Reservations, frees, sends, memory writes and buffer events come at will,
@@ -118,13 +213,17 @@ reservation.
 time and kind. It fails on a failed, undecided (UNKNOWN), timed-out or
 erroneous task, a line it cannot parse, or a missing tool. A task is stopped
 after 600 s. Continuous integration runs it after the tests.
-``make formal-deep`` runs the deep tasks of the directory proof, outside CI,
-with a limit of two hours per task.
+``make formal-deep`` runs the k-induction and the deep reach task of the
+directory proof, outside CI, with a limit of two hours per task.
 
 The times below were measured by ``make formal`` with two tasks at a time,
-on an eight-core machine shared with other work (load average 20 to 50).
-The whole run took 82 s of wall time, within the five minutes aimed at. It
-was not measured on a quiet machine of two cores.
+on an eight-core machine shared with other work (load average 25 to 35).
+The whole run took 502 s of wall time and 411 s of processor time, of which
+the directory proof took 498 s while it still held the strengthening
+invariants. The directory tasks were then timed again by
+``make formal PROOFS=mhn_dir_inv`` as they now stand (the two rows below),
+which makes about 80 s of wall time for the whole run. It was not measured
+on a quiet machine of two cores.
 
 .. list-table::
    :header-rows: 1
@@ -134,22 +233,52 @@ was not measured on a quiet machine of two cores.
      - Wall time (s)
    * - ``mhn_dir_inv`` prove
      - PASS, bounded at 14 cycles
-     - 79
+     - 55
    * - ``mhn_dir_inv`` reach
      - PASS, every cover within 12 cycles
-     - 29
+     - 19
+   * - ``mhn_binv_own`` prove
+     - PASS, full
+     - 2
+   * - ``mhn_binv_own`` reach
+     - PASS, every cover within 8 cycles (reached at 4 and 5)
+     - 2
+   * - ``mhn_trk_alloc_own`` prove
+     - PASS, full
+     - 12
+   * - ``mhn_trk_alloc_own`` reach
+     - PASS, every cover within 12 cycles (reached at 7 and 8)
+     - 13
+   * - ``mhn_trk_ack_own`` prove
+     - PASS, full
+     - 2
+   * - ``mhn_trk_ack_own`` reach
+     - PASS, every cover within 12 cycles (reached at 5 and 11)
+     - 4
+   * - ``mhn_trk_wake_own`` prove
+     - PASS, full
+     - 2
+   * - ``mhn_trk_wake_own`` reach
+     - PASS, every cover within 8 cycles (reached at 5)
+     - 1
    * - ``mhn_haz_order`` prove
      - PASS, full
-     - 18
+     - 11
    * - ``mhn_haz_order`` reach
      - PASS, every cover within 8 cycles
      - 3
    * - ``mhn_dat_lines_own`` prove
      - PASS, full
-     - 3
+     - 2
    * - ``mhn_dat_lines_own`` reach
      - PASS, every cover within 12 cycles
-     - 4
+     - 2
+
+The deep tasks were run by hand on the same machine. The k-induction at
+depth 8 ended in a counterexample to induction after 11 minutes (section 5).
+The deep reach task had reached the DONE answer, the purge and the ghost
+holder by cycle 9 and none of the five moves by cycle 20 when it was stopped
+after 20 minutes.
 
 4 Bound checkers
 ================
@@ -186,28 +315,44 @@ units in every testbench that holds them.
 
 The open points of the proofs are listed below.
 
-* The directory proof is bounded at 14 cycles in ``make formal``. It covers
-  allocation, hits, the answers to a held line and the purge share (the
-  reach task finds a DONE answer and a purge at cycle 8 and a ghost holder at
-  cycle 9), but a demotion or a promotion of the ghost line needs about three
-  lookups of one set, four cycles apart, and is beyond that depth. Invariant 1
-  across promotion and demotion is therefore not proved yet.
-  ``make formal-deep`` (a bounded proof of 24 cycles and covers of up to 26
-  cycles that include the demotion and promotion of a held ghost line) was
-  run once for 17 minutes on the shared machine and stopped before it ended.
-  By then the bounded proof had found no failure in the first 17 cycles, and
-  the reach task had reached a back-invalidation of a held ghost line at
-  cycle 18 but no demotion or promotion up to that cycle. The bound checker
-  of section 4 checks the invariant in every simulation, demotions and
-  promotions included.
+* Invariant 1 across promotion and demotion is not proved. ``make formal``
+  runs the directory proof bounded at 14 cycles, which covers allocation,
+  hits, the answers to a held line and the purge share (a DONE answer and a
+  purge at cycle 8, a ghost holder at cycle 9) but no move of the ghost line
+  between the two directories. The k-induction of ``make formal-deep`` at
+  depth 8, with the strengthening invariants of section 2.1, does not close.
+  It ends in a counterexample to induction on ``a_slot_owner_parked``, and
+  at depth 6 on the holder properties. Neither start state has been
+  analysed, so it is not known whether an invariant is missing or one of
+  them is wrong. Its base case found no failure within 8 cycles of reset,
+  and the bound checker of ``mhn_dir`` checks invariant 1 in every
+  simulation, demotions and promotions included.
+* A bounded run of 24 cycles, deep enough for the moves, did not finish in
+  17 minutes, and another of ``abc bmc3`` reached depth 15 in 50 s with
+  each cycle about doubling the time, so a bounded proof at the depth of the
+  moves does not fit the time of ``make formal``.
 * The directory harness drives two of the four trackers, no CompAck entry,
   no re-install and no row error. Lines differ only in the set and two tag
-  bits.
-* Tracker and CompAck entry allocation and back-invalidation slot allocation
-  in ``mhn_trk`` are not proved. The directory proof checks only that the
-  directory starts free slots.
-* The wake-up of a tracker parked by the directory (PARK without an owner)
-  is not proved. The hazard proof covers the wake-up of chained requests,
-  without hand-over to the CompAck table.
-* The purge bound is proved as a grant count within the bounded depth, not as
-  progress of a whole purge.
+  bits. The strengthening invariants hold only under these rules (with
+  errors injected a row can be retired and a second pass can run), so they
+  are not written as bound checker assertions. The bound checker of
+  ``mhn_dir`` checks invariant 1 itself in every simulation.
+* The covers of the moves between the two directories are in the deep reach
+  task only. Run once on the shared machine, it had reached none of the five
+  moves by cycle 20 when it was stopped, so their depths are above 20 cycles
+  and not known.
+* The tracker allocation proof takes requests from three cores and one I/O
+  node, and its trackers are abstract. The CompAck proof takes hand-overs of
+  claimed entries and directory answers to re-installs in flight as given,
+  and the wake-up proof takes a woken request that is held until it is
+  accepted as given. The bound checkers of ``mhn_trk`` and ``mhn_trk_ack``
+  check each of these rules in simulation.
+* The wake-up bound counts lookups of other trackers. Clears and CompAck
+  re-installs go first and are not counted, and no bound in cycles is
+  proved, because the directory may hold its port closed (same set or bank
+  in flight, a waiting purge, a second pass).
+* The hand-over of a tracker's CompAck to a CompAck entry and the end of a
+  tracker's flow are not proved. A tracker that never finishes its flow is
+  caught only by the cycle watchdog of the testbench.
+* The purge bound is proved as a grant count, not as progress of a whole
+  purge.
