@@ -218,12 +218,9 @@ directory proof, outside CI, with a limit of two hours per task.
 
 The times below were measured by ``make formal`` with two tasks at a time,
 on an eight-core machine shared with other work (load average 25 to 35).
-The whole run took 502 s of wall time and 411 s of processor time, of which
-the directory proof took 498 s while it still held the strengthening
-invariants. The directory tasks were then timed again by
-``make formal PROOFS=mhn_dir_inv`` as they now stand (the two rows below),
-which makes about 80 s of wall time for the whole run. It was not measured
-on a quiet machine of two cores.
+The whole run took 77 s of wall time and 110 s of processor time. It was
+not measured on a quiet machine of two cores. An earlier run with the strengthening invariants in
+the bounded directory proof took 498 s for that task alone.
 
 .. list-table::
    :header-rows: 1
@@ -233,13 +230,13 @@ on a quiet machine of two cores.
      - Wall time (s)
    * - ``mhn_dir_inv`` prove
      - PASS, bounded at 14 cycles
-     - 55
+     - 73
    * - ``mhn_dir_inv`` reach
      - PASS, every cover within 12 cycles
-     - 19
+     - 18
    * - ``mhn_binv_own`` prove
      - PASS, full
-     - 2
+     - 1
    * - ``mhn_binv_own`` reach
      - PASS, every cover within 8 cycles (reached at 4 and 5)
      - 2
@@ -248,13 +245,13 @@ on a quiet machine of two cores.
      - 12
    * - ``mhn_trk_alloc_own`` reach
      - PASS, every cover within 12 cycles (reached at 7 and 8)
-     - 13
+     - 14
    * - ``mhn_trk_ack_own`` prove
      - PASS, full
      - 2
    * - ``mhn_trk_ack_own`` reach
      - PASS, every cover within 12 cycles (reached at 5 and 11)
-     - 4
+     - 3
    * - ``mhn_trk_wake_own`` prove
      - PASS, full
      - 2
