@@ -330,6 +330,32 @@ The open points of the proofs are listed below.
   moves does not fit the time of ``make formal``.
 * The directory harness drives two of the four trackers, no CompAck entry,
   no re-install and no row error. Lines differ only in the set and two tag
+  bits. The strengthening invariants hold only under these rules (with
+  errors injected a row can be retired and a second pass can run), so they
+  are not written as bound checker assertions. The bound checker of
+  ``mhn_dir`` checks invariant 1 itself in every simulation.
+* The covers of the moves between the two directories are in the deep reach
+  task only. Run once on the shared machine, it had reached none of the five
+  moves by cycle 20 when it was stopped, so their depths are above 20 cycles
+  and not known.
+* The tracker allocation proof takes requests from three cores and one I/O
+  node, and its trackers are abstract. The CompAck proof takes hand-overs of
+  claimed entries and directory answers to re-installs in flight as given,
+  and the wake-up proof takes a woken request that is held until it is
+  accepted as given. The bound checkers of ``mhn_trk`` and ``mhn_trk_ack``
+  check each of these rules in simulation.
+* The wake-up bound counts lookups of other trackers. Clears and CompAck
+  re-installs go first and are not counted, and no bound in cycles is
+  proved, because the directory may hold its port closed (same set or bank
+  in flight, a waiting purge, a second pass).
+* The hand-over of a tracker's CompAck to a CompAck entry and the end of a
+  tracker's flow are not proved. A tracker that never finishes its flow is
+  caught only by the cycle watchdog of the testbench.
+* The purge bound is proved as a grant count, not as progress of a whole
+  purge.
+
+6 Mutant proofs
+===============
 
 A deliberate test bug of ``dv/mutants.tsv`` that no test can catch is proved
 equivalent by a miter, a harness that holds the directory and its mutated
@@ -406,30 +432,3 @@ on. A failed induction is not a trace from reset. A bounded run from reset
 M051 failure at cycle 7. The same run for M039 with every input free found
 none within 12 cycles, because a draining entry needs a full victim
 directory first.
-=======
-  bits. The strengthening invariants hold only under these rules (with
-  errors injected a row can be retired and a second pass can run), so they
-  are not written as bound checker assertions. The bound checker of
-  ``mhn_dir`` checks invariant 1 itself in every simulation.
-* The covers of the moves between the two directories are in the deep reach
-  task only. Run once on the shared machine, it had reached none of the five
-  moves by cycle 20 when it was stopped, so their depths are above 20 cycles
-  and not known.
-* The tracker allocation proof takes requests from three cores and one I/O
-  node, and its trackers are abstract. The CompAck proof takes hand-overs of
-  claimed entries and directory answers to re-installs in flight as given,
-  and the wake-up proof takes a woken request that is held until it is
-  accepted as given. The bound checkers of ``mhn_trk`` and ``mhn_trk_ack``
-  check each of these rules in simulation.
-* The wake-up bound counts lookups of other trackers. Clears and CompAck
-  re-installs go first and are not counted, and no bound in cycles is
-  proved, because the directory may hold its port closed (same set or bank
-  in flight, a waiting purge, a second pass).
-* The hand-over of a tracker's CompAck to a CompAck entry and the end of a
-  tracker's flow are not proved. A tracker that never finishes its flow is
-  caught only by the cycle watchdog of the testbench.
-* The purge bound is proved as a grant count, not as progress of a whole
-  purge.
-
-6 Mutant proofs
-========
