@@ -13,8 +13,11 @@ export DESIGN_NAME     ?= mhn_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)_pnr
 export SDC_FILE        ?= $(SYN_DIR)/mhn_top.sdc
 
+export VERILOG_DEFINES  = -D MHN_CFG_PNR
+
 # The netlist comes from synthesis outside the flow (SYNTH_NETLIST_FILES)
 export VERILOG_FILES   ?= $(SYNTH_NETLIST_FILES)
+export NUM_CORES       ?= 4
 
 # ----------------------------------------------------------------------------
 # Corners and macros
@@ -49,4 +52,4 @@ export PRE_CTS_TCL      = $(SYN_DIR)/time_resets.tcl
 # Reports
 # ----------------------------------------------------------------------------
 
-export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_report.tcl
