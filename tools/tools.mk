@@ -30,8 +30,12 @@ ELAB_RUN        := $(TOOLS_DIR)/elab.sh
 SYNTH_RUN       := $(TOOLS_DIR)/synth.sh
 # synth_report.sh SYNTHDIR YOSYSDIR TARGET
 SYNTH_REPORT    := $(TOOLS_DIR)/synth_report.sh
-# pnr.sh OUTDIR TOP FILELIST SDC CONFIG [DEFINE ...]
+# pnr.sh OUTDIR FILELIST CONFIG
 PNR_RUN         := $(TOOLS_DIR)/pnr.sh
+# eq.sh OUTDIR FILELIST CONFIG
+EQ_RUN          := $(TOOLS_DIR)/eq.sh
+# gate_list.sh NETLIST OUTLIST
+GATE_LIST       := $(TOOLS_DIR)/gate_list.sh
 
 # ----------------------------------------------------------------------------
 # Checks
