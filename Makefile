@@ -37,7 +37,7 @@ else
   ELAB_F       := $(COMMON_F)
 endif
 
-.PHONY: all lint test test-times elab coverage model synth pnr mutants formal formal-deep clean \
+.PHONY: all lint test test-times elab coverage model synth pnr gate mutants formal formal-deep clean \
         tool-versions \
         tools-check
 
@@ -142,12 +142,28 @@ synth:
 	echo $$? > $(SYNTH_YOSYS)/status
 	$(SYNTH_REPORT) $(BUILD_DIR)/synth/$(TOP) $(SYNTH_YOSYS) $(FLOP_TARGET)
 
-# The reduced build, placed and routed at both corners, then proved equal
+# The reduced build: synthesis, layout and its report check, equivalence of
+# the routed netlist, then the gate-level tests. Every step runs, and the
+# target fails if any of them failed.
+PNR_DIR      := $(BUILD_DIR)/pnr
+PNR_CONFIG   := syn/config.mk
+GATE_JOBS    ?= 2
+
 pnr:
 	$(call TOOLS_CHECK,$(SYNTHESIS) $(ROUTER) $(EQUIVALENCE) $(SIMULATOR))
-	@if [ ! -f $(TOP_F) ]; then echo "pnr: $(TOP_F) is missing"; exit 1; fi
-	@if [ -z "$(PNR_RUN)" ]; then echo "pnr: PNR_RUN is not set"; exit 1; fi
-	$(PNR_RUN) $(BUILD_DIR)/pnr $(TOP) $(TOP_F) syn/$(TOP).sdc syn/config.mk $(DEFINE_pnr)
+	@status=0; \
+	$(PNR_RUN) $(PNR_DIR) $(TOP_F) $(PNR_CONFIG) || status=1; \
+	$(EQ_RUN) $(PNR_DIR) $(TOP_F) $(PNR_CONFIG) || status=1; \
+	$(MAKE) --no-print-directory gate || status=1; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; exit 1; fi; \
+	echo "pnr: PASS"
+
+# Tests of dv/gate/gate.list on the synthesized netlist that make pnr left
+gate:
+	$(call TOOLS_CHECK,$(SIMULATOR))
+	$(GATE_LIST) $(PNR_DIR)/synth/$(TOP).v $(PNR_DIR)/gate/netlist.f
+	SIM_RUN=$(SIM_RUN) python3 scripts/run_tests.py --list dv/gate/gate.list --jobs $(GATE_JOBS) \
+	  --timeout 14400 --log-dir $(BUILD_DIR)/gate --times $(TEST_TIMES)
 
 # ----------------------------------------------------------------------------
 # Mutants of the units listed in dv/mutants_ci.txt
