@@ -65,7 +65,9 @@ fi
 # on, the check is told so (polarity: either); with it off, the clocks and
 # clears of both designs must be plain.
 if [ "$control_rule" = on ]; then
+  golden_x=free
   controls="control_rule: on
+registers: paired
 polarity: either
 controls: plain"
 else
