@@ -45,9 +45,11 @@ The programs behind each step, and their versions, are listed in
 2.1 Clock and ports
 -------------------
 
-``syn/mhn_top.sdc`` holds the constraints of both builds. Times are in
-picoseconds, the unit of the ASAP7 libraries. The clock has a period of
-2604 ps, with an uncertainty of 30 ps for setup and 10 ps for hold.
+``syn/mhn_top.sdc`` holds the constraints of both builds. ``make synth``
+reads it directly, and the reduced build takes it from its layout config for
+synthesis and every layout step. Times are in picoseconds, the unit of the
+ASAP7 libraries. The clock has a period of 2604 ps (384 MHz), with an
+uncertainty of 30 ps for setup and 10 ps for hold.
 
 Every port except the clock has a separate minimum and maximum delay, given
 as a share of the period in the table below. A maximum input delay is the
@@ -282,38 +284,67 @@ from a make target, and only the layout estimate above covers them after repair.
 4.1 Running
 -----------
 
-``make pnr`` runs four steps on the reduced build and writes
-``build/pnr/summary.txt``:
+The reduced build is described by two files: ``syn/config.mk`` for the stock
+OpenROAD-flow-scripts flow and ``syn/mhn_top.sdc``. The config names the top,
+the define ``MHN_CFG_PNR``, the SDC, the ASAP7 platform with the corners WC and
+BC, the ``fakeram7_128x64`` macros with a halo of 2 um, four cores, and two
+hooks. ``syn/time_resets.tcl`` times the clear pins before clock tree
+synthesis (section 2.2), and ``syn/final_report.tcl`` writes whether every
+net is routed and the worst and total slack at each corner after extraction.
+The simulation model of the macro is ``rtl/macros/fakeram7_128x64.sv``.
 
-1. Synthesis of ``mhn_top`` with ``MHN_CFG_PNR``, against the slow-corner
-   libraries of the flow and without the cells that the flow bars from use.
-2. The stock OpenROAD-flow-scripts flow from ``$FLOW_HOME``, with the router
-   in place of OpenROAD and the netlist of step 1 as ``SYNTH_NETLIST_FILES``,
-   up to the final report and GDS. ``syn/config.mk`` sets the platform, the
-   corners WC and BC, the 256 x 256 macros with a halo of 2 um, and the hooks
-   ``syn/time_resets.tcl`` and ``syn/corner_slack.tcl``.
-3. An equivalence check of the routed netlist (``6_final.v``) against the
-   RTL, with the macros compared at their pins and the settings of
-   section 5.
-4. A simulation of the synthesized netlist from unknown state with the cell
-   models of the PDK (``dv/gate/tb_mhn_gate.sv``). All inputs are idle, reset
-   is held for 8 cycles, and every control output must be known (0 or 1) in
-   each of the 512 cycles after reset is released. The control outputs are
-   the valid and ready signals of every channel, ``apb_pready`` and
-   ``irq_err``.
+``make pnr`` runs the steps below and fails if any of them fails or cannot
+run. The programs behind them are given in ``tools/README.rst``.
 
-The target fails if any step fails or cannot run, if the router leaves a DRC
-violation or a wiring fault, if any setup or hold slack at either corner is
-negative or missing, or if the equivalence check ends without a proof.
+1. Synthesis of ``rtl/mhn_top.f`` against the slow-corner libraries of the
+   config, without the cells that the flow bars from use
+   (``build/pnr/synth/mhn_top.v``).
+2. The stock flow from ``$FLOW_HOME`` up to the final report, with that
+   netlist as ``SYNTH_NETLIST_FILES``.
+3. ``syn/check_layout.py``, which reads the final report of step 2 and the
+   router DRC report and writes ``build/pnr/summary.txt``. It fails on a
+   missing report or section, a line that it cannot parse, an unrouted net, a
+   DRC violation, or negative setup or hold slack at either corner.
+4. The equivalence check of the routed netlist (``6_final.v``) against the
+   RTL, with the settings of section 5.
+5. ``make gate``, which runs the tests of ``dv/gate/gate.list`` on the
+   synthesized netlist of step 1, with the cell models of the PDK and the
+   macro models, from unknown state.
+
+The gate-level tests are listed in the table below. They are kept out of
+``dv/tests.list`` because they need the netlist of ``make pnr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``gate_reset``
+     - All inputs idle, reset held for 8 cycles.
+     - The valid and ready signals of every channel, ``apb_pready`` and
+       ``irq_err`` (13 outputs) are known in each of the 512 cycles after
+       reset is released.
+   * - ``gate_traffic``
+     - Two netlists behind the testbench crossbar, the test ``random`` of
+       the RTL testbench (64 cores, 40 requests each, on 4 sets).
+     - The scoreboard, the reference model and the protocol checks of the
+       environment find no error, and every request completes.
+
+``gate_traffic`` does not compare the directory contents at its quiet points,
+because the netlist holds no directory row or victim entry by name. Data,
+responses and the checks of the reference model run as on the RTL.
 
 4.2 Results
 -----------
 
-The table below gives the figures measured by ``make pnr`` with every step in
-one run, on the RTL before the banked directory, whose layout build held its
-directory in four 256 x 256 macros. ``make pnr`` has not been run on the
-banked directory with its 30 macros of 128 x 64. Slacks are taken after
-extraction of the routed design.
+The table below gives the figures of one run of the steps of ``make pnr`` on
+the banked directory (two banks, each of 15 macros of 128 x 64). Synthesis ran
+through the previous version of the layout hook, with the same inputs and
+options as the current one, and the flow was started by hand with the make
+command of the current hook. The report check, the equivalence check and
+``make gate`` then ran on their results, so ``make pnr`` itself has not been
+run in one piece. Slacks are taken after extraction of the routed design.
 
 .. list-table::
    :header-rows: 1
@@ -324,47 +355,78 @@ extraction of the routed design.
      - State
    * - Synthesized cells and registers
      - (reported only)
-     - 126,775 and 15,887
+     - 129,250 and 17,123
      -
-   * - Router DRC violations
-     - 0
-     - 0
+   * - Every net routed
+     - yes
+     - yes
      - met
-   * - Wiring faults (opens, dead ends)
+   * - Router DRC violations
      - 0
      - 0
      - met
    * - Setup slack, WC (SS, 0.63 V, 100 C)
      - at least 0 ps
-     - +105.33 ps
+     - +168.81 ps
      - met
    * - Hold slack, WC
      - at least 0 ps
-     - +50.54 ps
+     - +43.60 ps
      - met
    * - Setup slack, BC (FF, 0.77 V, 25 C)
      - at least 0 ps
-     - +300.73 ps
+     - +337.25 ps
      - met
    * - Hold slack, BC
      - at least 0 ps
-     - +13.27 ps
+     - +11.11 ps
      - met
    * - Equivalence of the routed netlist
      - proved
      - proved, with the control rule off (section 5)
      - met
-   * - Control outputs known after reset from unknown state
+   * - ``gate_reset``: control outputs known after reset from unknown state
      - all 13, in each of 512 cycles
      - all 13 known
      - met
+   * - ``gate_traffic``: random traffic on the netlist
+     - no error
+     - passed, 2,519 and 2,531 requests, 1,671 reads checked, 0 errors
+     - met
    * - Design area (cells and macros), die
      - (reported only)
-     - 29,468 um2 at 42 % utilization, die 266.56 um x 266.56 um
+     - 29,703 um2 at 42 % utilization, die 267.12 um x 267.12 um, 152,475
+       cells and 30 macros
      -
 
-The layout took 13 minutes on 8 cores, and the whole of ``make pnr`` about
-20 minutes.
+The machine was shared and heavily loaded during the run, so the times in
+the table below are wall times that other work stretched, with the processor
+time where the tool gave it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Processor time
+   * - Synthesis
+     - 8.5 min
+     - 100 s
+   * - Flow up to the final report, 4 cores
+     - 74 min (65 min in its steps)
+     - (not summed)
+   * - Equivalence check (reference and proof), 4 threads
+     - 28.5 min
+     - 10.9 min
+   * - ``make gate`` (both tests, one at a time)
+     - 37 s
+     - 21 s
+   * - ``gate_reset``
+     - 4.5 s
+     - 2.8 s
+   * - ``gate_traffic``
+     - 29 s
+     - 18 s
 
 5 Equivalence check settings
 ============================
@@ -389,7 +451,8 @@ assumptions that narrow the claim are listed in the table below.
      - Applied only where the reader of the reference finds one (an index
        that can pass the end of an array, or an ``x`` constant). The reduced
        build has two such findings, one index and one constant.
-       ``build/pnr/summary.txt`` states whether the assumption was used.
+       The line of the equivalence step in the output of ``make pnr``
+       states whether the assumption was used.
    * - The control rule is off. In its place the controls of the netlist must
        be plain: every clock pin is reached from ``clk`` through buffers and
        clock gates alone, and every clear and preset pin from ``rst_n`` or
@@ -409,6 +472,17 @@ this kind, and no synthesis setting was found that makes single registers
 hold the true value, so the cause could not be removed in the flow of this
 build.
 
+A second attempt with the rule on was made on the banked build, on the
+synthesized netlist of the run of section 4.2. The check was told that a
+register of the netlist may hold the complement of its RTL partner, which the
+checker accepts only with the registers paired one to one and the controls
+plain. Paired registers in turn rule out the unknown-value assumption of the
+table above, so the two findings of the reference had to hold exactly. The
+check ran for its whole budget of 3,600 s (2 threads, 578 s of processor time
+on the shared machine) and ended without an answer, before it had compared any
+point. It was not repeated on the routed netlist. The rule therefore stays
+off.
+
 With the rule off, a pulse that the netlist adds on a clock or clear net is
 not looked for. The plain form required instead leaves no gate on the clear
 nets other than buffers and inverters, and the reduced build has no clock
@@ -417,7 +491,7 @@ could come only from timing, and recovery and removal of the clear pins are
 timed in layout. A netlist in which a clear passes through any other gate is
 refused by the check.
 
-The macros are compared at their pins only.
+The 30 macros are compared at their pins only.
 
 6 Known issues
 ==============
@@ -442,8 +516,13 @@ The open points of the implementation flows are listed in the table below.
        ``mhn_dat`` and ``mhn_req_in``, and an ``x`` constant).
      - The equivalence check lets these values take any value in the
        netlist (section 5).
-   * - The synthesized netlist is not yet run through a top-level test.
-     - Only the reset check from unknown state runs on the netlist.
+   * - ``gate_traffic`` does not compare the directory contents
+       (section 4.1).
+     - A wrong directory entry in the netlist is found only where it changes
+       the snoops, responses or data that the environment checks.
+   * - The gate-level tests run on the synthesized netlist, not on the
+       routed one.
+     - The routed netlist is covered by the equivalence check alone.
    * - The minimum output delay is 0 % of the period on every output.
      - Hold at the receiving side is not budgeted beyond the clock
        uncertainty.
