@@ -149,21 +149,26 @@ PNR_DIR      := $(BUILD_DIR)/pnr
 PNR_CONFIG   := syn/config.mk
 GATE_JOBS    ?= 2
 
+# Written out in both targets, because make -n would run a recipe line that
+# calls $(MAKE), and with it the whole layout
+GATE_RUN      = $(GATE_LIST) $(PNR_DIR)/synth/$(TOP).v $(PNR_DIR)/gate/netlist.f && \
+                SIM_RUN=$(SIM_RUN) python3 scripts/run_tests.py --list dv/gate/gate.list \
+                  --jobs $(GATE_JOBS) --timeout 14400 --log-dir $(BUILD_DIR)/gate \
+                  --times $(TEST_TIMES)
+
 pnr:
 	$(call TOOLS_CHECK,$(SYNTHESIS) $(ROUTER) $(EQUIVALENCE) $(SIMULATOR))
 	@status=0; \
 	$(PNR_RUN) $(PNR_DIR) $(TOP_F) $(PNR_CONFIG) || status=1; \
 	$(EQ_RUN) $(PNR_DIR) $(TOP_F) $(PNR_CONFIG) || status=1; \
-	$(MAKE) --no-print-directory gate || status=1; \
+	{ $(GATE_RUN); } || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; exit 1; fi; \
 	echo "pnr: PASS"
 
 # Tests of dv/gate/gate.list on the synthesized netlist that make pnr left
 gate:
 	$(call TOOLS_CHECK,$(SIMULATOR))
-	$(GATE_LIST) $(PNR_DIR)/synth/$(TOP).v $(PNR_DIR)/gate/netlist.f
-	SIM_RUN=$(SIM_RUN) python3 scripts/run_tests.py --list dv/gate/gate.list --jobs $(GATE_JOBS) \
-	  --timeout 14400 --log-dir $(BUILD_DIR)/gate --times $(TEST_TIMES)
+	$(GATE_RUN)
 
 # ----------------------------------------------------------------------------
 # Mutants of the units listed in dv/mutants_ci.txt
