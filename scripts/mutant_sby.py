@@ -13,50 +13,90 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-# Miter of each proved row: harness, defines, k-induction depth and engine
+# Miter of each proved row: unit, harness, defines, k-induction depth and engine
+DIR_MITER = "formal/mutants/mhn_dir_miter.sv"
 PROOFS = {
-    "M015": {"harness": "formal/mutants/mhn_dir_miter.sv", "defines": [],
+    "M015": {"unit": "dir", "harness": DIR_MITER, "defines": [],
              "depth": 1, "engine": "smtbmc bitwuzla"},
-    "M039": {"harness": "formal/mutants/mhn_dir_miter.sv", "defines": ["MHN_MITER_SLOTS"],
+    "M024": {"unit": "dir", "harness": DIR_MITER, "defines": [],
              "depth": 1, "engine": "smtbmc bitwuzla"},
-    "M051": {"harness": "formal/mutants/mhn_dir_miter.sv", "defines": ["MHN_MITER_SLOT_DEFINED"],
+    "M025": {"unit": "snp", "harness": "formal/mutants/mhn_snp_miter.sv", "defines": [],
+             "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M027": {"unit": "dir", "harness": DIR_MITER, "defines": [],
+             "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M034": {"unit": "binv", "harness": "formal/mutants/mhn_binv_miter.sv", "defines": [],
+             "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M038": {"unit": "dir", "harness": DIR_MITER, "defines": [],
+             "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M039": {"unit": "dir", "harness": DIR_MITER, "defines": ["MHN_MITER_SLOTS"],
+             "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M042": {"unit": "dat_lines", "harness": "formal/mutants/mhn_dat_lines_miter.sv",
+             "defines": [], "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M051": {"unit": "dir", "harness": DIR_MITER, "defines": ["MHN_MITER_SLOT_DEFINED"],
+             "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M053": {"unit": "dir", "harness": DIR_MITER, "defines": [],
              "depth": 1, "engine": "smtbmc bitwuzla"},
 }
 
 PACKAGES = ["rtl/mhn_pkg.sv", "rtl/mhn_flow_pkg.sv", "rtl/mhn_if_pkg.sv",
             "rtl/common/mhn_secded_pkg.sv", "rtl/dir/mhn_dir_pkg.sv"]
-COMMON = ["rtl/common/mhn_sp_ram.sv", "rtl/common/mhn_secded_enc.sv",
-          "rtl/common/mhn_secded_dec.sv", "rtl/common/mhn_plru_tree.sv",
-          "rtl/common/mhn_fifo.sv"]
-UNIT = ["rtl/vic/mhn_vic.sv", "rtl/dir/mhn_dir_lookup.sv", "rtl/dir/mhn_dir_update.sv",
-        "rtl/dir/mhn_dir_retire.sv", "rtl/dir/mhn_dir.sv"]
 
-# Modules of the unit, renamed in the mutated copy so that both copies load
-GATE_NAMES = re.compile(r"\bmhn_(vic|dir|dir_lookup|dir_update|dir_retire)\b")
+# Shared files and the files of each unit. The modules of the unit are
+# renamed mhn_gate_* in the mutated copy so that both copies load.
+UNITS = {
+    "dir": {
+        "common": ["rtl/common/mhn_sp_ram.sv", "rtl/common/mhn_secded_enc.sv",
+                   "rtl/common/mhn_secded_dec.sv", "rtl/common/mhn_plru_tree.sv",
+                   "rtl/common/mhn_fifo.sv"],
+        "files": ["rtl/vic/mhn_vic.sv", "rtl/dir/mhn_dir_lookup.sv",
+                  "rtl/dir/mhn_dir_update.sv", "rtl/dir/mhn_dir_retire.sv",
+                  "rtl/dir/mhn_dir.sv"],
+        "modules": ["vic", "dir", "dir_lookup", "dir_update", "dir_retire"],
+    },
+    "snp": {
+        "common": ["rtl/common/mhn_rr_arb.sv"],
+        "files": ["rtl/snp/mhn_snp.sv"],
+        "modules": ["snp"],
+    },
+    "binv": {
+        "common": ["rtl/common/mhn_rr_arb.sv"],
+        "files": ["rtl/binv/mhn_binv.sv"],
+        "modules": ["binv"],
+    },
+    "dat_lines": {
+        "common": [],
+        "files": ["rtl/dat/mhn_dat_lines.sv"],
+        "modules": ["dat_lines"],
+    },
+}
+
 TOOLS = ["sby", "yosys", "yosys-smtbmc", "bitwuzla"]
 
 
-def write_gate(folder, row):
+def write_gate(folder, row, unit):
     """Mutated copy of the unit, modules renamed mhn_gate_*."""
     import mutants
     problem = mutants.prepare_copy(folder / "copy", row)
     if problem:
         return None, problem
-    for path in PACKAGES + COMMON:
+    if row["file"] not in unit["files"]:
+        return None, f"{row['file']} is not in the miter's unit"
+    names = re.compile(r"\bmhn_(" + "|".join(unit["modules"]) + r")\b")
+    for path in PACKAGES + unit["common"]:
         if (folder / "copy" / path).read_text() != Path(path).read_text():
             return None, f"{path} differs in the mutated copy, the miter shares it"
     files = []
-    for path in UNIT:
+    for path in unit["files"]:
         text = (folder / "copy" / path).read_text()
         target = folder / "gate" / Path(path).name.replace("mhn_", "mhn_gate_")
         target.parent.mkdir(parents=True, exist_ok=True)
-        target.write_text(GATE_NAMES.sub(lambda match: f"mhn_gate_{match.group(1)}", text))
+        target.write_text(names.sub(lambda match: f"mhn_gate_{match.group(1)}", text))
         files.append(target)
     return files, None
 
 
-def write_config(folder, proof, gate_files):
-    gold = [Path(path).resolve() for path in PACKAGES + COMMON + UNIT]
+def write_config(folder, proof, unit, gate_files):
+    gold = [Path(path).resolve() for path in PACKAGES + unit["common"] + unit["files"]]
     harness = Path(proof["harness"]).resolve()
     sources = gold + [path.resolve() for path in gate_files] + [harness]
     defines = " ".join(f"-D {name}" for name in ["MHN_CFG_PROOF", "SYNTHESIS"] + proof["defines"])
@@ -96,7 +136,8 @@ def prove(row_id, miter, arguments, table):
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
-    gate_files, problem = write_gate(folder, rows[0])
+    unit = UNITS[PROOFS[miter]["unit"]]
+    gate_files, problem = write_gate(folder, rows[0], unit)
     if problem:
         print(f"mutant_sby: {row_id} FAIL ({problem})")
         return False
@@ -107,7 +148,7 @@ def prove(row_id, miter, arguments, table):
         proof["engine"] = arguments.engine
     if arguments.bmc:
         proof["mode"] = "bmc"
-    config = write_config(folder, proof, gate_files)
+    config = write_config(folder, proof, unit, gate_files)
 
     start = time.monotonic()
     with open(folder / "sby.log", "w") as log:
