@@ -21,17 +21,17 @@ PROOFS = {
     "M024": {"unit": "dir", "harness": DIR_MITER, "defines": [],
              "depth": 1, "engine": "smtbmc bitwuzla"},
     "M025": {"unit": "snp", "harness": "formal/mutants/mhn_snp_miter.sv", "defines": [],
-             "depth": 1, "engine": "smtbmc bitwuzla"},
+             "proof_build": False, "depth": 1, "engine": "smtbmc bitwuzla"},
     "M027": {"unit": "dir", "harness": DIR_MITER, "defines": [],
              "depth": 1, "engine": "smtbmc bitwuzla"},
     "M034": {"unit": "binv", "harness": "formal/mutants/mhn_binv_miter.sv", "defines": [],
-             "depth": 1, "engine": "smtbmc bitwuzla"},
+             "proof_build": False, "depth": 1, "engine": "smtbmc bitwuzla"},
     "M038": {"unit": "dir", "harness": DIR_MITER, "defines": [],
              "depth": 1, "engine": "smtbmc bitwuzla"},
     "M039": {"unit": "dir", "harness": DIR_MITER, "defines": ["MHN_MITER_SLOTS"],
              "depth": 1, "engine": "smtbmc bitwuzla"},
     "M042": {"unit": "dat_lines", "harness": "formal/mutants/mhn_dat_lines_miter.sv",
-             "defines": [], "depth": 1, "engine": "smtbmc bitwuzla"},
+             "defines": [], "proof_build": False, "depth": 1, "engine": "smtbmc bitwuzla"},
     "M051": {"unit": "dir", "harness": DIR_MITER, "defines": ["MHN_MITER_SLOT_DEFINED"],
              "depth": 1, "engine": "smtbmc bitwuzla"},
     "M053": {"unit": "dir", "harness": DIR_MITER, "defines": [],
@@ -99,7 +99,8 @@ def write_config(folder, proof, unit, gate_files):
     gold = [Path(path).resolve() for path in PACKAGES + unit["common"] + unit["files"]]
     harness = Path(proof["harness"]).resolve()
     sources = gold + [path.resolve() for path in gate_files] + [harness]
-    defines = " ".join(f"-D {name}" for name in ["MHN_CFG_PROOF", "SYNTHESIS"] + proof["defines"])
+    build = ["MHN_CFG_PROOF"] if proof.get("proof_build", True) else []
+    defines = " ".join(f"-D {name}" for name in build + ["SYNTHESIS"] + proof["defines"])
     top = harness.stem
     lines = [
         "[options]",
@@ -169,6 +170,7 @@ def prove(row_id, miter, arguments, table):
     passed = process.returncode == 0 and verdict == "PASS"
     print(f"mutant_sby: {row_id} {'PASS' if passed else 'FAIL'} (sby {verdict}, "
           f"exit {process.returncode}, "
+          f"{'proof' if proof.get('proof_build', True) else 'full'} build, "
           f"{'bounded' if arguments.bmc else 'k-induction'} depth {proof['depth']}, "
           f"{proof.get('engine', 'smtbmc yices')}, {seconds:.0f} s, log {folder}/sby.log)")
     return passed
