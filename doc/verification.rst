@@ -216,77 +216,154 @@ The open points of the proofs are listed below.
 ===============
 
 A deliberate test bug of ``dv/mutants.tsv`` that no test can catch is proved
-equivalent by a miter, a harness that holds the directory and its mutated
-copy side by side. ``scripts/mutant_sby.py`` applies the row to a copy of the
-RTL under ``build/``, renames the modules of the copy (``mhn_gate_dir`` and
-its submodules) and runs ``formal/mutants/mhn_dir_miter.sv`` with SymbiYosys
-on the proof build. Both copies get the same inputs in every cycle. The
-harness asserts that the outputs agree and that every register pair agrees
-wherever the logic reads it (a stage payload while its stage holds an
-operation, the victim choices while D3 holds one, the row array once the
-reset scrub has written the row). Three facts of the original pipeline are
-proved with them: operations enter only after the reset scrub, a cancelled
-operation waits only while D3 is empty, and a read in D0 never meets the D4
-write of its bank. The proof closes by k-induction of depth 1 with bitwuzla,
-so it holds for every input sequence from reset.
+equivalent by a miter, a harness that holds the unit and its mutated copy
+side by side. ``scripts/mutant_sby.py`` applies the row to a copy of the RTL
+under ``build/``, renames the modules of the unit in the copy
+(``mhn_gate_dir``, ``mhn_gate_snp`` and so on) and runs the unit's harness
+in ``formal/mutants/`` with SymbiYosys. Both copies get the same inputs in
+every cycle. The harness asserts that the outputs agree and that every
+register pair agrees wherever the logic reads it. Each proof closes by
+k-induction of depth 1 with bitwuzla, so it holds for every input sequence
+from reset that the harness allows.
 
 The outputs are compared as the port tables define them. A valid, ready or
 pulse output is compared in every cycle, and a payload while its valid is
-high. The rows proved in this way are listed below.
+high. The four harnesses are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Build
+     - Inputs
+     - Registers compared, and invariants proved with them
+   * - ``mhn_dir_miter.sv`` (``mhn_dir`` with ``mhn_vic`` and the other
+       blocks of the directory)
+     - Proof build
+     - Every input free, or the slot rules of row M039
+     - Control registers in every cycle, a stage payload while its stage
+       holds an operation, the victim choices while D3 holds one, the row
+       array once the reset scrub has written the row. Invariants: operations
+       enter only after the reset scrub, a cancelled operation waits only
+       while D3 is empty, a read in D0 never meets the D4 write of its bank,
+       and a dropped victim entry is always a written one.
+   * - ``mhn_snp_miter.sv`` (``mhn_snp``)
+     - Full build
+     - Every input free
+     - Every reset register in every cycle. The snoop flit and the done
+       record have no reset and are compared as outputs while valid.
+   * - ``mhn_binv_miter.sv`` (``mhn_binv``)
+     - Full build
+     - Free, except that the directory starts only a slot whose busy output
+       is low, the rule of its port table, which the directory proof of
+       section 1 checks
+     - Phases, arbiter pointers, locations and owner flags in every cycle.
+       The dirty flag and the fields loaded by a start while the slot is
+       busy. The buffer line in WRITE and FREE, and in JOB and SNOOP for an
+       owner state. Invariant: busy equals a phase other than IDLE.
+   * - ``mhn_dat_lines_miter.sv`` (``mhn_dat_lines``, the line state of
+       ``mhn_dat``)
+     - Full build
+     - Every input free
+     - Every register in every cycle, as every register of the block is
+       reset
+
+A block proved with every input free is equivalent in any surrounding
+logic, so the proof of ``mhn_dat_lines`` holds for ``mhn_dat``, and the
+fault of row M038 in ``mhn_vic`` is proved through the directory that holds
+it. The rows proved in this way are listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Fault
-     - Inputs and invariants
+     - Harness and inputs
      - Outputs compared
    * - M015
      - The D3 operation registers load in every cycle, not only when D2
        advances
-     - Every input free
+     - Directory, every input free
+     - All
+   * - M024
+     - The D3 row load runs one way past the array
+     - Directory, every input free
+     - All
+   * - M025
+     - The live cores of a snoop group are computed one member past the
+       group
+     - Snoop engine, every input free
+     - All
+   * - M027
+     - The scrub row is built one way past the array
+     - Directory, every input free
+     - All
+   * - M034
+     - The dirty flag of a back-invalidation slot resets to 1
+     - Back-invalidation slots, starts only on slots that are not busy
+     - All
+   * - M038
+     - The index of the dropped victim entry resets to all ones
+     - Directory, every input free
      - All
    * - M039
      - The slot of a hit on a victim entry defaults to all ones
-     - Back-invalidation slots as in the table of microarchitecture section
-       3.1: busy and pinned from the cycle after the start to the cycle
-       after the CLEARED response, one clear per slot with the location of
-       its start. Other requests are lookups and re-installs with free
-       fields. Proved in the same induction: every draining victim entry is
-       named by the pin of a busy slot, and every clear in the pipeline is
-       the only one of its slot and carries its location.
+     - Directory, with back-invalidation slots as in the table of
+       microarchitecture section 3.1: busy and pinned from the cycle after
+       the start to the cycle after the CLEARED response, one clear per slot
+       with the location of its start. Other requests are lookups and
+       re-installs with free fields. Proved in the same induction: every
+       draining victim entry is named by the pin of a busy slot, and every
+       clear in the pipeline is the only one of its slot and carries its
+       location.
+     - All
+   * - M042
+     - The line-state register load runs one line past the buffer
+     - Buffer line state, every input free
      - All
    * - M051
      - The slot of a directory response defaults to all ones
-     - Every input free
+     - Directory, every input free
      - All, except the slot of a DONE or REPLAY answer, which the results
        table of microarchitecture section 3 leaves undefined
+   * - M053
+     - The queue of uncorrectable entries is updated one slot past its
+       depth
+     - Directory, every input free
+     - All
 
-The proofs hold for the proof build only. The faults and the logic that
-reads them are the same at every size, but the full build is not proved.
+The directory proofs hold for the proof build only. Their faults and the
+logic that reads them are the same at every size, but the full build is not
+proved. The other three harnesses run on the full build.
 
-``make mutant-proofs`` runs the three proofs one after the other, and
+``make mutant-proofs`` runs the ten proofs one after the other, and
 ``make mutants`` runs the proof of each row after its test, so such a row is
 counted as equivalent only when its proof passed in that run. A proof that
 fails, is undecided within 600 s or cannot start (a missing tool, a row whose
-line is gone) fails the step. The other rows of the table marked equivalent
-have no miter. ``make mutants`` lists them as ``ARGUED``, an open point that
-does not fail the step, because their eqy proofs or arguments are not rerun.
+line is gone) fails the step. A row marked equivalent without a miter would
+be listed by ``make mutants`` as ``ARGUED``, an open point that does not fail
+the step. No row is in that state.
 
-``make mutant-proofs`` passed all three in 297 s of wall time and 153 s of
-processor time, 87 to 115 s a proof, on the shared eight-core machine. ``make mutants`` with ``JOBS=2`` took 499 s of wall time and 576 s
-of processor time, the three proofs included (31 rows killed, 3 equivalent,
-7 argued and 2 waived of 43). Neither was timed on a quiet machine of two
-cores.
+``make mutant-proofs`` passed all ten in 374 s of wall time and 276 s of
+processor time on the shared eight-core machine. The directory proofs took
+37 to 68 s each, and the snoop, back-invalidation and buffer-line proofs 14,
+13 and 3 s. It was not timed on a quiet machine of two cores.
 
-The miter was checked against faults that tests catch, and against the
-framing of each proof. With the harness of M015 the induction does not close
-for row M052 (every way pinned), which fails the assertion on the response,
-nor for row M051, which fails it once the slot of every answer is compared.
-With every input free it does not close for row M039, which fails the
-assertion on the drain slot, so the pin invariant is what that proof rests
-on. A failed induction is not a trace from reset. A bounded run from reset
-(``scripts/mutant_sby.py M051 --like M015 --bmc --depth 10``) found the
-M051 failure at cycle 7. The same run for M039 with every input free found
-none within 12 cycles, because a draining entry needs a full victim
-directory first.
+The miters were checked against faults that tests catch, and against the
+framing of each proof. With the directory harness of M015 the induction does
+not close for row M052 (every way pinned), which fails the assertion on the
+response, nor for row M051, which fails it once the slot of every answer is
+compared. With every input free it does not close for row M039, which fails
+the assertion on the drain slot, so the pin invariant is what that proof
+rests on. A failed induction is not a trace from reset. A bounded run from
+reset (``scripts/mutant_sby.py M051 --like M015 --bmc --depth 10``) found
+the M051 failure at cycle 7. The same run for M039 with every input free
+found none within 12 cycles, because a draining entry needs a full victim
+directory first. Bounded runs of 8 cycles from reset of the other three
+harnesses, on the full build, fail on rows that tests kill: the snoop harness on M021 and M030
+(``scripts/mutant_sby.py M021 --like M025 --bmc --depth 8``), the
+back-invalidation harness on M032 and M035, and the buffer-line harness on a
+fault outside the table that keeps an allocated line unowned. Without the
+start rule the back-invalidation harness fails a bounded run of 12 cycles on
+the proof build, on the buffer-line register, which has no reset and can then be read
+without having been loaded, so that proof rests on the rule.
