@@ -347,7 +347,14 @@ the step. No row is in that state.
 ``make mutant-proofs`` passed all ten in 374 s of wall time and 276 s of
 processor time on the shared eight-core machine. The directory proofs took
 37 to 68 s each, and the snoop, back-invalidation and buffer-line proofs 14,
-13 and 3 s. It was not timed on a quiet machine of two cores.
+13 and 3 s. ``make mutants`` with ``JOBS=2`` took 454 s of wall time and
+653 s of processor time, the ten proofs included, and ended with 30 rows
+killed, 10 equivalent, 2 waived and 1 survivor of 43, so the step failed.
+The survivor is row M035, the default of the clear request set to all ones.
+Since the replay flag left the directory request, that fault changes only
+the requester and state fields of a clear, and ``trk_flows`` passes with it.
+It has neither a test nor a proof. Neither run was timed on a quiet machine
+of two cores.
 
 The miters were checked against faults that tests catch, and against the
 framing of each proof. With the directory harness of M015 the induction does
