@@ -703,6 +703,7 @@ module tb_mhn_snp;
   // Every slot beside the tracker of the same low index, so that TxnIDs
   // 64 to 71 and 0 to 7 are outstanding together
   task automatic run_binv();
+    int guard;
     binv_txn_seen = '0;
     respond_delay = 12;
     answer_dat_percent = 50;
@@ -716,6 +717,15 @@ module tb_mhn_snp;
       end
       add_job(make_job(slot, FMT_SH2, TGT_ALL, SNP_INVALIDATE, 1, 8 * slot + 1, 8 * slot + 2, 0, 0
               ));
+    end
+    // A slot holds one job at a time, so its coarse job waits for the first to finish
+    guard = 0;
+    while (agent_in_use(
+        slot_agent(3)
+    )) begin
+      @(posedge clk);
+      guard++;
+      if (guard > WatchdogLimit) $fatal(1, "slot 3 job never finished");
     end
     add_job(make_job(slot_agent(3), FMT_COARSE, TGT_ALL, SNP_INVALIDATE, 0, 0, 0, 0, 16'h1111));
     wait_idle();
