@@ -1923,7 +1923,10 @@ module tb_mhn_trk;
       if (rec[index].reserved) begin
         rec[index].loc = rec[index].lock_loc;
       end else begin
-        rec[index].loc.valid  = ($urandom_range(7) != 0);
+        // The directed tests that set ways_only wait for a lock, so every
+        // lookup of theirs allocates. The draw is still made, to keep the
+        // random sequence of the other tests.
+        rec[index].loc.valid  = ($urandom_range(7) != 0) || ways_only;
         rec[index].loc.in_vic = $urandom_range(1) && !ways_only;
         rec[index].loc.index  = $urandom_range(NUM_WAYS - 1);
       end
