@@ -5,12 +5,16 @@
 #
 # Usage: scripts/run_models.sh [run ...]
 # MODEL_BUILD_JOBS sets how many checkers are compiled side by side.
+# Each checker runs on one thread with a limit of 300 s of processor time,
+# and a wall-clock limit of 1800 s catches a checker that stops making
+# progress on a loaded host.
 
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=${MODEL_BUILD_DIR:-$root/build/model}
-time_limit=300
+cpu_limit=300
+wall_limit=1800
 
 # =============================================================================
 # Configurations: name, model, constant settings
@@ -71,7 +75,7 @@ fail() {
   exit 1
 }
 
-for tool in rumur gcc timeout stdbuf sed grep; do
+for tool in rumur gcc timeout stdbuf sed grep awk; do
   command -v "$tool" > /dev/null || fail "missing tool: $tool"
 done
 mkdir -p "$work"
@@ -102,29 +106,36 @@ build() {
     return 0
   fi
   rm -f "$work/$name" "$work/$name.built.m"
-  rumur --value-type int16_t --output "$work/$name.c" "$copy" > "$work/$name.gen.log" 2>&1 || return 1
+  rumur --threads 1 --value-type int16_t --output "$work/$name.c" "$copy" > "$work/$name.gen.log" 2>&1 || return 1
   gcc -std=gnu11 -O2 -mcx16 -o "$work/$name" "$work/$name.c" -lpthread > "$work/$name.gcc.log" 2>&1 \
     || return 1
   cp "$copy" "$work/$name.built.m"
 }
 
-# Run a built checker; sets run_status, run_states, run_seconds and run_load.
+# Run a built checker; sets run_status, run_states, run_seconds, run_cpu
+# and run_load.
 check() {
   local name=$1
   local log="$work/$name.log"
   local start end code=0
   run_load=$(cut -d' ' -f1 /proc/loadavg)
   start=$(date +%s)
-  timeout "$time_limit" stdbuf -oL "$work/$name" > "$log" 2>&1 || code=$?
+  (
+    ulimit -t "$cpu_limit"
+    TIMEFORMAT='%U %S'
+    { time timeout "$wall_limit" stdbuf -oL "$work/$name" > "$log" 2>&1; } 2> "$work/$name.time"
+  ) || code=$?
   end=$(date +%s)
   run_seconds=$((end - start))
+  run_cpu=$(awk 'NF == 2 { printf "%.0f", $1 + $2 }' "$work/$name.time" 2> /dev/null || true)
   run_states=$(grep -Eo '^[[:space:]]*[0-9]+ states' "$log" | tail -1 | tr -dc '0-9' || true)
   if [[ -z $run_states ]]; then
     # stopped early: the last progress count, as a lower bound
     run_states=$(grep -Eo '[0-9]+ states explored' "$log" | tail -1 | tr -dc '0-9' || true)
     [[ -n $run_states ]] && run_states=">$run_states"
   fi
-  if [[ $code -eq 124 ]]; then
+  # 124 is the wall-clock limit, 152 and 137 the processor-time limit
+  if [[ $code -eq 124 || $code -eq 152 || $code -eq 137 ]]; then
     run_status=timeout
   elif grep -q "No error found" "$log" && [[ $code -eq 0 ]]; then
     run_status=pass
@@ -196,11 +207,12 @@ for name in "${config_runs[@]}" "${variant_runs[@]}"; do
   fi
 done
 
-printf '%-30s %-12s %12s %8s %6s\n' "run" "result" "states" "seconds" "load"
+printf '%-30s %-12s %12s %8s %8s %6s\n' "run" "result" "states" "cpu (s)" "wall (s)" "load"
 
 for name in "${config_runs[@]}"; do
   check "$name"
-  printf '%-30s %-12s %12s %8s %6s\n' "$name" "$run_status" "${run_states:-?}" "$run_seconds" "$run_load"
+  printf '%-30s %-12s %12s %8s %8s %6s\n' "$name" "$run_status" "${run_states:-?}" "${run_cpu:-?}" \
+    "$run_seconds" "$run_load"
   if [[ $run_status != pass ]]; then
     status=1
     grep -m1 -A1 "error trace for the error" "$work/$name.log" || true
@@ -216,7 +228,8 @@ for name in "${variant_runs[@]}"; do
     result="not-reproduced($run_status)"
     status=1
   fi
-  printf '%-30s %-12s %12s %8s %6s  %s\n' "$name" "$result" "${run_states:-?}" "$run_seconds" "$run_load" "$reason"
+  printf '%-30s %-12s %12s %8s %8s %6s  %s\n' "$name" "$result" "${run_states:-?}" "${run_cpu:-?}" \
+    "$run_seconds" "$run_load" "$reason"
 done
 
 exit $status
