@@ -9,12 +9,13 @@
 const
   SET_COUNT  : 2;     -- one way per set
   BANK_COUNT : 2;     -- set s is in bank s mod BANK_COUNT
-  LINE_COUNT : 4;     -- lines 0 and 1 in set 0, lines 2 and 3 in set 1
+  LINES_PER_SET : 2;  -- lines 0 and 1 in set 0, lines 2 and 3 in set 1
+  LINE_COUNT : SET_COUNT * LINES_PER_SET;
   LOOKUP_COUNT : 2;   -- lookups in flight or parked
   OP_COUNT   : LOOKUP_COUNT + 1;   -- the last one is the back-invalidation clear
   ACK_COUNT  : 1;     -- CompAck table entries
   ACK_TABLE  : true;  -- finished lookups may hand over to the CompAck table
-  CORRECTED  : true;  -- a row may need the second pass of a corrected row in D3
+  CORRECTED  : true;  -- a row may need the second D2 pass of a corrected row
   NO_LINE    : LINE_COUNT;
 
 type
@@ -26,8 +27,9 @@ type
   OpOr     : 0 .. OP_COUNT;
   AckIndex : 0 .. ACK_COUNT - 1;
 
-  -- Wait is a request for the port, Hold a finished lookup that still locks
-  Stage : enum { Idle, Wait, D0, D1, D2, D3, D4, Hold, Parked };
+  -- Wait is a request for the port, Cancelled an operation cancelled in D1
+  -- that the directory sends again, Hold a finished lookup that still locks
+  Stage : enum { Idle, Wait, Cancelled, D0, D1, D2, D3, D4, Hold, Parked };
 
   Kind : enum { Lookup, BinvClear };
 
@@ -49,7 +51,7 @@ type
     row      : LineOr;      -- row registered in D1
     match    : VictimState; -- victim compare registered for D2
     seen     : Victim;      -- victim state of the last D2 cycle, for the D2 choices
-    second   : boolean;     -- the corrected row's second D3 cycle is still to come
+    second   : boolean;     -- on the second D2 pass of a corrected row, or deciding after it
     frees    : boolean;     -- the decision frees the way or the victim entry
     newRow   : LineOr;      -- decided in D3, written in D4
     newVic   : Victim;
@@ -83,8 +85,7 @@ var
 
 function SetOf(l: Line): SetIndex;
 begin
-  if l < 2 then return 0; end;
-  return 1;
+  return l / LINES_PER_SET;
 end;
 
 function BankOf(s: SetIndex): BankIndex;
@@ -101,13 +102,13 @@ end;
 -- Architecture rules
 -- =============================================================================
 
--- A read of set S waits while an earlier operation on S is between read and write.
+-- A set is not read while an earlier operation on it is in D0 to D3.
 function SameSetStall(): boolean;
 begin
   return true;
 end;
 
--- A read does not enter D0 beside an operation of its bank in D3.
+-- No operation is accepted while an operation of its bank is in D3.
 function BankRule(): boolean;
 begin
   return true;
@@ -120,15 +121,22 @@ begin
   return true;
 end;
 
--- A stage that holds cancels the operations in D1 and D0.
-function HoldCancels(): boolean;
+-- The second D2 pass of a corrected row cancels the operation in D1.
+function SecondPassCancels(): boolean;
 begin
   return true;
 end;
 
--- The first D3 cycle of a corrected row registers the victim edit of the
--- operation ahead again, so that the deciding cycle checks against it.
-function HoldKeepsEdit(): boolean;
+-- The second D2 pass makes the D2 choices again, with the commit made
+-- during the first pass.
+function SecondPassChoosesAgain(): boolean;
+begin
+  return true;
+end;
+
+-- The cancelled operation is sent again from D0 two cycles after the
+-- cancel, and nothing is accepted in the cycle between.
+function CancelWaitsACycle(): boolean;
 begin
   return true;
 end;
@@ -167,10 +175,12 @@ end;
 -- Helpers
 -- =============================================================================
 
+-- The D4 write of a set comes before the D0 read of an operation accepted
+-- beside it.
 function SetStalled(i: OpIndex): boolean;
 begin
   return SameSetStall() & exists j: OpIndex do
-    j != i & InFlight(op[j].stage) & SetOf(op[j].line) = SetOf(op[i].line)
+    j != i & InFlight(op[j].stage) & op[j].stage != D4 & SetOf(op[j].line) = SetOf(op[i].line)
   end;
 end;
 
@@ -248,7 +258,7 @@ end;
 
 function Looking(s: Stage): boolean;
 begin
-  return s = Wait | InFlight(s);
+  return s = Wait | s = Cancelled | InFlight(s);
 end;
 
 procedure WakeParked();
@@ -437,7 +447,7 @@ begin
 end;
 
 -- Send an operation back to the port, as a replay ahead of new lookups.
-procedure Resend(i: OpIndex);
+procedure Resend(i: OpIndex; s: Stage);
 var
   owner : boolean;
   woken : boolean;
@@ -455,7 +465,7 @@ begin
   undefine op[i].parks;
   undefine op[i].lockWay;
   undefine op[i].lockVic;
-  op[i].stage := Wait;
+  op[i].stage := s;
   op[i].location := LocNone;
   op[i].owner := owner;
   op[i].woken := woken;
@@ -513,42 +523,42 @@ end;
 -- Clock
 -- =============================================================================
 
--- A corrected row holds D3 for one cycle in its first D3 cycle.
-function Holding(): boolean;
+-- The port is closed while a cancelled operation waits to be sent again,
+-- and from the second D2 pass of a corrected row until its decision.
+function PortOpen(): boolean;
 begin
-  return exists j: OpIndex do op[j].stage = D3 & op[j].second end;
+  return !exists j: OpIndex do
+    op[j].stage = Cancelled | (op[j].stage = D2 | op[j].stage = D3) & op[j].second
+  end;
 end;
 
--- A lookup may enter D0 when its set is not in flight, no stage holds, and
--- the operation that will be in D3 beside its D0 cycle (now in D2) is in
--- another bank, so that its D1 read never meets that operation's D4 write.
+-- An operation of the bank in D3 writes in the D0 cycle of one accepted now.
 function Accepted(r: OpIndex): boolean;
 begin
-  return op[r].stage = Wait & !SetStalled(r) & !Holding()
+  return op[r].stage = Wait & !SetStalled(r) & PortOpen()
          & !(BankRule() & exists j: OpIndex do
-               op[j].stage = D2 & BankOf(SetOf(op[j].line)) = BankOf(SetOf(op[r].line))
+               op[j].stage = D3 & BankOf(SetOf(op[j].line)) = BankOf(SetOf(op[r].line))
              end);
 end;
 
 -- Every stage works from the state at the start of the cycle. The victim
--- edit of D3 and the row write of D4 take effect at the end of it. A rule
--- instance names the lookup that enters D0 (OP_COUNT for none) and whether
--- the operation that enters D3 needs the second pass of a corrected row.
+-- edit of D3 and the row write of D4 take effect at the end of it, and the
+-- D0 read of the row is taken as the value at the start of the next cycle.
+-- A rule instance names the lookup that is accepted (OP_COUNT for none) and
+-- whether the operation on its first D2 pass needs a second one.
 ruleset r: OpOr; c: boolean do
   rule "clock"
     (r = OP_COUNT | Accepted(r))
-    & (!c | CORRECTED & !Holding() & exists j: OpIndex do op[j].stage = D2 end)
+    & (!c | CORRECTED & exists j: OpIndex do op[j].stage = D2 & !op[j].second end)
   ==>
   var
     writer  : OpOr;
-    hold    : boolean;
     edit    : boolean;
     replay  : boolean;
     owner   : boolean;
     before  : array [OpIndex] of Stage;
   begin
     writer := OP_COUNT;
-    hold := Holding();
     edit := false;
     for j: OpIndex do
       before[j] := op[j].stage;
@@ -558,11 +568,17 @@ ruleset r: OpOr; c: boolean do
       end;
     end;
 
-    -- D1 row read, victim compare and lock masks
+    -- D0 read
     for j: OpIndex do
-      if before[j] = D1 then
+      if before[j] = D0 then
         assert writer = OP_COUNT | BankOf(SetOf(op[writer].line)) != BankOf(SetOf(op[j].line))
           "read and write in one bank in one cycle";
+      end;
+    end;
+
+    -- D1 row, victim compare and lock masks
+    for j: OpIndex do
+      if before[j] = D1 then
         op[j].row := ram[SetOf(op[j].line)];
         if victim.line = op[j].line then
           op[j].match := victim.state;
@@ -575,36 +591,31 @@ ruleset r: OpOr; c: boolean do
     end;
 
     -- D2 choices, from the victim state before this cycle's D3 edit. The
-    -- edit of the last cycle, made while this operation was in D1, drops
-    -- its match when the entry now holds another line.
+    -- edit of the last cycle drops the match when the entry now holds
+    -- another line. A second pass drops it again and chooses again.
     for j: OpIndex do
       if before[j] = D2 then
         if op[j].match != VicFree & !(victim.state != VicFree & victim.line = op[j].line) then
           op[j].match := VicFree;
         end;
-        op[j].seen := victim;
+        if !op[j].second | SecondPassChoosesAgain() then
+          op[j].seen := victim;
+        end;
       end;
     end;
 
     -- D3 decision and victim edit
     for j: OpIndex do
       if before[j] = D3 then
-        if op[j].second then
-          op[j].second := false;
-          if HoldKeepsEdit() then
-            edit := edited;
-          end;
+        owner := op[j].owner;
+        Decide(j);
+        replay := SecondChoiceCheck() & edited & op[j].kind = Lookup & UsesVictim(j);
+        if replay then
+          op[j].owner := owner;
+          Resend(j, Wait);
         else
-          owner := op[j].owner;
-          Decide(j);
-          replay := SecondChoiceCheck() & edited & op[j].kind = Lookup & UsesVictim(j);
-          if replay then
-            op[j].owner := owner;
-            Resend(j);
-          else
-            CommitVictim(j);
-            edit := op[j].vicEdit;
-          end;
+          CommitVictim(j);
+          edit := op[j].vicEdit;
         end;
       end;
     end;
@@ -614,30 +625,35 @@ ruleset r: OpOr; c: boolean do
       Commit(writer);
     end;
 
-    -- advance, or hold D2 and cancel D1 and D0 behind a corrected row
+    -- advance, or keep a corrected row in D2 and cancel the operation in D1
     for j: OpIndex do
       switch before[j]
         case D3:
-          if op[j].stage = D3 & !hold then
+          if op[j].stage = D3 then
             op[j].stage := D4;
+            op[j].second := false;
           end;
         case D2:
-          if !hold then
+          if c & !op[j].second then
+            op[j].second := true;
+          else
             op[j].stage := D3;
-            op[j].second := c;
           end;
         case D1:
-          if !hold then
+          if c & SecondPassCancels() then
+            if CancelWaitsACycle() then
+              Resend(j, Cancelled);
+            else
+              Resend(j, D0);
+            end;
+          else
             op[j].stage := D2;
-          elsif HoldCancels() then
-            Resend(j);
+            op[j].second := false;
           end;
         case D0:
-          if !hold then
-            op[j].stage := D1;
-          elsif HoldCancels() then
-            Resend(j);
-          end;
+          op[j].stage := D1;
+        case Cancelled:
+          op[j].stage := D0;
       end;
     end;
     if r != OP_COUNT then
@@ -799,4 +815,11 @@ invariant "parked operations are woken"
                  | op[j].stage = Parked & op[j].woken)
             end
             | exists a: AckIndex do ack[a].busy end)
+  end;
+
+invariant "one operation per stage"
+  forall i: OpIndex do
+    forall j: OpIndex do
+      i = j | !InFlight(op[i].stage) | op[i].stage != op[j].stage
+    end
   end;

@@ -34,6 +34,7 @@ configurations=(
   "msg_purge_drain mhn_msg LINE_COUNT=3 TRACKER_COUNT=2 REQUEST_LIMIT=2 LINE_USERS=2 OFFLINE_CORE=1 PURGE=true SILENT_DROPS=false CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "pipe         mhn_pipe"
   "pipe_one_bank mhn_pipe BANK_COUNT=1"
+  "pipe_three_sets mhn_pipe SET_COUNT=3 LINES_PER_SET=1 LOOKUP_COUNT=3 ACK_TABLE=false"
 )
 
 # =============================================================================
@@ -51,7 +52,9 @@ variants=(
   "request_during_eviction@msg_retry@/^function EvictionDone/,/^end;/s/return .*;/return true;/;/^invariant \"requester waits for its own eviction\"/,/;\$/d@directory superset|last write"
   "no_same_set_stall@pipe@/^function SameSetStall/,/^end;/s/return true;/return false;/@stale row|write of its own set still pending"
   "no_second_choice_check@pipe@/^function SecondChoiceCheck/,/^end;/s/return true;/return false;/@lost or duplicated|held twice"
-  "hold_drops_edit@pipe@/^function HoldKeepsEdit/,/^end;/s/return true;/return false;/@lost or duplicated|held twice"
+  "second_pass_keeps_choices@pipe@/^function SecondPassChoosesAgain/,/^end;/s/return true;/return false;/@lost or duplicated|held twice"
+  "no_cancel_behind_second_pass@pipe@/^function SecondPassCancels/,/^end;/s/return true;/return false;/@one operation per stage"
+  "cancel_sent_again_at_once@pipe_three_sets@/^function CancelWaitsACycle/,/^end;/s/return true;/return false;/@one operation per stage|read and write in one bank"
   "no_bank_rule@pipe_one_bank@/^function BankRule/,/^end;/s/return true;/return false;/@read and write in one bank"
   "ack_entry_drops_chain@msg_upgrade@/^function EntryKeepsChain/,/^end;/s/return true;/return false;/@exclusive ownership|superset|last write|one operation per line"
   "ack_entry_drops_lock@msg_ack@/^function EntryKeepsLock/,/^end;/s/return true;/return false;/@lock locations|one operation per line|superset"
