@@ -30,6 +30,8 @@ const
   OFFLINE_CORE  : 2;
   LINE_USERS    : 3;      -- cores 0 to LINE_USERS - 1 use line 0
   SILENT_DROPS  : true;   -- the offline core may drop clean lines before it goes offline
+  ANY_CORE_DROPS : false; -- every core may drop clean lines without an Evict
+  UPGRADE_AFTER_DROP : false; -- a core that dropped its copy may send CleanUnique from I
 
 type
   Core      : 0 .. CORE_COUNT - 1;
@@ -97,8 +99,9 @@ type
   Phase : enum { Idle, Sent, Retried, WriteSent };
 
   RequestSlot : record
-    phase  : Phase;
-    opcode : Opcode;
+    phase     : Phase;
+    opcode    : Opcode;
+    afterDrop : boolean;    -- CleanUnique sent from I after a silent drop
   end;
 
   EvictionSlot : record
@@ -111,6 +114,7 @@ type
   CacheLine : record
     state    : CacheState;
     fresh    : boolean;
+    dropped  : boolean;     -- I after a silent drop, until the next request
     request  : RequestSlot;
     eviction : EvictionSlot;
   end;
@@ -511,6 +515,12 @@ end;
 
 -- A way that the purge empties is refilled only when no lock names it.
 function PurgeRefillChecksLock(): boolean;
+begin
+  return true;
+end;
+
+-- A core whose CleanUnique sent after a silent drop gets Comp keeps the line in I.
+function DropUpgradeKeepsI(): boolean;
 begin
   return true;
 end;
@@ -1638,10 +1648,17 @@ begin
         if cache[c][l].request.phase != Sent then error "unexpected Comp"; end;
         switch cache[c][l].request.opcode
           case CleanUnique:
-            if cache[c][l].state != CacheS then
-              error "CleanUnique completed without data after its copy was invalidated";
+            if cache[c][l].request.afterDrop then
+              if !DropUpgradeKeepsI() then
+                cache[c][l].state := CacheE;
+                cache[c][l].fresh := false;
+              end;
+            else
+              if cache[c][l].state != CacheS then
+                error "CleanUnique completed without data after its copy was invalidated";
+              end;
+              cache[c][l].state := CacheE;
             end;
-            cache[c][l].state := CacheE;
           case MakeUnique:
             StaleOthers(l);
             cache[c][l].state := CacheM;
@@ -1766,8 +1783,25 @@ ruleset c: Core; l: Line do
     begin
       cache[c][l].request.phase := Sent;
       cache[c][l].request.opcode := op;
+      cache[c][l].request.afterDrop := false;
+      undefine cache[c][l].dropped;
       SendRequest(c, l, op, SlotRequest, false);
     end;
+  end;
+
+  -- The requester rules forbid this request, and the specification gives
+  -- what the slice and the core then do.
+  rule "core upgrade after a silent drop"
+    UPGRADE_AFTER_DROP & CORE_UPGRADES & Uses(c, l) & !Offline(c)
+    & cache[c][l].request.phase = Idle & EvictionDone(c, l)
+    & cache[c][l].state = CacheI & !isundefined(cache[c][l].dropped) & MayIssue()
+  ==>
+  begin
+    cache[c][l].request.phase := Sent;
+    cache[c][l].request.opcode := CleanUnique;
+    cache[c][l].request.afterDrop := true;
+    undefine cache[c][l].dropped;
+    SendRequest(c, l, CleanUnique, SlotRequest, false);
   end;
 
   rule "core evict"
@@ -1794,13 +1828,15 @@ ruleset c: Core; l: Line do
     SendRequest(c, l, WriteBackFull, SlotEviction, false);
   end;
 
-  -- Only the core that goes offline drops clean lines without an Evict.
   rule "core drops a clean line"
-    PURGE & SILENT_DROPS & c = OFFLINE_CORE & cache[c][l].request.phase = Idle
+    SILENT_DROPS & (ANY_CORE_DROPS | PURGE & c = OFFLINE_CORE) & cache[c][l].request.phase = Idle
     & (cache[c][l].state = CacheS | cache[c][l].state = CacheE)
   ==>
   begin
     DropLine(c, l);
+    if UPGRADE_AFTER_DROP then
+      cache[c][l].dropped := true;
+    end;
   end;
 
   rule "core store"

@@ -22,6 +22,7 @@ wall_limit=1800
 
 configurations=(
   "msg_upgrade  mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false IO_REQUESTS=false VICTIM_TOGGLE=false COMPLETION=false"
+  "msg_drop     mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 ANY_CORE_DROPS=true UPGRADE_AFTER_DROP=true CORE_ATOMICS=false IO_REQUESTS=false VICTIM_TOGGLE=false COMPLETION=false"
   "msg_io       mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "msg_atomic   mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "msg_retry    mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
@@ -46,6 +47,7 @@ configurations=(
 
 variants=(
   "no_coarse_cleanunique_rule@msg_upgrade@/^function CleanUniqueListed/,/^end;/s/return .*;/return Lists(e, r);/@CleanUnique completed without data"
+  "drop_upgrade_installs@msg_drop@/^function DropUpgradeKeepsI/,/^end;/s/return true;/return false;/@last write"
   "snponce_marks_clean@msg_io@/^function MarkAfterSnpOnce/,/^end;/s/  return m;/  if m = WbDirty then return WbClean; end; return m;/@last write|stale"
   "early_io_write_completion@msg_io@/^function EarlyWriteCompletion/,/^end;/s/return false;/return op = WriteUniqueFull | op = WriteUniquePtl;/@reused tracker|superset|exclusive ownership|last write"
   "chain_behind_binv@msg_chain@/^function JoinBinvChain/,/^end;/s/return .*;/return true;/@one operation per line|exclusive ownership"
