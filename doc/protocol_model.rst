@@ -13,15 +13,18 @@ back-invalidation, the CompAck table, retry and credit grant, and an
 offline core with its purge. ``model/mhn_pipe.m`` models the banked
 directory pipeline cycle by cycle from D0 to D4, with one lookup per cycle,
 the bank rule, the same-set stall, the victim edits committed at the end of
-D3, the check of the D2 choices in D3, the cancel behind a corrected row,
-the back-invalidation clear, the locks of the CompAck table and the wake
-events of parked lookups.
+D3, the check of the D2 choices in D3, the second D2 pass of a corrected
+row with the cancel of the operation behind it, the back-invalidation
+clear, the locks of the CompAck table and the wake events of parked
+lookups.
 
 ``scripts/run_models.sh`` builds each configuration as a copy of a model
-with its constants set, compiles the generated checker with
-``gcc -O2 -mcx16``, and runs it with a limit of 300 s. The checkers are
-run one at a time, and ``MODEL_BUILD_JOBS`` lets several be compiled side
-by side first. A checker is compiled again only when its copy has changed.
+with its constants set, generates a checker with one thread, compiles it
+with ``gcc -O2 -mcx16``, and runs it with a limit of 300 s of processor
+time on one core. A limit of 1800 s of wall-clock time stops a checker
+that makes no progress on a loaded host. The checkers are run one at a
+time, and ``MODEL_BUILD_JOBS`` lets several be compiled side by side
+first. A checker is compiled again only when its copy has changed.
 ``make model`` calls the script. The run fails on a violation, a deadlock,
 a time-out, a missing tool, a constant that is not found, a build that
 fails, or a result line that cannot be parsed. The models are not run in
@@ -101,6 +104,19 @@ write of a line clears the bit on every other copy, so the bit is true
 exactly where the copy equals the last write in the serialization order of
 that line. This is a version counter folded to the two values that the
 invariants need.
+
+A core may drop a line in S or E without an Evict while it has no request
+for that line pending, as the requester rules of the specification allow.
+The entry then lists a core that holds I. In msg_drop every core may do
+this, and a core that has dropped its copy may also send CleanUnique from
+I, which the requester rules forbid. The model then checks the outcome
+that the specification gives for that case (Malkoha-HN Interface
+Specification, section 8.3). An entry that lists the core by a pointer
+gives Comp UC without data, the core keeps the line in I and sends
+CompAck, and the entry becomes EX of the core. Any other entry gives
+CompData as for ReadUnique. The next request of the core for the line
+clears its mark of a dropped copy, so a second CleanUnique from I needs
+another drop.
 
 The network is one unordered pool of at most 8 messages for all channels,
 kept sorted so that equal pools are one state. No ordering is assumed,
@@ -205,6 +221,9 @@ Name            Lines Trackers Requests CompAck Liveness Request mix and victim 
 msg_upgrade     1     2        2        yes     no       ReadShared, ReadUnique,
                                                          CleanUnique, MakeUnique, Evict,
                                                          WriteBackFull, store
+msg_drop        1     2        2        yes     no       as msg_upgrade, with silent drops
+                                                         by every core and CleanUnique
+                                                         from I after a drop
 msg_io          1     2        2        no      no       core reads, Evict, WriteBackFull,
                                                          store, ReadOnce, WriteUniqueFull,
                                                          WriteUniquePtl
@@ -257,14 +276,17 @@ The pipeline model has two sets of one way, one victim entry, four lines
 (two per set), two lookups in flight or parked, a clear operation of the
 back-invalidation and one CompAck entry. In the configuration pipe each
 set is a bank of its own, and in pipe_one_bank both sets share one bank.
-A lookup leaves its line valid or invalid.
+pipe_three_sets has three sets of one line each in two banks, three
+lookups and no CompAck table, so that three operations on distinct sets
+can meet the cancel of rule 5.27. A lookup leaves its line valid or
+invalid.
 
-Each cycle one lookup or clear may enter D0, and every stage holds at most
-one operation. A lookup is not accepted while an operation on its set is
-anywhere between D0 and its D4 write, while a stage holds, or when the
-operation that will be in D3 beside its D0 cycle is in its bank, so that
-its D1 read never meets that operation's D4 write. Every stage works from
-the state at the start of the cycle. The row is read and registered in D1,
+Each cycle one lookup or clear may be accepted at the port, and it is in
+D0 in the next cycle. Every stage holds at most one operation. An
+operation is not accepted while an operation on its set is in D0 to D3,
+or while an operation of its bank is in D3, because that operation writes
+its row in the D0 cycle of the new one. Every stage works from the state
+at the start of the cycle. The row read in D0 is registered in D1,
 together with the victim compare and the lock masks. In D2 the operation
 drops a match on an entry that the commit of the last cycle gave another
 line, and registers the victim state as its D2 choices see it, which lacks
@@ -276,12 +298,17 @@ the operation is replayed: it goes back to the port with no edit, because
 the model has no second entry to choose. Otherwise the victim edit takes
 effect at the end of D3 and the row write at the end of D4.
 
-The decision of a lookup may need the second pass of a corrected row,
-chosen freely as it enters D3. Its first D3 cycle then holds: the
-operation in D2 stays, the operations in D1 and D0 are cancelled and go
-back to the port, no lookup is accepted, and the commit of the operation
-ahead stays registered, so that the deciding cycle still checks against
-it. An entry matched by an operation in D1 to D3 counts as locked.
+The row of an operation may need a second D2 pass, chosen freely on its
+first D2 cycle. The operation then stays in D2 for one more cycle and
+makes the D2 choices again, with the commit of the operation that decided
+during its first pass. The operation in D1 in the first cycle is
+cancelled and waits in the cancel register. It is sent again from D0 two
+cycles after the cancel, ahead of any new operation, and nothing is
+accepted in the cycle between. The operation in D0 goes on to D1 as
+usual. Nothing is accepted from the second D2 cycle until the corrected
+row has decided. D3 is empty in the cycle of the second pass, so the
+decision after it has no commit ahead to check against. An entry matched
+by an operation in D1 to D3 counts as locked.
 
 A finished lookup that leaves its line valid keeps its way or victim entry
 locked until it is released, or it hands its line and lock to the CompAck
@@ -305,7 +332,8 @@ decision on a stale row        The row used in D3 equals the stored row of its s
 own write pending              No write of the same set is due when D3 decides
 stale victim match             The D1 match, after the drop in D2, agrees with the victim
                                state of the D2 choices
-read and write in one bank     No D1 read meets a D4 write of its bank in one cycle
+read and write in one bank     No D0 read meets a D4 write of its bank in one cycle
+one operation per stage        No two operations are in one of the stages D0 to D4
 no line lost or duplicated     Every line is stored once exactly when the sequential result
                                of the committed operations says it is tracked
 no line held twice             No line is in its way and the victim entry at once
@@ -319,94 +347,86 @@ parked operations are woken    A parked lookup has a wake event pending, or a lo
 4. Results
 ==========
 
-The table below gives two runs of every configuration. The first pair of time and
-load columns was measured with ``make model``, and the second with
-``scripts/run_models.sh`` run directly with ``MODEL_BUILD_JOBS=3``, on the
-same 8-thread host, which other jobs shared. Both runs were started with
-``nice``. Times are wall-clock, include the liveness pass where there is
-one and exclude the compile, which took 2 to 4 minutes per checker. The
-load is the 1-minute load average when the run started. Every
-configuration passed, with the same state count in both runs.
+The table below gives the run of every configuration on the text of the
+models in this revision. Each was run by ``scripts/run_models.sh``, which
+``make model`` calls, on one thread of an 8-thread host that other jobs
+shared. The script was started on groups of configurations, with at most
+two groups running at once, rather than once as ``make model`` for all of
+them. Processor time is the user and system time of the checker, to which
+the limit of 300 s applies. Wall-clock time and the load (the 1-minute
+load average when the run started) show how far the host was shared. The
+compile, which took about 1 to 4 minutes per checker at these loads, is not
+included. Every configuration passed.
 
-=============== ====== ========= ======== ===== ======== =====
-Run             Result States    Time (s) Load  Time (s) Load
-=============== ====== ========= ======== ===== ======== =====
-msg_upgrade     pass   874,249   94       29.89 37       16.21
-msg_io          pass   1,324,670 128      46.72 47       21.30
-msg_atomic      pass   967,598   125      47.32 35       23.15
-msg_retry       pass   862,524   156      49.08 36       23.20
-msg_victim      pass   79,264    13       59.76 3        21.70
-msg_ack         pass   52,667    17       60.66 10       21.16
-msg_chain       pass   2,236,221 287      57.07 155      19.37
-msg_ack_chain   pass   46,345    11       54.18 11       31.82
-msg_purge       pass   130,425   13       52.26 9        32.08
-msg_purge_ack   pass   35,586    8        51.52 6        30.58
-msg_purge_drain pass   668,853   142      49.51 54       28.93
-pipe            pass   664,529   61       69.95
-pipe_one_bank   pass   596,337   60       82.79
-=============== ====== ========= ======== ===== ======== =====
+=============== ====== ========= ============== ============== =====
+Run             Result States    Processor (s)  Wall-clock (s) Load
+=============== ====== ========= ============== ============== =====
+msg_upgrade     pass   874,249   58             196            51.78
+msg_drop        pass   3,311,532 248            890            63.79
+msg_io          pass   1,324,670 104            384            42.98
+msg_atomic      pass   967,598   78             313            31.94
+msg_retry       pass   862,524   94             349            38.46
+msg_victim      pass   79,264    8              30             28.04
+msg_ack         pass   52,667    11             40             36.02
+msg_chain       pass   2,236,221 217            608            27.81
+msg_ack_chain   pass   46,345    8              27             35.72
+msg_purge       pass   130,425   13             53             34.85
+msg_purge_ack   pass   35,586    8              25             32.62
+msg_purge_drain pass   668,853   87             282            32.75
+pipe            pass   754,105   30             126            45.00
+pipe_one_bank   pass   730,009   30             118            44.32
+pipe_three_sets pass   859,478   44             164            32.45
+=============== ====== ========= ============== ============== =====
 
-The two pipeline rows were measured after the model was changed to the
-banked pipeline, with ``scripts/run_models.sh`` run directly for the
-pipeline configurations and variants only (``MODEL_BUILD_JOBS=2``), so
-their time and load stand in the first pair of columns and the second pair
-is empty. The single-port text of the model had 497,953 states.
+msg_drop is the closest to the limit, at 248 s of processor time. The
+other message-model configurations have the state counts of their runs
+before silent drops by every core and CleanUnique from I were added,
+because the constants for them are off. Two purge configurations had
+been cut down earlier after they stopped at a wall-clock limit of 300 s
+with every thread of the host: msg_purge with two trackers and two
+requests, and msg_purge_drain with silent drops of the offline core.
 
-The margin to the 300 s limit shrinks with the load. msg_chain took 287 s
-at a load of 57, and in a run of an earlier text of the model with the
-same state counts msg_io, msg_atomic and msg_retry took 258, 291 and
-277 s at loads of 62 to 81. A load average above about 60 can therefore
-take these configurations past the limit, and ``make model`` then fails
-with a time-out.
+Every variant reproduced its failure on this text, as the table below
+shows. The pipeline variants that were run twice during this revision, on
+one thread each time, stopped at the same state count both times. The
+directed tests of counterexamples 6.17 and 6.19 to 6.21
+(``dir_vic_claim_pair``, ``dir_vic_stall`` and ``top_cu_after_drop``)
+passed in ``make test``.
 
-Two purge configurations were cut down after they stopped at the limit.
-msg_purge with three lines, two trackers and two requests, and then with
-two lines, two trackers and two requests, stopped at 300 s at loads of
-26 and 55, the second after more than 410,000 states. msg_purge_drain
-with silent drops of the offline core stopped at 300 s at a load of 67
-after more than 1,180,000 states. Both were cut to the sizes of section
-2.4.
-
-Every variant reproduced its failure in the ``make model`` run, as the
-table below shows. ``purge_keeps_way_pointer`` was added after that run
-and was run alone with ``scripts/run_models.sh``. A later ``make model``
-run with every configuration and variant, at loads of 16 to 38, passed
-every configuration (msg_chain in 144 s) and reproduced every variant. The multi-threaded search can reach a different
-failing check first, so the state count of a variant differs between
-runs. The rows of the pipeline variants come from the run of the banked
-pipeline model above, and the message-model rows were not run again.
-
-=========================== ========== ======= ======== =====
-Variant                     Result     States  Time (s) Load
-=========================== ========== ======= ======== =====
-no_coarse_cleanunique_rule  reproduced 578,868 58       51.07
-snponce_marks_clean         reproduced 14,811  1        58.12
-early_io_write_completion   reproduced 732     0        59.23
-chain_behind_binv           reproduced 367,621 53       59.23
-request_during_eviction     reproduced 7,407   1        68.09
-no_same_set_stall           reproduced 435     0        85.99
-no_second_choice_check      reproduced 81,178  7        85.99
-hold_drops_edit             reproduced 88,339  6        87.29
-no_bank_rule                reproduced 340     0        86.95
-ack_entry_drops_chain       reproduced 127     0        69.13
-ack_entry_drops_lock        reproduced 129     0        69.13
-ack_release_no_wake         reproduced 385     0        69.13
-ack_entry_drops_lock_pipe   reproduced 6,665   0        86.95
-ack_release_no_wake_pipe    reproduced 209,330 18       86.95
-clear_keeps_no_entry        reproduced 413,250 39       85.54
-wake_lost_in_pipeline       reproduced 63,227  5        88.56
-freeing_not_a_wake_event    reproduced 198,287 18       89.60
-purge_edits_draining        reproduced 179,691 31       69.63
-purge_refills_locked_way    reproduced 28,250  4        67.10
-purge_keeps_way_pointer     reproduced 1,511   0        47.82
-=========================== ========== ======= ======== =====
+============================ ========== ======= ============= ==============
+Variant                      Result     States  Processor (s) Wall-clock (s)
+============================ ========== ======= ============= ==============
+no_coarse_cleanunique_rule   reproduced 521,236 26            45
+drop_upgrade_installs        reproduced 4,499   0             1
+snponce_marks_clean          reproduced 12,710  1             2
+early_io_write_completion    reproduced 5,471   0             1
+chain_behind_binv            reproduced 370,755 29            62
+request_during_eviction      reproduced 8,582   1             2
+no_same_set_stall            reproduced 2,457   0             0
+no_second_choice_check       reproduced 91,398  3             10
+second_pass_keeps_choices    reproduced 116,327 4             15
+no_cancel_behind_second_pass reproduced 656     0             0
+cancel_sent_again_at_once    reproduced 4,037   0             1
+no_bank_rule                 reproduced 1,945   0             0
+ack_entry_drops_chain        reproduced 380     0             0
+ack_entry_drops_lock         reproduced 377     0             0
+ack_release_no_wake          reproduced 1,203   0             0
+ack_entry_drops_lock_pipe    reproduced 14,466  0             2
+ack_release_no_wake_pipe     reproduced 243,307 8             28
+clear_keeps_no_entry         reproduced 672,681 27            91
+wake_lost_in_pipeline        reproduced 97,205  4             13
+freeing_not_a_wake_event     reproduced 422,731 15            59
+purge_edits_draining         reproduced 271,574 30            83
+purge_refills_locked_way     reproduced 5,558   0             1
+purge_keeps_way_pointer      reproduced 1,084   0             1
+============================ ========== ======= ============= ==============
 
 5. Rules for the specification
 ==============================
 
 Each rule below was needed by the models, or is a decision that the
-models had to make. Rules 5.1 to 5.5, 5.12, 5.14 to 5.19 and 5.22 fail
-without the rule, as section 6 shows.
+models had to make. Rules 5.1 to 5.5, 5.12, 5.14 to 5.19, 5.22, 5.26
+and 5.27 fail without the rule, as section 6 shows.
 
 5.1 A CleanUnique confirms the requester only by a pointer match (EX or
 SH). A COARSE entry counts as not listing the requester, so the flow is
@@ -456,8 +476,8 @@ requests.
 end of D3. The D2 choices lack the commit of the operation deciding in D3
 in the same cycle, so D3 checks them against that commit and replays the
 operation when the commit changed an entry that the decision reads or
-writes. The first D3 cycle of a corrected row keeps that commit
-registered for the deciding cycle.
+writes. The second D2 pass of a corrected row makes the D2 choices again,
+because the commit made during its first pass is not checked in D3.
 
 5.13 A tracker that parks without starting a back-invalidation replays
 after the next wake event. The wake events are the completion of a
@@ -533,9 +553,16 @@ back-invalidation.
 
 5.26 A core sends CleanUnique only while it holds the line in S. A core
 that dropped its copy without an Evict holds I and sends ReadUnique
-instead. The models never send a CleanUnique from I, so they do not
-cover what the specification says the slice and the core do when one is
-sent anyway.
+instead. When a core sends CleanUnique from I anyway, and the entry still
+lists it by a pointer, the slice answers Comp UC and writes EX of the
+core, and the core must keep the line in I and answer later snoops as a
+core in I. msg_drop sends such CleanUniques and checks this outcome.
+
+5.27 The operation in D1 behind the second D2 pass of a corrected row is
+cancelled, and the directory sends it again from D0 two cycles later,
+with nothing accepted in the cycle between. Without the cancel, it would
+enter D2 beside the corrected row, and sent again one cycle later it
+would be in D0 beside the operation accepted in the cancel cycle.
 
 6. Counterexamples
 ==================
@@ -578,6 +605,12 @@ Counterexample                         Directed test
                                        ``dir_vic_claim_pair_pnr``
 6.18 Bank rule removed                 ``dir_vic_claim_pair`` and
                                        ``dir_vic_claim_pair_pnr``
+6.19 No cancel behind a second pass    ``dir_vic_stall`` (the cancel behind a
+                                       corrected row)
+6.20 Cancelled operation sent again at ``dir_vic_stall`` (nothing accepted
+     once                              while a cancelled operation waits)
+6.21 Core takes UC after a CleanUnique ``top_cu_after_drop``
+     sent from I
 ====================================== ==========================================
 
 6.1 CleanUnique on a COARSE entry (``no_coarse_cleanunique_rule``,
@@ -749,35 +782,61 @@ failure in the single-port text of the pipeline model, where D3 decided on
 the victim state with the pending edits applied. It was not repeated on
 the banked text. The lock from D1 is kept as the architecture states it.
 
-6.17 Corrected row behind a claim (``hold_drops_edit``, pipe). Set 0
-holds line 0, set 1 holds line 2 and the victim entry is free. A miss for
-line 3 (set 1) and a miss for line 1 (set 0) enter the pipeline in
-consecutive cycles. The first decides in D3 and demotes line 2 into the
-entry. The second, in D2 in that cycle, sees the entry free, and its row
-needs the second pass, so its first D3 cycle holds. Without the last
-sentence of rule 5.12 the hold cycle registers "no commit" over the
-commit of the first miss, the deciding cycle finds nothing to check, and
-the second miss demotes line 0 into the entry over line 2. Failed check:
-no line lost or duplicated. The directed test ``dir_vic_claim_pair``
-(and its layout-build run) leaves exactly one free victim entry, fills
-sets 0x020 and 0x021, offers a miss to each back to back, and then does
-the same on sets 0x022 and 0x023 with a single-bit error in one way of
-set 0x023. After each pair it compares the rows and the victim entries
-with the testbench's model, so a demoted line that is overwritten fails
-it. The banked directory corrects a row by a second D2 pass, which
-cancels the operation in D1, rather than by holding D3 as the model does,
-so its choices are made again after the commit ahead and this case cannot
-arise there. On that directory the plain pair reaches the second free
-entry choice of the D3 check, and both builds of the test pass.
+6.17 Corrected row behind a claim (``second_pass_keeps_choices``, pipe).
+Set 0 holds line 0, set 1 holds line 2 and the victim entry is free. A
+miss for line 1 (set 0) and a miss for line 3 (set 1) are accepted in
+consecutive cycles. The first decides in D3 and demotes line 0 into the
+entry while the second is on its first D2 pass, which sees the entry free
+and finds that the row needs a second pass. Without the last sentence of
+rule 5.12 the second pass keeps the choices of the first. Its decision
+follows an empty D3 cycle, so the check of rule 5.12 has no commit to
+compare with, and the second miss demotes line 2 into the entry over
+line 0. Failed check: no line lost or duplicated. The directed test
+``dir_vic_claim_pair`` (and its layout-build run) leaves exactly one free
+victim entry, fills sets 0x020 and 0x021, offers a miss to each back to
+back, and then does the same on sets 0x022 and 0x023 with a single-bit
+error in one way of set 0x023. After each pair it compares the rows and
+the victim entries with the testbench's model, so a demoted line that is
+overwritten fails it. The plain pair reaches the second free entry choice
+of the D3 check, and the corrected pair the choices of the second pass.
 
 6.18 Bank rule removed (``no_bank_rule``, pipe_one_bank). With both sets
-in one bank, an operation on set 0 is in D2 when a lookup on set 1 is
-accepted into D0. The lookup's D1 read falls in the cycle of the
-operation's D4 write. Failed check: read and write in one bank. The last
+in one bank, an operation on set 0 is in D3 when a lookup on set 1 is
+accepted. The lookup's D0 read falls in the cycle of the operation's D4
+write. Failed check: read and write in one bank. The last
 part of ``dir_vic_claim_pair`` offers misses to sets 0x024 and 0x02c
 (bank 4 of the full build) back to back and compares both rows with the
 model afterwards. It checks the rows that result, not the cycle in which
 the second lookup enters D0.
+
+6.19 No cancel behind a second pass (``no_cancel_behind_second_pass``,
+pipe). Lookups of line 0 (set 0) and line 2 (set 1) are accepted in
+consecutive cycles. The row of the first needs a second D2 pass. Without
+the cancel of rule 5.27 the second lookup enters D2 beside it. Failed
+check: one operation per stage. ``dir_vic_stall`` offers a corrected row
+with a lookup of another set right behind it, requires the cancel event,
+and checks both results and the rows afterwards.
+
+6.20 Cancelled operation sent again at once (``cancel_sent_again_at_once``,
+pipe_three_sets). Lookups of lines 0 and 1 (sets 0 and 1) are accepted in
+consecutive cycles. The row of the first needs a second D2 pass in the
+cycle in which a lookup of line 2 (set 2) is accepted. The cancelled
+lookup goes back to D0 at once, beside the lookup just accepted. Failed
+check: one operation per stage. With two sets three operations on
+distinct sets cannot be in flight, so this case needs the configuration
+with three sets. The directory testbench reports any operation accepted
+while a cancelled one waits, in every directory test.
+
+6.21 Core takes UC after a CleanUnique sent from I
+(``drop_upgrade_installs``, msg_drop). Core 0 reads line 0, which gives
+it E and EX(0). It drops the line without an Evict and sends CleanUnique
+from I. The entry still lists it by a pointer, so it gets Comp UC without
+data. If the core then
+took the line to UC, it would hold data that it never received. Failed
+check: cached copies hold the last write. ``top_cu_after_drop`` sends
+such a CleanUnique to SH2 of the core and a sharer, and requires Comp UC
+without data, the line kept in I, EX of the core, and a later ReadShared
+from another core served from memory.
 
 7. Limits of the models
 =======================
@@ -817,10 +876,11 @@ the time limit or is outside the protocol.
 * AtomicStore, AtomicSwap and AtomicCompare, which differ from AtomicLoad
   only in the final response. Operand values and the ALU are not
   modelled.
-* Silent drops of S and E copies, except by the offline core in msg_purge
-  and msg_purge_ack. An Evict that leaves a COARSE entry unchanged gives
-  the same superset. The offline core drops a line only while it has no
-  request for that line pending.
+* Silent drops of S and E copies together with I/O requests, atomics,
+  retry, the victim directory and chains of three holders. They are
+  checked in msg_drop (one line, two trackers, the CompAck table) and by
+  the offline core in msg_purge and msg_purge_ack. A core drops a line
+  only while it has no request for that line pending.
 * More than one write per ownership. A second store in M changes nothing
   in the freshness abstraction.
 * In the purge: SH3, more than one offline core, a core brought back
@@ -841,18 +901,22 @@ the time limit or is outside the protocol.
   same step as the response that names it.
 
 The pipeline model leaves out the protocol flows, the ordering of replays
-and cancelled lookups against new lookups, more than one victim entry
-(and with it the second candidate of rule 5.12, so every taken choice is
-answered with a replay, and the choice of another entry when the PLRU
-entry is matched in D1), back-invalidation slots (a choice of a taken
-slot is not modelled), more than two sets and two lookups, a stage hold
-for any reason other than a corrected row, the macro output of a bank (each
-operation keeps its row in its own record, so case B2 of the design
-review, a row replaced by the next read of its bank, is checked only
-through the cancel rule and not reproduced), the second D2 pass by which
-the banked directory corrects a row (the model holds D3 instead, as the
-architecture's pipeline table states it), more than one CompAck entry, the
-victim enable bit with its in-place back-invalidation and pinned ways,
-the uncorrectable way under a CompAck lock, and the purge. The ordering of
-a purge operation against a promotion in D1 to D4 is therefore checked
-only at the message level, where each directory step is atomic.
+against new lookups (a cancelled operation is modelled ahead of new ones),
+more than one victim entry (and with it the second candidate of rule 5.12,
+so every taken choice is answered with a replay, and the choice of another
+entry when the PLRU entry is matched in D1), back-invalidation slots (a
+choice of a taken slot is not modelled), more than two sets and two
+lookups, a port closed for any reason other than a corrected row or a
+cancelled operation (the reset scrub, uncorrectable entries waiting to be
+reported and the purge share), uncorrectable entries, the macro output of
+a bank (each operation keeps its row in its own record, so case B2 of the
+design review, a row replaced by the next read of its bank, is checked
+only through the cancel rule and not reproduced), more than one CompAck
+entry, the victim enable bit with its in-place back-invalidation and
+pinned ways, the uncorrectable way under a CompAck lock, and the purge.
+The ordering of a purge operation against a promotion in D1 to D4 is
+therefore checked only at the message level, where each directory step is
+atomic. The model keeps the rule that closes the port from the second D2
+pass until the decision, which in the slice bounds the uncorrectable
+entries waiting to be reported. Whether any check of the model depends on
+it was not run.
