@@ -347,78 +347,79 @@ parked operations are woken    A parked lookup has a wake event pending, or a lo
 4. Results
 ==========
 
-The table below gives the run of every configuration on the text of the
-models in this revision. Each was run by ``scripts/run_models.sh``, which
-``make model`` calls, on one thread of an 8-thread host that other jobs
-shared. The script was started on groups of configurations, with at most
-two groups running at once, rather than once as ``make model`` for all of
-them. Processor time is the user and system time of the checker, to which
-the limit of 300 s applies. Wall-clock time and the load (the 1-minute
-load average when the run started) show how far the host was shared. The
-compile, which took about 1 to 4 minutes per checker at these loads, is not
-included. Every configuration passed.
+The table below gives the run of every configuration by ``make model``
+on the text of the models in this revision, on one thread of an 8-thread
+host that other jobs shared. Processor time is the user and system time of
+the checker, to which the limit of 300 s applies. Wall-clock time and the
+load (the 1-minute load average when the run started) show how far the
+host was shared. The compile, which took about 1 to 4 minutes per checker
+at loads of 25 to 60, is not included, because the checkers built for
+earlier runs of the same text were reused. Every configuration passed.
 
 =============== ====== ========= ============== ============== =====
 Run             Result States    Processor (s)  Wall-clock (s) Load
 =============== ====== ========= ============== ============== =====
-msg_upgrade     pass   874,249   58             196            51.78
-msg_drop        pass   3,311,532 248            890            63.79
-msg_io          pass   1,324,670 104            384            42.98
-msg_atomic      pass   967,598   78             313            31.94
-msg_retry       pass   862,524   94             349            38.46
-msg_victim      pass   79,264    8              30             28.04
-msg_ack         pass   52,667    11             40             36.02
-msg_chain       pass   2,236,221 217            608            27.81
-msg_ack_chain   pass   46,345    8              27             35.72
-msg_purge       pass   130,425   13             53             34.85
-msg_purge_ack   pass   35,586    8              25             32.62
-msg_purge_drain pass   668,853   87             282            32.75
-pipe            pass   754,105   30             126            45.00
-pipe_one_bank   pass   730,009   30             118            44.32
-pipe_three_sets pass   859,478   44             164            32.45
+msg_upgrade     pass   874,249   44             55             20.25
+msg_drop        pass   3,311,532 200            243            20.91
+msg_io          pass   1,324,670 93             114            18.75
+msg_atomic      pass   967,598   61             83             15.55
+msg_retry       pass   862,524   74             105            26.25
+msg_victim      pass   79,264    8              11             20.56
+msg_ack         pass   52,667    10             17             19.71
+msg_chain       pass   2,236,221 205            290            18.68
+msg_ack_chain   pass   46,345    8              11             13.45
+msg_purge       pass   130,425   12             15             13.45
+msg_purge_ack   pass   35,586    8              10             13.58
+msg_purge_drain pass   668,853   84             91             13.72
+pipe            pass   754,105   28             33             12.68
+pipe_one_bank   pass   730,009   28             30             13.48
+pipe_three_sets pass   859,478   42             42             12.68
 =============== ====== ========= ============== ============== =====
 
-msg_drop is the closest to the limit, at 248 s of processor time. The
-other message-model configurations have the state counts of their runs
-before silent drops by every core and CleanUnique from I were added,
-because the constants for them are off. Two purge configurations had
-been cut down earlier after they stopped at a wall-clock limit of 300 s
-with every thread of the host: msg_purge with two trackers and two
-requests, and msg_purge_drain with silent drops of the offline core.
+msg_chain (205 s) and msg_drop (200 s) are the closest to the limit of
+processor time. The whole ``make model`` run took 21 minutes. Earlier
+runs of ``scripts/run_models.sh`` on groups of configurations, at loads of
+22 to 64, gave the same state counts and results, with up to 248 s for
+msg_drop and 217 s for msg_chain. The other message-model configurations
+have the state counts of their runs before silent drops by every core and
+CleanUnique from I were added, because the constants for them are off.
+Two purge configurations had been cut down earlier after they stopped at
+a wall-clock limit of 300 s with every thread of the host: msg_purge with
+two trackers and two requests, and msg_purge_drain with silent drops of
+the offline core.
 
-Every variant reproduced its failure on this text, as the table below
-shows. The pipeline variants that were run twice during this revision, on
-one thread each time, stopped at the same state count both times. The
-directed tests of counterexamples 6.17 and 6.19 to 6.21
-(``dir_vic_claim_pair``, ``dir_vic_stall`` and ``top_cu_after_drop``)
+Every variant reproduced its failure in the same run, as the table below
+shows, and stopped at the same state count in the earlier runs on groups
+of configurations. The directed tests of counterexamples 6.17 and 6.19 to
+6.21 (``dir_vic_claim_pair``, ``dir_vic_stall`` and ``top_cu_after_drop``)
 passed in ``make test``.
 
 ============================ ========== ======= ============= ==============
 Variant                      Result     States  Processor (s) Wall-clock (s)
 ============================ ========== ======= ============= ==============
-no_coarse_cleanunique_rule   reproduced 521,236 26            45
+no_coarse_cleanunique_rule   reproduced 521,236 35            35
 drop_upgrade_installs        reproduced 4,499   0             1
-snponce_marks_clean          reproduced 12,710  1             2
+snponce_marks_clean          reproduced 12,710  1             0
 early_io_write_completion    reproduced 5,471   0             1
-chain_behind_binv            reproduced 370,755 29            62
-request_during_eviction      reproduced 8,582   1             2
-no_same_set_stall            reproduced 2,457   0             0
-no_second_choice_check       reproduced 91,398  3             10
-second_pass_keeps_choices    reproduced 116,327 4             15
+chain_behind_binv            reproduced 370,755 26            31
+request_during_eviction      reproduced 8,582   0             0
+no_same_set_stall            reproduced 2,457   0             1
+no_second_choice_check       reproduced 91,398  2             4
+second_pass_keeps_choices    reproduced 116,327 3             4
 no_cancel_behind_second_pass reproduced 656     0             0
-cancel_sent_again_at_once    reproduced 4,037   0             1
+cancel_sent_again_at_once    reproduced 4,037   0             0
 no_bank_rule                 reproduced 1,945   0             0
 ack_entry_drops_chain        reproduced 380     0             0
 ack_entry_drops_lock         reproduced 377     0             0
-ack_release_no_wake          reproduced 1,203   0             0
-ack_entry_drops_lock_pipe    reproduced 14,466  0             2
-ack_release_no_wake_pipe     reproduced 243,307 8             28
-clear_keeps_no_entry         reproduced 672,681 27            91
-wake_lost_in_pipeline        reproduced 97,205  4             13
-freeing_not_a_wake_event     reproduced 422,731 15            59
-purge_edits_draining         reproduced 271,574 30            83
-purge_refills_locked_way     reproduced 5,558   0             1
-purge_keeps_way_pointer      reproduced 1,084   0             1
+ack_release_no_wake          reproduced 1,203   0             1
+ack_entry_drops_lock_pipe    reproduced 14,466  0             0
+ack_release_no_wake_pipe     reproduced 243,307 7             7
+clear_keeps_no_entry         reproduced 672,681 22            22
+wake_lost_in_pipeline        reproduced 97,205  3             2
+freeing_not_a_wake_event     reproduced 422,731 14            14
+purge_edits_draining         reproduced 271,574 30            30
+purge_refills_locked_way     reproduced 5,558   0             0
+purge_keeps_way_pointer      reproduced 1,084   0             0
 ============================ ========== ======= ============= ==============
 
 5. Rules for the specification
