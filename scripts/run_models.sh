@@ -5,12 +5,16 @@
 #
 # Usage: scripts/run_models.sh [run ...]
 # MODEL_BUILD_JOBS sets how many checkers are compiled side by side.
+# Each checker runs on one thread with a limit of 300 s of processor time,
+# and a wall-clock limit of 1800 s catches a checker that stops making
+# progress on a loaded host.
 
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=${MODEL_BUILD_DIR:-$root/build/model}
-time_limit=300
+cpu_limit=300
+wall_limit=1800
 
 # =============================================================================
 # Configurations: name, model, constant settings
@@ -18,6 +22,7 @@ time_limit=300
 
 configurations=(
   "msg_upgrade  mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false IO_REQUESTS=false VICTIM_TOGGLE=false COMPLETION=false"
+  "msg_drop     mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 ANY_CORE_DROPS=true UPGRADE_AFTER_DROP=true CORE_ATOMICS=false IO_REQUESTS=false VICTIM_TOGGLE=false COMPLETION=false"
   "msg_io       mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "msg_atomic   mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "msg_retry    mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
@@ -30,6 +35,7 @@ configurations=(
   "msg_purge_drain mhn_msg LINE_COUNT=3 TRACKER_COUNT=2 REQUEST_LIMIT=2 LINE_USERS=2 OFFLINE_CORE=1 PURGE=true SILENT_DROPS=false CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "pipe         mhn_pipe"
   "pipe_one_bank mhn_pipe BANK_COUNT=1"
+  "pipe_three_sets mhn_pipe SET_COUNT=3 LINES_PER_SET=1 LOOKUP_COUNT=3 ACK_TABLE=false"
 )
 
 # =============================================================================
@@ -41,13 +47,16 @@ configurations=(
 
 variants=(
   "no_coarse_cleanunique_rule@msg_upgrade@/^function CleanUniqueListed/,/^end;/s/return .*;/return Lists(e, r);/@CleanUnique completed without data"
+  "drop_upgrade_installs@msg_drop@/^function DropUpgradeKeepsI/,/^end;/s/return true;/return false;/@last write"
   "snponce_marks_clean@msg_io@/^function MarkAfterSnpOnce/,/^end;/s/  return m;/  if m = WbDirty then return WbClean; end; return m;/@last write|stale"
   "early_io_write_completion@msg_io@/^function EarlyWriteCompletion/,/^end;/s/return false;/return op = WriteUniqueFull | op = WriteUniquePtl;/@reused tracker|superset|exclusive ownership|last write"
   "chain_behind_binv@msg_chain@/^function JoinBinvChain/,/^end;/s/return .*;/return true;/@one operation per line|exclusive ownership"
   "request_during_eviction@msg_retry@/^function EvictionDone/,/^end;/s/return .*;/return true;/;/^invariant \"requester waits for its own eviction\"/,/;\$/d@directory superset|last write"
   "no_same_set_stall@pipe@/^function SameSetStall/,/^end;/s/return true;/return false;/@stale row|write of its own set still pending"
   "no_second_choice_check@pipe@/^function SecondChoiceCheck/,/^end;/s/return true;/return false;/@lost or duplicated|held twice"
-  "hold_drops_edit@pipe@/^function HoldKeepsEdit/,/^end;/s/return true;/return false;/@lost or duplicated|held twice"
+  "second_pass_keeps_choices@pipe@/^function SecondPassChoosesAgain/,/^end;/s/return true;/return false;/@lost or duplicated|held twice"
+  "no_cancel_behind_second_pass@pipe@/^function SecondPassCancels/,/^end;/s/return true;/return false;/@one operation per stage"
+  "cancel_sent_again_at_once@pipe_three_sets@/^function CancelWaitsACycle/,/^end;/s/return true;/return false;/@one operation per stage|read and write in one bank"
   "no_bank_rule@pipe_one_bank@/^function BankRule/,/^end;/s/return true;/return false;/@read and write in one bank"
   "ack_entry_drops_chain@msg_upgrade@/^function EntryKeepsChain/,/^end;/s/return true;/return false;/@exclusive ownership|superset|last write|one operation per line"
   "ack_entry_drops_lock@msg_ack@/^function EntryKeepsLock/,/^end;/s/return true;/return false;/@lock locations|one operation per line|superset"
@@ -71,7 +80,7 @@ fail() {
   exit 1
 }
 
-for tool in rumur gcc timeout stdbuf sed grep; do
+for tool in rumur gcc timeout stdbuf sed grep awk; do
   command -v "$tool" > /dev/null || fail "missing tool: $tool"
 done
 mkdir -p "$work"
@@ -102,29 +111,36 @@ build() {
     return 0
   fi
   rm -f "$work/$name" "$work/$name.built.m"
-  rumur --value-type int16_t --output "$work/$name.c" "$copy" > "$work/$name.gen.log" 2>&1 || return 1
+  rumur --threads 1 --value-type int16_t --output "$work/$name.c" "$copy" > "$work/$name.gen.log" 2>&1 || return 1
   gcc -std=gnu11 -O2 -mcx16 -o "$work/$name" "$work/$name.c" -lpthread > "$work/$name.gcc.log" 2>&1 \
     || return 1
   cp "$copy" "$work/$name.built.m"
 }
 
-# Run a built checker; sets run_status, run_states, run_seconds and run_load.
+# Run a built checker; sets run_status, run_states, run_seconds, run_cpu
+# and run_load.
 check() {
   local name=$1
   local log="$work/$name.log"
   local start end code=0
   run_load=$(cut -d' ' -f1 /proc/loadavg)
   start=$(date +%s)
-  timeout "$time_limit" stdbuf -oL "$work/$name" > "$log" 2>&1 || code=$?
+  (
+    ulimit -t "$cpu_limit"
+    TIMEFORMAT='%U %S'
+    { time timeout "$wall_limit" stdbuf -oL "$work/$name" > "$log" 2>&1; } 2> "$work/$name.time"
+  ) || code=$?
   end=$(date +%s)
   run_seconds=$((end - start))
+  run_cpu=$(awk 'NF == 2 { printf "%.0f", $1 + $2 }' "$work/$name.time" 2> /dev/null || true)
   run_states=$(grep -Eo '^[[:space:]]*[0-9]+ states' "$log" | tail -1 | tr -dc '0-9' || true)
   if [[ -z $run_states ]]; then
     # stopped early: the last progress count, as a lower bound
     run_states=$(grep -Eo '[0-9]+ states explored' "$log" | tail -1 | tr -dc '0-9' || true)
     [[ -n $run_states ]] && run_states=">$run_states"
   fi
-  if [[ $code -eq 124 ]]; then
+  # 124 is the wall-clock limit, 152 and 137 the processor-time limit
+  if [[ $code -eq 124 || $code -eq 152 || $code -eq 137 ]]; then
     run_status=timeout
   elif grep -q "No error found" "$log" && [[ $code -eq 0 ]]; then
     run_status=pass
@@ -196,11 +212,12 @@ for name in "${config_runs[@]}" "${variant_runs[@]}"; do
   fi
 done
 
-printf '%-30s %-12s %12s %8s %6s\n' "run" "result" "states" "seconds" "load"
+printf '%-30s %-12s %12s %8s %8s %6s\n' "run" "result" "states" "cpu (s)" "wall (s)" "load"
 
 for name in "${config_runs[@]}"; do
   check "$name"
-  printf '%-30s %-12s %12s %8s %6s\n' "$name" "$run_status" "${run_states:-?}" "$run_seconds" "$run_load"
+  printf '%-30s %-12s %12s %8s %8s %6s\n' "$name" "$run_status" "${run_states:-?}" "${run_cpu:-?}" \
+    "$run_seconds" "$run_load"
   if [[ $run_status != pass ]]; then
     status=1
     grep -m1 -A1 "error trace for the error" "$work/$name.log" || true
@@ -216,7 +233,8 @@ for name in "${variant_runs[@]}"; do
     result="not-reproduced($run_status)"
     status=1
   fi
-  printf '%-30s %-12s %12s %8s %6s  %s\n' "$name" "$result" "${run_states:-?}" "$run_seconds" "$run_load" "$reason"
+  printf '%-30s %-12s %12s %8s %8s %6s  %s\n' "$name" "$result" "${run_states:-?}" "${run_cpu:-?}" \
+    "$run_seconds" "$run_load" "$reason"
 done
 
 exit $status
