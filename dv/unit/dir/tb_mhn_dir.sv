@@ -2856,8 +2856,8 @@ module tb_mhn_dir;
     check_rows(1'b1);
   endtask
 
-  // A corrected row keeps its operation one more cycle in D3 while the next
-  // lookup is in D2, and that lookup must decide on the committed state
+  // A corrected row takes a second pass in D2, and the lookup behind it must
+  // decide on the state that the corrected operation commits
   task automatic test_stall();
     int first_set;
     int second_set;
