@@ -1483,7 +1483,9 @@ not counted. The register map is given in the table below.
 ====== =============== ========== ============ ==================================================
 Offset Name            Access     Reset        Fields
 ====== =============== ========== ============ ==================================================
-0x000  ID              RO         0x4D484E01   Identification and version
+0x000  ID              RO         0x4D484E10   [31:8] NAME, 0x4D484E (MHN in ASCII).
+                                               [7:4] MAJOR and [3:0] MINOR, the release
+                                               (1.0)
 0x004  STRAPS          RO         strap pins   [4:0] slice index, [14:8] node ID
 0x008  CTRL            RW         0x00000001   [0] VIC_EN, victim directory enable.
                                                [1] PURGE_START, reads 0.

@@ -39,7 +39,8 @@ NUM_RETIRE = 8
 
 REGISTERS = [
     # name              offset  access  reset        group          fields
-    ("ID",              0x000, "RO",  0x4D484E01, None,         []),
+    ("ID",              0x000, "RO",  0x4D484E10, None,
+     [("MINOR", 0, 4), ("MAJOR", 4, 4), ("NAME", 8, 24)]),
     ("STRAPS",          0x004, "RO",  None,       None,         [("SLICE", 0, 5), ("NODE_ID", 8, 7)]),
     ("CTRL",            0x008, "RW",  0x00000001, None,         [("VIC_EN", 0, 1), ("PURGE_START", 1, 1)]),
     ("STATUS",          0x00C, "RO",  0x00000000, None,

@@ -52,7 +52,7 @@
 /* -------------------------------------------------------------------------- */
 
 /* STRAPS resets to the strap pins and has no fixed value */
-#define MHN_ID_RESET                       0x4D484E01u
+#define MHN_ID_RESET                       0x4D484E10u
 #define MHN_CTRL_RESET                     0x00000001u
 #define MHN_STATUS_RESET                   0x00000000u
 #define MHN_IRQ_STATUS_RESET               0x00000000u
@@ -132,6 +132,13 @@
 /* -------------------------------------------------------------------------- */
 /* Fields                                                                     */
 /* -------------------------------------------------------------------------- */
+
+#define MHN_ID_MINOR_SHIFT                 0u
+#define MHN_ID_MINOR_MASK                  0x0000000Fu
+#define MHN_ID_MAJOR_SHIFT                 4u
+#define MHN_ID_MAJOR_MASK                  0x000000F0u
+#define MHN_ID_NAME_SHIFT                  8u
+#define MHN_ID_NAME_MASK                   0xFFFFFF00u
 
 #define MHN_STRAPS_SLICE_SHIFT             0u
 #define MHN_STRAPS_SLICE_MASK              0x0000001Fu

@@ -104,7 +104,7 @@ module mhn_top_chk
   localparam logic [APB_ADDR_W-1:0] RegCtrl = 12'h008;
   localparam logic [APB_ADDR_W-1:0] RegStatus = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] RegIrqEnable = 12'h014;
-  localparam logic [APB_DATA_W-1:0] IdValue = 32'h4D48_4E01;
+  localparam logic [APB_DATA_W-1:0] IdValue = 32'h4D48_4E10;
 
   typedef logic [LINE_PA_W-1:0] line_pa_t;
 
@@ -778,7 +778,7 @@ module mhn_top_chk
   a_apb_id :
   assert property (@(posedge clk) active && apb_read && apb_offset == RegId |->
       apb_prdata == IdValue)
-  else $error("apb: ID does not read 0x4D484E01");
+  else $error("apb: ID does not read 0x4D484E10");
 
   a_apb_straps :
   assert property (@(posedge clk) active && apb_read && apb_offset == RegStraps |->

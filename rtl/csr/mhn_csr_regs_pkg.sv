@@ -51,7 +51,7 @@ package mhn_csr_regs_pkg;
   } reg_e;
 
   // Reset values of the registers with a fixed reset
-  localparam logic [31:0] ID_RESET             = 32'h4D484E01;
+  localparam logic [31:0] ID_RESET             = 32'h4D484E10;
   localparam logic [31:0] CTRL_RESET           = 32'h00000001;
   localparam logic [31:0] STATUS_RESET         = 32'h00000000;
   localparam logic [31:0] IRQ_STATUS_RESET     = 32'h00000000;
@@ -85,6 +85,12 @@ package mhn_csr_regs_pkg;
   localparam logic [31:0] RETIRE7_RESET        = 32'h00000000;
 
   // Fields: least significant bit and width
+  localparam int ID_MINOR_LSB                 = 0;
+  localparam int ID_MINOR_W                   = 4;
+  localparam int ID_MAJOR_LSB                 = 4;
+  localparam int ID_MAJOR_W                   = 4;
+  localparam int ID_NAME_LSB                  = 8;
+  localparam int ID_NAME_W                    = 24;
   localparam int STRAPS_SLICE_LSB             = 0;
   localparam int STRAPS_SLICE_W               = 5;
   localparam int STRAPS_NODE_ID_LSB           = 8;
