@@ -37,7 +37,7 @@ else
   ELAB_F       := $(COMMON_F)
 endif
 
-.PHONY: all lint test test-times elab coverage model synth pnr mutants formal formal-deep clean \
+.PHONY: all lint test regress test-times elab coverage model synth pnr mutants formal formal-deep clean \
         tool-versions \
         tools-check
 
@@ -75,20 +75,26 @@ lint:
 	echo "lint: PASS"
 
 # ----------------------------------------------------------------------------
-# Tests of dv/tests.list, in parallel
+# Tests: the CI list, and the regression of both lists
 # ----------------------------------------------------------------------------
 
 # Longest first, by the processor times of an earlier full run
+CI_LIST      := dv/tests.list
+REGRESS_LIST := dv/regress.list
 TEST_TIMES   := scripts/test_times.tsv
 RUN_TESTS    := SIM_RUN=$(SIM_RUN) python3 scripts/run_tests.py --jobs $(JOBS) \
-                --log-dir $(BUILD_DIR)/tests --times $(TEST_TIMES) $(TEST_OPTIONS)
+                --times $(TEST_TIMES) $(TEST_OPTIONS)
 
 test:
-	$(RUN_TESTS) $(TESTS)
+	$(RUN_TESTS) --log-dir $(BUILD_DIR)/tests --list $(CI_LIST) $(TESTS)
 
-# Runs the tests and records their times in the committed file
+regress:
+	$(RUN_TESTS) --log-dir $(BUILD_DIR)/regress --list $(CI_LIST) --list $(REGRESS_LIST) $(TESTS)
+
+# Runs the tests of both lists and records their times in the committed file
 test-times:
-	$(RUN_TESTS) --write-times $(TEST_TIMES) $(TESTS)
+	$(RUN_TESTS) --log-dir $(BUILD_DIR)/regress --list $(CI_LIST) --list $(REGRESS_LIST) \
+	  --write-times $(TEST_TIMES) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net

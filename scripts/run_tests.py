@@ -36,6 +36,7 @@ class Test:
         self.plusargs = plusargs
         self.xfail = xfail
         self.line_number = line_number
+        self.list = None
 
 
 def read_list(path):
@@ -61,6 +62,27 @@ def read_list(path):
     names = [test.name for test in tests]
     for name in sorted({name for name in names if names.count(name) > 1}):
         problems.append(f"{path}: test name {name} appears more than once")
+    return tests, problems
+
+
+def read_lists(paths):
+    """Tests of several lists in order; a missing list or a name in two is a problem."""
+    tests = []
+    problems = []
+    origin = {}
+    for path in paths:
+        if not Path(path).is_file():
+            problems.append(f"test list {path} is missing")
+            continue
+        listed, listed_problems = read_list(path)
+        problems.extend(listed_problems)
+        for test in listed:
+            if test.name in origin and origin[test.name] != path:
+                problems.append(f"test name {test.name} is in both {origin[test.name]} and {path}")
+                continue
+            origin.setdefault(test.name, path)
+            test.list = path
+            tests.append(test)
     return tests, problems
 
 
@@ -252,7 +274,8 @@ class Schedule:
 def main():
     parser = argparse.ArgumentParser(description="Run the tests of a test list.")
     parser.add_argument("tests", nargs="*", help="names of tests to run (default: all)")
-    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--list", action="append",
+                        help="test list, given once a list (default: dv/tests.list)")
     parser.add_argument("--hook", default=os.environ.get("SIM_RUN", "tools/sim_run.sh"))
     parser.add_argument("--log-dir", default="build/tests")
     parser.add_argument("--jobs", type=int, default=available_cores())
@@ -265,11 +288,13 @@ def main():
                         help="compile every test on its own")
     arguments = parser.parse_args()
 
-    if not Path(arguments.list).is_file():
-        print(f"test list {arguments.list} is missing")
+    lists = list(dict.fromkeys(arguments.list or ["dv/tests.list"]))
+    missing = [path for path in lists if not Path(path).is_file()]
+    if missing:
+        print(f"test list {' '.join(missing)} is missing")
         print("0 passed, 1 failed")
         return 1
-    tests, problems = read_list(arguments.list)
+    tests, problems = read_lists(lists)
     for problem in problems:
         print(f"FAIL   {problem}")
     times = read_times(arguments.times)
@@ -278,7 +303,7 @@ def main():
     if wanted:
         unknown = sorted(wanted - {test.name for test in tests})
         for name in unknown:
-            print(f"FAIL   {name}: not in {arguments.list}")
+            print(f"FAIL   {name}: not in {' '.join(lists)}")
             problems.append(name)
         tests = [test for test in tests if test.name in wanted]
     if not tests and not problems:
