@@ -113,12 +113,22 @@ elab:
 # Coverage: lines, branches and cover points of the tests, in Verilator
 # ----------------------------------------------------------------------------
 
-# The tests marked xfail measure missed targets and are left out
+# COVERAGE_SCOPE is ci (the tests of dv/coverage_ci.txt, as CI runs it), test
+# (the whole CI list) or regress (both lists). The tests marked xfail measure
+# missed targets and are left out.
+COVERAGE_SCOPE   ?= ci
 COVERAGE_OPTIONS ?= --skip-xfail
+COVERAGE_SELECT  := dv/coverage_ci.txt
+COVERAGE_LISTS_ci      := --list $(CI_LIST) --select $(COVERAGE_SELECT)
+COVERAGE_LISTS_test    := --list $(CI_LIST)
+COVERAGE_LISTS_regress := --list $(CI_LIST) --list $(REGRESS_LIST)
 
 coverage:
-	python3 scripts/coverage.py --jobs $(JOBS) --out $(BUILD_DIR)/coverage \
-	  --exclusions dv/coverage_exclusions.txt --times $(TEST_TIMES) $(COVERAGE_OPTIONS) $(TESTS)
+	@if [ -z "$(COVERAGE_LISTS_$(COVERAGE_SCOPE))" ]; then \
+	  echo "coverage: COVERAGE_SCOPE must be ci, test or regress"; exit 1; fi
+	python3 scripts/coverage.py --jobs $(JOBS) --out $(BUILD_DIR)/coverage/$(COVERAGE_SCOPE) \
+	  --exclusions dv/coverage_exclusions.txt --times $(TEST_TIMES) \
+	  $(COVERAGE_LISTS_$(COVERAGE_SCOPE)) $(COVERAGE_OPTIONS) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Protocol models, synthesis and layout (outside CI)

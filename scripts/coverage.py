@@ -15,7 +15,7 @@ import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from run_tests import available_cores, build_key, expected_seconds, log_verdict, read_list, \
+from run_tests import available_cores, build_key, expected_seconds, log_verdict, read_lists, \
     read_times, run_hook  # noqa: E402
 
 VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -147,26 +147,35 @@ class Build:
 
 
 class Work:
-    """Builds first, then the tests of each finished build, longest first."""
+    """One build at a time, largest first, and the tests of finished builds.
 
-    def __init__(self, builds, times):
+    A build compiles with the jobs that no test is using when it starts, so
+    that builds and runs together stay within the job count.
+    """
+
+    def __init__(self, builds, times, jobs):
         self.builds = sorted(builds, key=lambda build: -len(build.tests))
         self.times = times
+        self.jobs = jobs
         self.ready = []
         self.running_builds = 0
+        self.running_tests = 0
         self.condition = threading.Condition()
 
     def take(self):
+        """Returns (kind, item, compile jobs)."""
         with self.condition:
             while True:
+                if self.builds and self.running_builds == 0:
+                    self.running_builds += 1
+                    share = max(1, self.jobs - self.running_tests)
+                    return "build", self.builds.pop(0), share
                 if self.ready:
                     self.ready.sort(key=lambda test: -expected_seconds(self.times, test.name))
-                    return "test", self.ready.pop(0)
-                if self.builds:
-                    self.running_builds += 1
-                    return "build", self.builds.pop(0)
-                if self.running_builds == 0:
-                    return None, None
+                    self.running_tests += 1
+                    return "test", self.ready.pop(0), 1
+                if self.running_builds == 0 and not self.builds:
+                    return None, None, 0
                 self.condition.wait()
 
     def built(self, build):
@@ -179,6 +188,7 @@ class Work:
 
     def tested(self):
         with self.condition:
+            self.running_tests -= 1
             self.condition.notify_all()
 
 
@@ -268,6 +278,7 @@ def tally(points, exclusions):
             key = (point.file, point.line, point.column, point.label)
             branches[key] = branches.get(key, 0) + point.count
     units = {}
+    seen_units = {unit_of(key[0]) for table in (lines, branches) for key in table}
     excluded = {"line": 0, "branch": 0}
     missed = {"line": [], "branch": []}
     for kind, table in (("line", lines), ("branch", branches)):
@@ -286,7 +297,13 @@ def tally(points, exclusions):
                 row[kind][0] += 1
             else:
                 missed[kind].append(key)
-    return units, excluded, missed
+    return units, excluded, missed, seen_units
+
+
+def expected_units():
+    """Every folder of rtl/ that holds SystemVerilog."""
+    return {f"rtl/{folder.name}" for folder in Path("rtl").iterdir()
+            if folder.is_dir() and any(folder.glob("*.sv"))}
 
 
 def cover_points(points):
@@ -310,7 +327,10 @@ def cover_points(points):
 def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover point coverage.")
     parser.add_argument("tests", nargs="*", help="names of tests to run (default: all)")
-    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--list", action="append",
+                        help="test list, given once a list (default: dv/tests.list)")
+    parser.add_argument("--select", metavar="FILE",
+                        help="run only the tests named in FILE, one a line")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=available_cores())
@@ -325,8 +345,12 @@ def main():
     for program in ("verilator", "verilator_coverage"):
         if shutil.which(program) is None:
             problems.append(f"{program} is not on PATH")
-    if not Path(arguments.list).is_file():
-        problems.append(f"test list {arguments.list} is missing")
+    lists = list(dict.fromkeys(arguments.list or ["dv/tests.list"]))
+    for path in lists:
+        if not Path(path).is_file():
+            problems.append(f"test list {path} is missing")
+    if arguments.select and not Path(arguments.select).is_file():
+        problems.append(f"selection {arguments.select} is missing")
     if not Path(SCOPE_FILE).is_file():
         problems.append(f"{SCOPE_FILE} is missing")
     exclusions = read_exclusions(arguments.exclusions, problems)
@@ -336,13 +360,21 @@ def main():
         print("coverage: FAIL")
         return 1
 
-    tests, list_problems = read_list(arguments.list)
+    tests, list_problems = read_lists(lists)
     problems.extend(list_problems)
     wanted = set(" ".join(arguments.tests).split())
-    if wanted:
-        for name in sorted(wanted - {test.name for test in tests}):
-            problems.append(f"{name}: not in {arguments.list}")
-        tests = [test for test in tests if test.name in wanted]
+    selected = set()
+    if arguments.select:
+        for raw in Path(arguments.select).read_text().splitlines():
+            selected.update(raw.split("#", 1)[0].split())
+        if not selected:
+            problems.append(f"selection {arguments.select} names no test")
+    for chosen, origin in ((selected, arguments.select), (wanted, "the command line")):
+        if not chosen:
+            continue
+        for name in sorted(chosen - {test.name for test in tests}):
+            problems.append(f"{name} of {origin}: not in {' '.join(lists)}")
+        tests = [test for test in tests if test.name in chosen]
     times = read_times(arguments.times)
     skipped = []
     if arguments.skip_xfail:
@@ -375,7 +407,7 @@ def main():
         builds[key].tests.append(test)
     by_test = {test.name: builds[build_key(test)] for test in tests}
 
-    work = Work(list(builds.values()), times)
+    work = Work(list(builds.values()), times, max(1, arguments.jobs))
     lock = threading.Lock()
     failed = []
     known = []
@@ -384,12 +416,12 @@ def main():
 
     def worker():
         while True:
-            kind, item = work.take()
+            kind, item, share = work.take()
             if kind is None:
                 return
             if kind == "build":
                 try:
-                    run_build(item, log_dir, arguments.timeout, max(1, arguments.jobs))
+                    run_build(item, log_dir, arguments.timeout, share)
                 except OSError as error:
                     item.reason = f"build did not start: {error}"
                 with lock:
@@ -456,9 +488,22 @@ def main():
         problems.append(f"annotation failed (exit {status}, log {log_dir / 'annotate.log'})")
 
     report = []
-    units, excluded, missed = tally(points, exclusions)
+    units, excluded, missed, seen_units = tally(points, exclusions)
+    # A unit, or a kind of point, that the data lacks is a missing section of
+    # the report, not a zero
     if not units:
         problems.append("no RTL line or branch point in the coverage data")
+    for kind in ("line", "branch"):
+        if not any(point.kind == kind and point.file.startswith("rtl/") for point in points):
+            problems.append(f"report section missing: no {kind} point of the RTL in the data")
+    absent = sorted(expected_units() - seen_units)
+    unit_notes = []
+    for unit in absent:
+        message = f"report section missing: no coverage point of {unit}"
+        if wanted:
+            unit_notes.append(f"note: {message}")
+        else:
+            problems.append(message)
     report.append("Line and branch coverage of the RTL, merged over every run:")
     report.append("")
     report.append(f"{'unit':<14} {'lines':>13} {'%':>7} {'branches':>13} {'%':>7}")
@@ -482,6 +527,10 @@ def main():
         figure = percent(*totals[kind])
         state = "met" if figure >= TARGET_PERCENT else "missed"
         report.append(f"{kind} target {TARGET_PERCENT:.0f} %: {figure:.1f} % {state}")
+        if state == "missed":
+            problems.append(f"{kind} coverage {figure:.1f} % is below the target of "
+                            f"{TARGET_PERCENT:.0f} %")
+    report.extend(unit_notes)
     report.append("")
 
     covers = cover_points(points)
@@ -505,11 +554,13 @@ def main():
                 note = f"unhit, excluded ({rule.origin})"
         report.append(f"{name:<{width}} {count:>9}  {note}".rstrip())
     report.append("")
-    # A run of selected tests may leave an exclusion unused; a full run may not
+    # A run of tests named on the command line may leave an exclusion unused,
+    # and a selection may leave out the tests of a test exclusion; a whole
+    # list or selection must use every other exclusion
     for rule in exclusions:
         if rule.used == 0:
             message = f"{rule.origin}: exclusion '{rule.where}' matches nothing"
-            if wanted:
+            if wanted or (selected and rule.kind == "test"):
                 report.append(f"note: {message}")
             else:
                 problems.append(message)
