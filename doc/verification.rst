@@ -1,5 +1,5 @@
 =============================
-Malkoha-HN formal proofs
+Malkoha-HN verification
 =============================
 
 1 Proofs
@@ -211,3 +211,103 @@ The open points of the proofs are listed below.
   without hand-over to the CompAck table.
 * The purge bound is proved as a grant count within the bounded depth, not as
   progress of a whole purge.
+
+6 Test lists and regression
+===========================
+
+Every test is one line of a test list: name, file list, top module, seed,
+plusargs and an optional ``xfail`` mark for a test that measures a missed
+target. The tests are split over two lists of that format, and a name may
+be in only one of them.
+
+``dv/tests.list`` is run by ``make test`` and by continuous integration. It
+holds the following tests:
+
+* every unit test, at one seed;
+* every directed top-level test, in the full and in the layout build;
+* every test that measures a target: the zero-load latency
+  (``top_latency``, ``top_latency_pnr``), the throughput with paced and with
+  random arrivals at one seed each (``top_throughput_455``,
+  ``top_throughput_poisson_455``) and the overflow ratio (``top_ovf_ratio``);
+* one seed of each random test.
+
+``dv/regress.list`` holds the second seeds of the unit tests, the further
+seeds of the random top-level tests, the long victim directory churns
+(``top_vic_random_2``, ``top_vic_random_3``) and the throughput runs at
+other seeds and offered rates. ``make regress`` runs both lists, and
+``make test-times`` runs both and rewrites ``scripts/test_times.tsv``, the
+processor seconds of each test, by which the runner starts the longest
+tests first.
+
+7 Coverage
+==========
+
+7.1 Measurement
+---------------
+
+Line and branch coverage is measured in Verilator, because the simulator of
+the test lists counts none. ``scripts/coverage.py`` builds each testbench
+once with line and user coverage (``dv/coverage.vlt`` leaves the testbench
+out and keeps the cover properties of the bound checkers), runs each test of
+its scope, merges the data and tallies the lines and branches of ``rtl/`` per
+unit. The generated C++ is compiled at ``-O0``, because with optimization one of
+the two compile units of the top-level bench had not finished after 1,380
+processor seconds, against about 430 for the whole bench unoptimized. The
+unoptimized runs take three to four times as long as optimized ones.
+
+Every register starts at zero in these runs. Verilator has two states, so a
+reset driven low at time zero may have no edge, and from a random start the
+asynchronously reset flops would keep their random values until the first
+clock. The random start states are run by ``make test``. A test's seed is
+passed to Verilator plus one, because seed 0 lets it draw its own. The tests
+marked ``xfail`` are left out.
+
+``make coverage`` fails in each of the following cases:
+
+* the line or the branch figure is below 90 % of the RTL;
+* a cover point is not hit and not listed in ``dv/coverage_exclusions.txt``;
+* a test fails under Verilator, or a build fails or passes its time limit;
+* a section of the report is missing: no line or branch point of the RTL, no
+  cover point, or no point of a unit folder of ``rtl/``;
+* an exclusion matches nothing (unless tests are named on the command line),
+  a line of an input file does not parse, or a tool is missing.
+
+The full-configuration directory bench (``dv/unit/dir/tb_mhn_dir.f``) is left
+out of every scope by a test exclusion. With coverage, Verilator turned it
+into 526 MB of C++, and a later attempt used more than 7 GB of memory and
+had not finished writing the C++ after 250 processor seconds. Its tests run
+in ``make test``, and the same RTL is covered by the layout-build directory
+bench and every top-level test.
+
+7.2 Scopes
+----------
+
+``COVERAGE_SCOPE`` selects the tests of a run, as listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scope
+     - Tests
+     - Use
+   * - ``ci`` (default)
+     - The tests of ``dv/tests.list`` named in ``dv/coverage_ci.txt``
+     - Continuous integration
+   * - ``test``
+     - Every test of ``dv/tests.list``
+     - On demand
+   * - ``regress``
+     - Every test of both lists
+     - With the regression
+
+The CI scope is the part of the CI list named in ``dv/coverage_ci.txt``,
+chosen so that coverage fits the time of continuous integration. It holds
+the directed top-level tests of the full build that take under about 12
+processor seconds in the simulator, the atomic ALU bench, which runs every
+operation at every size, and the directory bench of the layout build, the
+only directory bench that builds with coverage and the one whose victim
+directory fills while every back-invalidation slot drains. The long random
+tests, the target measurements and the layout build of the top level run in
+``make test`` only. Every test of the CI scope also runs in the simulator in
+``make test``, so each CI test keeps its verdict from the simulator, and the
+coverage step adds the Verilator verdict of the tests it runs.
