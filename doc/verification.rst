@@ -277,7 +277,7 @@ out of every scope by a test exclusion. With coverage, Verilator turned it
 into 526 MB of C++, and a later attempt used more than 7 GB of memory and
 had not finished writing the C++ after 250 processor seconds. Its tests run
 in ``make test``, and the same RTL is covered by the layout-build directory
-bench and every top-level test.
+bench (outside the CI scope) and every top-level test.
 
 7.2 Scopes
 ----------
@@ -303,11 +303,12 @@ bench and every top-level test.
 The CI scope is the part of the CI list named in ``dv/coverage_ci.txt``,
 chosen so that coverage fits the time of continuous integration. It holds
 the directed top-level tests of the full build that take under about 12
-processor seconds in the simulator, the atomic ALU bench, which runs every
-operation at every size, and the directory bench of the layout build, the
-only directory bench that builds with coverage and the one whose victim
-directory fills while every back-invalidation slot drains. The long random
-tests, the target measurements and the layout build of the top level run in
-``make test`` only. Every test of the CI scope also runs in the simulator in
-``make test``, so each CI test keeps its verdict from the simulator, and the
-coverage step adds the Verilator verdict of the tests it runs.
+processor seconds in the simulator, three victim directory tests of the
+layout build, whose 16 victim entries fill while all 8 back-invalidation
+slots drain, and the atomic ALU and intake benches. The long random tests,
+the target measurements, the other layout-build tests and the other unit
+benches run in ``make test`` only. The layout-build directory bench is left
+out of the CI scope because it costs about 700 processor seconds and 5 GB of
+memory to build with coverage. Every test of the CI scope also runs in the
+simulator in ``make test``, so each CI test keeps its verdict from the
+simulator, and the coverage step adds the Verilator verdict of the tests it runs.
