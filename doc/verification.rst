@@ -312,3 +312,41 @@ out of the CI scope because it costs about 700 processor seconds and 5 GB of
 memory to build with coverage. Every test of the CI scope also runs in the
 simulator in ``make test``, so each CI test keeps its verdict from the
 simulator, and the coverage step adds the Verilator verdict of the tests it runs.
+
+8 Continuous integration
+========================
+
+``bash .ci/run`` installs the packages it uses, checks that the tools are on
+the path and runs the steps in the table below, in order, each under a time
+limit. It ends with one ``N passed, N failed`` line, in which each test of
+``make test`` counts once and each other step counts as one. The install and
+the step limits add up to 115 minutes, under the 120 minutes within which a
+run must finish. Each step prints its wall and processor seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Make target
+     - Limit (s)
+   * - Install
+     - (apt packages)
+     - 300
+   * - Lint
+     - ``make lint``
+     - 300
+   * - Elaboration
+     - ``make elab``
+     - 300
+   * - Tests of ``dv/tests.list``
+     - ``make test``
+     - 2,400
+   * - Coverage, CI scope
+     - ``make coverage``
+     - 1,800
+   * - Formal proofs
+     - ``make formal``
+     - 900
+   * - Mutants
+     - ``make mutants``
+     - 900
