@@ -301,9 +301,15 @@ def tally(points, exclusions):
 
 
 def expected_units():
-    """Every folder of rtl/ that holds SystemVerilog."""
+    """Every folder of rtl/ with a procedural block.
+
+    A folder of wiring alone (the top level) gives Verilator no line or
+    branch point, so it is not expected in the table.
+    """
+    procedural = re.compile(r"\balways(_ff|_comb|_latch)?\b")
     return {f"rtl/{folder.name}" for folder in Path("rtl").iterdir()
-            if folder.is_dir() and any(folder.glob("*.sv"))}
+            if folder.is_dir() and any(procedural.search(path.read_text(errors="replace"))
+                                       for path in folder.glob("*.sv"))}
 
 
 def cover_points(points):
