@@ -350,3 +350,56 @@ run must finish. Each step prints its wall and processor seconds.
    * - Mutants
      - ``make mutants``
      - 900
+
+The run time was measured by ``bash .ci/run`` on a clean clone pinned to two
+cores (``taskset -c 0,1``) of an eight-core machine that other work kept at a
+load average of 30 to 50. Other processes took part of those two cores, so
+the wall times are longer than on a quiet machine of two cores, and the
+processor seconds are the better guide. During the test step the clone was
+brought forward to a commit that changed only ``dv/coverage_ci.txt`` and
+this document. The results are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall (s)
+     - Processor (s)
+     - Result
+   * - Lint
+     - 85
+     - 46
+     - PASS
+   * - Elaboration
+     - 3
+     - 1
+     - PASS
+   * - Tests
+     - 1,724
+     - 2,045
+     - 203 passed, 0 failed, ``top_ovf_ratio`` a known issue
+   * - Coverage, CI scope
+     - 1,235
+     - 1,458 (builds 891, runs 565)
+     - FAIL, see below
+   * - Formal proofs
+     - 45
+     - 68
+     - PASS, 6 tasks
+   * - Mutants
+     - 190
+     - 364
+     - PASS, 31 killed of 43
+   * - Whole run
+     - 3,283
+     - 3,984
+     - 207 passed, 1 failed
+
+The 3,984 processor seconds of the run take at least 33 minutes on two
+cores, within the limit of 45 minutes but above the half hour aimed at. The
+run took 55 minutes of wall time on the loaded machine. The coverage step
+reached 97.6 % of the lines and 95.7 % of the branches over its 65 tests,
+with every test passing under Verilator. It failed on eight cover points
+that no test of the CI scope hit and no exclusion lists, and on a missing
+row for ``rtl/top``, a folder of wiring alone that has no coverage point and
+is no longer expected.
