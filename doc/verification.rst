@@ -268,7 +268,8 @@ marked ``xfail`` are left out.
 * a cover point is not hit and not listed in ``dv/coverage_exclusions.txt``;
 * a test fails under Verilator, or a build fails or passes its time limit;
 * a section of the report is missing: no line or branch point of the RTL, no
-  cover point, or no point of a unit folder of ``rtl/``;
+  cover point, or no point of a folder of ``rtl/`` that holds procedural
+  code;
 * an exclusion matches nothing (unless tests are named on the command line),
   a line of an input file does not parse, or a tool is missing.
 
@@ -308,8 +309,9 @@ layout build, whose 16 victim entries fill while all 8 back-invalidation
 slots drain, and the atomic ALU and intake benches. The long random tests,
 the target measurements, the other layout-build tests and the other unit
 benches run in ``make test`` only. The layout-build directory bench is left
-out of the CI scope because it costs about 700 processor seconds and 5 GB of
-memory to build with coverage. Every test of the CI scope also runs in the
+out of the CI scope because its build with coverage had used 254 processor
+seconds to write the C++ and more than 970 to compile one unit of it, at 6 GB
+of memory, when it was stopped unfinished. Every test of the CI scope also runs in the
 simulator in ``make test``, so each CI test keeps its verdict from the
 simulator, and the coverage step adds the Verilator verdict of the tests it runs.
 
