@@ -37,8 +37,8 @@ else
   ELAB_F       := $(COMMON_F)
 endif
 
-.PHONY: all lint test test-times elab coverage model synth pnr gate mutants mutant-proofs formal \
-        formal-deep clean \
+.PHONY: all lint test regress test-times elab coverage model synth pnr gate mutants mutant-proofs \
+        formal formal-deep clean \
         tool-versions \
         tools-check
 
@@ -76,20 +76,26 @@ lint:
 	echo "lint: PASS"
 
 # ----------------------------------------------------------------------------
-# Tests of dv/tests.list, in parallel
+# Tests: the CI list, and the regression of both lists
 # ----------------------------------------------------------------------------
 
 # Longest first, by the processor times of an earlier full run
+CI_LIST      := dv/tests.list
+REGRESS_LIST := dv/regress.list
 TEST_TIMES   := scripts/test_times.tsv
 RUN_TESTS    := SIM_RUN=$(SIM_RUN) python3 scripts/run_tests.py --jobs $(JOBS) \
-                --log-dir $(BUILD_DIR)/tests --times $(TEST_TIMES) $(TEST_OPTIONS)
+                --times $(TEST_TIMES) $(TEST_OPTIONS)
 
 test:
-	$(RUN_TESTS) $(TESTS)
+	$(RUN_TESTS) --log-dir $(BUILD_DIR)/tests --list $(CI_LIST) $(TESTS)
 
-# Runs the tests and records their times in the committed file
+regress:
+	$(RUN_TESTS) --log-dir $(BUILD_DIR)/regress --list $(CI_LIST) --list $(REGRESS_LIST) $(TESTS)
+
+# Runs the tests of both lists and records their times in the committed file
 test-times:
-	$(RUN_TESTS) --write-times $(TEST_TIMES) $(TESTS)
+	$(RUN_TESTS) --log-dir $(BUILD_DIR)/regress --list $(CI_LIST) --list $(REGRESS_LIST) \
+	  --write-times $(TEST_TIMES) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
@@ -108,12 +114,22 @@ elab:
 # Coverage: lines, branches and cover points of the tests, in Verilator
 # ----------------------------------------------------------------------------
 
-# The tests marked xfail measure missed targets and are left out
+# COVERAGE_SCOPE is ci (the tests of dv/coverage_ci.txt, as CI runs it), test
+# (the whole CI list) or regress (both lists). The tests marked xfail measure
+# missed targets and are left out.
+COVERAGE_SCOPE   ?= ci
 COVERAGE_OPTIONS ?= --skip-xfail
+COVERAGE_SELECT  := dv/coverage_ci.txt
+COVERAGE_LISTS_ci      := --list $(CI_LIST) --select $(COVERAGE_SELECT)
+COVERAGE_LISTS_test    := --list $(CI_LIST)
+COVERAGE_LISTS_regress := --list $(CI_LIST) --list $(REGRESS_LIST)
 
 coverage:
-	python3 scripts/coverage.py --jobs $(JOBS) --out $(BUILD_DIR)/coverage \
-	  --exclusions dv/coverage_exclusions.txt --times $(TEST_TIMES) $(COVERAGE_OPTIONS) $(TESTS)
+	@if [ -z "$(COVERAGE_LISTS_$(COVERAGE_SCOPE))" ]; then \
+	  echo "coverage: COVERAGE_SCOPE must be ci, test or regress"; exit 1; fi
+	python3 scripts/coverage.py --jobs $(JOBS) --out $(BUILD_DIR)/coverage/$(COVERAGE_SCOPE) \
+	  --exclusions dv/coverage_exclusions.txt --times $(TEST_TIMES) \
+	  $(COVERAGE_LISTS_$(COVERAGE_SCOPE)) $(COVERAGE_OPTIONS) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Protocol models, synthesis and layout (outside CI)

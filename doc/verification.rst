@@ -1,5 +1,5 @@
 =============================
-Malkoha-HN formal proofs
+Malkoha-HN verification
 =============================
 
 1 Proofs
@@ -516,3 +516,198 @@ fault outside the table that keeps an allocated line unowned. Without the
 start rule the back-invalidation harness fails a bounded run of 12 cycles on
 the proof build, on the buffer-line register, which has no reset and can then be read
 without having been loaded, so that proof rests on the rule.
+
+
+7 Test lists and regression
+===========================
+
+Every test is one line of a test list: name, file list, top module, seed,
+plusargs and an optional ``xfail`` mark for a test that measures a missed
+target. The tests are split over two lists of that format, and a name may
+be in only one of them.
+
+``dv/tests.list`` is run by ``make test`` and by continuous integration. It
+holds the following tests:
+
+* every unit test, at one seed;
+* every directed top-level test, in the full and in the layout build;
+* every test that measures a target: the zero-load latency
+  (``top_latency``, ``top_latency_pnr``), the throughput with paced and with
+  random arrivals at one seed each (``top_throughput_455``,
+  ``top_throughput_poisson_455``) and the overflow ratio (``top_ovf_ratio``);
+* one seed of each random test.
+
+``dv/regress.list`` holds the second seeds of the unit tests, the further
+seeds of the random top-level tests, the long victim directory churns
+(``top_vic_random_2``, ``top_vic_random_3``) and the throughput runs at
+other seeds and offered rates. ``make regress`` runs both lists, and
+``make test-times`` runs both and rewrites ``scripts/test_times.tsv``, the
+processor seconds of each test, by which the runner starts the longest
+tests first.
+
+8 Coverage
+==========
+
+8.1 Measurement
+---------------
+
+Line and branch coverage is measured in Verilator, because the simulator of
+the test lists counts none. ``scripts/coverage.py`` builds each testbench
+once with line and user coverage (``dv/coverage.vlt`` leaves the testbench
+out and keeps the cover properties of the bound checkers), runs each test of
+its scope, merges the data and tallies the lines and branches of ``rtl/`` per
+unit. The generated C++ is compiled at ``-O0``, because with optimization one of
+the two compile units of the top-level bench had not finished after 1,380
+processor seconds, against about 430 for the whole bench unoptimized. The
+unoptimized runs take three to four times as long as optimized ones.
+
+Every register starts at zero in these runs. Verilator has two states, so a
+reset driven low at time zero may have no edge, and from a random start the
+asynchronously reset flops would keep their random values until the first
+clock. The random start states are run by ``make test``. A test's seed is
+passed to Verilator plus one, because seed 0 lets it draw its own. The tests
+marked ``xfail`` are left out.
+
+``make coverage`` fails in each of the following cases:
+
+* the line or the branch figure is below 90 % of the RTL;
+* a cover point is not hit and not listed in ``dv/coverage_exclusions.txt``;
+* a test fails under Verilator, or a build fails or passes its time limit;
+* a section of the report is missing: no line or branch point of the RTL, no
+  cover point, or no point of a folder of ``rtl/`` that holds procedural
+  code;
+* an exclusion matches nothing (unless tests are named on the command line),
+  a line of an input file does not parse, or a tool is missing.
+
+The full-configuration directory bench (``dv/unit/dir/tb_mhn_dir.f``) is left
+out of every scope by a test exclusion. With coverage, Verilator turned it
+into 526 MB of C++, and a later attempt used more than 7 GB of memory and
+had not finished writing the C++ after 250 processor seconds. Its tests run
+in ``make test``, and the same RTL is covered by the layout-build directory
+bench (outside the CI scope) and every top-level test.
+
+8.2 Scopes
+----------
+
+``COVERAGE_SCOPE`` selects the tests of a run, as listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scope
+     - Tests
+     - Use
+   * - ``ci`` (default)
+     - The tests of ``dv/tests.list`` named in ``dv/coverage_ci.txt``
+     - Continuous integration
+   * - ``test``
+     - Every test of ``dv/tests.list``
+     - On demand
+   * - ``regress``
+     - Every test of both lists
+     - With the regression
+
+The CI scope is the part of the CI list named in ``dv/coverage_ci.txt``,
+chosen so that coverage fits the time of continuous integration. It holds
+the directed top-level tests of the full build that take under about 12
+processor seconds in the simulator, three victim directory tests of the
+layout build, whose 16 victim entries fill while all 8 back-invalidation
+slots drain, and the atomic ALU and intake benches. The long random tests,
+the target measurements, the other layout-build tests and the other unit
+benches run in ``make test`` only. The layout-build directory bench is left
+out of the CI scope because its build with coverage had used 254 processor
+seconds to write the C++ and more than 970 to compile one unit of it, at 6 GB
+of memory, when it was stopped unfinished. Every test of the CI scope also runs in the
+simulator in ``make test``, so each CI test keeps its verdict from the
+simulator, and the coverage step adds the Verilator verdict of the tests it runs.
+
+9 Continuous integration
+========================
+
+``bash .ci/run`` installs the packages it uses, checks that the tools are on
+the path and runs the steps in the table below, in order, each under a time
+limit. It ends with one ``N passed, N failed`` line, in which each test of
+``make test`` counts once and each other step counts as one. The install and
+the step limits add up to 115 minutes, under the 120 minutes within which a
+run must finish. Each step prints its wall and processor seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Make target
+     - Limit (s)
+   * - Install
+     - (apt packages)
+     - 300
+   * - Lint
+     - ``make lint``
+     - 300
+   * - Elaboration
+     - ``make elab``
+     - 300
+   * - Tests of ``dv/tests.list``
+     - ``make test``
+     - 2,400
+   * - Coverage, CI scope
+     - ``make coverage``
+     - 1,800
+   * - Formal proofs
+     - ``make formal``
+     - 900
+   * - Mutants
+     - ``make mutants``
+     - 900
+
+The run time was measured by ``bash .ci/run`` on a clean clone pinned to two
+cores (``taskset -c 0,1``) of an eight-core machine that other work kept at a
+load average of 30 to 50. Other processes took part of those two cores, so
+the wall times are longer than on a quiet machine of two cores, and the
+processor seconds are the better guide. During the test step the clone was
+brought forward to a commit that changed only ``dv/coverage_ci.txt`` and
+this document. The results are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall (s)
+     - Processor (s)
+     - Result
+   * - Lint
+     - 85
+     - 46
+     - PASS
+   * - Elaboration
+     - 3
+     - 1
+     - PASS
+   * - Tests
+     - 1,724
+     - 2,045
+     - 203 passed, 0 failed, ``top_ovf_ratio`` a known issue
+   * - Coverage, CI scope
+     - 1,235
+     - 1,458 (builds 891, runs 565)
+     - FAIL, see below
+   * - Formal proofs
+     - 45
+     - 68
+     - PASS, 6 tasks
+   * - Mutants
+     - 190
+     - 364
+     - PASS, 31 killed of 43
+   * - Whole run
+     - 3,283
+     - 3,984
+     - 207 passed, 1 failed
+
+The 3,984 processor seconds of the run take at least 33 minutes on two
+cores, within the limit of 45 minutes but above the half hour aimed at. The
+run took 55 minutes of wall time on the loaded machine. The coverage step
+reached 97.6 % of the lines and 95.7 % of the branches over its 65 tests,
+with every test passing under Verilator. It failed on eight cover points
+that no test of the CI scope hit and no exclusion lists, and on a missing
+row for ``rtl/top``, a folder of wiring alone that has no coverage point and
+is no longer expected.
