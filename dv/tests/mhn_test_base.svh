@@ -27,7 +27,7 @@ localparam bit [11:0] REG_CNT_BINV_OTHER = 12'h06c;
 localparam bit [11:0] REG_CNT_VIC_HIT = 12'h070;
 localparam bit [11:0] REG_TRK_HWM = 12'h074;
 
-localparam bit [31:0] ID_VALUE = 32'h4d48_4e01;
+localparam bit [31:0] ID_VALUE = 32'h4d48_4e10;
 
 // Interrupt status bits
 localparam int IRQ_REQ_ERR = 0;

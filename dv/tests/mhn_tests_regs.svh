@@ -45,7 +45,7 @@ class mhn_reg_test extends mhn_victim_test;
     bit [31:0] straps;
     straps = {17'h0, 7'(HOME_NODE_BASE + slice), 3'h0, 5'(slice)};
     map = '{
-        '{"ID", 12'h000, ACCESS_RO, 32'h4d48_4e01, 32'hffff_ffff, 32'h0},
+        '{"ID", 12'h000, ACCESS_RO, 32'h4d48_4e10, 32'hffff_ffff, 32'h0},
         '{"STRAPS", 12'h004, ACCESS_RO, straps, 32'h0000_7f1f, 32'h0},
         '{"CTRL", 12'h008, ACCESS_RW, 32'h1, 32'h3, 32'h1},
         '{"STATUS", 12'h00c, ACCESS_RO, 32'h0, 32'h7, 32'h0},
@@ -313,7 +313,7 @@ class test_reg_readback extends mhn_reg_test;
       bit [31:0] value;
       bit        slverr;
       env.apbs[slice].transfer(1'b0, REG_ID | 12'(low), '0, value, slverr);
-      if (value != 32'h4d48_4e01) begin
+      if (value != 32'h4d48_4e10) begin
         mhn_log::error($sformatf("slice %0d: ID at offset %0d reads %08h", slice, low, value));
       end
       env.apbs[slice].write(REG_PURGE_TARGET | 12'(low), 32'(low * 9));
@@ -1044,7 +1044,7 @@ class test_reg_first_cycle extends mhn_reg_test;
     env.reset();
     first_purge_start("first reset");
     env.reset();
-    first_read(REG_ID, 32'h4d48_4e01, "idle reset");
+    first_read(REG_ID, 32'h4d48_4e10, "idle reset");
     expect_reset_values(0, 32'h0, "during the scrub");
     env.wait_scrub();
   endtask

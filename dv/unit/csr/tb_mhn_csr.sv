@@ -156,7 +156,7 @@ module tb_mhn_csr;
   int               purge_ready_percent;
 
   function automatic void build_map();
-    info[12'h000] = '{"ID", ACC_RO, 32'h4D48_4E01, '1};
+    info[12'h000] = '{"ID", ACC_RO, 32'h4D48_4E10, '1};
     info[12'h004] = '{"STRAPS", ACC_RO, {17'd0, NodeId, 3'd0, SliceIndex}, 32'h0000_7F1F};
     info[12'h008] = '{"CTRL", ACC_RW, 32'h1, 32'h1};
     info[12'h00C] = '{"STATUS", ACC_RO, 32'h0, 32'h7};
