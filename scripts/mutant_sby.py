@@ -26,6 +26,16 @@ PROOFS = {
              "depth": 1, "engine": "smtbmc bitwuzla"},
     "M034": {"unit": "binv", "harness": "formal/mutants/mhn_binv_miter.sv", "defines": [],
              "proof_build": False, "depth": 1, "engine": "smtbmc bitwuzla"},
+    # The fault sets the clear request fields that the slots leave at zero.
+    # The slots are proved equal in every other output, and the directory is
+    # proved to answer a clear alike whatever those fields hold.
+    "M035": {"parts": {
+        "binv": {"unit": "binv", "harness": "formal/mutants/mhn_binv_miter.sv",
+                 "defines": ["MHN_MITER_CLEAR_ASSIGNED"], "proof_build": False,
+                 "depth": 1, "engine": "smtbmc bitwuzla"},
+        "dir": {"unit": "dir", "harness": DIR_MITER, "defines": ["MHN_MITER_CLEAR_FREE"],
+                "mutated": False, "depth": 1, "engine": "smtbmc bitwuzla"},
+    }},
     "M038": {"unit": "dir", "harness": DIR_MITER, "defines": [],
              "depth": 1, "engine": "smtbmc bitwuzla"},
     "M039": {"unit": "dir", "harness": DIR_MITER, "defines": ["MHN_MITER_SLOTS"],
@@ -73,21 +83,24 @@ UNITS = {
 TOOLS = ["sby", "yosys", "yosys-smtbmc", "bitwuzla"]
 
 
-def write_gate(folder, row, unit):
-    """Mutated copy of the unit, modules renamed mhn_gate_*."""
+def write_gate(folder, row, unit, mutated=True):
+    """Mutated copy of the unit, or an unmutated one, modules renamed mhn_gate_*."""
     import mutants
-    problem = mutants.prepare_copy(folder / "copy", row)
-    if problem:
-        return None, problem
-    if row["file"] not in unit["files"]:
-        return None, f"{row['file']} is not in the miter's unit"
+    source = Path(".")
+    if mutated:
+        source = folder / "copy"
+        problem = mutants.prepare_copy(source, row)
+        if problem:
+            return None, problem
+        if row["file"] not in unit["files"]:
+            return None, f"{row['file']} is not in the miter's unit"
+        for path in PACKAGES + unit["common"]:
+            if (source / path).read_text() != Path(path).read_text():
+                return None, f"{path} differs in the mutated copy, the miter shares it"
     names = re.compile(r"\bmhn_(" + "|".join(unit["modules"]) + r")\b")
-    for path in PACKAGES + unit["common"]:
-        if (folder / "copy" / path).read_text() != Path(path).read_text():
-            return None, f"{path} differs in the mutated copy, the miter shares it"
     files = []
     for path in unit["files"]:
-        text = (folder / "copy" / path).read_text()
+        text = (source / path).read_text()
         target = folder / "gate" / Path(path).name.replace("mhn_", "mhn_gate_")
         target.parent.mkdir(parents=True, exist_ok=True)
         target.write_text(names.sub(lambda match: f"mhn_gate_{match.group(1)}", text))
@@ -122,9 +135,7 @@ def write_config(folder, proof, unit, gate_files):
 
 
 def prove(row_id, miter, arguments, table):
-    """Build and run the miter of one row. True when sby ends PASS."""
-    from mutant_eqy import stop_tree
-
+    """Run every part of the miter of one row. True when each part passes."""
     if miter not in PROOFS:
         print(f"mutant_sby: {row_id} FAIL (no miter for this row)")
         return False
@@ -137,12 +148,31 @@ def prove(row_id, miter, arguments, table):
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
-    unit = UNITS[PROOFS[miter]["unit"]]
-    gate_files, problem = write_gate(folder, rows[0], unit)
+    parts = PROOFS[miter].get("parts")
+    if not parts:
+        return prove_part(row_id, PROOFS[miter], folder, rows[0], arguments)
+
+    # A row of several parts runs them all and passes only if each one does
+    start = time.monotonic()
+    failed = [name for name, proof in parts.items()
+              if not prove_part(f"{row_id}/{name}", proof, folder / name, rows[0], arguments)]
+    seconds = time.monotonic() - start
+    print(f"mutant_sby: {row_id} {'FAIL' if failed else 'PASS'} "
+          f"({len(parts) - len(failed)} of {len(parts)} parts passed, {seconds:.0f} s)")
+    return not failed
+
+
+def prove_part(label, proof, folder, row, arguments):
+    """Build and run one miter. True when sby ends PASS."""
+    from mutant_eqy import stop_tree
+
+    folder.mkdir(parents=True, exist_ok=True)
+    unit = UNITS[proof["unit"]]
+    gate_files, problem = write_gate(folder, row, unit, proof.get("mutated", True))
     if problem:
-        print(f"mutant_sby: {row_id} FAIL ({problem})")
+        print(f"mutant_sby: {label} FAIL ({problem})")
         return False
-    proof = dict(PROOFS[miter])
+    proof = dict(proof)
     if arguments.depth:
         proof["depth"] = arguments.depth
     if arguments.engine:
@@ -161,14 +191,14 @@ def prove(row_id, miter, arguments, table):
         except subprocess.TimeoutExpired:
             stop_tree(process.pid)
             process.wait()
-            print(f"mutant_sby: {row_id} UNDECIDED (no result within {arguments.timeout} s, "
+            print(f"mutant_sby: {label} UNDECIDED (no result within {arguments.timeout} s, "
                   f"not a proof, log {folder}/sby.log)")
             return False
     seconds = time.monotonic() - start
     status = folder / "run" / "status"
     verdict = status.read_text().split()[0] if status.is_file() else "ERROR"
     passed = process.returncode == 0 and verdict == "PASS"
-    print(f"mutant_sby: {row_id} {'PASS' if passed else 'FAIL'} (sby {verdict}, "
+    print(f"mutant_sby: {label} {'PASS' if passed else 'FAIL'} (sby {verdict}, "
           f"exit {process.returncode}, "
           f"{'proof' if proof.get('proof_build', True) else 'full'} build, "
           f"{'bounded' if arguments.bmc else 'k-induction'} depth {proof['depth']}, "

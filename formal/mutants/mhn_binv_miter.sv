@@ -117,7 +117,34 @@ module mhn_binv_miter
   // Outputs
   // ==========================================================================
 
-  // A payload is compared while its valid is high
+  // A payload is compared while its valid is high. Row M035 compares only the
+  // fields of the clear request that the slots assign, because its fault
+  // changes the others and the directory is proved not to read them.
+  trk_dir_req_t gold_clear_seen;
+  trk_dir_req_t gate_clear_seen;
+
+`ifdef MHN_MITER_CLEAR_ASSIGNED
+  function automatic trk_dir_req_t clear_assigned(trk_dir_req_t request);
+    trk_dir_req_t assigned;
+    assigned             = '0;
+    assigned.op          = request.op;
+    assigned.trk         = request.trk;
+    assigned.opcode      = request.opcode;
+    assigned.line        = request.line;
+    assigned.slot        = request.slot;
+    assigned.loc         = request.loc;
+    assigned.owner_valid = request.owner_valid;
+    assigned.client_ack  = request.client_ack;
+    return assigned;
+  endfunction
+
+  assign gold_clear_seen = clear_assigned(gold_clear_req);
+  assign gate_clear_seen = clear_assigned(gate_clear_req);
+`else
+  assign gold_clear_seen = gold_clear_req;
+  assign gate_clear_seen = gate_clear_req;
+`endif
+
   always_comb begin
     if (rst_n) begin
       a_busy : assert (gold_busy == gate_busy);
@@ -131,7 +158,7 @@ module mhn_binv_miter
         assert (gold_pin[slot] == gate_pin[slot]);
       end
       if (gold_clear_valid) begin
-        a_clear_req : assert (gold_clear_req == gate_clear_req);
+        a_clear_req : assert (gold_clear_seen == gate_clear_seen);
       end
       if (gold_job_valid) begin
         a_job : assert (gold_job == gate_job);

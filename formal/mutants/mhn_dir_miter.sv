@@ -26,7 +26,8 @@ module mhn_dir_miter
     input core_id_t                    purge_core,
     input retire_mask_t                retire_free,
     input logic                        slot_clear,
-    input binv_idx_t                   clear_slot
+    input binv_idx_t                   clear_slot,
+    input trk_dir_req_t                clear_free
 );
 
   // ==========================================================================
@@ -148,10 +149,40 @@ module mhn_dir_miter
 `endif
 
   // ==========================================================================
+  // Request of the second copy
+  // ==========================================================================
+
+  trk_dir_req_t gate_dir_req;
+
+`ifdef MHN_MITER_CLEAR_FREE
+  // A clear of the second copy keeps the fields that the back-invalidation
+  // slots assign and takes free values in every other field
+  always_comb begin
+    gate_dir_req = trk_dir_req;
+    if (trk_dir_req.op == DIR_OP_CLEAR) begin
+      gate_dir_req             = clear_free;
+      gate_dir_req.op          = trk_dir_req.op;
+      gate_dir_req.trk         = trk_dir_req.trk;
+      gate_dir_req.opcode      = trk_dir_req.opcode;
+      gate_dir_req.line        = trk_dir_req.line;
+      gate_dir_req.slot        = trk_dir_req.slot;
+      gate_dir_req.loc         = trk_dir_req.loc;
+      gate_dir_req.owner_valid = trk_dir_req.owner_valid;
+      gate_dir_req.client_ack  = trk_dir_req.client_ack;
+    end
+  end
+`else
+  logic unused_clear_free;
+
+  assign unused_clear_free = ^clear_free;
+  assign gate_dir_req      = trk_dir_req;
+`endif
+
+  // ==========================================================================
   // The two copies
   // ==========================================================================
 
-  `define MHN_MITER_DIR(MODULE, NAME)                                          \
+  `define MHN_MITER_DIR(MODULE, NAME, REQUEST)                                 \
   logic            NAME``_scrub_done;                                         \
   logic            NAME``_ecc_valid;                                          \
   dir_ecc_log_t    NAME``_ecc;                                                \
@@ -169,7 +200,7 @@ module mhn_dir_miter
       .clk                  (clk),                                            \
       .rst_n                (rst_n),                                          \
       .trk_dir_req_valid    (trk_dir_req_valid),                              \
-      .trk_dir_req          (trk_dir_req),                                    \
+      .trk_dir_req          (REQUEST),                                        \
       .dir_trk_req_ready    (NAME``_req_ready),                               \
       .trk_dir_kill         (kill),                                           \
       .dir_trk_rsp_valid    (NAME``_rsp_valid),                               \
@@ -199,8 +230,8 @@ module mhn_dir_miter
       .csr_dir_retire_free  (retire_free)                                     \
   );
 
-  `MHN_MITER_DIR(mhn_dir, gold)
-  `MHN_MITER_DIR(mhn_gate_dir, gate)
+  `MHN_MITER_DIR(mhn_dir, gold, trk_dir_req)
+  `MHN_MITER_DIR(mhn_gate_dir, gate, gate_dir_req)
 
   // ==========================================================================
   // Outputs
