@@ -444,6 +444,14 @@ it. The rows proved in this way are listed below.
      - The dirty flag of a back-invalidation slot resets to 1
      - Back-invalidation slots, starts only on slots that are not busy
      - All
+   * - M035
+     - The default of the clear request is all ones, which changes only
+       the fields that the slots do not assign (``src_id`` and ``state``)
+     - Two parts, both needed: the back-invalidation slots as for M034,
+       and two unmodified copies of the directory with every input free,
+       where a clear reaches the second copy with free values in those
+       fields
+     - Slots: all, except those fields of the clear request. Directory: all
    * - M038
      - The index of the dropped victim entry resets to all ones
      - Directory, every input free
@@ -474,29 +482,41 @@ it. The rows proved in this way are listed below.
      - Directory, every input free
      - All
 
+The fault of row M035 is not in the directory, but it reaches the directory
+only through the fields of a clear that the slots leave at zero. The
+directory stores the slot, location and owner flag of a clear in the field
+that carries the requester and state of other operations, so it never reads
+the requester or state of a clear. The proof of that row therefore has two
+parts. The slot harness, with the define ``MHN_MITER_CLEAR_ASSIGNED``,
+compares every output except those fields. The directory harness, with the
+define ``MHN_MITER_CLEAR_FREE``, holds two copies of the unmodified
+directory and gives the second copy free values in every request field
+other than ``op``, ``trk``, ``opcode``, ``line``, ``slot``, ``loc``,
+``owner_valid`` and ``client_ack`` whenever the operation is a clear. The
+row counts as equivalent only when both parts pass in the same run.
+
 The directory proofs hold for the proof build only. Their faults and the
 logic that reads them are the same at every size, but the full build is not
 proved. The other three harnesses run on the full build.
 
-``make mutant-proofs`` runs the ten proofs one after the other, and
-``make mutants`` runs the proof of each row after its test, so such a row is
+``make mutant-proofs`` runs the proofs of the eleven rows one after the
+other, and ``make mutants`` runs the proof of each row after its test, so such a row is
 counted as equivalent only when its proof passed in that run. A proof that
 fails, is undecided within 600 s or cannot start (a missing tool, a row whose
 line is gone) fails the step. A row marked equivalent without a miter would
 be listed by ``make mutants`` as ``ARGUED``, an open point that does not fail
 the step. No row is in that state.
 
-``make mutant-proofs`` passed all ten in 374 s of wall time and 276 s of
-processor time on the shared eight-core machine. The directory proofs took
-37 to 68 s each, and the snoop, back-invalidation and buffer-line proofs 14,
-13 and 3 s. ``make mutants`` with ``JOBS=2`` took 454 s of wall time and
-653 s of processor time, the ten proofs included, and ended with 30 rows
-killed, 10 equivalent, 2 waived and 1 survivor of 43, so the step failed.
-The survivor is row M035, the default of the clear request set to all ones.
-Since the replay flag left the directory request, that fault changes only
-the requester and state fields of a clear, and ``trk_flows`` passes with it.
-It has neither a test nor a proof. Neither run was timed on a quiet machine
-of two cores.
+``make mutant-proofs`` passed all eleven rows in 374 s of wall time and
+369 s of processor time on the shared eight-core machine. The directory
+proofs took 37 to 46 s each, the snoop, back-invalidation and buffer-line
+proofs 14, 13 and 1 s, and the two parts of M035 14 and 42 s. Row M035 run
+alone by ``scripts/mutants.py run binv --ids M035`` survived ``trk_flows``
+and was counted as equivalent after both parts passed, in 115 s of wall
+time. The last full ``make mutants`` run, with ``JOBS=2``, came before the
+M035 proof. It took 454 s of wall time and 653 s of processor time and ended
+with 30 rows killed, 10 equivalent, 2 waived and M035 the one survivor of
+43. Neither run was timed on a quiet machine of two cores.
 
 The miters were checked against faults that tests catch, and against the
 framing of each proof. With the directory harness of M015 the induction does
@@ -515,4 +535,8 @@ back-invalidation harness on M032 and M035, and the buffer-line harness on a
 fault outside the table that keeps an allocated line unowned. Without the
 start rule the back-invalidation harness fails a bounded run of 12 cycles on
 the proof build, on the buffer-line register, which has no reset and can then be read
-without having been loaded, so that proof rests on the rule.
+without having been loaded, so that proof rests on the rule. The directory
+part of M035 does not close when the second copy takes free values in those
+fields for every operation instead of for clears alone, as the assertion on
+the D0 operation fails, since a lookup carries its requester down the
+pipeline.
