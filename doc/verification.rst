@@ -507,16 +507,15 @@ line is gone) fails the step. A row marked equivalent without a miter would
 be listed by ``make mutants`` as ``ARGUED``, an open point that does not fail
 the step. No row is in that state.
 
-``make mutant-proofs`` passed all eleven rows in 374 s of wall time and
-369 s of processor time on the shared eight-core machine. The directory
-proofs took 37 to 46 s each, the snoop, back-invalidation and buffer-line
-proofs 14, 13 and 1 s, and the two parts of M035 14 and 42 s. Row M035 run
-alone by ``scripts/mutants.py run binv --ids M035`` survived ``trk_flows``
-and was counted as equivalent after both parts passed, in 115 s of wall
-time. The last full ``make mutants`` run, with ``JOBS=2``, came before the
-M035 proof. It took 454 s of wall time and 653 s of processor time and ended
-with 30 rows killed, 10 equivalent, 2 waived and M035 the one survivor of
-43. Neither run was timed on a quiet machine of two cores.
+``make mutant-proofs`` passed all eleven rows in 374 s of wall time and 369
+s of processor time on the shared eight-core machine. The directory proofs
+took 37 to 46 s each, the snoop, back-invalidation and buffer-line proofs
+14, 13 and 1 s, and the two parts of M035 14 and 42 s. ``make mutants`` with
+``JOBS=2`` took 461 s of wall time and 857 s of processor time, the proofs
+included, and passed with 30 rows killed, 11 equivalent and 2 waived of 43.
+Row M035 survived ``trk_flows`` there and was counted as equivalent after
+both parts of its proof passed in 74 s. Neither run was timed on a quiet
+machine of two cores.
 
 The miters were checked against faults that tests catch, and against the
 framing of each proof. With the directory harness of M015 the induction does
