@@ -338,13 +338,9 @@ responses and the checks of the reference model run as on the RTL.
 4.2 Results
 -----------
 
-The table below gives the figures of one run of the steps of ``make pnr`` on
-the banked directory (two banks, each of 15 macros of 128 x 64). Synthesis ran
-through the previous version of the layout hook, with the same inputs and
-options as the current one, and the flow was started by hand with the make
-command of the current hook. The report check, the equivalence check and
-``make gate`` then ran on their results, so ``make pnr`` itself has not been
-run in one piece. Slacks are taken after extraction of the routed design.
+The table below gives the figures of one run of ``make pnr`` on the banked
+directory (two banks, each of 15 macros of 128 x 64), from a clean clone of
+the release RTL. Slacks are taken after extraction of the routed design.
 
 .. list-table::
    :header-rows: 1
@@ -355,7 +351,7 @@ run in one piece. Slacks are taken after extraction of the routed design.
      - State
    * - Synthesized cells and registers
      - (reported only)
-     - 129,250 and 17,123
+     - 129,203 and 17,123
      -
    * - Every net routed
      - yes
@@ -367,19 +363,19 @@ run in one piece. Slacks are taken after extraction of the routed design.
      - met
    * - Setup slack, WC (SS, 0.63 V, 100 C)
      - at least 0 ps
-     - +168.81 ps
+     - +196.83 ps
      - met
    * - Hold slack, WC
      - at least 0 ps
-     - +43.60 ps
+     - +53.99 ps
      - met
    * - Setup slack, BC (FF, 0.77 V, 25 C)
      - at least 0 ps
-     - +337.25 ps
+     - +343.22 ps
      - met
    * - Hold slack, BC
      - at least 0 ps
-     - +11.11 ps
+     - +14.10 ps
      - met
    * - Equivalence of the routed netlist
      - proved
@@ -395,38 +391,29 @@ run in one piece. Slacks are taken after extraction of the routed design.
      - met
    * - Design area (cells and macros), die
      - (reported only)
-     - 29,703 um2 at 42 % utilization, die 267.12 um x 267.12 um, 152,475
-       cells and 30 macros
+     - 29,699 um2 at 42 % utilization, 30 macros
      -
 
-The machine was shared and heavily loaded during the run, so the times in
-the table below are wall times that other work stretched, with the processor
-time where the tool gave it.
+The times of the run are listed in the table below. The machine had eight
+cores, of which other work used about four, so the wall times are only a
+guide.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Wall time
-     - Processor time
    * - Synthesis
-     - 8.5 min
-     - 100 s
+     - 79 s
    * - Flow up to the final report, 4 cores
-     - 74 min (65 min in its steps)
-     - (not summed)
-   * - Equivalence check (reference and proof), 4 threads
-     - 28.5 min
-     - 10.9 min
-   * - ``make gate`` (both tests, one at a time)
-     - 37 s
-     - 21 s
-   * - ``gate_reset``
-     - 4.5 s
-     - 2.8 s
-   * - ``gate_traffic``
-     - 29 s
-     - 18 s
+     - 368 s
+   * - Equivalence check of the routed netlist
+     - 374 s
+   * - ``make gate`` (``gate_reset`` 4.1 s and ``gate_traffic`` 28.1 s of
+       processor time)
+     - about 25 s
+   * - ``make pnr`` in all
+     - 851 s
 
 5 Equivalence check settings
 ============================
