@@ -15,7 +15,6 @@ dv/chk/mhn_rst_sync_chk.sv
 dv/chk/mhn_skid_chk.sv
 dv/chk/mhn_snp_chk.sv
 dv/chk/mhn_sp_ram_chk.sv
-dv/chk/mhn_backdoor_pkg.sv
 dv/chk/mhn_sp_ram_backdoor.sv
 dv/chk/mhn_dir_row_backdoor.sv
 dv/chk/mhn_top_chk.sv

@@ -2,45 +2,50 @@
 // mhn_dir_row_backdoor.sv : Testbench row access to the directory, by set
 // ============================================================================
 
-// Each bank gets a port object that reaches the backdoor of its RAM by
-// hierarchical name, so that a set is read or written in zero time.
+// The process of the bank that holds the set calls the backdoor of its RAM.
+// One process at a time may call the tasks, and not at time 0.
 module mhn_dir_row_backdoor
   import mhn_pkg::*;
   import mhn_dir_pkg::*;
-  import mhn_backdoor_pkg::*;
 ();
 
-  mhn_backdoor_port bank_port[NUM_DIR_BANKS];
+  set_idx_t             backdoor_set;
+  logic     [ROW_W-1:0] backdoor_data;
+  int                   backdoor_done;
+  event                 backdoor_write_event;
+  event                 backdoor_read_event;
 
   for (genvar bank = 0; bank < NUM_DIR_BANKS; bank++) begin : gen_bank_port
-    class bank_ram_port extends mhn_backdoor_port;
-      virtual function backdoor_bits_t read(int row);
-        return backdoor_bits_t'(gen_bank[bank].u_ram.u_backdoor.read_row(row));
-      endfunction
-      virtual function void write(int row, backdoor_bits_t row_data);
-        gen_bank[bank].u_ram.u_backdoor.write_row(row, row_data[ROW_W-1:0]);
-      endfunction
-    endclass
+    always @(backdoor_write_event) begin
+      if (int'(set_bank(backdoor_set)) == bank) begin
+        gen_bank[bank].u_ram.u_backdoor.write_row(int'(set_row(backdoor_set)), backdoor_data);
+        backdoor_done++;
+      end
+    end
 
-    initial begin
-      bank_ram_port handle;
-      handle          = new();
-      bank_port[bank] = handle;
+    always @(backdoor_read_event) begin
+      if (int'(set_bank(backdoor_set)) == bank) begin
+        gen_bank[bank].u_ram.u_backdoor.read_row(int'(set_row(backdoor_set)), backdoor_data);
+        backdoor_done++;
+      end
     end
   end
 
-  function automatic mhn_backdoor_port port_of(set_idx_t set);
-    if (bank_port[set_bank(set)] == null) $fatal(1, "%m: called before the bank ports were made");
-    return bank_port[set_bank(set)];
-  endfunction
+  task automatic write_row(input set_idx_t set, input logic [ROW_W-1:0] row_data);
+    backdoor_set  = set;
+    backdoor_data = row_data;
+    backdoor_done = 0;
+    ->backdoor_write_event;
+    wait (backdoor_done == 1);
+  endtask
 
-  function automatic logic [ROW_W-1:0] read_row(set_idx_t set);
-    return ROW_W'(port_of(set).read(int'(set_row(set))));
-  endfunction
-
-  function automatic void write_row(set_idx_t set, logic [ROW_W-1:0] row_data);
-    port_of(set).write(int'(set_row(set)), BACKDOOR_W'(row_data));
-  endfunction
+  task automatic read_row(input set_idx_t set, output logic [ROW_W-1:0] row_data);
+    backdoor_set  = set;
+    backdoor_done = 0;
+    ->backdoor_read_event;
+    wait (backdoor_done == 1);
+    row_data = backdoor_data;
+  endtask
 
 endmodule
 

@@ -2,13 +2,11 @@
 // mhn_sp_ram_backdoor.sv : Testbench row access to every mhn_sp_ram
 // ============================================================================
 
-// Each tile gets a port object whose methods name its array by hierarchical
-// name from the wrapper's scope, so that a row is read or written in zero time
-// by a loop over the tiles. The tiling comes from the wrapper's own
-// parameters, given by the bind.
-module mhn_sp_ram_backdoor
-  import mhn_backdoor_pkg::*;
-#(
+// Rows are read and written through events, so that a process of every tile
+// takes part. One process at a time may call the tasks, and not at time 0,
+// when the tile processes may not yet wait on the events. The tiling comes
+// from the wrapper's own parameters, given by the bind.
+module mhn_sp_ram_backdoor #(
     parameter int DEPTH        = 256,
     parameter int WIDTH        = 879,
     parameter bit USE_FLOPS    = 1'b0,
@@ -20,75 +18,66 @@ module mhn_sp_ram_backdoor
     parameter int PADDED_WIDTH = 904
 ) ();
 
-  mhn_backdoor_port tile_port[TILES];
+  int                      backdoor_row;
+  logic [PADDED_WIDTH-1:0] backdoor_data;
+  int                      backdoor_done;
+  event                    backdoor_write_event;
+  event                    backdoor_read_event;
 
   // ==========================================================================
-  // Tile ports
+  // Tile processes
   // ==========================================================================
 
-  // The block names differ from the wrapper's, which the paths below name
+  // Tiles are placed from bit 0 up, the wide ones first. The block names
+  // differ from the wrapper's, which the paths below name.
   for (genvar tile = 0; tile < TILES; tile++) begin : gen_port
     localparam int Width = (tile < WIDE_TILES) ? WIDE_WIDTH : TILE_WIDTH;
+    localparam int Offset = (tile < WIDE_TILES) ? tile * WIDE_WIDTH :
+        WIDE_TILES * WIDE_WIDTH + (tile - WIDE_TILES) * TILE_WIDTH;
 
     if (USE_FLOPS) begin : gen_f
-      class port extends mhn_backdoor_port;
-        virtual function backdoor_bits_t read(int row);
-          return backdoor_bits_t'(gen_flops.storage[row]);
-        endfunction
-        virtual function void write(int row, backdoor_bits_t row_data);
-          gen_flops.storage[row] = row_data[WIDTH-1:0];
-        endfunction
-      endclass
+      always @(backdoor_write_event) begin
+        gen_flops.storage[backdoor_row] = backdoor_data[WIDTH-1:0];
+        backdoor_done++;
+      end
 
-      initial begin
-        port handle;
-        handle          = new();
-        tile_port[tile] = handle;
+      always @(backdoor_read_event) begin
+        backdoor_data[WIDTH-1:0] = gen_flops.storage[backdoor_row];
+        backdoor_done++;
       end
     end else if (tile < WIDE_TILES) begin : gen_w
-      class port extends mhn_backdoor_port;
-        virtual function backdoor_bits_t read(int row);
-          return backdoor_bits_t'(gen_macros.gen_tile[tile].gen_wide.u_macro.mem[row]);
-        endfunction
-        virtual function void write(int row, backdoor_bits_t row_data);
-          gen_macros.gen_tile[tile].gen_wide.u_macro.mem[row] = row_data[Width-1:0];
-        endfunction
-      endclass
+      always @(backdoor_write_event) begin
+        gen_macros.gen_tile[tile].gen_wide.u_macro.mem[backdoor_row] = backdoor_data[Offset+:Width];
+        backdoor_done++;
+      end
 
-      initial begin
-        port handle;
-        handle          = new();
-        tile_port[tile] = handle;
+      always @(backdoor_read_event) begin
+        backdoor_data[Offset+:Width] = gen_macros.gen_tile[tile].gen_wide.u_macro.mem[backdoor_row];
+        backdoor_done++;
       end
     end else if (USE_WIDE) begin : gen_n
-      class port extends mhn_backdoor_port;
-        virtual function backdoor_bits_t read(int row);
-          return backdoor_bits_t'(gen_macros.gen_tile[tile].gen_narrow.u_macro.mem[row]);
-        endfunction
-        virtual function void write(int row, backdoor_bits_t row_data);
-          gen_macros.gen_tile[tile].gen_narrow.u_macro.mem[row] = row_data[Width-1:0];
-        endfunction
-      endclass
+      always @(backdoor_write_event) begin
+        gen_macros.gen_tile[tile].gen_narrow.u_macro.mem[backdoor_row] =
+            backdoor_data[Offset+:Width];
+        backdoor_done++;
+      end
 
-      initial begin
-        port handle;
-        handle          = new();
-        tile_port[tile] = handle;
+      always @(backdoor_read_event) begin
+        backdoor_data[Offset+:Width] =
+            gen_macros.gen_tile[tile].gen_narrow.u_macro.mem[backdoor_row];
+        backdoor_done++;
       end
     end else begin : gen_s
-      class port extends mhn_backdoor_port;
-        virtual function backdoor_bits_t read(int row);
-          return backdoor_bits_t'(gen_macros.gen_tile[tile].gen_short.u_macro.mem[row]);
-        endfunction
-        virtual function void write(int row, backdoor_bits_t row_data);
-          gen_macros.gen_tile[tile].gen_short.u_macro.mem[row] = row_data[Width-1:0];
-        endfunction
-      endclass
+      always @(backdoor_write_event) begin
+        gen_macros.gen_tile[tile].gen_short.u_macro.mem[backdoor_row] =
+            backdoor_data[Offset+:Width];
+        backdoor_done++;
+      end
 
-      initial begin
-        port handle;
-        handle          = new();
-        tile_port[tile] = handle;
+      always @(backdoor_read_event) begin
+        backdoor_data[Offset+:Width] =
+            gen_macros.gen_tile[tile].gen_short.u_macro.mem[backdoor_row];
+        backdoor_done++;
       end
     end
   end
@@ -97,37 +86,28 @@ module mhn_sp_ram_backdoor
   // Row access
   // ==========================================================================
 
-  // Tiles are placed from bit 0 up, the wide ones first
-  function automatic int tile_offset(int tile);
-    if (tile < WIDE_TILES) return tile * WIDE_WIDTH;
-    return WIDE_TILES * WIDE_WIDTH + (tile - WIDE_TILES) * TILE_WIDTH;
-  endfunction
-
   function automatic void check_row(int row);
     if (row < 0 || row >= DEPTH) $fatal(1, "%m: row %0d outside %0d rows", row, DEPTH);
-    foreach (tile_port[tile]) begin
-      if (tile_port[tile] == null) $fatal(1, "%m: called before the tile ports were made");
-    end
   endfunction
 
-  function automatic logic [WIDTH-1:0] read_row(int row);
-    logic [PADDED_WIDTH-1:0] padded;
+  task automatic write_row(input int row, input logic [WIDTH-1:0] row_data);
     check_row(row);
-    padded = '0;
-    for (int tile = 0; tile < TILES; tile++) begin
-      padded |= PADDED_WIDTH'(tile_port[tile].read(row)) << tile_offset(tile);
-    end
-    return padded[WIDTH-1:0];
-  endfunction
+    backdoor_row  = row;
+    backdoor_data = PADDED_WIDTH'(row_data);
+    backdoor_done = 0;
+    ->backdoor_write_event;
+    wait (backdoor_done == TILES);
+  endtask
 
-  function automatic void write_row(int row, logic [WIDTH-1:0] row_data);
-    logic [PADDED_WIDTH-1:0] padded;
+  task automatic read_row(input int row, output logic [WIDTH-1:0] row_data);
     check_row(row);
-    padded = PADDED_WIDTH'(row_data);
-    for (int tile = 0; tile < TILES; tile++) begin
-      tile_port[tile].write(row, BACKDOOR_W'(padded >> tile_offset(tile)));
-    end
-  endfunction
+    backdoor_row  = row;
+    backdoor_data = '0;
+    backdoor_done = 0;
+    ->backdoor_read_event;
+    wait (backdoor_done == TILES);
+    row_data = backdoor_data[WIDTH-1:0];
+  endtask
 
 endmodule
 

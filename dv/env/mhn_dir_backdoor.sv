@@ -27,16 +27,43 @@ module mhn_dir_backdoor;
 
   class access extends mhn_dir_access;
 
-    // Row accesses take no time, so concurrent threads need no ordering
+    // Row accesses of concurrent threads go one at a time. The backdoor
+    // tasks of a directory share their address register, so a second caller
+    // in the same step would get the row of the first caller's set.
+    std::semaphore key;
+    int            callers;
+
+    function new();
+      key     = new(1);
+      callers = 0;
+    endfunction
+
+    task enter();
+      key.get();
+      callers++;
+      if (callers != 1) $error("row backdoor entered by %0d callers at once", callers);
+    endtask
+
+    function void leave();
+      callers--;
+      key.put();
+    endfunction
+
     task read_row(int slice, int set, output dir_row_t row);
-      if (slice == 0) row = dir_row_t'(tb_mhn.u_slice0.`MHN_DIR_ROWS.read_row(SET_W'(set)));
-      else row = dir_row_t'(tb_mhn.u_slice1.`MHN_DIR_ROWS.read_row(SET_W'(set)));
+      logic [ROW_W-1:0] raw;
+      enter();
+      if (slice == 0) tb_mhn.u_slice0.`MHN_DIR_ROWS.read_row(SET_W'(set), raw);
+      else tb_mhn.u_slice1.`MHN_DIR_ROWS.read_row(SET_W'(set), raw);
+      row = dir_row_t'(raw);
+      leave();
     endtask
 
     // Never in a cycle with a port access to the same set
     task write_row(int slice, int set, dir_row_t row);
+      enter();
       if (slice == 0) tb_mhn.u_slice0.`MHN_DIR_ROWS.write_row(SET_W'(set), ROW_W'(row));
       else tb_mhn.u_slice1.`MHN_DIR_ROWS.write_row(SET_W'(set), ROW_W'(row));
+      leave();
     endtask
 
     task read_victim(int slice, int index, output vic_entry_t entry);

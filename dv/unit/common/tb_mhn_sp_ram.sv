@@ -139,7 +139,7 @@ module tb_mhn_sp_ram;
       access_enable = 1'b0;
       repeat (3) @(negedge clk);
       foreach (model[address]) begin
-        row_data = u_dut.u_backdoor.read_row(address);
+        u_dut.u_backdoor.read_row(address, row_data);
         if (row_data !== model[address]) begin
           $error("%0dx%0d: backdoor row %0d mismatch", Depth, Width, address);
           error_count++;

@@ -5,7 +5,6 @@ rtl/mhn_if_pkg.sv
 -f rtl/dir/mhn_dir.f
 -f rtl/csr/mhn_csr.f
 dv/chk/mhn_sp_ram_chk.sv
-dv/chk/mhn_backdoor_pkg.sv
 dv/chk/mhn_sp_ram_backdoor.sv
 dv/chk/mhn_dir_row_backdoor.sv
 dv/chk/mhn_dir_chk.sv

@@ -1903,7 +1903,9 @@ module tb_mhn_dir;
   endfunction
 
   task automatic read_row(int set, output dir_row_t row);
-    row = dir_row_t'(u_dut.u_row_backdoor.read_row(set_idx_t'(set)));
+    logic [ROW_W-1:0] raw;
+    u_dut.u_row_backdoor.read_row(set_idx_t'(set), raw);
+    row = dir_row_t'(raw);
   endtask
 
   task automatic write_row(int set, dir_row_t row);
