@@ -130,15 +130,18 @@ library cells of the same names. In simulation they are behavioural models.
 The wrapper holds no testbench access. The testbench binds
 ``mhn_sp_ram_backdoor`` (``dv/chk/``) into every instance as ``u_backdoor``.
 It reaches the flop array or the ``mem`` array of each macro model by
-hierarchical name and offers two functions:
+hierarchical name and offers two tasks:
 
 - ``write_row(row, row_data)`` stores ``row_data`` in every tile of the row.
-- ``read_row(row)`` returns the row.
+- ``read_row(row, row_data)`` returns the row in ``row_data``.
 
-They take no simulation time and may be called from any number of processes,
-after time 0, when the tile ports are made. A row must not be written in the
-same cycle as a port access to it. ``mhn_dir_row_backdoor``, bound into
-``mhn_dir`` as ``u_row_backdoor``, gives the same two functions by set.
+Each task triggers an event on which a process of every tile copies its part,
+so it takes no simulation time but some delta cycles. One process at a time
+may call them, and not at time 0, when the tile processes may not yet wait on
+the events. A row must not be written in the same cycle as a port access to
+it. ``mhn_dir_row_backdoor``, bound into ``mhn_dir`` as ``u_row_backdoor``,
+gives the same two tasks by set, and the top-level environment passes its
+callers through one at a time.
 
 3 SECDED
 ========
@@ -229,7 +232,7 @@ bound checkers of ``dv/chk/``. The table below lists what each test covers.
      - ``mhn_sp_ram``
      - Random accesses on 256x879 (macros, input stage), 128x879 (macros),
        32x54 and 16x63 (flops, one with input stage) against a row model,
-       read latency, held data, both backdoor functions, reset between
+       read latency, held data, both backdoor tasks, reset between
        accesses
    * - ``common_secded``
      - SECDED pair
