@@ -633,9 +633,12 @@ bench (outside the CI scope) and every top-level test.
 The CI scope is the part of the CI list named in ``dv/coverage_ci.txt``,
 chosen so that coverage fits the time of continuous integration. It holds
 the directed top-level tests of the full build that take under about 12
-processor seconds in the simulator, three victim directory tests of the
-layout build, whose 16 victim entries fill while all 8 back-invalidation
-slots drain, and the atomic ALU and intake benches. The long random tests,
+processor seconds in the simulator, the tests written to reach the
+promotion, victim-wait, queued-report and core-swap cover points, six tests
+of the layout build (the victim directory filling while all 8
+back-invalidation slots drain, every victim entry draining or locked, a purge
+meeting promotions, and corrected rows under traffic), and the atomic ALU and
+intake benches, 72 tests in all. The long random tests,
 the target measurements, the other layout-build tests and the other unit
 benches run in ``make test`` only. The layout-build directory bench is left
 out of the CI scope because its build with coverage had used 254 processor
