@@ -686,12 +686,10 @@ run must finish. Each step prints its wall and processor seconds.
      - 900
 
 The run time was measured by ``bash .ci/run`` on a clean clone pinned to two
-cores (``taskset -c 0,1``) of an eight-core machine that other work kept at a
-load average of 30 to 50. Other processes took part of those two cores, so
-the wall times are longer than on a quiet machine of two cores, and the
-processor seconds are the better guide. During the test step the clone was
-brought forward to a commit that changed only ``dv/coverage_ci.txt`` and
-this document. The results are listed in the table below.
+cores (``taskset -c 0,1``) of an eight-core machine. Other work ran on the
+other cores during the run, so the wall times are somewhat longer than on a
+quiet machine of two cores, and the processor seconds are the better guide.
+The results are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -701,39 +699,36 @@ this document. The results are listed in the table below.
      - Processor (s)
      - Result
    * - Lint
-     - 85
-     - 46
+     - 27
+     - 40
      - PASS
    * - Elaboration
-     - 3
+     - 1
      - 1
      - PASS
    * - Tests
-     - 1,724
-     - 2,045
-     - 203 passed, 0 failed, ``top_ovf_ratio`` a known issue
+     - 1,227
+     - 2,424
+     - 214 passed, 0 failed, ``top_ovf_ratio`` a known issue
    * - Coverage, CI scope
-     - 1,235
-     - 1,458 (builds 891, runs 565)
-     - FAIL, see below
+     - 881
+     - 1,521 (builds 897, runs 621)
+     - PASS, 98.5 % of lines and 96.6 % of branches over 72 tests, every cover point hit but the excluded one
    * - Formal proofs
-     - 45
-     - 68
-     - PASS, 6 tasks
+     - 55
+     - 101
+     - PASS, 14 tasks
    * - Mutants
-     - 190
-     - 364
-     - PASS, 31 killed of 43
+     - 383
+     - 757
+     - PASS, 30 killed, 11 equivalent by proof, 2 waived of 43
    * - Whole run
-     - 3,283
-     - 3,984
-     - 207 passed, 1 failed
+     - 2,574
+     - 4,847
+     - 219 passed, 0 failed
 
-The 3,984 processor seconds of the run take at least 33 minutes on two
-cores, within the limit of 45 minutes but above the half hour aimed at. The
-run took 55 minutes of wall time on the loaded machine. The coverage step
-reached 97.6 % of the lines and 95.7 % of the branches over its 65 tests,
-with every test passing under Verilator. It failed on eight cover points
-that no test of the CI scope hit and no exclusion lists, and on a missing
-row for ``rtl/top``, a folder of wiring alone that has no coverage point and
-is no longer expected.
+The 4,847 processor seconds of the run take at least 41 minutes on two
+cores, within the limit of 45 minutes but above the half hour aimed at.
+During the test step the regression ran on the other cores of the machine,
+which slowed the test step. In an earlier run of the test list on a quieter
+machine the test step took 785 s of wall time and 1,528 processor seconds.
