@@ -9,6 +9,7 @@ typedef struct {
   int          beat;
   line_data_t  data;
   bit [1:0]    resp;
+  bit [3:0]    beat_resp;
 } axi_read_t;
 
 typedef struct {
@@ -38,6 +39,8 @@ class mhn_axi_mem;
   line_data_t               contents              [line_addr_t];
   bit                 [1:0] read_error            [line_addr_t];
   bit                 [1:0] write_error           [line_addr_t];
+  // RRESP of each beat ({second, first}), in place of read_error
+  bit                 [3:0] read_beat_error       [line_addr_t];
   bit                       hold_reads;
 
   axi_read_t                reads                 [          $];
@@ -53,6 +56,7 @@ class mhn_axi_mem;
   int unsigned              writes_done;
   int unsigned              read_errors;
   int unsigned              write_errors;
+  int unsigned              stray_bresps;
   int unsigned              first_ar_cycle;
   int unsigned              last_ar_cycle;
   line_addr_t               last_ar_line;
@@ -149,6 +153,8 @@ class mhn_axi_mem;
       read.beat = 0;
       read.data = peek(read.line);
       read.resp = read_error.exists(read.line) ? read_error[read.line] : AXI_RESP_OKAY;
+      read.beat_resp = read_beat_error.exists(read.line) ? read_beat_error[read.line] :
+          {read.resp, read.resp};
       foreach (reads[index]) begin
         if (reads[index].id == read.id) begin
           mhn_log::error($sformatf("axi %0d: ARID %0d reused before its last beat", slice, read.id
@@ -158,7 +164,7 @@ class mhn_axi_mem;
       reads.push_back(read);
       mhn_log::debug($sformatf("axi %0d: AR id %0d %s", slice, read.id, mhn_addr::str(read.line)));
       reads_accepted++;
-      if (read.resp != AXI_RESP_OKAY) read_errors++;
+      if (read.beat_resp != {2{AXI_RESP_OKAY}}) read_errors++;
       if (reads_accepted == 1) first_ar_cycle = mhn_log::cycle;
       last_ar_cycle = mhn_log::cycle;
       last_ar_line  = read.line;
@@ -218,7 +224,7 @@ class mhn_axi_mem;
       response.line = write.line;
       response.resp = write_error.exists(write.line) ? write_error[write.line] : AXI_RESP_OKAY;
       response.due  = mhn_log::cycle + $urandom_range(cfg.bresp_latency_max, cfg.bresp_latency_min);
-      if (response.resp == AXI_RESP_OKAY) contents[write.line] = value;
+      if (response.resp inside {AXI_RESP_OKAY, AXI_RESP_EXOKAY}) contents[write.line] = value;
       else write_errors++;
       if (writes_to.exists(write.line)) writes_to[write.line]++;
       else writes_to[write.line] = 1;
@@ -226,6 +232,17 @@ class mhn_axi_mem;
       writes_done++;
     end
     return moved;
+  endfunction
+
+  // A B response whose ID has no write outstanding, due at once
+  function void inject_bresp(int id, bit [1:0] resp);
+    axi_bresp_t response;
+    response.id   = id;
+    response.line = '1;
+    response.resp = resp;
+    response.due  = mhn_log::cycle;
+    bresps.push_back(response);
+    stray_bresps++;
   endfunction
 
   // Outputs for the next cycle
@@ -255,7 +272,7 @@ class mhn_axi_mem;
       vif.rvalid = 1'b1;
       vif.rid    = AXI_ID_W'(reads[r_current].id);
       vif.rdata  = reads[r_current].data[reads[r_current].beat*256+:256];
-      vif.rresp  = reads[r_current].resp;
+      vif.rresp  = reads[r_current].beat_resp[reads[r_current].beat*2+:2];
       vif.rlast  = reads[r_current].beat == 1;
     end else begin
       vif.rvalid = 1'b0;

@@ -79,6 +79,19 @@ module mhn_dir_backdoor;
       return $countones(busy);
     endfunction
 
+    function bit [23:0] axi_attributes(int slice);
+      if (slice == 0) begin
+        return {tb_mhn.u_slice0.m_axi_awlock, tb_mhn.u_slice0.m_axi_awcache,
+                tb_mhn.u_slice0.m_axi_awprot, tb_mhn.u_slice0.m_axi_awqos,
+                tb_mhn.u_slice0.m_axi_arlock, tb_mhn.u_slice0.m_axi_arcache,
+                tb_mhn.u_slice0.m_axi_arprot, tb_mhn.u_slice0.m_axi_arqos};
+      end
+      return {tb_mhn.u_slice1.m_axi_awlock, tb_mhn.u_slice1.m_axi_awcache,
+              tb_mhn.u_slice1.m_axi_awprot, tb_mhn.u_slice1.m_axi_awqos,
+              tb_mhn.u_slice1.m_axi_arlock, tb_mhn.u_slice1.m_axi_arcache,
+              tb_mhn.u_slice1.m_axi_arprot, tb_mhn.u_slice1.m_axi_arqos};
+    endfunction
+
     function void lost_entries(int slice, output lost_entry_t entries[$]);
       entries.delete();
       if (slice == 0) begin

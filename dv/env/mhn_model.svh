@@ -192,6 +192,7 @@ class mhn_model_req;
   snoop_seen_t   snoops         [$];
   cstate_e       beat_resp      [$];
   resp_err_e     beat_err       [$];
+  int            beat_id        [$];
   int            beat_dbid      [$];
   int            beats_checked;
 
@@ -828,6 +829,9 @@ class mhn_model;
       if (read_error.exists(request.line)) begin
         expected_err = read_error[request.line] == AXI_RESP_SLVERR ? ERR_DERR : ERR_NDERR;
       end
+      if (read_beat_error.exists(request.line)) begin
+        expected_err = beat_error_expected(request, beat);
+      end
       if (request.beat_err[beat] != expected_err) begin
         mhn_log::error($sformatf(
                        "model: CompData for %s txn %0d on %s err %s, expected %s",
@@ -1219,6 +1223,37 @@ class mhn_model;
   // Memory read errors are expected on the listed lines only
   bit [1:0] read_error[line_addr_t];
 
+  // Lines whose two R beats carry different RRESP ({second, first}). A flit
+  // streamed from R carries its own beat's error and data that waited in the
+  // buffer the worse of the two, so the first flit of a read fixes which of
+  // the two its second flit must follow.
+  bit [3:0] read_beat_error[line_addr_t];
+
+  static function int severity(resp_err_e err);
+    case (err)
+      ERR_NDERR: return 2;
+      ERR_DERR: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function resp_err_e beat_error_expected(mhn_model_req request, int beat);
+    resp_err_e own;
+    resp_err_e worse;
+    resp_err_e first_own;
+    own = map_resp(read_beat_error[request.line][request.beat_id[beat]*2+:2]);
+    worse = map_resp(read_beat_error[request.line][1:0]);
+    if (severity(map_resp(read_beat_error[request.line][3:2])) > severity(worse)) begin
+      worse = map_resp(read_beat_error[request.line][3:2]);
+    end
+    if (beat == 0) return request.beat_err[0] == worse ? worse : own;
+    first_own = map_resp(read_beat_error[request.line][request.beat_id[0]*2+:2]);
+    if (request.beat_err[0] == first_own && first_own != worse) return own;
+    if (request.beat_err[0] == worse && first_own != worse) return worse;
+    // The first flit fits both readings, so either one is right here
+    return request.beat_err[beat] == worse ? worse : own;
+  endfunction
+
   function void on_dat_out(int slice, dat_flit_t flit);
     mhn_model_req request;
     if (flit.opcode != DAT_COMP_DATA || flit.tgt_id >= NUM_REQ) begin
@@ -1250,6 +1285,7 @@ class mhn_model;
     if (request.opcode != REQ_READ_ONCE) check_tracker_free(slice, flit.dbid, request, "CompData");
     request.beat_resp.push_back(flit.resp);
     request.beat_err.push_back(flit.err);
+    request.beat_id.push_back(int'(flit.data_id));
     request.beat_dbid.push_back(flit.dbid);
     if (mhn_amo_ref::is_atomic(request.opcode)) begin
       check_atomic_final(slice, request, flit.dbid, flit.err, "CompData");

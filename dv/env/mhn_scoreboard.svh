@@ -23,6 +23,11 @@ virtual class mhn_dir_access;
   pure virtual function void lost_entries(int slice, output lost_entry_t entries[$]);
   pure virtual function void reinstall_holds(int slice, output int ack_parks, output int trk_parks,
                                              output int waits);
+  // AXI outputs that the testbench leaves unconnected: {awlock, awcache,
+  // awprot, awqos, arlock, arcache, arprot, arqos}
+  virtual function bit [23:0] axi_attributes(int slice);
+    return '0;
+  endfunction
 endclass
 
 mhn_dir_access dir_access;
