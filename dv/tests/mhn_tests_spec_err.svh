@@ -483,6 +483,10 @@ class test_spec_field_credit extends mhn_spec_err_test;
     if (info[2:0] != 3'(FIELD_ATOMIC) || info[14:8] != 7'(NUM_CORES + 1)) begin
       mhn_log::error($sformatf("REQERR_INFO %08h after the granted atomic", info));
     end
+    write_reg(0, REG_REQERR_SEEN, 32'h7f);
+    expect_reg(0, REG_REQERR_INFO, '1, info & 32'h7fff_ffff,
+               "REQERR_INFO fields kept after every REQERR_SEEN bit is cleared");
+    expect_reg(0, REG_REQERR_ADDR_LO, 32'h3f, 32'd8, "REQERR_ADDR_LO offset kept after the clear");
     expect_all_trackers("after a credited request was refused");
   endtask
 
@@ -650,6 +654,9 @@ class test_spec_unexp_kinds extends mhn_spec_err_test;
     one_dat(stray_dat(0, DAT_COMP_DATA, 21, 8'h41, 3, 1'b0), "after CompData on DAT in");
     expect_reg(0, REG_UNEXP_INFO, '1, 32'hc000_0000 | (32'(DAT_COMP_DATA) << 24) | (32'h41 << 16) |
                (32'd21 << 8), "UNEXP_INFO of CompData on DAT in");
+    write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_UNEXP));
+    expect_reg(0, REG_UNEXP_INFO, '1, 32'h4000_0000 | (32'(DAT_COMP_DATA) << 24) | (32'h41 << 16) |
+               (32'd21 << 8), "UNEXP_INFO fields kept after the valid bit is cleared");
 
     // Answers for no snoop: a tracker, a back-invalidation slot
     one_rsp(stray_rsp(0, RSP_SNP_RESP, 22, 3, 0), "after SnpResp for an idle tracker");
@@ -981,6 +988,11 @@ class test_spec_binv_werr extends mhn_spec_err_test;
     super.new(env);
   endfunction
 
+  task expect_irq_low();
+    env.wait_cycles(2);
+    if (env.vifs[0].irq_err !== 1'b0) mhn_log::error("irq_err high after MEM_WERR was cleared");
+  endtask
+
   task run();
     line_addr_t lines[$];
     line_addr_t victim;
@@ -1018,6 +1030,10 @@ class test_spec_binv_werr extends mhn_spec_err_test;
     end
     expect_reg(0, REG_IRQ_STATUS, '1, 32'(1 << IRQ_MEM_WERR), "IRQ_STATUS after the failed write");
     if (env.vifs[0].irq_err !== 1'b1) mhn_log::error("irq_err low with MEM_WERR set and enabled");
+    write_reg(0, REG_IRQ_STATUS, 32'(1 << IRQ_MEM_WERR));
+    expect_reg(0, REG_WERR_ADDR_HI, '1, high & 32'h7fff_ffff, "WERR_ADDR_HI fields kept after the clear");
+    expect_reg(0, REG_WERR_ADDR_LO, '1, low, "WERR_ADDR_LO kept after the clear");
+    expect_irq_low();
     foreach (lines[index]) begin
       if (lines[index] != victim) env.mems[0].write_error.delete(lines[index]);
     end
