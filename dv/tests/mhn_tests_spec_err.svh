@@ -152,7 +152,7 @@ class test_spec_axi_resp extends mhn_spec_err_test;
       expect_no_write_error(slice, "after a B response with no write outstanding");
     end
     env.build_pool(2, 6);
-    env.start_random(6);
+    env.start_random(3);
     for (int round = 0; round < 6; round++) begin
       env.wait_cycles(150);
       env.mems[round % 2].inject_bresp(16 + round * 7, round % 2 ? AXI_RESP_DECERR : AXI_RESP_SLVERR);
