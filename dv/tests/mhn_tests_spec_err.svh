@@ -1087,9 +1087,9 @@ class test_spec_err_random extends mhn_spec_err_test;
     line = fresh_line(slice);
     if ($urandom_range(1, 0)) begin
       bit [1:0] resp;
-      resp = $urandom_range(1, 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+      resp = 2'($urandom_range(AXI_RESP_DECERR, AXI_RESP_EXOKAY));
       env.mems[slice].read_error[line] = resp;
-      env.model.read_error[line] = resp;
+      if (resp != AXI_RESP_EXOKAY) env.model.read_error[line] = resp;
       core_expected.push_back(mhn_model::map_resp(resp));
     end else begin
       bit [3:0] beats;
@@ -1109,7 +1109,18 @@ class test_spec_err_random extends mhn_spec_err_test;
     bit [1:0]   resp;
     line = fresh_line(slice);
     resp = $urandom_range(1, 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
-    if ($urandom_range(1, 0)) begin
+    if ($urandom_range(2, 0) == 0) begin
+      // Dirty data that a forwarding snoop returns, with no requester waiting
+      int owner;
+      owner = idle_core();
+      make_owned(owner, line, 1'b1);
+      env.mems[slice].write_error[line] = resp;
+      env.sb.lost_lines[line] = 1'b1;
+      werr_lines[slice][line] = 1'b1;
+      werr_since[slice]++;
+      irq_expected[slice][IRQ_MEM_WERR] = 1'b1;
+      read_shared(owner == FirstIdle + 3 ? FirstIdle : owner + 1, line);
+    end else if ($urandom_range(1, 0)) begin
       mhn_core_req handle;
       int          core;
       core = idle_core();
