@@ -91,10 +91,12 @@ module mhn_axi_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_axi_awvalid |-> m_axi_awid < AXI_ID_W'(NumIds) && id_busy[m_axi_awid[IdW-1:0]]);
 
-  // Memory answers only writes it was given
-  a_bid_known :
+  // A B response for no outstanding write is dropped, so it reaches neither
+  // a tracker nor the write-error log
+  a_stray_b_dropped :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      m_axi_bvalid && m_axi_bready |-> m_axi_bid < AXI_ID_W'(NumIds) && id_busy[b_index]);
+      m_axi_bvalid && m_axi_bready && !(m_axi_bid < AXI_ID_W'(NumIds) && id_busy[b_index]) |=>
+      !axi_trk_b_valid && !axi_csr_werr_valid);
 
   a_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
