@@ -739,8 +739,9 @@ class test_spec_unexp_kinds extends mhn_spec_err_test;
         end
       join
       env.wait_cycles(20);
-      // RSP in flits are found in their handshake cycle, DAT in one later
-      event_cycle = on_dat ? dat_handshake + 1 : rsp_handshake;
+      // A stray Comp and a stray DAT in flit are both found one cycle after
+      // their handshake
+      event_cycle = on_dat ? dat_handshake + 1 : rsp_handshake + 1;
       should = event_cycle > access_cycle ? 1 : 0;
       expect_reg(0, REG_UNEXP_COUNT, '1, 32'(should), $sformatf(
                  "%s stray found at cycle %0d, write at %0d", on_dat ? "DAT" : "RSP",
@@ -764,7 +765,7 @@ class test_spec_unexp_kinds extends mhn_spec_err_test;
         end
       join
       env.wait_cycles(20);
-      event_cycle = rsp_handshake;
+      event_cycle = rsp_handshake + 1;
       if (access_cycle > event_cycle && value != 1) begin
         mhn_log::error($sformatf(
                        "UNEXP_COUNT read %0d in cycle %0d, after the event of cycle %0d",
@@ -798,7 +799,7 @@ class test_spec_unexp_kinds extends mhn_spec_err_test;
                                                       UnusedDbid, 1'b0));
       else env.xbar.inject_rsp(0, stray_rsp(0, RSP_COMP, 32, 8'h60 + delay, 0));
       env.wait_cycles(20);
-      rsp_found = rsp_handshake;
+      rsp_found = rsp_handshake + 1;
       dat_found = dat_handshake + 1;
       expect_reg(0, REG_UNEXP_COUNT, '1, 32'd2, $sformatf(
                  "after a stray RSP found at %0d and DAT at %0d", rsp_found, dat_found));
