@@ -24,6 +24,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_datpath.svh"
   `include "mhn_tests_pinned.svh"
   `include "mhn_tests_cover.svh"
+  `include "mhn_tests_flows.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -88,6 +89,8 @@ package mhn_tests_pkg;
     datpath_test = mhn_datpath_test_create(name, env);
     if (datpath_test != null) return datpath_test;
     cover_test = mhn_cover_test_create(name, env);
+    if (cover_test != null) return cover_test;
+    cover_test = mhn_flows_test_create(name, env);
     if (cover_test != null) return cover_test;
     case (name)
       "ex_fwd": begin
