@@ -534,6 +534,67 @@ class test_flows_credit_rr extends mhn_flow_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// Fifteen owed credits each for the first core, the last core and the last
+// I/O node
+// ----------------------------------------------------------------------------
+
+// Every tracker is held by a read miss, and nodes 0, 63 and 71 each send
+// fifteen requests, the most that rule 9 allows, which are all refused.
+// When memory is released, each node must get fifteen grants, the first
+// three in node order from node 0, and every resend must be taken.
+class test_flows_credit_max extends mhn_flow_test;
+  localparam int PerNode = 15;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    mhn_core_req reads    [$];
+    mhn_core_req retried  [$];
+    mhn_io_req   io_retried[$];
+    int          nodes    [3];
+    int          counts   [int];
+    fixed_mesh(4);
+    boot();
+    monitor.start();
+    fill_reads(0, NUM_TRK, 30, reads);
+    env.wait_cycles(300);
+    expect_count("RetryAcks before the trackers were full", env.retry_acks[0], 0);
+
+    nodes = '{0, NUM_CORES - 1, NUM_REQ - 1};
+    for (int index = 0; index < PerNode; index++) begin
+      retried.push_back(env.cores[nodes[0]].queue_request(REQ_READ_SHARED, fresh_line(0)));
+      retried.push_back(env.cores[nodes[1]].queue_request(REQ_READ_SHARED, fresh_line(0)));
+      io_retried.push_back(env.ios[NUM_IO-1].queue_request(REQ_READ_ONCE, fresh_line(0)));
+    end
+    while (env.retry_acks[0] < 3 * PerNode && mhn_log::cycle < 100000) env.wait_cycles(1);
+    expect_count("RetryAcks", env.retry_acks[0], 3 * PerNode);
+    expect_count("CreditGrants with every tracker held", monitor.grants[0].size(), 0);
+
+    env.mems[0].hold_reads = 1'b0;
+    foreach (reads[index]) env.wait_done(reads[index], 40000);
+    foreach (retried[index]) env.wait_done(retried[index], 40000);
+    foreach (io_retried[index]) env.wait_io_done(io_retried[index], 40000);
+    for (int index = 0; index < monitor.grants[0].size(); index++) begin
+      int node;
+      node = monitor.grants[0][index];
+      counts[node] = counts.exists(node) ? counts[node] + 1 : 1;
+      if (index < 3 && node != nodes[index]) begin
+        mhn_log::error($sformatf("grant %0d went to %0d, expected %0d", index, node,
+                                 nodes[index]));
+      end
+    end
+    foreach (nodes[index]) begin
+      expect_count($sformatf("CreditGrants to %0d", nodes[index]),
+                   counts.exists(nodes[index]) ? counts[nodes[index]] : 0, PerNode);
+    end
+    expect_count("CreditGrants", monitor.grants[0].size(), 3 * PerNode);
+    finish_flows("fifteen owed credits each for nodes 0, 63 and 71");
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // A credited request that fails another field check
 // ----------------------------------------------------------------------------
 
@@ -875,6 +936,60 @@ class test_flows_cu_binv extends mhn_flow_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// Comp and CompData held for a late SnpInvalidate answer
+// ----------------------------------------------------------------------------
+
+// A ReadUnique of SH2, a CleanUnique of SH2 that lists the requester and a
+// MakeUnique of SH3 each send SnpInvalidate, and one sharer's SnpResp is held
+// in the mesh while memory answers at once. The CompData or Comp must leave
+// the slice only after that answer is in.
+class test_flows_late_answer extends mhn_flow_test;
+  localparam int Hold = 300;
+  localparam int Late = 9;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    req_op_e     opcodes[3];
+    mhn_core_req handle;
+    fixed_mesh(2);
+    env.cfg.mem_latency_min = 2;
+    env.cfg.mem_latency_max = 4;
+    boot();
+    monitor.start();
+    opcodes = '{REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
+    foreach (opcodes[index]) begin
+      line_addr_t  line;
+      int          slice;
+      int          requester;
+      slice     = index % 2;
+      line      = fresh_line(slice);
+      requester = opcodes[index] == REQ_CLEAN_UNIQUE ? 17 : 30;
+      if (opcodes[index] == REQ_MAKE_UNIQUE) make_shared(line, '{3, Late, 17});
+      else make_shared(line, '{17, Late});
+      env.wait_quiet();
+      env.xbar.add_rule(1'b0, Late, HOME_NODE_BASE + slice, int'(RSP_SNP_RESP), Hold, 1);
+      request(requester, opcodes[index], line, handle);
+      if (handle.done_cycle < monitor.last_answer[slice][line]) begin
+        mhn_log::error($sformatf("%s completed at %0d, before the late answer at %0d",
+                                 opcodes[index].name(), handle.done_cycle,
+                                 monitor.last_answer[slice][line]));
+      end
+      if (handle.done_cycle - handle.issue_cycle < Hold) begin
+        mhn_log::error($sformatf("%s took %0d cycles with an answer held %0d",
+                                 opcodes[index].name(), handle.done_cycle - handle.issue_cycle,
+                                 Hold));
+      end
+      expect_grant(handle, ST_UC);
+      expect_state(line, $sformatf("EX(%0d)", requester));
+    end
+    finish_flows("CompData and Comp after a SnpResp held for 300 cycles");
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Requests crossing a pending writeback, and the state of its data
 // ----------------------------------------------------------------------------
 
@@ -906,21 +1021,21 @@ class test_flows_wb_cross extends mhn_flow_test;
     monitor.start();
     outcome = "";
     for (int index = 0; index <= int'(CROSS_TWO_SNOOPS); index++) begin
-      cross_e      race;
+      cross_e      crossing;
       line_addr_t  line;
       mhn_core_req writeback;
       mhn_core_req handle;
       mhn_io_req   io_handle;
       int          earlier;
-      race  = cross_e'(index);
+      crossing  = cross_e'(index);
       line   = fresh_line(index % 2);
       make_owned(Owner, line, 1'b1);
       env.wait_quiet();
       earlier = writes(line);
-      env.xbar.add_rule(1'b0, Owner, -1, -1, race == CROSS_TWO_SNOOPS ? 600 : 80, 1);
+      env.xbar.add_rule(1'b0, Owner, -1, -1, crossing == CROSS_TWO_SNOOPS ? 600 : 80, 1);
       writeback = env.cores[Owner].queue_request(REQ_WRITE_BACK_FULL, line);
       env.wait_cycles(4);
-      case (race)
+      case (crossing)
         CROSS_WRITE_PTL: io_request(index, REQ_WRITE_UNIQUE_PTL, line, io_handle);
         CROSS_WRITE_FULL: io_request(index, REQ_WRITE_UNIQUE_FULL, line, io_handle);
         CROSS_IO_ATOMIC:
@@ -943,14 +1058,14 @@ class test_flows_wb_cross extends mhn_flow_test;
       env.wait_done(writeback);
       env.wait_quiet();
       if (writeback.wb_resp != ST_I) begin
-        mhn_log::error($sformatf("%s: pending writeback left in %s", race.name(),
+        mhn_log::error($sformatf("%s: pending writeback left in %s", crossing.name(),
                                  writeback.wb_resp.name()));
       end
-      if (race inside {CROSS_WRITE_PTL, CROSS_WRITE_FULL, CROSS_TWO_SNOOPS}) begin
-        expect_count($sformatf("%s: memory writes", race.name()), writes(line) - earlier, 1);
+      if (crossing inside {CROSS_WRITE_PTL, CROSS_WRITE_FULL, CROSS_TWO_SNOOPS}) begin
+        expect_count($sformatf("%s: memory writes", crossing.name()), writes(line) - earlier, 1);
       end
-      expect_state(line, race == CROSS_TWO_SNOOPS ? "EX(18)" : "INV");
-      outcome = {outcome, " ", race.name()};
+      expect_state(line, crossing == CROSS_TWO_SNOOPS ? "EX(18)" : "INV");
+      outcome = {outcome, " ", crossing.name()};
     end
     checkpoint();
 
@@ -1140,8 +1255,8 @@ endclass
 // line at once, with a core read among them and the line held dirty by core
 // 9. Each ReadOnce must return exactly the line after the requests taken
 // before it. Then sixteen requesters add to one word of a line held dirty by
-// another core, and a ReadUnique of a shared line races an atomic whose
-// snoop answer is late, whose memory read must follow that answer.
+// another core, and an atomic on SH3 with one late snoop answer must read
+// memory only after that answer.
 class test_flows_io_order extends mhn_flow_test;
   localparam int Owner = 9;
 
@@ -1449,6 +1564,8 @@ function automatic mhn_test mhn_flows_test_create(string name, mhn_env env);
   test_flows_io_order       io_order_test;
   test_flows_offline_snoops offline_snoops_test;
   test_flows_own_drop       own_drop_test;
+  test_flows_credit_max     credit_max_test;
+  test_flows_late_answer    late_answer_test;
   test_flows_offline_credit offline_credit_test;
   test_flows_mix            mix_test;
   case (name)
@@ -1495,6 +1612,14 @@ function automatic mhn_test mhn_flows_test_create(string name, mhn_env env);
     "flows_offline_credit": begin
       offline_credit_test = new(env);
       return offline_credit_test;
+    end
+    "flows_late_answer": begin
+      late_answer_test = new(env);
+      return late_answer_test;
+    end
+    "flows_credit_max": begin
+      credit_max_test = new(env);
+      return credit_max_test;
     end
     "flows_mix": begin
       mix_test = new(env);
