@@ -1469,7 +1469,9 @@ endclass
 // A core drops a line without an Evict and reads it again. On EX of itself
 // ReadShared, ReadUnique and MakeUnique send no snoop and leave EX of the
 // core. A listed sharer of SH2 and a core of a marked COARSE group leave
-// the entry as it was with ReadShared.
+// the entry as it was with ReadShared. Last, a core in UC sends CleanUnique,
+// which rule 7 does not allow, and the slice answers as its table gives for
+// EX of the requester: Comp UC and no snoop.
 class test_flows_own_drop extends mhn_flow_test;
   localparam int Self = 12;
 
@@ -1514,7 +1516,21 @@ class test_flows_own_drop extends mhn_flow_test;
     request(Self, REQ_READ_SHARED, line, handle);
     request(14, REQ_READ_SHARED, line, handle);
     expect_state(line, "COARSE(0429)");
-    finish_flows("reads of a core still listed after a silent drop");
+
+    // CleanUnique on EX of the requester
+    line = fresh_line(0);
+    make_owned(Self, line, 1'b0);
+    env.wait_quiet();
+    snoops = env.snoops_sent[0];
+    handle = env.cores[Self].queue_request(REQ_CLEAN_UNIQUE, line);
+    while (handle.issue_cycle == 0) env.wait_cycles(1);
+    handle.no_copy = 1'b1;
+    env.wait_done(handle);
+    if (handle.got_data) mhn_log::error("CleanUnique on EX of the requester got CompData");
+    expect_grant(handle, ST_UC);
+    expect_count("CleanUnique on EX of the requester: snoops", env.snoops_sent[0] - snoops, 0);
+    expect_state(line, $sformatf("EX(%0d)", Self));
+    finish_flows("reads of a core still listed after a silent drop, CleanUnique on EX(r)");
   endtask
 endclass
 
