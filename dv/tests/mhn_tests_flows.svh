@@ -990,6 +990,61 @@ class test_flows_late_answer extends mhn_flow_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// The request after an atomic waits until the atomic's final response is sent
+// ----------------------------------------------------------------------------
+
+// An I/O AtomicLoad takes a shared line while DAT out of the slice is held
+// not ready, so its CompData cannot leave. An atomic completes when its final
+// response has been sent, so a MakeUnique of the line sent after the
+// atomic's memory write must get no Comp until DAT out opens and the
+// CompData has left.
+class test_flows_atomic_final extends mhn_flow_test;
+  localparam int Hold = 400;
+  localparam int Maker = 38;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    line_addr_t  line;
+    mhn_io_req   atomic;
+    mhn_core_req maker;
+    int unsigned opened;
+    int          earlier;
+    fixed_mesh(4);
+    boot();
+    monitor.start();
+    line = fresh_line(0);
+    make_shared(line, '{35, 37});
+    env.wait_quiet();
+    earlier = env.mems[0].bresps_of(line);
+    env.dat_out_hold[0] = 1'b1;
+    atomic = env.ios[0].queue_atomic(describe(REQ_ATOMIC_LOAD, AMO_ADD, 3, 8, edge_value(5, 8)),
+                                     line);
+    while (env.mems[0].bresps_of(line) == earlier && mhn_log::cycle < 100000) env.wait_cycles(1);
+    env.wait_cycles(20);
+    maker = env.cores[Maker].queue_request(REQ_MAKE_UNIQUE, line);
+    env.wait_cycles(Hold);
+    if (maker.done) begin
+      mhn_log::error($sformatf("MakeUnique done while the AtomicLoad's CompData was held %0d",
+                               Hold));
+    end
+    opened = mhn_log::cycle;
+    env.dat_out_hold[0] = 1'b0;
+    env.wait_io_done(atomic);
+    env.wait_done(maker);
+    if (maker.done_cycle < atomic.done_cycle) begin
+      mhn_log::error($sformatf("MakeUnique Comp at %0d, before the atomic's final response at %0d",
+                               maker.done_cycle, atomic.done_cycle));
+    end
+    expect_state(line, $sformatf("EX(%0d)", Maker));
+    finish_flows($sformatf("MakeUnique after an AtomicLoad done %0d cycles after DAT out opened",
+                           int'(maker.done_cycle) - int'(opened)));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Requests crossing a pending writeback, and the state of its data
 // ----------------------------------------------------------------------------
 
@@ -1580,6 +1635,7 @@ function automatic mhn_test mhn_flows_test_create(string name, mhn_env env);
   test_flows_io_order       io_order_test;
   test_flows_offline_snoops offline_snoops_test;
   test_flows_own_drop       own_drop_test;
+  test_flows_atomic_final   atomic_final_test;
   test_flows_credit_max     credit_max_test;
   test_flows_late_answer    late_answer_test;
   test_flows_offline_credit offline_credit_test;
@@ -1636,6 +1692,10 @@ function automatic mhn_test mhn_flows_test_create(string name, mhn_env env);
     "flows_credit_max": begin
       credit_max_test = new(env);
       return credit_max_test;
+    end
+    "flows_atomic_final": begin
+      atomic_final_test = new(env);
+      return atomic_final_test;
     end
     "flows_mix": begin
       mix_test = new(env);
