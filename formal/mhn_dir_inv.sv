@@ -820,4 +820,86 @@ module mhn_dir_inv
 
 `endif
 
+`ifdef MHN_FV_CUT
+  // ==========================================================================
+  // Cut stimulus
+  // ==========================================================================
+
+  // The ghost line sits in set 0, because sets differ only in their bank
+  // and row, and every row is scrubbed before the first check. Requesters
+  // are cores 0 to 7, in two coarse groups, and I/O nodes 64 to 71.
+  always_comb begin
+    assume (line_set(ghost_line) == set_idx_t'(0));
+    assume (new_src[CORE_W-1:3] == '0);
+    assume (ghost_core[CORE_W-1:3] == '0);
+    assume (purge_offer_core[CORE_W-1:3] == '0);
+  end
+
+`ifdef MHN_FV_GUIDE
+  // Reach guide: the new lookups follow one of three scripts, with their
+  // timing left free. Lines 1 and 2 share the ghost set, and the core of each
+  // lookup other than the first is not the ghost core.
+  //   demote:  ghost, 1, 2 (ghost demoted), Evict of 1 (ghost refilled)
+  //   swap:    ghost, 1, 2 (ghost demoted), ReadShared of ghost (swap)
+  //   clear:   ghost, 1, 2 with the victim directory disabled (ghost
+  //            back-invalidated in place)
+  typedef enum logic [1:0] {
+    GUIDE_DEMOTE = 2'h0,
+    GUIDE_SWAP   = 2'h1,
+    GUIDE_CLEAR  = 2'h2
+  } guide_e;
+
+  guide_e                  guide;
+  logic   [           2:0] guide_count;
+  logic   [LINE_KEY_W-1:0] guide_key;
+  req_op_e                 guide_opcode;
+  core_id_t                guide_core;
+
+  always_ff @(posedge clk) begin
+    guide <= guide;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guide_count <= '0;
+    end else if (new_lookup_accept && (guide_count != 3'h7)) begin
+      guide_count <= guide_count + 3'h1;
+    end
+  end
+
+  always_comb begin
+    guide_key    = ghost_key;
+    guide_opcode = REQ_READ_UNIQUE;
+    guide_core   = ghost_core ^ core_id_t'(1);
+    unique case (guide_count)
+      3'h0: guide_core = ghost_core;
+      3'h1: guide_key = ghost_key ^ LINE_KEY_W'(1 << SET_W);
+      3'h2: guide_key = ghost_key ^ LINE_KEY_W'(2 << SET_W);
+      default: begin
+        if (guide == GUIDE_DEMOTE) begin
+          guide_key    = ghost_key ^ LINE_KEY_W'(1 << SET_W);
+          guide_opcode = REQ_EVICT;
+        end else begin
+          guide_opcode = REQ_READ_SHARED;
+          guide_core   = ghost_core ^ core_id_t'(2);
+        end
+      end
+    endcase
+  end
+
+  always_comb begin
+    assume (guide <= GUIDE_CLEAR);
+    assume (victim_enable == (guide != GUIDE_CLEAR));
+    assume (!purge_offer || ((guide == GUIDE_DEMOTE) && (purge_offer_set == ghost_set)));
+    assume (!choice_is_slot || (guide == GUIDE_CLEAR));
+    assume (guide_count <= ((guide == GUIDE_CLEAR) ? 3'h3 : 3'h4));
+    if (!choice_is_slot) begin
+      assume (new_key == guide_key);
+      assume (new_opcode == guide_opcode);
+      assume (new_src == node_id_t'(guide_core));
+    end
+  end
+`endif
+`endif
+
 endmodule
