@@ -835,8 +835,9 @@ WriteBackFull                                   both flits of CopyBackWrData are
                                                 memory write is entered when the data is dirty
 ReadOnce                                        its CompData has been handed to the data buffer
                                                 for sending and every snoop response is in
-WriteUniqueFull, WriteUniquePtl, atomics        the final response has been sent (it follows every
-                                                snoop response and the BRESP of the write)
+WriteUniqueFull, WriteUniquePtl, AtomicStore    Comp has entered the RSP out register (below)
+AtomicLoad, AtomicSwap, AtomicCompare           its CompData has been handed to the data buffer
+                                                for sending (below)
 =============================================== ===================================================
 
 A tracker of ReadShared, ReadUnique, CleanUnique or MakeUnique that has nothing left but the
@@ -858,11 +859,21 @@ back-pressure. A later request to the line can then be served, and its snoops se
 Comp still waits. This is allowed because the evicting core holds no copy and answers such a
 snoop as section 7.2 gives, and because it never uses the DBID of the Comp.
 
+The final response of an I/O write or an atomic is queued only after every snoop response of the
+request is in and its memory write has its BRESP (sections 6.6 and 6.7), and the tracker completes
+when it is queued. A later request to the line can then be served, and answered, while that
+response still waits at RSP out or DAT out. This is allowed because the requester is left with no
+copy and sends no CompAck, because memory already holds the result that the later request reads,
+and because the CompData of an atomic stays in its buffer line, which is not given to another
+request until both flits have left. A core sends no other request for the line until the response
+has arrived (rules 6 and 8 of section 5.2), and the responses of one I/O requester have no defined
+order (section 8.1).
+
 A snoop response therefore never arrives for a tracker that has been reused. The CompData flits of
-a ReadOnce can leave after its tracker has been reused, so their ``dbid`` may name a tracker that
-already serves another line. A ReadOnce sends no CompAck, so the requester never uses that value.
-A back-invalidation
-slot completes when every snoop response is in and the memory write of any dirty data is entered.
+a ReadOnce or an atomic, and the final Comp of an I/O write or AtomicStore, can leave after the
+tracker has been reused, so their ``dbid`` may name a tracker that already serves another request.
+These requests send no CompAck, so the requester never uses that value. A back-invalidation slot
+completes when every snoop response is in and the memory write of any dirty data is entered.
 
 =====================================================================================================
 7 Snoops
