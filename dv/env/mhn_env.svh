@@ -196,6 +196,7 @@ class mhn_env;
       end
       if (vif.snp_valid && vif.snp_ready) begin
         model.on_snp(slice, vif.snp_flit);
+        apply_settled();
         xbar.from_slice_snp(vif.snp_flit);
         if (vif.snp_flit.src_id != HOME_NODE_BASE + slice) begin
           mhn_log::error($sformatf("slice %0d: snoop SrcID %0d", slice, vif.snp_flit.src_id));
@@ -205,6 +206,7 @@ class mhn_env;
       end
       if (vif.rsp_out_valid && vif.rsp_out_ready) begin
         model.on_rsp_out(slice, vif.rsp_out_flit);
+        apply_settled();
         if (is_io_node(vif.rsp_out_flit.tgt_id) && vif.rsp_out_flit.opcode == RSP_COMP) begin
           io_write_done(vif.rsp_out_flit);
         end
@@ -221,6 +223,7 @@ class mhn_env;
       end
       if (vif.dat_out_valid && vif.dat_out_ready) begin
         model.on_dat_out(slice, vif.dat_out_flit);
+        apply_settled();
         if (vif.dat_out_flit.tgt_id < NUM_REQ && mhn_xbar::is_home(vif.dat_out_flit.src_id)) begin
           atomic_final(vif.dat_out_flit.tgt_id, vif.dat_out_flit.txn_id, vif.dat_out_flit.err);
         end
@@ -251,18 +254,39 @@ class mhn_env;
 
   // The Comp of an I/O write at the home port makes its data the line's value
   function void io_write_done(rsp_flit_t flit);
+    io_write_final(flit.tgt_id, flit.txn_id, flit.err);
+  endfunction
+
+  function void io_write_final(int node, int txn, resp_err_e err);
     mhn_io     requester;
     mhn_io_req request;
-    requester = ios[flit.tgt_id-NUM_CORES];
-    if (!requester.by_txn.exists(flit.txn_id)) return;
-    request = requester.by_txn[flit.txn_id];
-    if (request.raw || !request.data_sent) return;
+    requester = ios[node-NUM_CORES];
+    if (!requester.by_txn.exists(txn)) return;
+    request = requester.by_txn[txn];
+    if (request.raw || !request.data_sent || request.final_seen) return;
     if (!(request.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})) return;
-    if (flit.err == ERR_OK) begin
+    request.final_seen = 1'b1;
+    if (err == ERR_OK) begin
       sb.on_io_write(requester.id, request.line, request.wr_data, request.wr_be);
     end else begin
       // A failed write may have dropped dirty data taken from a core
       sb.lost_lines[request.line] = 1'b1;
+    end
+  endfunction
+
+  // An I/O write or atomic whose final response still waits in the slice
+  // when the next request of its line shows a response has taken effect, so
+  // its data is applied then, with the error that the model expects
+  function void apply_settled();
+    while (model.settled_finals.size() != 0) begin
+      mhn_model_req request;
+      request = model.settled_finals.pop_front();
+      if (is_io_node(request.source) && request.opcode inside {REQ_WRITE_UNIQUE_FULL,
+                                                               REQ_WRITE_UNIQUE_PTL}) begin
+        io_write_final(request.source, request.txn, request.comp_err);
+      end else begin
+        atomic_final(request.source, request.txn, request.comp_err);
+      end
     end
   endfunction
 
@@ -716,7 +740,7 @@ class mhn_env;
     rule_check.final_check();
     io_final_check();
     mhn_log::info($sformatf(
-                  "summary: %s | requests %0d/%0d retries %0d/%0d snoops %0d/%0d reads checked %0d (ReadOnce %0d) I/O writes %0d atomics %0d directory lines compared %0d errors %0d",
+                  "summary: %s | requests %0d/%0d retries %0d/%0d snoops %0d/%0d reads checked %0d (ReadOnce %0d) I/O writes %0d atomics %0d final responses overtaken %0d directory lines compared %0d errors %0d",
                   summary,
                   req_accepted[0],
                   req_accepted[1],
@@ -728,6 +752,7 @@ class mhn_env;
                   sb.once_checked,
                   model.io_writes_checked,
                   model.atomics_checked,
+                  model.finals_overtaken,
                   sb.lines_compared,
                   mhn_log::errors
                   ));

@@ -207,6 +207,11 @@ class mhn_model_req;
   int unsigned   writes_at_dbid;
   resp_err_e     comp_err;
 
+  // I/O writes and atomics served when the next request of the line showed
+  // its first response, before their own final response left
+  bit            settled;
+  bit            final_seen;
+
   // Atomics: the addressed bytes
   int            amo_offset;
   int            amo_size;
@@ -283,10 +288,15 @@ class mhn_model;
   int unsigned   atomics_checked;
   int unsigned   snoop_responses;
   int unsigned   offline_races;
+  int unsigned   finals_overtaken;
+
+  // Requests settled early, for the testbench to apply their data
+  mhn_model_req  settled_finals[$];
 
   function void clear();
     lines.delete();
     by_key.delete();
+    settled_finals.delete();
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       for (int source = 0; source < NUM_REQ; source++) begin
         owed[slice][source]               = 0;
@@ -603,6 +613,7 @@ class mhn_model;
     mhn_model_line record;
     snoop_seen_t   kept       [$];
     bit            once_taken;
+    settle_ahead(request);
     record              = line_rec(request.line);
     once_taken          = 1'b0;
     request.status      = MR_SERVED;
@@ -639,6 +650,56 @@ class mhn_model;
       return snoop.trk == trk && snoop.opcode == SNP_ONCE && !once_taken;
     if (snoop.opcode == SNP_ONCE) return 1'b0;
     return snoop.trk == trk || dbid_is_ack(dbid_t'(trk));
+  endfunction
+
+  // An I/O write or atomic completes when its final response is queued, so
+  // the next request of its line can show a response, a forwarding snoop or
+  // a DBIDResp first. By then every snoop of the earlier request has left
+  // and been answered and its memory write has its BRESP, so it is served
+  // here with the response its opcode gives, and that response is checked
+  // against this expectation when it leaves.
+  function void settle_ahead(mhn_model_req request);
+    mhn_model_line record;
+    mhn_model_req  earlier[$];
+    bit            found;
+    record = line_rec(request.line);
+    found  = 1'b0;
+    foreach (record.queue[index]) begin
+      if (record.queue[index] == request) begin
+        found = 1'b1;
+        break;
+      end
+      if (record.queue[index].status == MR_QUEUED && takes_data(record.queue[index].opcode) &&
+          record.queue[index].write_dbid >= 0) begin
+        earlier.push_back(record.queue[index]);
+      end
+    end
+    if (!found) return;
+    foreach (earlier[index]) begin
+      if (earlier[index].status == MR_QUEUED) settle(earlier[index]);
+    end
+  endfunction
+
+  function void settle(mhn_model_req request);
+    string name;
+    name = $sformatf(
+        "%s txn %0d from %0d on %s",
+        request.opcode.name(),
+        request.txn,
+        request.source,
+        mhn_addr::str(
+            request.line
+        )
+    );
+    finals_overtaken++;
+    request.settled  = 1'b1;
+    request.comp_err = final_expectation(request.slice, request, name);
+    mhn_log::debug($sformatf("model: %s served before its final response left", name));
+    release_line(request);
+    resolve(request, request.write_dbid,
+            request.opcode inside {REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE} ?
+            FIRST_COMP_DATA : FIRST_COMP, SNP_NONE, -1);
+    settled_finals.push_back(request);
   endfunction
 
   // A request holds its line from its first response until the ports show
@@ -1100,7 +1161,8 @@ class mhn_model;
     // A RetryAck or refusal names no tracker; the Comp of an I/O write or atomic does
     if ((flit.opcode == RSP_RETRY_ACK || (flit.err == ERR_NDERR && !(takes_data(
             request.opcode
-        ) && request.status == MR_QUEUED))) && (flit.dbid != 0 || flit.resp != ST_I)) begin
+        ) && (request.status == MR_QUEUED || request.settled)))) &&
+        (flit.dbid != 0 || flit.resp != ST_I)) begin
       mhn_log::error($sformatf(
                      "model: %s to %0d txn %0d with DBID %0d Resp %s",
                      flit.opcode.name(),
@@ -1154,6 +1216,10 @@ class mhn_model;
       field_errors++;
       return;
     end
+    if (request.settled && flit.opcode == RSP_COMP && !request.final_seen) begin
+      final_comp(slice, request, flit);
+      return;
+    end
     if (request.status != MR_QUEUED) begin
       mhn_log::error($sformatf(
                      "model: %s to requester %0d txn %0d in state %s",
@@ -1164,7 +1230,10 @@ class mhn_model;
                      ));
       return;
     end
-    check_tracker_free(slice, flit.dbid, request, flit.opcode.name());
+    // The final Comp of an I/O write or atomic may name a reused tracker
+    if (!(flit.opcode == RSP_COMP && takes_data(request.opcode))) begin
+      check_tracker_free(slice, flit.dbid, request, flit.opcode.name());
+    end
     if (flit.err != ERR_OK && !(flit.opcode == RSP_COMP && takes_data(request.opcode))) begin
       mhn_log::error($sformatf(
                      "model: %s txn %0d from %0d got err %s",
@@ -1204,6 +1273,7 @@ class mhn_model;
         request.write_dbid     = flit.dbid;
         request.bresps_at_dbid = mems[slice].bresps_of(request.line);
         request.writes_at_dbid = mems[slice].writes_of(request.line);
+        settle_ahead(request);
         hold_line(line_rec(request.line), request);
       end
       RSP_COMP_DBID: begin
@@ -1280,16 +1350,21 @@ class mhn_model;
                      ));
       return;
     end
-    // A ReadOnce tracker is free once its CompData is handed to the data
-    // buffer, so its flits may name a tracker that already serves another line
-    if (request.opcode != REQ_READ_ONCE) check_tracker_free(slice, flit.dbid, request, "CompData");
+    // A ReadOnce or atomic tracker is free once its CompData is handed to the
+    // data buffer, so its flits may name a tracker that already serves another line
+    if (!(request.opcode == REQ_READ_ONCE || mhn_amo_ref::is_atomic(request.opcode))) begin
+      check_tracker_free(slice, flit.dbid, request, "CompData");
+    end
     request.beat_resp.push_back(flit.resp);
     request.beat_err.push_back(flit.err);
     request.beat_id.push_back(int'(flit.data_id));
     request.beat_dbid.push_back(flit.dbid);
     if (mhn_amo_ref::is_atomic(request.opcode)) begin
       check_atomic_final(slice, request, flit.dbid, flit.err, "CompData");
-      if (request.beat_resp.size() == 2) release_line(request);
+      if (request.beat_resp.size() == 2) begin
+        request.final_seen = 1'b1;
+        release_line(request);
+      end
     end
     if (request.status == MR_QUEUED) resolve(request, flit.dbid, FIRST_COMP_DATA, SNP_NONE, -1);
     else if (request.checked) check_home_data(request);
@@ -1332,9 +1407,47 @@ class mhn_model;
     end
   endfunction
 
-  // Comp of WriteUniqueFull or WriteUniquePtl: after DBIDResp, after every
-  // snoop response of its tracker and after the BRESP of its write, whose
-  // error it carries
+  // What the final response of an I/O write or atomic follows and carries:
+  // every snoop response of its tracker, and the BRESP of its write, whose
+  // error it returns, or the read error of an atomic that wrote nothing. A
+  // tracker that has been reused for another line has that line's snoops.
+  function resp_err_e final_expectation(int slice, mhn_model_req request, string name);
+    int trk;
+    trk = request.write_dbid;
+    if (trk < 0) begin
+      mhn_log::error($sformatf("model: final response of %s before its DBIDResp", name));
+      return ERR_OK;
+    end
+    if (trk < SNP_TXN_BINV_BASE && snoops_open[slice][trk] > 0 &&
+        snoop_line[slice][trk] == request.line) begin
+      mhn_log::error($sformatf("model: final response of %s while %0d snoop responses are missing",
+                               name, snoops_open[slice][trk]));
+    end
+    if (mhn_amo_ref::is_atomic(request.opcode) && read_error.exists(request.line)) begin
+      if (mems[slice].writes_of(request.line) != request.writes_at_dbid) begin
+        mhn_log::error($sformatf("model: %s wrote memory after a read error", name));
+      end
+      return map_resp(read_error[request.line]);
+    end
+    if (mems[slice].bresps_of(request.line) <= request.bresps_at_dbid) begin
+      mhn_log::error($sformatf("model: final response of %s before the BRESP of its write", name));
+      return ERR_OK;
+    end
+    if (mems[slice].writes_of(request.line) != mems[slice].bresps_of(request.line)) begin
+      mhn_log::error($sformatf(
+                     "model: final response of %s with %0d writes of the line still without BRESP",
+                     name,
+                     mems[slice].writes_of(
+                         request.line
+                     ) - mems[slice].bresps_of(
+                         request.line
+                     )
+                     ));
+    end
+    return map_resp(mems[slice].last_bresp[request.line]);
+  endfunction
+
+  // Comp of WriteUniqueFull or WriteUniquePtl, with the DBID of its DBIDResp
   function void check_io_comp(int slice, mhn_model_req request, rsp_flit_t flit);
     string name;
     name = $sformatf(
@@ -1356,36 +1469,31 @@ class mhn_model;
           $sformatf(
           "model: Comp of %s DBID %0d, DBIDResp gave %0d", name, flit.dbid, request.write_dbid));
     end
-    if (snoops_open[slice][flit.dbid] > 0) begin
-      mhn_log::error($sformatf(
-                     "model: Comp of %s while %0d snoop responses of tracker %0d are missing",
-                     name,
-                     snoops_open[slice][flit.dbid],
-                     flit.dbid
-                     ));
-    end
-    if (mems[slice].bresps_of(request.line) <= request.bresps_at_dbid) begin
-      mhn_log::error($sformatf("model: Comp of %s before the BRESP of its write", name));
-      return;
-    end
-    if (mems[slice].writes_of(request.line) != mems[slice].bresps_of(request.line)) begin
-      mhn_log::error($sformatf(
-                     "model: Comp of %s with %0d writes of the line still without BRESP",
-                     name,
-                     mems[slice].writes_of(
-                         request.line
-                     ) - mems[slice].bresps_of(
-                         request.line
-                     )
-                     ));
-    end
-    request.comp_err = map_resp(mems[slice].last_bresp[request.line]);
+    if (!request.settled) request.comp_err = final_expectation(slice, request, name);
     if (flit.err != request.comp_err) begin
       mhn_log::error(
           $sformatf(
-          "model: Comp of %s err %s, BRESP gave %s", name, flit.err.name(), request.comp_err.name()
+          "model: Comp of %s err %s, expected %s", name, flit.err.name(), request.comp_err.name()
           ));
     end
+  endfunction
+
+  // The final Comp of a request settled early, when the next request of its
+  // line showed a response first
+  function void final_comp(int slice, mhn_model_req request, rsp_flit_t flit);
+    request.final_seen = 1'b1;
+    if (request.seen_first != FIRST_COMP || flit.resp != ST_I) begin
+      mhn_log::error($sformatf(
+                     "model: Comp %s for %s txn %0d from %0d, expected %s",
+                     flit.resp.name(),
+                     request.opcode.name(),
+                     request.txn,
+                     request.source,
+                     request.seen_first.name()
+                     ));
+    end
+    if (is_io_write(request.opcode)) check_io_comp(slice, request, flit);
+    else check_atomic_final(slice, request, flit.dbid, flit.err, "Comp");
   endfunction
 
   // CompData of an atomic carries only the addressed bytes
@@ -1404,8 +1512,8 @@ class mhn_model;
   // or carries the read error of an aborted atomic that wrote nothing
   function void check_atomic_final(int slice, mhn_model_req request, int dbid, resp_err_e err,
                                    string what);
-    string     name;
-    resp_err_e expected;
+    string name;
+    bit    first_flit;
     name = $sformatf(
         "%s of %s txn %0d from %0d on %s",
         what,
@@ -1416,7 +1524,8 @@ class mhn_model;
             request.line
         )
     );
-    if (what == "Comp" || request.beat_resp.size() == 1) atomics_checked++;
+    first_flit = what == "Comp" || request.beat_resp.size() == 1;
+    if (first_flit) atomics_checked++;
     if (request.write_dbid < 0) begin
       mhn_log::error($sformatf("model: %s before its DBIDResp", name));
       return;
@@ -1425,27 +1534,12 @@ class mhn_model;
       mhn_log::error(
           $sformatf("model: %s DBID %0d, DBIDResp gave %0d", name, dbid, request.write_dbid));
     end
-    if (snoops_open[slice][request.write_dbid] > 0) begin
-      mhn_log::error($sformatf("model: %s while %0d snoop responses are missing", name,
-                               snoops_open[slice][request.write_dbid]));
+    if (first_flit && !request.settled) begin
+      request.comp_err = final_expectation(slice, request, name);
     end
-    if (read_error.exists(request.line)) begin
-      expected = map_resp(read_error[request.line]);
-      if (mems[slice].writes_of(request.line) != request.writes_at_dbid) begin
-        mhn_log::error($sformatf("model: %s wrote memory after a read error", name));
-      end
-    end else begin
-      if (mems[slice].bresps_of(request.line) <= request.bresps_at_dbid) begin
-        mhn_log::error($sformatf("model: %s before the BRESP of its write", name));
-        return;
-      end
-      if (mems[slice].writes_of(request.line) != mems[slice].bresps_of(request.line)) begin
-        mhn_log::error($sformatf("model: %s with writes of the line still without BRESP", name));
-      end
-      expected = map_resp(mems[slice].last_bresp[request.line]);
-    end
-    if (err != expected) begin
-      mhn_log::error($sformatf("model: %s err %s, expected %s", name, err.name(), expected.name()));
+    if (err != request.comp_err) begin
+      mhn_log::error(
+          $sformatf("model: %s err %s, expected %s", name, err.name(), request.comp_err.name()));
     end
   endfunction
 
@@ -1617,6 +1711,16 @@ class mhn_model;
       if (by_key[key].status inside {MR_QUEUED, MR_ERROR_DUE}) begin
         mhn_log::error($sformatf(
                        "model: requester %0d txn %0d %s on %s never answered",
+                       by_key[key].source,
+                       by_key[key].txn,
+                       by_key[key].opcode.name(),
+                       mhn_addr::str(
+                           by_key[key].line
+                       )
+                       ));
+      end else if (by_key[key].settled && !by_key[key].final_seen) begin
+        mhn_log::error($sformatf(
+                       "model: requester %0d txn %0d %s on %s never got its final response",
                        by_key[key].source,
                        by_key[key].txn,
                        by_key[key].opcode.name(),

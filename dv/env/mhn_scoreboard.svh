@@ -89,8 +89,9 @@ class mhn_scoreboard;
     history[line].push_back(change);
   endfunction
 
-  // An I/O write takes effect when the home sends its Comp, which follows
-  // every snoop response of the write, so no core can store to the line later
+  // An I/O write takes effect when the home sends its Comp, or earlier when
+  // the next request of the line is answered first. Both follow every snoop
+  // response of the write, so no core can store to the line later.
   function void on_io_write(int node, line_addr_t line, line_data_t data, bit [63:0] be);
     line_data_t merged;
     merged = latest(line);

@@ -58,10 +58,11 @@ class mhn_flow_monitor;
   endfunction
 
   // The Comp or CompData of these requests is sent before the request
-  // completes, so every snoop of its line must be answered by then. An Evict
-  // Comp and ReadOnce data may leave after the next request of the line began.
+  // completes, so every snoop of its line must be answered by then. The
+  // final response of an Evict, ReadOnce, I/O write or atomic may leave
+  // after the next request of the line began.
   static function bit waits_for_snoops(req_op_e opcode);
-    return !(opcode inside {REQ_EVICT, REQ_WRITE_BACK_FULL, REQ_READ_ONCE});
+    return opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
   endfunction
 
   function void check_final(int slice, int target, int txn, string what);
