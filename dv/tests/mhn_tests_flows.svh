@@ -991,17 +991,22 @@ class test_flows_late_answer extends mhn_flow_test;
 endclass
 
 // ----------------------------------------------------------------------------
-// The request after an atomic waits until the atomic's final response is sent
+// The request after an atomic is served while the atomic's CompData waits
 // ----------------------------------------------------------------------------
 
 // An I/O AtomicLoad takes a shared line while DAT out of the slice is held
-// not ready, so its CompData cannot leave. An atomic completes when its final
-// response has been sent, so a MakeUnique of the line sent after the
-// atomic's memory write must get no Comp until DAT out opens and the
-// CompData has left.
+// not ready, so its CompData cannot leave. The atomic completes when its
+// CompData is handed to the data buffer, after the BRESP of its write, so a
+// MakeUnique of the line sent after that write is served and gets its Comp
+// during the hold. The CompData then leaves with the old value that the line
+// held before the atomic, memory holds the atomic's result when the
+// MakeUnique is sent, and the line ends EX of the MakeUnique's core with the
+// value that core stored.
 class test_flows_atomic_final extends mhn_flow_test;
   localparam int Hold = 400;
   localparam int Maker = 38;
+  localparam int Offset = 8;
+  localparam int Size = 3;
 
   function new(mhn_env env);
     super.new(env);
@@ -1009,6 +1014,10 @@ class test_flows_atomic_final extends mhn_flow_test;
 
   task run();
     line_addr_t  line;
+    amo_desc_t   amo;
+    line_data_t  start_value;
+    line_data_t  result;
+    amo_value_t  old;
     mhn_io_req   atomic;
     mhn_core_req maker;
     int unsigned opened;
@@ -1019,29 +1028,49 @@ class test_flows_atomic_final extends mhn_flow_test;
     line = fresh_line(0);
     make_shared(line, '{35, 37});
     env.wait_quiet();
+    start_value = env.sb.latest(line);
+    amo = describe(REQ_ATOMIC_LOAD, AMO_ADD, Size, Offset, edge_value(5, 8));
+    old = mhn_amo_ref::extract(start_value, Offset, mhn_amo_ref::bytes_of(Size));
+    result = mhn_amo_ref::new_line(amo, start_value);
     earlier = env.mems[0].bresps_of(line);
     env.dat_out_hold[0] = 1'b1;
-    atomic = env.ios[0].queue_atomic(describe(REQ_ATOMIC_LOAD, AMO_ADD, 3, 8, edge_value(5, 8)),
-                                     line);
+    atomic = env.ios[0].queue_atomic(amo, line);
     while (env.mems[0].bresps_of(line) == earlier && mhn_log::cycle < 100000) env.wait_cycles(1);
     env.wait_cycles(20);
+    if (env.mems[0].peek(line) != result) begin
+      mhn_log::error("memory does not hold the AtomicLoad's result after its BRESP");
+    end
+
+    // Served during the hold
     maker = env.cores[Maker].queue_request(REQ_MAKE_UNIQUE, line);
     env.wait_cycles(Hold);
-    if (maker.done) begin
-      mhn_log::error($sformatf("MakeUnique done while the AtomicLoad's CompData was held %0d",
+    if (atomic.done) mhn_log::error("AtomicLoad done while DAT out was held");
+    if (!maker.done) begin
+      mhn_log::error($sformatf("MakeUnique not served in %0d cycles behind the held CompData",
                                Hold));
+    end else begin
+      expect_grant(maker, ST_UC);
     end
+
+    // The CompData leaves with the old value
     opened = mhn_log::cycle;
     env.dat_out_hold[0] = 1'b0;
     env.wait_io_done(atomic);
     env.wait_done(maker);
-    if (maker.done_cycle < atomic.done_cycle) begin
-      mhn_log::error($sformatf("MakeUnique Comp at %0d, before the atomic's final response at %0d",
-                               maker.done_cycle, atomic.done_cycle));
+    if (atomic.err != ERR_OK || atomic.old_value != old) begin
+      mhn_log::error($sformatf("AtomicLoad returned %h err %s, expected %h", atomic.old_value,
+                               atomic.err.name(), old));
+    end
+    if (env.cores[Maker].state_of(line) != CS_M) begin
+      mhn_log::error($sformatf("core %0d holds the line in %s, expected CS_M", Maker,
+                               env.cores[Maker].state_of(line).name()));
     end
     expect_state(line, $sformatf("EX(%0d)", Maker));
-    finish_flows($sformatf("MakeUnique after an AtomicLoad done %0d cycles after DAT out opened",
-                           int'(maker.done_cycle) - int'(opened)));
+    if (env.model.finals_overtaken == 0) begin
+      mhn_log::error("the model saw no response overtake the AtomicLoad's CompData");
+    end
+    finish_flows($sformatf("MakeUnique done at %0d, AtomicLoad done %0d cycles after DAT out opened",
+                           maker.done_cycle, int'(atomic.done_cycle) - int'(opened)));
   endtask
 endclass
 
