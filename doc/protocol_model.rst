@@ -12,7 +12,7 @@ serialization, the directory formats, the victim directory,
 back-invalidation, the CompAck table, retry and credit grant, and an
 offline core with its purge. ``model/mhn_pipe.m`` models the banked
 directory pipeline cycle by cycle from D0 to D4, with one lookup per cycle,
-the bank rule, the same-set stall, the victim edits committed at the end of
+the macro output of each bank, the bank rule, the same-set stall, the victim edits committed at the end of
 D3, the check of the D2 choices in D3, the second D2 pass of a corrected
 row with the cancel of the operation behind it, the back-invalidation
 clear, the locks of the CompAck table and the wake events of parked
@@ -286,8 +286,17 @@ D0 in the next cycle. Every stage holds at most one operation. An
 operation is not accepted while an operation on its set is in D0 to D3,
 or while an operation of its bank is in D3, because that operation writes
 its row in the D0 cycle of the new one. Every stage works from the state
-at the start of the cycle. The row read in D0 is registered in D1,
-together with the victim compare and the lock masks. In D2 the operation
+at the start of the cycle.
+
+Each bank has one macro output. The D0 read of an operation replaces the
+output of its bank at the end of the cycle, and a write leaves it
+unchanged, as the macro model of the RTL does. The operation in D1
+registers the output of its bank as its row, together with the victim
+compare and the lock masks. A row is therefore correct only if no other
+read of its bank comes between its own read and the end of its D1 cycle.
+The output is left undefined while no D1 operation of its bank is
+present, because nothing else reads it, and a D1 operation that read an
+undefined output would stop the run. In D2 the operation
 drops a match on an entry that the commit of the last cycle gave another
 line, and registers the victim state as its D2 choices see it, which lacks
 the commit of the operation deciding in D3 in the same cycle. D3 decides
@@ -307,7 +316,10 @@ cycles after the cancel, ahead of any new operation, and nothing is
 accepted in the cycle between. The operation in D0 goes on to D1 as
 usual. Nothing is accepted from the second D2 cycle until the corrected
 row has decided. D3 is empty in the cycle of the second pass, so the
-decision after it has no commit ahead to check against. An entry matched
+decision after it has no commit ahead to check against. With the cancel
+taken out (section 6.19), the operation in D1 and the one in D0 behind it
+hold for the second D2 cycle instead, the held D0 operation reads again,
+and the port takes nothing in the first D2 cycle. An entry matched
 by an operation in D1 to D3 counts as locked.
 
 A finished lookup that leaves its line valid keeps its way or victim entry
@@ -562,8 +574,10 @@ core in I. msg_drop sends such CleanUniques and checks this outcome.
 5.27 The operation in D1 behind the second D2 pass of a corrected row is
 cancelled, and the directory sends it again from D0 two cycles later,
 with nothing accepted in the cycle between. Without the cancel, it would
-enter D2 beside the corrected row, and sent again one cycle later it
-would be in D0 beside the operation accepted in the cancel cycle.
+have to wait in D1 for the D2 register, and the read of the operation in
+D0 would replace its row at the macro output when both are in one bank.
+Sent again one cycle later, it would be in D0 beside the operation
+accepted in the cancel cycle.
 
 6. Counterexamples
 ==================
@@ -607,7 +621,8 @@ Counterexample                         Directed test
 6.18 Bank rule removed                 ``dir_vic_claim_pair`` and
                                        ``dir_vic_claim_pair_pnr``
 6.19 No cancel behind a second pass    ``dir_vic_stall`` (the cancel behind a
-                                       corrected row)
+                                       corrected row) and
+                                       ``dir_bank_b2_corrected``
 6.20 Cancelled operation sent again at ``dir_vic_stall`` (nothing accepted
      once                              while a cancelled operation waits)
 6.21 Core takes UC after a CleanUnique ``top_cu_after_drop``
@@ -810,13 +825,23 @@ part of ``dir_vic_claim_pair`` offers misses to sets 0x024 and 0x02c
 model afterwards. It checks the rows that result, not the cycle in which
 the second lookup enters D0.
 
-6.19 No cancel behind a second pass (``no_cancel_behind_second_pass``,
-pipe). Lookups of line 0 (set 0) and line 2 (set 1) are accepted in
-consecutive cycles. The row of the first needs a second D2 pass. Without
-the cancel of rule 5.27 the second lookup enters D2 beside it. Failed
-check: one operation per stage. ``dir_vic_stall`` offers a corrected row
-with a lookup of another set right behind it, requires the cancel event,
-and checks both results and the rows afterwards.
+6.19 No cancel behind a second pass (``no_cancel_behind_second_pass``
+and ``no_cancel_loses_lines``, pipe_three_sets). Set 0 holds line 0, and
+sets 0 and 2 share bank 0. Lookups of line 1 (set 1), line 2 (set 2) and
+line 0 (set 0) are accepted in consecutive cycles, and the row of line 1
+needs a second D2 pass. Without the cancel of rule 5.27 the line 2 lookup
+holds in D1, and the D0 read of set 0 replaces the macro output of bank
+0. The line 2 lookup registers the row of set 0 in the next cycle. Failed
+check: decision on a stale row. With that check also taken out
+(``no_cancel_loses_lines``), the line 2 lookup finds line 0 in the row,
+demotes it into the victim entry and writes line 2 into set 2, so line 0
+is in its way and in the victim entry. Failed check: no line held twice.
+This is case B2 of the design review. ``dir_vic_stall`` offers a
+corrected row with a lookup of another set right behind it, requires the
+cancel event, and checks both results and the rows afterwards.
+``dir_bank_b2_corrected`` (and its layout-build run) sends three lookups
+right behind a corrected row, all in its bank, all in other banks, and
+mixed, and compares the rows with the testbench's model afterwards.
 
 6.20 Cancelled operation sent again at once (``cancel_sent_again_at_once``,
 pipe_three_sets). Lookups of lines 0 and 1 (sets 0 and 1) are accepted in
@@ -909,11 +934,9 @@ entry when the PLRU entry is matched in D1), back-invalidation slots (a
 choice of a taken slot is not modelled), more than two sets and two
 lookups, a port closed for any reason other than a corrected row or a
 cancelled operation (the reset scrub, uncorrectable entries waiting to be
-reported and the purge share), uncorrectable entries, the macro output of
-a bank (each operation keeps its row in its own record, so case B2 of the
-design review, a row replaced by the next read of its bank, is checked
-only through the cancel rule and not reproduced), more than one CompAck
-entry, the victim enable bit with its in-place back-invalidation and
+reported and the purge share), uncorrectable entries, a macro output that a
+write changes (the macro keeps its output on a write), more than one
+CompAck entry, the victim enable bit with its in-place back-invalidation and
 pinned ways, the uncorrectable way under a CompAck lock, and the purge.
 The ordering of a purge operation against a promotion in D1 to D4 is
 therefore checked only at the message level, where each directory step is

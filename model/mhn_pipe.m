@@ -72,12 +72,13 @@ type
   end;
 
 var
-  ram     : array [SetIndex] of LineOr;
-  victim  : Victim;
-  op      : array [OpIndex] of Operation;
-  ack     : array [AckIndex] of AckEntry;
-  tracked : array [Line] of boolean;   -- sequential result of every committed operation
-  edited  : boolean;   -- the D3 decision of the last cycle changed the victim entry
+  ram        : array [SetIndex] of LineOr;
+  bankOutput : array [BankIndex] of LineOr;   -- macro output, replaced by the next read of the bank
+  victim     : Victim;
+  op         : array [OpIndex] of Operation;
+  ack        : array [AckIndex] of AckEntry;
+  tracked    : array [Line] of boolean;   -- sequential result of every committed operation
+  edited     : boolean;   -- the D3 decision of the last cycle changed the victim entry
 
 -- =============================================================================
 -- Lines and stages
@@ -122,6 +123,9 @@ begin
 end;
 
 -- The second D2 pass of a corrected row cancels the operation in D1.
+-- Without the cancel, D1 and the D0 operation behind it hold for that
+-- cycle and the port takes nothing, so the row of the D1 operation must
+-- survive the read of the D0 operation.
 function SecondPassCancels(): boolean;
 begin
   return true;
@@ -542,13 +546,13 @@ begin
 end;
 
 -- Every stage works from the state at the start of the cycle. The victim
--- edit of D3 and the row write of D4 take effect at the end of it, and the
--- D0 read of the row is taken as the value at the start of the next cycle.
+-- edit of D3, the row write of D4 and the macro output of a D0 read take
+-- effect at the end of it, and D1 takes its row from the macro output.
 -- A rule instance names the lookup that is accepted (OP_COUNT for none) and
 -- whether the operation on its first D2 pass needs a second one.
 ruleset r: OpOr; c: boolean do
   rule "clock"
-    (r = OP_COUNT | Accepted(r))
+    (r = OP_COUNT | Accepted(r) & !(c & !SecondPassCancels()))
     & (!c | CORRECTED & exists j: OpIndex do op[j].stage = D2 & !op[j].second end)
   ==>
   var
@@ -556,6 +560,7 @@ ruleset r: OpOr; c: boolean do
     edit    : boolean;
     replay  : boolean;
     owner   : boolean;
+    held    : boolean;   -- D1 kept without the cancel, and D0 behind it
     before  : array [OpIndex] of Stage;
   begin
     writer := OP_COUNT;
@@ -568,18 +573,10 @@ ruleset r: OpOr; c: boolean do
       end;
     end;
 
-    -- D0 read
-    for j: OpIndex do
-      if before[j] = D0 then
-        assert writer = OP_COUNT | BankOf(SetOf(op[writer].line)) != BankOf(SetOf(op[j].line))
-          "read and write in one bank in one cycle";
-      end;
-    end;
-
-    -- D1 row, victim compare and lock masks
+    -- D1 row from the macro output, victim compare and lock masks
     for j: OpIndex do
       if before[j] = D1 then
-        op[j].row := ram[SetOf(op[j].line)];
+        op[j].row := bankOutput[BankOf(SetOf(op[j].line))];
         if victim.line = op[j].line then
           op[j].match := victim.state;
         else
@@ -587,6 +584,16 @@ ruleset r: OpOr; c: boolean do
         end;
         op[j].lockWay := WayLocked(SetOf(op[j].line), j);
         op[j].lockVic := VictimHeld(j);
+      end;
+    end;
+
+    -- D0 read, seen at the macro output from the next cycle. A held D0
+    -- operation reads again.
+    for j: OpIndex do
+      if before[j] = D0 then
+        assert writer = OP_COUNT | BankOf(SetOf(op[writer].line)) != BankOf(SetOf(op[j].line))
+          "read and write in one bank in one cycle";
+        bankOutput[BankOf(SetOf(op[j].line))] := ram[SetOf(op[j].line)];
       end;
     end;
 
@@ -626,6 +633,7 @@ ruleset r: OpOr; c: boolean do
     end;
 
     -- advance, or keep a corrected row in D2 and cancel the operation in D1
+    held := c & !SecondPassCancels() & exists j: OpIndex do before[j] = D1 end;
     for j: OpIndex do
       switch before[j]
         case D3:
@@ -640,18 +648,20 @@ ruleset r: OpOr; c: boolean do
             op[j].stage := D3;
           end;
         case D1:
-          if c & SecondPassCancels() then
+          if !c then
+            op[j].stage := D2;
+            op[j].second := false;
+          elsif SecondPassCancels() then
             if CancelWaitsACycle() then
               Resend(j, Cancelled);
             else
               Resend(j, D0);
             end;
-          else
-            op[j].stage := D2;
-            op[j].second := false;
           end;
         case D0:
-          op[j].stage := D1;
+          if !held then
+            op[j].stage := D1;
+          end;
         case Cancelled:
           op[j].stage := D0;
       end;
@@ -661,6 +671,13 @@ ruleset r: OpOr; c: boolean do
       op[r].second := false;
     end;
     edited := edit;
+
+    -- only a D1 operation reads a macro output
+    for b: BankIndex do
+      if !exists j: OpIndex do op[j].stage = D1 & BankOf(SetOf(op[j].line)) = b end then
+        undefine bankOutput[b];
+      end;
+    end;
   end;
 end;
 
@@ -760,6 +777,7 @@ end;
 startstate
 begin
   for s: SetIndex do ram[s] := NO_LINE; end;
+  undefine bankOutput;
   victim := FreeVictim();
   for i: OpIndex do
     undefine op[i];
