@@ -22,9 +22,10 @@ lookups.
 with its constants set, generates a checker with one thread, compiles it
 with ``gcc -O2 -mcx16``, and runs it with a limit of 300 s of processor
 time on one core. A limit of 1800 s of wall-clock time stops a checker
-that makes no progress on a loaded host. The checkers are run one at a
-time, and ``MODEL_BUILD_JOBS`` lets several be compiled side by side
-first. A checker is compiled again only when its copy has changed.
+that makes no progress on a loaded host. All checkers are compiled
+first and then run, two side by side by default (``MODEL_BUILD_JOBS`` and
+``MODEL_JOBS`` set the numbers). A checker is compiled again only when
+its copy has changed.
 ``make model`` calls the script. The run fails on a violation, a deadlock,
 a time-out, a missing tool, a constant that is not found, a build that
 fails, or a result line that cannot be parsed. The models are not run in
@@ -107,9 +108,10 @@ invariants need.
 
 A core may drop a line in S or E without an Evict while it has no request
 for that line pending, as the requester rules of the specification allow.
-The entry then lists a core that holds I. In msg_drop every core may do
-this, and a core that has dropped its copy may also send CleanUnique from
-I, which the requester rules forbid. The model then checks the outcome
+The entry then lists a core that holds I. In msg_drop, msg_drop_evict and
+msg_drop_lines every core may do this, and in msg_drop and msg_drop_lines
+a core that has dropped its copy may also send CleanUnique from I, which
+the requester rules forbid. The model then checks the outcome
 that the specification gives for that case (Malkoha-HN Interface
 Specification, section 8.3). An entry that lists the core by a pointer
 gives Comp UC without data, the core keeps the line in I and sends
@@ -211,9 +213,10 @@ A single configuration with every request type did not finish within
 300 s, so the model is run in the configurations below. Each sets the
 constants at the top of the model. In the configurations with two lines,
 line 1 is used by core 0 alone, and it serves to force demotion,
-promotion, refill and back-invalidation of line 0. Every configuration has
-one way and one victim entry, and those with the CompAck table have one
-entry in it.
+promotion, refill and back-invalidation of line 0. In msg_chain and
+msg_drop_lines line 1 is read with ReadUnique only and is never written
+or dropped (section 2.5). Every configuration has one way and one victim
+entry, and those with the CompAck table have one entry in it.
 
 =============== ===== ======== ======== ======= ======== ==================================
 Name            Lines Trackers Requests CompAck Liveness Request mix and victim enable
@@ -221,9 +224,16 @@ Name            Lines Trackers Requests CompAck Liveness Request mix and victim 
 msg_upgrade     1     2        2        yes     no       ReadShared, ReadUnique,
                                                          CleanUnique, MakeUnique, Evict,
                                                          WriteBackFull, store
-msg_drop        1     2        2        yes     no       as msg_upgrade, with silent drops
-                                                         by every core and CleanUnique
-                                                         from I after a drop
+msg_drop        1     2        2        yes     no       ReadShared, ReadUnique,
+                                                         CleanUnique, MakeUnique, store,
+                                                         silent drops by every core,
+                                                         CleanUnique from I after a drop
+msg_drop_evict  1     2        2        yes     no       core reads, Evict, WriteBackFull,
+                                                         store, silent drops by every core
+msg_drop_lines  2     1        2        no      no       core reads, CleanUnique, store,
+                                                         silent drops of line 0 by every
+                                                         core, CleanUnique from I after a
+                                                         drop
 msg_io          1     2        2        no      no       core reads, Evict, WriteBackFull,
                                                          store, ReadOnce, WriteUniqueFull,
                                                          WriteUniquePtl
@@ -268,6 +278,44 @@ holders of one line (an entry and two trackers).
 "Liveness" says whether the run checks that every request completes and
 that the purge ends. The other invariants and deadlock detection run in
 every configuration.
+
+2.5 Cuts for the time limit
+---------------------------
+
+msg_chain and msg_drop used up to about 250 s of processor time on a
+shared host, close to the limit of 300 s, so both were cut as below.
+
+msg_chain reads line 1 with ReadUnique only and never writes it
+(``OTHER_LINES_CLEAN``). Line 1 is used by core 0 alone and msg_chain has
+no eviction or silent drop, so its entry is INV whenever core 0 requests
+it, and ReadShared then takes the flow of ReadUnique (E from memory, EX of
+the requester). A store to line 1 changes only the data of line 1, and
+the back-invalidation in place of a dirty line is still checked on line
+0. The cut took msg_chain from 2,236,221 to 1,127,608 states.
+
+msg_drop was split in two configurations. msg_drop keeps the upgrades and
+CleanUnique from I and leaves out Evict and WriteBackFull, and
+msg_drop_evict has Evict and WriteBackFull without upgrades. Silent drops
+in one run with both an eviction and an upgrade are left out. Each such
+pair without silent drops is checked in msg_upgrade. A split that kept
+CleanUnique beside the evictions, without MakeUnique, was stopped after
+960,000 states with its queue still growing.
+
+msg_drop_lines adds silent drops and CleanUnique from I with two lines
+and one tracker, so that they meet demotion, promotion, refill and
+back-invalidation of line 0 and retry. Line 1 is cut as in msg_chain, and
+it is never dropped. Two earlier forms that let core 0 drop line 1 were
+stopped with their queues growing, with the CompAck table after 530,000
+states (119,000 queued) and without it after 740,000 states (110,000
+queued). Silent drops with two lines are therefore not checked with the
+CompAck table.
+
+A scalarset of trackers, so that the checker merges states that differ
+only by tracker numbers, was tried on msg_drop and msg_chain and is not
+used. With the heuristic symmetry reduction of the checker both were
+still queueing states after about 230 s of run time, and so was msg_drop
+with the exhaustive one, because the canonical form cost more time per
+state than the merged states saved.
 
 3. Pipeline model
 =================
@@ -871,7 +919,8 @@ The message model leaves out the items below, because each would exceed
 the time limit or is outside the protocol.
 
 * One configuration with every request type, more than two requests in
-  flight, more than one in msg_victim, and more than three trackers.
+  flight (three in msg_chain), more than one in msg_victim, and more than
+  three trackers.
 * The liveness check in msg_upgrade, msg_io, msg_atomic, msg_retry,
   msg_victim, msg_chain, msg_purge and msg_purge_drain. Its backward pass
   dominated the run time on the shared host, and msg_victim with liveness
@@ -879,13 +928,16 @@ the time limit or is outside the protocol.
   configurations still check every invariant, a stranded parked tracker
   included, and deadlock. Liveness is checked only with the victim
   directory disabled (msg_ack, msg_ack_chain and msg_purge_ack).
-* Evict and WriteBackFull in msg_ack, msg_chain, msg_ack_chain and
-  msg_purge_drain. Pending writebacks answering back-invalidation snoops
+* Evict and WriteBackFull in msg_drop, msg_drop_lines, msg_ack,
+  msg_chain, msg_ack_chain and msg_purge_drain. Pending writebacks answering back-invalidation snoops
   are checked in msg_retry and msg_victim.
-* Lines above 0 used by cores 1, 2 and the I/O requester.
-* The CompAck table in msg_io, msg_atomic, msg_retry, msg_victim,
-  msg_chain, msg_purge and msg_purge_drain. The table is checked with the
-  upgrades (msg_upgrade), with retry and in-place back-invalidation
+* Lines above 0 used by cores 1, 2 and the I/O requester, and in
+  msg_chain and msg_drop_lines ReadShared, stores and silent drops on
+  line 1 (section 2.5).
+* The CompAck table in msg_drop_lines, msg_io, msg_atomic, msg_retry,
+  msg_victim, msg_chain, msg_purge and msg_purge_drain. The table is
+  checked with the upgrades (msg_upgrade), with silent drops on one line
+  (msg_drop and msg_drop_evict), with retry and in-place back-invalidation
   (msg_ack), with chains of three holders (msg_ack_chain) and with the
   purge (msg_purge_ack), always with one entry. The victim enable toggle
   is not checked together with the table, and neither is a full table
@@ -903,10 +955,14 @@ the time limit or is outside the protocol.
   only in the final response. Operand values and the ALU are not
   modelled.
 * Silent drops of S and E copies together with I/O requests, atomics,
-  retry, the victim directory and chains of three holders. They are
-  checked in msg_drop (one line, two trackers, the CompAck table) and by
-  the offline core in msg_purge and msg_purge_ack. A core drops a line
-  only while it has no request for that line pending.
+  the victim enable toggle or chains of three holders, silent drops in one
+  run with both an eviction and an upgrade, and silent drops with two
+  lines together with the CompAck table, MakeUnique, Evict or
+  WriteBackFull (section 2.5). Silent drops are checked in msg_drop and
+  msg_drop_evict (one line, two trackers, the CompAck table), in
+  msg_drop_lines (two lines, one tracker, the victim directory and retry)
+  and by the offline core in msg_purge and msg_purge_ack. A core drops a
+  line only while it has no request for that line pending.
 * More than one write per ownership. A second store in M changes nothing
   in the freshness abstraction.
 * In the purge: SH3, more than one offline core, a core brought back

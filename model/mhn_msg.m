@@ -18,6 +18,7 @@ const
 
   -- request mix of this configuration
   CORE_UPGRADES : true;   -- CleanUnique and MakeUnique
+  MAKE_UNIQUE   : true;   -- MakeUnique among the upgrades
   CORE_EVICTIONS : true;  -- Evict and WriteBackFull
   CORE_ATOMICS  : true;
   IO_REQUESTS   : true;
@@ -32,6 +33,7 @@ const
   SILENT_DROPS  : true;   -- the offline core may drop clean lines before it goes offline
   ANY_CORE_DROPS : false; -- every core may drop clean lines without an Evict
   UPGRADE_AFTER_DROP : false; -- a core that dropped its copy may send CleanUnique from I
+  OTHER_LINES_CLEAN : false; -- lines above 0 are read with ReadUnique only, never written or dropped
 
 type
   Core      : 0 .. CORE_COUNT - 1;
@@ -1774,9 +1776,10 @@ ruleset c: Core; l: Line do
   ruleset op: Opcode do
     rule "core request"
       Uses(c, l) & !Offline(c) & cache[c][l].request.phase = Idle & EvictionDone(c, l)
+      & !(OTHER_LINES_CLEAN & l > 0 & op = ReadShared)
       & ((op = ReadShared | op = ReadUnique) & cache[c][l].state = CacheI
          | op = CleanUnique & CORE_UPGRADES & cache[c][l].state = CacheS
-         | (op = MakeUnique & CORE_UPGRADES | op = AtomicLoad & CORE_ATOMICS)
+         | (op = MakeUnique & CORE_UPGRADES & MAKE_UNIQUE | op = AtomicLoad & CORE_ATOMICS)
            & (cache[c][l].state = CacheI | cache[c][l].state = CacheS))
       & MayIssue()
     ==>
@@ -1830,6 +1833,7 @@ ruleset c: Core; l: Line do
 
   rule "core drops a clean line"
     SILENT_DROPS & (ANY_CORE_DROPS | PURGE & c = OFFLINE_CORE) & cache[c][l].request.phase = Idle
+    & !(OTHER_LINES_CLEAN & l > 0)
     & (cache[c][l].state = CacheS | cache[c][l].state = CacheE)
   ==>
   begin
@@ -1840,7 +1844,7 @@ ruleset c: Core; l: Line do
   end;
 
   rule "core store"
-    cache[c][l].state = CacheE
+    cache[c][l].state = CacheE & !(OTHER_LINES_CLEAN & l > 0)
   ==>
   begin
     StaleOthers(l);

@@ -4,7 +4,8 @@
 # =============================================================================
 #
 # Usage: scripts/run_models.sh [run ...]
-# MODEL_BUILD_JOBS sets how many checkers are compiled side by side.
+# MODEL_BUILD_JOBS sets how many checkers are compiled side by side, and
+# MODEL_JOBS how many are run side by side (one thread each), two by default.
 # Each checker runs on one thread with a limit of 300 s of processor time,
 # and a wall-clock limit of 1800 s catches a checker that stops making
 # progress on a loaded host.
@@ -22,13 +23,15 @@ wall_limit=1800
 
 configurations=(
   "msg_upgrade  mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false IO_REQUESTS=false VICTIM_TOGGLE=false COMPLETION=false"
-  "msg_drop     mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 ANY_CORE_DROPS=true UPGRADE_AFTER_DROP=true CORE_ATOMICS=false IO_REQUESTS=false VICTIM_TOGGLE=false COMPLETION=false"
+  "msg_drop     mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 ANY_CORE_DROPS=true UPGRADE_AFTER_DROP=true CORE_ATOMICS=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false COMPLETION=false"
+  "msg_drop_evict mhn_msg LINE_COUNT=1 REQUEST_LIMIT=2 ANY_CORE_DROPS=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false COMPLETION=false"
+  "msg_drop_lines mhn_msg TRACKER_COUNT=1 REQUEST_LIMIT=2 ANY_CORE_DROPS=true UPGRADE_AFTER_DROP=true MAKE_UNIQUE=false OTHER_LINES_CLEAN=true CORE_ATOMICS=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "msg_io       mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "msg_atomic   mhn_msg  LINE_COUNT=1 REQUEST_LIMIT=2 CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "msg_retry    mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "msg_victim   mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=1 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false ACK_TABLE=false COMPLETION=false"
   "msg_ack      mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
-  "msg_chain    mhn_msg  TRACKER_COUNT=3 REQUEST_LIMIT=3 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false VICTIM_RESET=false ACK_TABLE=false COMPLETION=false"
+  "msg_chain    mhn_msg  TRACKER_COUNT=3 REQUEST_LIMIT=3 OTHER_LINES_CLEAN=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false VICTIM_RESET=false ACK_TABLE=false COMPLETION=false"
   "msg_ack_chain mhn_msg TRACKER_COUNT=3 REQUEST_LIMIT=2 CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
   "msg_purge    mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=1 SHARER_POINTERS=2 PURGE=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "msg_purge_ack mhn_msg TRACKER_COUNT=1 REQUEST_LIMIT=1 SHARER_POINTERS=2 PURGE=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
@@ -118,8 +121,8 @@ build() {
   cp "$copy" "$work/$name.built.m"
 }
 
-# Run a built checker; sets run_status, run_states, run_seconds, run_cpu
-# and run_load.
+# Run a built checker and write its status, states, processor time,
+# wall-clock time and load to its result file.
 check() {
   local name=$1
   local log="$work/$name.log"
@@ -150,6 +153,7 @@ check() {
   else
     run_status=unparsed
   fi
+  echo "$run_status ${run_states:-?} ${run_cpu:-?} $run_seconds $run_load" > "$work/$name.result"
 }
 
 # =============================================================================
@@ -197,8 +201,8 @@ for entry in "${variants[@]}"; do
   variant_runs+=("$name")
 done
 
-# Builds may run side by side, the checkers one at a time.
-build_jobs=${MODEL_BUILD_JOBS:-1}
+# Builds may run side by side
+build_jobs=${MODEL_BUILD_JOBS:-2}
 for name in "${config_runs[@]}" "${variant_runs[@]}"; do
   build "$name" &
   while (($(jobs -rp | wc -l) >= build_jobs)); do
@@ -213,11 +217,23 @@ for name in "${config_runs[@]}" "${variant_runs[@]}"; do
   fi
 done
 
+# Checkers may run side by side, each on one thread.
+run_jobs=${MODEL_JOBS:-2}
+for name in "${config_runs[@]}" "${variant_runs[@]}"; do
+  rm -f "$work/$name.result"
+  check "$name" &
+  while (($(jobs -rp | wc -l) >= run_jobs)); do
+    wait -n || true
+  done
+done
+wait
+
 printf '%-30s %-12s %12s %8s %8s %6s\n' "run" "result" "states" "cpu (s)" "wall (s)" "load"
 
 for name in "${config_runs[@]}"; do
-  check "$name"
-  printf '%-30s %-12s %12s %8s %8s %6s\n' "$name" "$run_status" "${run_states:-?}" "${run_cpu:-?}" \
+  read -r run_status run_states run_cpu run_seconds run_load < "$work/$name.result" \
+    || fail "$name: no result"
+  printf '%-30s %-12s %12s %8s %8s %6s\n' "$name" "$run_status" "$run_states" "$run_cpu" \
     "$run_seconds" "$run_load"
   if [[ $run_status != pass ]]; then
     status=1
@@ -226,7 +242,8 @@ for name in "${config_runs[@]}"; do
 done
 
 for name in "${variant_runs[@]}"; do
-  check "$name"
+  read -r run_status run_states run_cpu run_seconds run_load < "$work/$name.result" \
+    || fail "$name: no result"
   reason=$(grep -m1 -A2 "error trace for the error" "$work/$name.log" | tail -1 | sed 's/^[[:space:]]*//' || true)
   if [[ $run_status == violation ]] && grep -Eq "${expected_of[$name]}" <<< "$reason"; then
     result=reproduced
@@ -234,7 +251,7 @@ for name in "${variant_runs[@]}"; do
     result="not-reproduced($run_status)"
     status=1
   fi
-  printf '%-30s %-12s %12s %8s %8s %6s  %s\n' "$name" "$result" "${run_states:-?}" "${run_cpu:-?}" \
+  printf '%-30s %-12s %12s %8s %8s %6s  %s\n' "$name" "$result" "$run_states" "$run_cpu" \
     "$run_seconds" "$run_load" "$reason"
 done
 
