@@ -324,9 +324,10 @@ The pipeline model has two sets of one way, one victim entry, four lines
 (two per set), two lookups in flight or parked, a clear operation of the
 back-invalidation and one CompAck entry. In the configuration pipe each
 set is a bank of its own, and in pipe_one_bank both sets share one bank.
-pipe_three_sets has three sets of one line each in two banks, three
-lookups and no CompAck table, so that three operations on distinct sets
-can meet the cancel of rule 5.27. A lookup leaves its line valid or
+pipe_three_sets has three sets of one line each in two banks (sets 0
+and 2 in bank 0), three lookups and no CompAck table, so that three
+operations on distinct sets, two of them in one bank, can meet the cancel
+of rule 5.27. A lookup leaves its line valid or
 invalid.
 
 Each cycle one lookup or clear may be accepted at the port, and it is in
@@ -408,77 +409,77 @@ parked operations are woken    A parked lookup has a wake event pending, or a lo
 ==========
 
 The table below gives the run of every configuration by ``make model``
-on the text of the models in this revision, on one thread of an 8-thread
-host that other jobs shared. Processor time is the user and system time of
-the checker, to which the limit of 300 s applies. Wall-clock time and the
-load (the 1-minute load average when the run started) show how far the
-host was shared. The compile, which took about 1 to 4 minutes per checker
-at loads of 25 to 60, is not included, because the checkers built for
-earlier runs of the same text were reused. Every configuration passed.
+on the text of the models in this revision, with two checkers side by
+side, each on one thread of an 8-thread host that other jobs shared.
+Processor time is the user and system time of the checker, to which the
+limit of 300 s applies. Wall-clock time and the load (the 1-minute load
+average when the run started) show how far the host was shared. The
+compile, about two minutes per checker at that load, is not included.
+The checkers of pipe_three_sets and of the two variants of 6.19 were
+reused from an earlier build of the same text. Every configuration
+passed.
 
 =============== ====== ========= ============== ============== =====
 Run             Result States    Processor (s)  Wall-clock (s) Load
 =============== ====== ========= ============== ============== =====
-msg_upgrade     pass   874,249   44             55             20.25
-msg_drop        pass   3,311,532 200            243            20.91
-msg_io          pass   1,324,670 93             114            18.75
-msg_atomic      pass   967,598   61             83             15.55
-msg_retry       pass   862,524   74             105            26.25
-msg_victim      pass   79,264    8              11             20.56
-msg_ack         pass   52,667    10             17             19.71
-msg_chain       pass   2,236,221 205            290            18.68
-msg_ack_chain   pass   46,345    8              11             13.45
-msg_purge       pass   130,425   12             15             13.45
-msg_purge_ack   pass   35,586    8              10             13.58
-msg_purge_drain pass   668,853   84             91             13.72
-pipe            pass   754,105   28             33             12.68
-pipe_one_bank   pass   730,009   28             30             13.48
-pipe_three_sets pass   859,478   42             42             12.68
+msg_upgrade     pass   874,249   61             173            20.78
+msg_drop        pass   1,585,836 116            258            20.78
+msg_drop_evict  pass   700,559   49             79             24.02
+msg_drop_lines  pass   1,029,462 112            133            20.64
+msg_io          pass   1,324,670 103            120            20.19
+msg_atomic      pass   967,598   70             157            9.84
+msg_retry       pass   862,524   94             246            10.01
+msg_victim      pass   79,264    9              24             21.87
+msg_ack         pass   52,667    12             38             22.75
+msg_chain       pass   1,127,608 119            289            24.75
+msg_ack_chain   pass   46,345    9              27             24.64
+msg_purge       pass   130,425   14             35             23.93
+msg_purge_ack   pass   35,586    8              23             22.04
+msg_purge_drain pass   668,853   95             222            21.26
+pipe            pass   754,105   31             77             14.66
+pipe_one_bank   pass   730,009   30             70             16.35
+pipe_three_sets pass   859,478   46             94             18.76
 =============== ====== ========= ============== ============== =====
 
-msg_chain (205 s) and msg_drop (200 s) are the closest to the limit of
-processor time. The whole ``make model`` run took 21 minutes. Earlier
-runs of ``scripts/run_models.sh`` on groups of configurations, at loads of
-22 to 64, gave the same state counts and results, with up to 248 s for
-msg_drop and 217 s for msg_chain. The other message-model configurations
-have the state counts of their runs before silent drops by every core and
-CleanUnique from I were added, because the constants for them are off.
-Two purge configurations had been cut down earlier after they stopped at
-a wall-clock limit of 300 s with every thread of the host: msg_purge with
-two trackers and two requests, and msg_purge_drain with silent drops of
-the offline core.
+msg_chain (119 s) and msg_drop (116 s) are the closest to the limit of
+processor time. Before the cuts of section 2.5, the same host gave 220 s
+for msg_chain (2,236,221 states) and 232 s for msg_drop (3,311,532
+states), at loads of 6 to 18. The whole ``make model`` run took 46
+minutes, of which 24 were compiles. The state counts of the pipeline
+configurations did not change when the macro output was added, because
+the output of a bank is defined only while it holds the row of the D1
+operation.
 
 Every variant reproduced its failure in the same run, as the table below
-shows, and stopped at the same state count in the earlier runs on groups
-of configurations. The directed tests of counterexamples 6.17 and 6.19 to
-6.21 (``dir_vic_claim_pair``, ``dir_vic_stall`` and ``top_cu_after_drop``)
-passed in ``make test``.
+shows. The directed tests named in section 6 were not run for this
+revision.
 
 ============================ ========== ======= ============= ==============
 Variant                      Result     States  Processor (s) Wall-clock (s)
 ============================ ========== ======= ============= ==============
-no_coarse_cleanunique_rule   reproduced 521,236 35            35
-drop_upgrade_installs        reproduced 4,499   0             1
-snponce_marks_clean          reproduced 12,710  1             0
-early_io_write_completion    reproduced 5,471   0             1
-chain_behind_binv            reproduced 370,755 26            31
-request_during_eviction      reproduced 8,582   0             0
-no_same_set_stall            reproduced 2,457   0             1
-no_second_choice_check       reproduced 91,398  2             4
-second_pass_keeps_choices    reproduced 116,327 3             4
-no_cancel_behind_second_pass reproduced 656     0             0
+no_coarse_cleanunique_rule   reproduced 521,236 31            59
+drop_upgrade_installs        reproduced 3,782   0             0
+snponce_marks_clean          reproduced 12,710  1             1
+early_io_write_completion    reproduced 5,471   0             0
+chain_behind_binv            reproduced 189,337 14            30
+request_during_eviction      reproduced 8,582   0             1
+no_same_set_stall            reproduced 2,457   0             0
+no_second_choice_check       reproduced 91,398  2             5
+second_pass_keeps_choices    reproduced 116,327 4             10
+no_cancel_behind_second_pass reproduced 148,286 6             13
+no_cancel_loses_lines        reproduced 159,904 6             11
 cancel_sent_again_at_once    reproduced 4,037   0             0
 no_bank_rule                 reproduced 1,945   0             0
 ack_entry_drops_chain        reproduced 380     0             0
 ack_entry_drops_lock         reproduced 377     0             0
-ack_release_no_wake          reproduced 1,203   0             1
-ack_entry_drops_lock_pipe    reproduced 14,466  0             0
-ack_release_no_wake_pipe     reproduced 243,307 7             7
-clear_keeps_no_entry         reproduced 672,681 22            22
-wake_lost_in_pipeline        reproduced 97,205  3             2
-freeing_not_a_wake_event     reproduced 422,731 14            14
-purge_edits_draining         reproduced 271,574 30            30
-purge_refills_locked_way     reproduced 5,558   0             0
+ack_release_no_wake          reproduced 1,203   0             0
+ack_entry_drops_lock_pipe    reproduced 14,466  0             1
+ack_release_no_wake_pipe     reproduced 243,307 8             17
+clear_keeps_no_entry         reproduced 672,681 27            47
+wake_lost_in_pipeline        reproduced 97,205  3             6
+freeing_not_a_wake_event     reproduced 422,731 17            26
+purge_edits_draining         reproduced 271,574 32            44
+purge_refills_locked_way     reproduced 5,558   0             1
 purge_keeps_way_pointer      reproduced 1,084   0             0
 ============================ ========== ======= ============= ==============
 
