@@ -270,8 +270,9 @@ line can drain the victim entry while the way is taken.
 tracker or CompAck entry can outlive the request that its requester sees
 as complete (a writeback waiting for its data, a forwarded read waiting
 for the owner's answer, a CompAck on its way), so RetryAck and CreditGrant
-occur with one request as well. They occur in msg_retry, msg_victim,
-msg_ack, msg_chain, msg_ack_chain and the three purge configurations.
+occur with one request as well. They occur in msg_drop_lines, msg_retry,
+msg_victim, msg_ack, msg_chain, msg_ack_chain and the three purge
+configurations.
 With the CompAck table, two requests already form a chain of three
 holders of one line (an entry and two trackers).
 
@@ -451,8 +452,9 @@ the output of a bank is defined only while it holds the row of the D1
 operation.
 
 Every variant reproduced its failure in the same run, as the table below
-shows. The directed tests named in section 6 were not run for this
-revision.
+shows. Of the directed tests of section 6, only those of counterexample
+6.19 (``dir_vic_stall`` and ``dir_bank_b2_corrected``) were run for this
+revision, with ``make test``, and both passed.
 
 ============================ ========== ======= ============= ==============
 Variant                      Result     States  Processor (s) Wall-clock (s)
