@@ -12,7 +12,7 @@ serialization, the directory formats, the victim directory,
 back-invalidation, the CompAck table, retry and credit grant, and an
 offline core with its purge. ``model/mhn_pipe.m`` models the banked
 directory pipeline cycle by cycle from D0 to D4, with one lookup per cycle,
-the bank rule, the same-set stall, the victim edits committed at the end of
+the macro output of each bank, the bank rule, the same-set stall, the victim edits committed at the end of
 D3, the check of the D2 choices in D3, the second D2 pass of a corrected
 row with the cancel of the operation behind it, the back-invalidation
 clear, the locks of the CompAck table and the wake events of parked
@@ -22,9 +22,10 @@ lookups.
 with its constants set, generates a checker with one thread, compiles it
 with ``gcc -O2 -mcx16``, and runs it with a limit of 300 s of processor
 time on one core. A limit of 1800 s of wall-clock time stops a checker
-that makes no progress on a loaded host. The checkers are run one at a
-time, and ``MODEL_BUILD_JOBS`` lets several be compiled side by side
-first. A checker is compiled again only when its copy has changed.
+that makes no progress on a loaded host. All checkers are compiled
+first and then run, two side by side by default (``MODEL_BUILD_JOBS`` and
+``MODEL_JOBS`` set the numbers). A checker is compiled again only when
+its copy has changed.
 ``make model`` calls the script. The run fails on a violation, a deadlock,
 a time-out, a missing tool, a constant that is not found, a build that
 fails, or a result line that cannot be parsed. The models are not run in
@@ -107,9 +108,10 @@ invariants need.
 
 A core may drop a line in S or E without an Evict while it has no request
 for that line pending, as the requester rules of the specification allow.
-The entry then lists a core that holds I. In msg_drop every core may do
-this, and a core that has dropped its copy may also send CleanUnique from
-I, which the requester rules forbid. The model then checks the outcome
+The entry then lists a core that holds I. In msg_drop, msg_drop_evict and
+msg_drop_lines every core may do this, and in msg_drop and msg_drop_lines
+a core that has dropped its copy may also send CleanUnique from I, which
+the requester rules forbid. The model then checks the outcome
 that the specification gives for that case (Malkoha-HN Interface
 Specification, section 8.3). An entry that lists the core by a pointer
 gives Comp UC without data, the core keeps the line in I and sends
@@ -211,9 +213,10 @@ A single configuration with every request type did not finish within
 300 s, so the model is run in the configurations below. Each sets the
 constants at the top of the model. In the configurations with two lines,
 line 1 is used by core 0 alone, and it serves to force demotion,
-promotion, refill and back-invalidation of line 0. Every configuration has
-one way and one victim entry, and those with the CompAck table have one
-entry in it.
+promotion, refill and back-invalidation of line 0. In msg_chain and
+msg_drop_lines line 1 is read with ReadUnique only and is never written
+or dropped (section 2.5). Every configuration has one way and one victim
+entry, and those with the CompAck table have one entry in it.
 
 =============== ===== ======== ======== ======= ======== ==================================
 Name            Lines Trackers Requests CompAck Liveness Request mix and victim enable
@@ -221,9 +224,16 @@ Name            Lines Trackers Requests CompAck Liveness Request mix and victim 
 msg_upgrade     1     2        2        yes     no       ReadShared, ReadUnique,
                                                          CleanUnique, MakeUnique, Evict,
                                                          WriteBackFull, store
-msg_drop        1     2        2        yes     no       as msg_upgrade, with silent drops
-                                                         by every core and CleanUnique
-                                                         from I after a drop
+msg_drop        1     2        2        yes     no       ReadShared, ReadUnique,
+                                                         CleanUnique, MakeUnique, store,
+                                                         silent drops by every core,
+                                                         CleanUnique from I after a drop
+msg_drop_evict  1     2        2        yes     no       core reads, Evict, WriteBackFull,
+                                                         store, silent drops by every core
+msg_drop_lines  2     1        2        no      no       core reads, CleanUnique, store,
+                                                         silent drops of line 0 by every
+                                                         core, CleanUnique from I after a
+                                                         drop
 msg_io          1     2        2        no      no       core reads, Evict, WriteBackFull,
                                                          store, ReadOnce, WriteUniqueFull,
                                                          WriteUniquePtl
@@ -260,14 +270,53 @@ line can drain the victim entry while the way is taken.
 tracker or CompAck entry can outlive the request that its requester sees
 as complete (a writeback waiting for its data, a forwarded read waiting
 for the owner's answer, a CompAck on its way), so RetryAck and CreditGrant
-occur with one request as well. They occur in msg_retry, msg_victim,
-msg_ack, msg_chain, msg_ack_chain and the three purge configurations.
+occur with one request as well. They occur in msg_drop_lines, msg_retry,
+msg_victim, msg_ack, msg_chain, msg_ack_chain and the three purge
+configurations.
 With the CompAck table, two requests already form a chain of three
 holders of one line (an entry and two trackers).
 
 "Liveness" says whether the run checks that every request completes and
 that the purge ends. The other invariants and deadlock detection run in
 every configuration.
+
+2.5 Cuts for the time limit
+---------------------------
+
+msg_chain and msg_drop used up to about 250 s of processor time on a
+shared host, close to the limit of 300 s, so both were cut as below.
+
+msg_chain reads line 1 with ReadUnique only and never writes it
+(``OTHER_LINES_CLEAN``). Line 1 is used by core 0 alone and msg_chain has
+no eviction or silent drop, so its entry is INV whenever core 0 requests
+it, and ReadShared then takes the flow of ReadUnique (E from memory, EX of
+the requester). A store to line 1 changes only the data of line 1, and
+the back-invalidation in place of a dirty line is still checked on line
+0. The cut took msg_chain from 2,236,221 to 1,127,608 states.
+
+msg_drop was split in two configurations. msg_drop keeps the upgrades and
+CleanUnique from I and leaves out Evict and WriteBackFull, and
+msg_drop_evict has Evict and WriteBackFull without upgrades. Silent drops
+in one run with both an eviction and an upgrade are left out. Each such
+pair without silent drops is checked in msg_upgrade. A split that kept
+CleanUnique beside the evictions, without MakeUnique, was stopped after
+960,000 states with its queue still growing.
+
+msg_drop_lines adds silent drops and CleanUnique from I with two lines
+and one tracker, so that they meet demotion, promotion, refill and
+back-invalidation of line 0 and retry. Line 1 is cut as in msg_chain, and
+it is never dropped. Two earlier forms that let core 0 drop line 1 were
+stopped with their queues growing, with the CompAck table after 530,000
+states (119,000 queued) and without it after 740,000 states (110,000
+queued). Silent drops with two lines are therefore not checked with the
+CompAck table.
+
+A scalarset of trackers, so that the checker merges states that differ
+only by tracker numbers, was tried on msg_drop and msg_chain and is not
+used. With the heuristic symmetry reduction of the checker both were
+still queueing states after about 230 s of run time, and so was msg_drop
+with the exhaustive one, because the canonical form cost more time per
+state than the merged states saved.
 
 3. Pipeline model
 =================
@@ -276,9 +325,10 @@ The pipeline model has two sets of one way, one victim entry, four lines
 (two per set), two lookups in flight or parked, a clear operation of the
 back-invalidation and one CompAck entry. In the configuration pipe each
 set is a bank of its own, and in pipe_one_bank both sets share one bank.
-pipe_three_sets has three sets of one line each in two banks, three
-lookups and no CompAck table, so that three operations on distinct sets
-can meet the cancel of rule 5.27. A lookup leaves its line valid or
+pipe_three_sets has three sets of one line each in two banks (sets 0
+and 2 in bank 0), three lookups and no CompAck table, so that three
+operations on distinct sets, two of them in one bank, can meet the cancel
+of rule 5.27. A lookup leaves its line valid or
 invalid.
 
 Each cycle one lookup or clear may be accepted at the port, and it is in
@@ -286,8 +336,17 @@ D0 in the next cycle. Every stage holds at most one operation. An
 operation is not accepted while an operation on its set is in D0 to D3,
 or while an operation of its bank is in D3, because that operation writes
 its row in the D0 cycle of the new one. Every stage works from the state
-at the start of the cycle. The row read in D0 is registered in D1,
-together with the victim compare and the lock masks. In D2 the operation
+at the start of the cycle.
+
+Each bank has one macro output. The D0 read of an operation replaces the
+output of its bank at the end of the cycle, and a write leaves it
+unchanged, as the macro model of the RTL does. The operation in D1
+registers the output of its bank as its row, together with the victim
+compare and the lock masks. A row is therefore correct only if no other
+read of its bank comes between its own read and the end of its D1 cycle.
+The output is left undefined while no D1 operation of its bank is
+present, because nothing else reads it, and a D1 operation that read an
+undefined output would stop the run. In D2 the operation
 drops a match on an entry that the commit of the last cycle gave another
 line, and registers the victim state as its D2 choices see it, which lacks
 the commit of the operation deciding in D3 in the same cycle. D3 decides
@@ -307,7 +366,10 @@ cycles after the cancel, ahead of any new operation, and nothing is
 accepted in the cycle between. The operation in D0 goes on to D1 as
 usual. Nothing is accepted from the second D2 cycle until the corrected
 row has decided. D3 is empty in the cycle of the second pass, so the
-decision after it has no commit ahead to check against. An entry matched
+decision after it has no commit ahead to check against. With the cancel
+taken out (section 6.19), the operation in D1 and the one in D0 behind it
+hold for the second D2 cycle instead, the held D0 operation reads again,
+and the port takes nothing in the first D2 cycle. An entry matched
 by an operation in D1 to D3 counts as locked.
 
 A finished lookup that leaves its line valid keeps its way or victim entry
@@ -348,77 +410,78 @@ parked operations are woken    A parked lookup has a wake event pending, or a lo
 ==========
 
 The table below gives the run of every configuration by ``make model``
-on the text of the models in this revision, on one thread of an 8-thread
-host that other jobs shared. Processor time is the user and system time of
-the checker, to which the limit of 300 s applies. Wall-clock time and the
-load (the 1-minute load average when the run started) show how far the
-host was shared. The compile, which took about 1 to 4 minutes per checker
-at loads of 25 to 60, is not included, because the checkers built for
-earlier runs of the same text were reused. Every configuration passed.
+on the text of the models in this revision, with two checkers side by
+side, each on one thread of an 8-thread host that other jobs shared.
+Processor time is the user and system time of the checker, to which the
+limit of 300 s applies. Wall-clock time and the load (the 1-minute load
+average when the run started) show how far the host was shared. The
+compile, about two minutes per checker at that load, is not included.
+The checkers of pipe_three_sets and of the two variants of 6.19 were
+reused from an earlier build of the same text. Every configuration
+passed.
 
 =============== ====== ========= ============== ============== =====
 Run             Result States    Processor (s)  Wall-clock (s) Load
 =============== ====== ========= ============== ============== =====
-msg_upgrade     pass   874,249   44             55             20.25
-msg_drop        pass   3,311,532 200            243            20.91
-msg_io          pass   1,324,670 93             114            18.75
-msg_atomic      pass   967,598   61             83             15.55
-msg_retry       pass   862,524   74             105            26.25
-msg_victim      pass   79,264    8              11             20.56
-msg_ack         pass   52,667    10             17             19.71
-msg_chain       pass   2,236,221 205            290            18.68
-msg_ack_chain   pass   46,345    8              11             13.45
-msg_purge       pass   130,425   12             15             13.45
-msg_purge_ack   pass   35,586    8              10             13.58
-msg_purge_drain pass   668,853   84             91             13.72
-pipe            pass   754,105   28             33             12.68
-pipe_one_bank   pass   730,009   28             30             13.48
-pipe_three_sets pass   859,478   42             42             12.68
+msg_upgrade     pass   874,249   61             173            20.78
+msg_drop        pass   1,585,836 116            258            20.78
+msg_drop_evict  pass   700,559   49             79             24.02
+msg_drop_lines  pass   1,029,462 112            133            20.64
+msg_io          pass   1,324,670 103            120            20.19
+msg_atomic      pass   967,598   70             157            9.84
+msg_retry       pass   862,524   94             246            10.01
+msg_victim      pass   79,264    9              24             21.87
+msg_ack         pass   52,667    12             38             22.75
+msg_chain       pass   1,127,608 119            289            24.75
+msg_ack_chain   pass   46,345    9              27             24.64
+msg_purge       pass   130,425   14             35             23.93
+msg_purge_ack   pass   35,586    8              23             22.04
+msg_purge_drain pass   668,853   95             222            21.26
+pipe            pass   754,105   31             77             14.66
+pipe_one_bank   pass   730,009   30             70             16.35
+pipe_three_sets pass   859,478   46             94             18.76
 =============== ====== ========= ============== ============== =====
 
-msg_chain (205 s) and msg_drop (200 s) are the closest to the limit of
-processor time. The whole ``make model`` run took 21 minutes. Earlier
-runs of ``scripts/run_models.sh`` on groups of configurations, at loads of
-22 to 64, gave the same state counts and results, with up to 248 s for
-msg_drop and 217 s for msg_chain. The other message-model configurations
-have the state counts of their runs before silent drops by every core and
-CleanUnique from I were added, because the constants for them are off.
-Two purge configurations had been cut down earlier after they stopped at
-a wall-clock limit of 300 s with every thread of the host: msg_purge with
-two trackers and two requests, and msg_purge_drain with silent drops of
-the offline core.
+msg_chain (119 s) and msg_drop (116 s) are the closest to the limit of
+processor time. Before the cuts of section 2.5, the same host gave 220 s
+for msg_chain (2,236,221 states) and 232 s for msg_drop (3,311,532
+states), at loads of 6 to 18. The whole ``make model`` run took 46
+minutes, of which 24 were compiles. The state counts of the pipeline
+configurations did not change when the macro output was added, because
+the output of a bank is defined only while it holds the row of the D1
+operation.
 
 Every variant reproduced its failure in the same run, as the table below
-shows, and stopped at the same state count in the earlier runs on groups
-of configurations. The directed tests of counterexamples 6.17 and 6.19 to
-6.21 (``dir_vic_claim_pair``, ``dir_vic_stall`` and ``top_cu_after_drop``)
-passed in ``make test``.
+shows. Of the directed tests of section 6, only those of counterexample
+6.19 (``dir_vic_stall`` and ``dir_bank_b2_corrected``) were run for this
+revision, with ``make test``, and both passed.
 
 ============================ ========== ======= ============= ==============
 Variant                      Result     States  Processor (s) Wall-clock (s)
 ============================ ========== ======= ============= ==============
-no_coarse_cleanunique_rule   reproduced 521,236 35            35
-drop_upgrade_installs        reproduced 4,499   0             1
-snponce_marks_clean          reproduced 12,710  1             0
-early_io_write_completion    reproduced 5,471   0             1
-chain_behind_binv            reproduced 370,755 26            31
-request_during_eviction      reproduced 8,582   0             0
-no_same_set_stall            reproduced 2,457   0             1
-no_second_choice_check       reproduced 91,398  2             4
-second_pass_keeps_choices    reproduced 116,327 3             4
-no_cancel_behind_second_pass reproduced 656     0             0
+no_coarse_cleanunique_rule   reproduced 521,236 31            59
+drop_upgrade_installs        reproduced 3,782   0             0
+snponce_marks_clean          reproduced 12,710  1             1
+early_io_write_completion    reproduced 5,471   0             0
+chain_behind_binv            reproduced 189,337 14            30
+request_during_eviction      reproduced 8,582   0             1
+no_same_set_stall            reproduced 2,457   0             0
+no_second_choice_check       reproduced 91,398  2             5
+second_pass_keeps_choices    reproduced 116,327 4             10
+no_cancel_behind_second_pass reproduced 148,286 6             13
+no_cancel_loses_lines        reproduced 159,904 6             11
 cancel_sent_again_at_once    reproduced 4,037   0             0
 no_bank_rule                 reproduced 1,945   0             0
 ack_entry_drops_chain        reproduced 380     0             0
 ack_entry_drops_lock         reproduced 377     0             0
-ack_release_no_wake          reproduced 1,203   0             1
-ack_entry_drops_lock_pipe    reproduced 14,466  0             0
-ack_release_no_wake_pipe     reproduced 243,307 7             7
-clear_keeps_no_entry         reproduced 672,681 22            22
-wake_lost_in_pipeline        reproduced 97,205  3             2
-freeing_not_a_wake_event     reproduced 422,731 14            14
-purge_edits_draining         reproduced 271,574 30            30
-purge_refills_locked_way     reproduced 5,558   0             0
+ack_release_no_wake          reproduced 1,203   0             0
+ack_entry_drops_lock_pipe    reproduced 14,466  0             1
+ack_release_no_wake_pipe     reproduced 243,307 8             17
+clear_keeps_no_entry         reproduced 672,681 27            47
+wake_lost_in_pipeline        reproduced 97,205  3             6
+freeing_not_a_wake_event     reproduced 422,731 17            26
+purge_edits_draining         reproduced 271,574 32            44
+purge_refills_locked_way     reproduced 5,558   0             1
 purge_keeps_way_pointer      reproduced 1,084   0             0
 ============================ ========== ======= ============= ==============
 
@@ -562,8 +625,10 @@ core in I. msg_drop sends such CleanUniques and checks this outcome.
 5.27 The operation in D1 behind the second D2 pass of a corrected row is
 cancelled, and the directory sends it again from D0 two cycles later,
 with nothing accepted in the cycle between. Without the cancel, it would
-enter D2 beside the corrected row, and sent again one cycle later it
-would be in D0 beside the operation accepted in the cancel cycle.
+have to wait in D1 for the D2 register, and the read of the operation in
+D0 would replace its row at the macro output when both are in one bank.
+Sent again one cycle later, it would be in D0 beside the operation
+accepted in the cancel cycle.
 
 6. Counterexamples
 ==================
@@ -607,7 +672,8 @@ Counterexample                         Directed test
 6.18 Bank rule removed                 ``dir_vic_claim_pair`` and
                                        ``dir_vic_claim_pair_pnr``
 6.19 No cancel behind a second pass    ``dir_vic_stall`` (the cancel behind a
-                                       corrected row)
+                                       corrected row) and
+                                       ``dir_bank_b2_corrected``
 6.20 Cancelled operation sent again at ``dir_vic_stall`` (nothing accepted
      once                              while a cancelled operation waits)
 6.21 Core takes UC after a CleanUnique ``top_cu_after_drop``
@@ -810,13 +876,23 @@ part of ``dir_vic_claim_pair`` offers misses to sets 0x024 and 0x02c
 model afterwards. It checks the rows that result, not the cycle in which
 the second lookup enters D0.
 
-6.19 No cancel behind a second pass (``no_cancel_behind_second_pass``,
-pipe). Lookups of line 0 (set 0) and line 2 (set 1) are accepted in
-consecutive cycles. The row of the first needs a second D2 pass. Without
-the cancel of rule 5.27 the second lookup enters D2 beside it. Failed
-check: one operation per stage. ``dir_vic_stall`` offers a corrected row
-with a lookup of another set right behind it, requires the cancel event,
-and checks both results and the rows afterwards.
+6.19 No cancel behind a second pass (``no_cancel_behind_second_pass``
+and ``no_cancel_loses_lines``, pipe_three_sets). Set 0 holds line 0, and
+sets 0 and 2 share bank 0. Lookups of line 1 (set 1), line 2 (set 2) and
+line 0 (set 0) are accepted in consecutive cycles, and the row of line 1
+needs a second D2 pass. Without the cancel of rule 5.27 the line 2 lookup
+holds in D1, and the D0 read of set 0 replaces the macro output of bank
+0. The line 2 lookup registers the row of set 0 in the next cycle. Failed
+check: decision on a stale row. With that check also taken out
+(``no_cancel_loses_lines``), the line 2 lookup finds line 0 in the row,
+demotes it into the victim entry and writes line 2 into set 2, so line 0
+is in its way and in the victim entry. Failed check: no line held twice.
+This is case B2 of the design review. ``dir_vic_stall`` offers a
+corrected row with a lookup of another set right behind it, requires the
+cancel event, and checks both results and the rows afterwards.
+``dir_bank_b2_corrected`` (and its layout-build run) sends three lookups
+right behind a corrected row, all in its bank, all in other banks, and
+mixed, and compares the rows with the testbench's model afterwards.
 
 6.20 Cancelled operation sent again at once (``cancel_sent_again_at_once``,
 pipe_three_sets). Lookups of lines 0 and 1 (sets 0 and 1) are accepted in
@@ -846,7 +922,8 @@ The message model leaves out the items below, because each would exceed
 the time limit or is outside the protocol.
 
 * One configuration with every request type, more than two requests in
-  flight, more than one in msg_victim, and more than three trackers.
+  flight (three in msg_chain), more than one in msg_victim, and more than
+  three trackers.
 * The liveness check in msg_upgrade, msg_io, msg_atomic, msg_retry,
   msg_victim, msg_chain, msg_purge and msg_purge_drain. Its backward pass
   dominated the run time on the shared host, and msg_victim with liveness
@@ -854,13 +931,16 @@ the time limit or is outside the protocol.
   configurations still check every invariant, a stranded parked tracker
   included, and deadlock. Liveness is checked only with the victim
   directory disabled (msg_ack, msg_ack_chain and msg_purge_ack).
-* Evict and WriteBackFull in msg_ack, msg_chain, msg_ack_chain and
-  msg_purge_drain. Pending writebacks answering back-invalidation snoops
+* Evict and WriteBackFull in msg_drop, msg_drop_lines, msg_ack,
+  msg_chain, msg_ack_chain and msg_purge_drain. Pending writebacks answering back-invalidation snoops
   are checked in msg_retry and msg_victim.
-* Lines above 0 used by cores 1, 2 and the I/O requester.
-* The CompAck table in msg_io, msg_atomic, msg_retry, msg_victim,
-  msg_chain, msg_purge and msg_purge_drain. The table is checked with the
-  upgrades (msg_upgrade), with retry and in-place back-invalidation
+* Lines above 0 used by cores 1, 2 and the I/O requester, and in
+  msg_chain and msg_drop_lines ReadShared, stores and silent drops on
+  line 1 (section 2.5).
+* The CompAck table in msg_drop_lines, msg_io, msg_atomic, msg_retry,
+  msg_victim, msg_chain, msg_purge and msg_purge_drain. The table is
+  checked with the upgrades (msg_upgrade), with silent drops on one line
+  (msg_drop and msg_drop_evict), with retry and in-place back-invalidation
   (msg_ack), with chains of three holders (msg_ack_chain) and with the
   purge (msg_purge_ack), always with one entry. The victim enable toggle
   is not checked together with the table, and neither is a full table
@@ -878,10 +958,14 @@ the time limit or is outside the protocol.
   only in the final response. Operand values and the ALU are not
   modelled.
 * Silent drops of S and E copies together with I/O requests, atomics,
-  retry, the victim directory and chains of three holders. They are
-  checked in msg_drop (one line, two trackers, the CompAck table) and by
-  the offline core in msg_purge and msg_purge_ack. A core drops a line
-  only while it has no request for that line pending.
+  the victim enable toggle or chains of three holders, silent drops in one
+  run with both an eviction and an upgrade, and silent drops with two
+  lines together with the CompAck table, MakeUnique, Evict or
+  WriteBackFull (section 2.5). Silent drops are checked in msg_drop and
+  msg_drop_evict (one line, two trackers, the CompAck table), in
+  msg_drop_lines (two lines, one tracker, the victim directory and retry)
+  and by the offline core in msg_purge and msg_purge_ack. A core drops a
+  line only while it has no request for that line pending.
 * More than one write per ownership. A second store in M changes nothing
   in the freshness abstraction.
 * In the purge: SH3, more than one offline core, a core brought back
@@ -909,11 +993,9 @@ entry when the PLRU entry is matched in D1), back-invalidation slots (a
 choice of a taken slot is not modelled), more than two sets and two
 lookups, a port closed for any reason other than a corrected row or a
 cancelled operation (the reset scrub, uncorrectable entries waiting to be
-reported and the purge share), uncorrectable entries, the macro output of
-a bank (each operation keeps its row in its own record, so case B2 of the
-design review, a row replaced by the next read of its bank, is checked
-only through the cancel rule and not reproduced), more than one CompAck
-entry, the victim enable bit with its in-place back-invalidation and
+reported and the purge share), uncorrectable entries, a macro output that a
+write changes (the macro keeps its output on a write), more than one
+CompAck entry, the victim enable bit with its in-place back-invalidation and
 pinned ways, the uncorrectable way under a CompAck lock, and the purge.
 The ordering of a purge operation against a promotion in D1 to D4 is
 therefore checked only at the message level, where each directory step is
