@@ -611,7 +611,8 @@ module mhn_dir_inv
 
   // Committed entries of every set, with the pending D4 write laid over the
   // row array
-  entry_t set_view[NUM_SETS][NUM_WAYS];
+  entry_t   set_view   [NUM_SETS][NUM_WAYS];
+  dir_row_t stored_rows[NUM_SETS];
 
   for (genvar set = 0; set < NUM_SETS; set++) begin : gen_set_view
     localparam int Bank = set % NUM_DIR_BANKS;
@@ -620,6 +621,7 @@ module mhn_dir_inv
     dir_row_t stored;
 
     assign stored = u_dir.gen_bank[Bank].u_ram.gen_flops.storage[Row];
+    assign stored_rows[set] = stored;
 
     for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_way_view
       assign set_view[set][way] = (u_dir.valid_d4 && (u_dir.set_d4 == set_idx_t'(set))) ?
@@ -766,6 +768,347 @@ module mhn_dir_inv
       a_slot_owner_parked : assert ((slot_busy & ~slot_owner_parked) == '0);
     end
   end
+
+  // Nothing moves during the reset scrub, and the rows that it has passed
+  // are invalid
+  logic scrub_quiet;
+  logic scrub_rows_done;
+
+  always_comb begin
+    scrub_quiet = !u_dir.valid_d0 && !u_dir.valid_d1 && !u_dir.valid_d2 && !u_dir.valid_d3 &&
+        !u_dir.valid_d4 && !u_dir.cancel_valid_q && !kill_q && !ghost_holds &&
+        !u_dir.claim_valid_q && !u_dir.u_vic.written_valid_q && !u_dir.u_vic.dropped_valid_q &&
+        (u_dir.share_count == '0) && (purge_grants == 0);
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      if ((trk_phase[trk] != TRK_IDLE) || (trk_loc[trk] != '0)) begin
+        scrub_quiet = 1'b0;
+      end
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (slot_phase[slot] != SLOT_FREE) begin
+        scrub_quiet = 1'b0;
+      end
+    end
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if (u_dir.u_vic.entry_q[index] != '0) begin
+        scrub_quiet = 1'b0;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_DIR_BANKS; bank++) begin : gen_scrub_bank
+    logic [DIR_BANK_ROWS-1:0] row_scrubbed;
+
+    for (genvar row = 0; row < DIR_BANK_ROWS; row++) begin : gen_scrub_row
+      assign row_scrubbed[row] = (mhn_dir_pkg::bank_row_t'(row) >= u_dir.scrub_row_index) ||
+          (u_dir.gen_bank[bank].u_ram.gen_flops.storage[row] == u_dir.scrub_row);
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n && !dir_csr_scrub_done) begin
+        a_scrub_rows : assert (row_scrubbed == '1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !dir_csr_scrub_done) begin
+      a_scrub_quiet : assert (scrub_quiet);
+      a_scrub_report_idle : assert (!u_dir.report_busy && (u_dir.u_retire.slot_valid == '0));
+    end
+  end
+
+  // Every line is held in at most one place, not only the ghost line: the
+  // victim match is kept as an index and relies on it
+  logic sets_unique;
+  logic entries_unique;
+  logic entries_apart;
+
+  always_comb begin
+    sets_unique    = 1'b1;
+    entries_unique = 1'b1;
+    entries_apart  = 1'b1;
+    for (int set = 0; set < NUM_SETS; set++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        for (int other = way + 1; other < NUM_WAYS; other++) begin
+          if ((set_view[set][way].fmt != FMT_INV) && (set_view[set][other].fmt != FMT_INV) &&
+              (set_view[set][way].tag == set_view[set][other].tag)) begin
+            sets_unique = 1'b0;
+          end
+        end
+      end
+    end
+    for (int index = 0; index < NUM_VIC; index++) begin
+      vic_entry_t held;
+      held = u_dir.u_vic.entry_q[index];
+      for (int other = index + 1; other < NUM_VIC; other++) begin
+        if ((held.vstate != VIC_FREE) && (u_dir.u_vic.entry_q[other].vstate != VIC_FREE) &&
+            (held.line == u_dir.u_vic.entry_q[other].line)) begin
+          entries_unique = 1'b0;
+        end
+      end
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if ((held.vstate != VIC_FREE) && (set_view[line_set(held.line)][way].fmt != FMT_INV) &&
+            (set_view[line_set(held.line)][way].tag == line_tag(held.line))) begin
+          entries_apart = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A tracker waits on at most one slot, and no two busy slots hold one
+  // location
+  logic slots_apart;
+  logic [HARNESS_TRK-1:0] owner_found;
+
+  always_comb begin
+    slots_apart = 1'b1;
+    owner_found = '0;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      for (int other = slot + 1; other < NUM_BINV; other++) begin
+        if (slot_busy[slot] && slot_busy[other]) begin
+          if (slot_start[slot].owner_valid && slot_start[other].owner_valid &&
+              (slot_start[slot].owner == slot_start[other].owner)) begin
+            slots_apart = 1'b0;
+          end
+          if (slot_start[slot].loc.in_vic && slot_start[other].loc.in_vic &&
+              (VIC_W'(slot_start[slot].loc.index) == VIC_W'(slot_start[other].loc.index))) begin
+            slots_apart = 1'b0;
+          end
+          if (!slot_start[slot].loc.in_vic && !slot_start[other].loc.in_vic &&
+              (WAY_W'(slot_start[slot].loc.index) == WAY_W'(slot_start[other].loc.index)) &&
+              (line_set(slot_start[slot].line) == line_set(slot_start[other].line))) begin
+            slots_apart = 1'b0;
+          end
+        end
+      end
+      for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+        if (slot_busy[slot] && slot_start[slot].owner_valid && !slot_start[slot].owner_ack &&
+            (32'(slot_start[slot].owner) == trk)) begin
+          owner_found[trk] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Every draining victim entry is the location of a busy slot
+  logic [NUM_VIC-1:0] drain_pinned;
+
+  always_comb begin
+    for (int index = 0; index < NUM_VIC; index++) begin
+      drain_pinned[index] = (u_dir.u_vic.entry_q[index].vstate != VIC_DRAINING);
+      for (int slot = 0; slot < NUM_BINV; slot++) begin
+        if (slot_busy[slot] && slot_start[slot].loc.in_vic &&
+            (VIC_W'(slot_start[slot].loc.index) == VIC_W'(index))) begin
+          drain_pinned[index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The ghost core holds nothing once the clear of its line is sent
+  logic ghost_clearing;
+
+  always_comb begin
+    ghost_clearing = 1'b0;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if ((slot_phase[slot] == SLOT_CLEARING) && (slot_start[slot].line == ghost_line)) begin
+        ghost_clearing = 1'b1;
+      end
+    end
+  end
+
+  logic [HARNESS_TRK-1:0] owner_waiting;
+
+  always_comb begin
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      owner_waiting[trk] = (trk_phase[trk] == TRK_OWNER);
+    end
+  end
+
+  // Every operation in the pipeline carries the fields of its tracker or
+  // slot, and no purge names the ghost core
+  logic stages_match;
+  logic trackers_legal;
+
+  always_comb begin
+    mhn_dir_pkg::lookup_info_t stage_lookup;
+    mhn_dir_pkg::clear_info_t  stage_clear;
+    stages_match = 1'b1;
+    for (int stage = 0; stage < 4; stage++) begin
+      stage_lookup = mhn_dir_pkg::info_lookup(stage_op[stage].info);
+      stage_clear  = mhn_dir_pkg::info_clear(stage_op[stage].info);
+      if (stage_valid[stage]) begin
+        unique case (stage_op[stage].op)
+          DIR_OP_LOOKUP: begin
+            if ((stage_op[stage].line != trk_line[stage_op[stage].trk]) ||
+                (stage_lookup.opcode != trk_opcode[stage_op[stage].trk]) ||
+                (stage_lookup.src_id != trk_src[stage_op[stage].trk]) ||
+                stage_op[stage].client_ack) begin
+              stages_match = 1'b0;
+            end
+          end
+          DIR_OP_CLEAR: begin
+            if ((stage_op[stage].line != slot_start[stage_clear.slot].line) ||
+                (stage_clear.loc != slot_start[stage_clear.slot].loc) ||
+                (stage_clear.owner_valid != slot_start[stage_clear.slot].owner_valid) ||
+                (stage_op[stage].trk != slot_start[stage_clear.slot].owner) ||
+                (stage_op[stage].client_ack != slot_start[stage_clear.slot].owner_ack)) begin
+              stages_match = 1'b0;
+            end
+          end
+          DIR_OP_PURGE: begin
+            if (mhn_dir_pkg::info_core(stage_op[stage].info) == ghost_core) begin
+              stages_match = 1'b0;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+    if (purge_waiting_q && (purge_core_q == ghost_core)) begin
+      stages_match = 1'b0;
+    end
+    trackers_legal = 1'b1;
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      if (trk_active[trk] && !((32'(trk_src[trk]) < NUM_REQ) &&
+                               (op_is_atomic(trk_opcode[trk]) ||
+                                (op_is_core(trk_opcode[trk]) && (32'(trk_src[trk]) < NUM_CORES)) ||
+                                (op_is_io(trk_opcode[trk]) && (32'(trk_src[trk]) >= NUM_CORES))))) begin
+        trackers_legal = 1'b0;
+      end
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (slot_busy[slot] && (slot_start[slot].owner_ack || !slot_start[slot].loc.valid ||
+                              (!slot_start[slot].loc.in_vic &&
+                               (32'(slot_start[slot].loc.index) >= NUM_WAYS)))) begin
+        trackers_legal = 1'b0;
+      end
+    end
+  end
+
+  // Rows in flight equal the stored rows of their sets, which no write
+  // reaches while they are read, because no two operations in D0 to D4
+  // share a set, and D0 and D4 never share a bank
+  logic                    rows_current;
+  logic                    sets_apart;
+  logic [             4:0] set_valid;
+  set_idx_t                stage_set [5];
+  mhn_dir_pkg::dir_data_row_t stored_d3;
+
+  assign set_valid = {u_dir.valid_d4, stage_valid};
+  assign stage_set[0] = u_dir.set_d0;
+  assign stage_set[1] = u_dir.set_d1;
+  assign stage_set[2] = u_dir.set_d2;
+  assign stage_set[3] = u_dir.set_d3;
+  assign stage_set[4] = u_dir.set_d4;
+
+  always_comb begin
+    stored_d3.plru = stored_rows[u_dir.set_d3].plru;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      stored_d3.entries[way] = stored_rows[u_dir.set_d3].ways[way].entry;
+    end
+    rows_current = 1'b1;
+    if (u_dir.valid_d1 && (u_dir.ram_read_data != stored_rows[u_dir.set_d1])) begin
+      rows_current = 1'b0;
+    end
+    if (u_dir.valid_d2 && (u_dir.read_row_d2 != stored_rows[u_dir.set_d2])) begin
+      rows_current = 1'b0;
+    end
+    if (u_dir.valid_d3 && (u_dir.row_d3 != stored_d3)) begin
+      rows_current = 1'b0;
+    end
+    sets_apart = !(u_dir.valid_d0 && u_dir.valid_d4 &&
+                   (mhn_dir_pkg::set_bank(u_dir.set_d0) == mhn_dir_pkg::set_bank(u_dir.set_d4)));
+    for (int stage = 0; stage < 5; stage++) begin
+      for (int other = stage + 1; other < 5; other++) begin
+        if (set_valid[stage] && set_valid[other] && (stage_set[stage] == stage_set[other])) begin
+          sets_apart = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The matches carried to D2 and D3 agree with the row and the victim
+  // entries, unless the commit ahead took the victim entry
+  logic matches_current;
+
+  always_comb begin
+    logic   [NUM_WAYS-1:0] way_hits;
+    logic                  entry_held_d2;
+    logic                  entry_held_d3;
+    vic_entry_t            hit_entry_d2;
+    vic_entry_t            hit_entry_d3;
+    mhn_dir_pkg::vic_match_t vic_d3;
+    matches_current = 1'b1;
+    entry_held_d2   = 1'b0;
+    entry_held_d3   = 1'b0;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if ((u_dir.u_vic.entry_q[index].vstate != VIC_FREE) &&
+          (u_dir.u_vic.entry_q[index].line == u_dir.op_d2.line)) begin
+        entry_held_d2 = 1'b1;
+      end
+      if ((u_dir.u_vic.entry_q[index].vstate != VIC_FREE) &&
+          (u_dir.u_vic.entry_q[index].line == u_dir.op_d3.line)) begin
+        entry_held_d3 = 1'b1;
+      end
+    end
+    hit_entry_d2 = u_dir.u_vic.entry_q[u_dir.u_vic.match_index_q];
+    if (u_dir.valid_d2 && (u_dir.op_d2.op != DIR_OP_PURGE)) begin
+      if (u_dir.vic_hit_d2 != entry_held_d2) begin
+        matches_current = 1'b0;
+      end
+      if (u_dir.vic_hit_d2 && (hit_entry_d2.line != u_dir.op_d2.line)) begin
+        matches_current = 1'b0;
+      end
+    end
+    vic_d3 = u_dir.vic_match_d3;
+    hit_entry_d3 = u_dir.u_vic.entry_q[vic_d3.hit_index];
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      way_hits[way] = (u_dir.row_d3.entries[way].fmt != FMT_INV) &&
+          (u_dir.row_d3.entries[way].tag == line_tag(u_dir.op_d3.line));
+    end
+    if (u_dir.valid_d3 && (u_dir.op_d3.op == DIR_OP_LOOKUP)) begin
+      if (u_dir.match_d3.hit != (way_hits != '0)) begin
+        matches_current = 1'b0;
+      end
+      if (u_dir.match_d3.hit && (!way_hits[u_dir.match_d3.way] ||
+                                 (u_dir.match_d3.prior !=
+                                  {u_dir.row_d3.entries[u_dir.match_d3.way].fmt,
+                                   u_dir.row_d3.entries[u_dir.match_d3.way].sharers}))) begin
+        matches_current = 1'b0;
+      end
+      if (!vic_d3.hit && entry_held_d3) begin
+        matches_current = 1'b0;
+      end
+      if (vic_d3.hit && !vic_d3.hit_taken &&
+          ((hit_entry_d3.vstate == VIC_FREE) || (hit_entry_d3.line != u_dir.op_d3.line) ||
+           (vic_d3.draining != (hit_entry_d3.vstate == VIC_DRAINING)) ||
+           (!u_dir.match_d3.hit &&
+            (u_dir.match_d3.prior != {hit_entry_d3.fmt, hit_entry_d3.sharers})))) begin
+        matches_current = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      a_sets_unique : assert (sets_unique);
+      a_matches_current : assert (matches_current);
+      a_rows_current : assert (rows_current);
+      a_sets_apart : assert (sets_apart);
+      a_stages_match : assert (stages_match);
+      a_trackers_legal : assert (trackers_legal);
+      a_entries_unique : assert (entries_unique);
+      a_entries_apart : assert (entries_apart);
+      a_slots_apart : assert (slots_apart);
+      a_owner_slot : assert ((owner_waiting & ~owner_found) == '0);
+      a_drain_pinned : assert (drain_pinned == '1);
+      a_ghost_clearing : assert (!(ghost_holds && ghost_clearing));
+      a_report_idle : assert (!u_dir.report_busy && (u_dir.u_retire.slot_valid == '0));
+    end
+  end
 `endif
 
   // ==========================================================================
@@ -779,6 +1122,23 @@ module mhn_dir_inv
       c_purge : cover (dir_csr_purge_done && (purge_grants == 0));
     end
   end
+
+`ifdef MHN_FV_GUIDE
+  // The reach run of the moves keeps to one set, two cores and three
+  // opcodes, so that the solver reaches them within its time. A cover
+  // reached under these rules is reached without them too.
+  always_comb begin
+    assume (ghost_key == '0);
+    assume (ghost_core == '0);
+    assume (line_set(new_line) == '0);
+    assume (new_src < node_id_t'(2));
+    assume ((new_opcode == REQ_READ_SHARED) || (new_opcode == REQ_READ_UNIQUE) ||
+            (new_opcode == REQ_EVICT));
+    assume (purge_offer_set == '0);
+    assume (purge_offer_core == core_id_t'(1));
+  end
+
+`endif
 
 `ifdef MHN_FV_DEEP
   // Moves decided in D3, and the purge that waits across a promotion of its
