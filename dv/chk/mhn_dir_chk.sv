@@ -98,6 +98,10 @@ module mhn_dir_chk
   a_ready_after_scrub :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !dir_csr_scrub_done |-> !dir_trk_req_ready);
 
+  a_scrub_pipeline_empty :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !dir_csr_scrub_done |->
+      !valid_d0 && !valid_d1 && !valid_d2 && !valid_d3 && !valid_d4 && !cancel_valid_q);
+
   a_scrub_done_holds :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dir_csr_scrub_done |=> dir_csr_scrub_done);
 

@@ -23,7 +23,9 @@ module mhn_dir_prop
     input dir_stage_op_t                  op_d3,
     input dir_data_row_t                  row_d3,
     input logic            [NUM_WAYS-1:0] bad_ways_d3,
-    input vic_entry_t                     vic_entries         [NUM_VIC]
+    input vic_entry_t                     vic_entries         [NUM_VIC],
+    input binv_pin_t                      binv_dir_pin        [NUM_BINV],
+    input logic                           dir_csr_scrub_done
 );
 
   // ==========================================================================
@@ -180,6 +182,69 @@ module mhn_dir_prop
       dir_binv_start.state
   )) == '0);
 
+  // ==========================================================================
+  // Invariants that the directory proof adds to close its induction
+  // ==========================================================================
+
+  // No two ways of the row in D3 hold one line, uncorrectable ways aside
+  logic row_twice;
+
+  always_comb begin
+    row_twice = 1'b0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      for (int other = way + 1; other < NUM_WAYS; other++) begin
+        if ((row_d3.entries[way].fmt != FMT_INV) && (row_d3.entries[other].fmt != FMT_INV) &&
+            (row_d3.entries[way].tag == row_d3.entries[other].tag) && !bad_ways_d3[way] &&
+            !bad_ways_d3[other]) begin
+          row_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_row_unique :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_d3 |-> !row_twice);
+
+  // No two busy slots pin one location
+  logic pins_shared;
+
+  always_comb begin
+    pins_shared = 1'b0;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      for (int other = slot + 1; other < NUM_BINV; other++) begin
+        if (binv_dir_pin[slot].valid && binv_dir_pin[other].valid &&
+            (binv_dir_pin[slot].loc.in_vic == binv_dir_pin[other].loc.in_vic)) begin
+          if (binv_dir_pin[slot].loc.in_vic ?
+              (binv_dir_pin[slot].loc.index[VIC_W-1:0] ==
+               binv_dir_pin[other].loc.index[VIC_W-1:0]) :
+              ((binv_dir_pin[slot].loc.index[WAY_W-1:0] ==
+                binv_dir_pin[other].loc.index[WAY_W-1:0]) &&
+               (binv_dir_pin[slot].set == binv_dir_pin[other].set))) begin
+            pins_shared = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_pins_apart :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !pins_shared);
+
+  // The victim directory stays empty until the reset scrub is done
+  logic entries_empty;
+
+  always_comb begin
+    entries_empty = 1'b1;
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if (vic_entries[index].vstate != VIC_FREE) begin
+        entries_empty = 1'b0;
+      end
+    end
+  end
+
+  a_scrub_entries_empty :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !dir_csr_scrub_done |-> entries_empty);
+
 endmodule
 
 bind mhn_dir mhn_dir_prop u_mhn_dir_prop (
@@ -198,5 +263,7 @@ bind mhn_dir mhn_dir_prop u_mhn_dir_prop (
     .op_d3               (op_d3),
     .row_d3              (row_d3),
     .bad_ways_d3         (bad_ways_d3),
-    .vic_entries         (u_vic.entry_q)
+    .vic_entries         (u_vic.entry_q),
+    .binv_dir_pin        (binv_dir_pin),
+    .dir_csr_scrub_done  (dir_csr_scrub_done)
 );
