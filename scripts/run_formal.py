@@ -156,6 +156,17 @@ def run_one(proof, work, limit):
     return name, verdict, seconds, log_path
 
 
+def cover_steps(log_path):
+    """Step at which each cover of a reach task was first reached."""
+    steps = {}
+    for line in log_path.read_text(errors="replace").splitlines():
+        match = re.search(r"Reached cover statement in step (\d+) at \S+: (\S+)", line)
+        if match:
+            name = match.group(2).rsplit(".", 1)[-1]
+            steps.setdefault(name, int(match.group(1)))
+    return steps
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the SymbiYosys proofs of formal/.")
     parser.add_argument("--dir", default="formal")
@@ -208,6 +219,11 @@ def main():
     failed = 0
     for proof, (name, verdict, seconds, log_path) in zip(proofs, results):
         print(f"{name:28s} {verdict:8s} {seconds:6.0f} s  {kind_text(proof)}")
+        if proof["mode"] == "cover":
+            steps = cover_steps(log_path)
+            if steps:
+                print("  reached: " + ", ".join(f"{cover} {step}" for cover, step in
+                                                 sorted(steps.items(), key=lambda item: item[1])))
         if verdict != "PASS":
             failed += 1
             print(f"  log: {log_path}")
