@@ -752,7 +752,12 @@ module mhn_dir_inv
       a_stages_owned : assert (stages_owned);
       a_stages_single : assert (stages_single);
       a_no_check_error : assert (!u_dir.error_found_d2 || !u_dir.valid_d2);
-      a_no_second_pass : assert (!u_dir.corrected_d2 && !u_dir.cancel_valid_q);
+      a_no_second_pass :
+      assert (!u_dir.corrected_d2 && !u_dir.corrected_d3 && !u_dir.cancel_valid_q &&
+              !u_dir.replay_d0 &&
+              (!u_dir.valid_d0 || (u_dir.purge_d0 == (u_dir.op_d0.op == DIR_OP_PURGE))) &&
+              (!u_dir.valid_d2 || (u_dir.retired_ways_d2 == '0)) &&
+              (!u_dir.valid_d3 || (u_dir.bad_ways_d3 == '0)));
       a_kill_own : assert (!kill_q || (u_dir.valid_d0 && (u_dir.op_d0.op == DIR_OP_LOOKUP) &&
                                        (u_dir.op_d0.trk == kill_trk_q)));
     end
@@ -814,7 +819,10 @@ module mhn_dir_inv
   always_ff @(posedge clk) begin
     if (rst_n && !dir_csr_scrub_done) begin
       a_scrub_quiet : assert (scrub_quiet);
-      a_scrub_report_idle : assert (!u_dir.report_busy && (u_dir.u_retire.slot_valid == '0));
+      a_scrub_purge : assert (!purge_waiting_q || (purge_core_q != ghost_core));
+      a_scrub_report_idle :
+      assert (!u_dir.report_busy && (u_dir.u_retire.slot_valid == '0) &&
+              (unused_retire_valid == '0));
     end
   end
 
@@ -1036,6 +1044,9 @@ module mhn_dir_inv
 
   always_comb begin
     logic   [NUM_WAYS-1:0] way_hits;
+    logic   [NUM_WAYS-1:0] free_ways_d3;
+    logic   [NUM_WAYS-1:0] pins_d3;
+    flow_t                 miss_flow_d3;
     logic                  entry_held_d2;
     logic                  entry_held_d3;
     vic_entry_t            hit_entry_d2;
@@ -1068,8 +1079,54 @@ module mhn_dir_inv
     for (int way = 0; way < NUM_WAYS; way++) begin
       way_hits[way] = (u_dir.row_d3.entries[way].fmt != FMT_INV) &&
           (u_dir.row_d3.entries[way].tag == line_tag(u_dir.op_d3.line));
+      free_ways_d3[way] = (u_dir.row_d3.entries[way].fmt == FMT_INV) && !u_dir.locked_ways_d3[way];
+    end
+    pins_d3 = '0;
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (slot_busy[slot] && !slot_start[slot].loc.in_vic &&
+          (line_set(slot_start[slot].line) == u_dir.set_d3)) begin
+        pins_d3[WAY_W'(slot_start[slot].loc.index)] = 1'b1;
+      end
+    end
+    if (u_dir.valid_d3) begin
+      if (u_dir.pinned_ways_d3 != pins_d3) begin
+        matches_current = 1'b0;
+      end
+      if (vic_d3.free_valid && (u_dir.u_vic.entry_q[vic_d3.free_index].vstate != VIC_FREE)) begin
+        matches_current = 1'b0;
+      end
+      if (vic_d3.refill_valid &&
+          ((u_dir.u_vic.entry_q[vic_d3.refill_index].vstate != VIC_VALID) ||
+           (line_set(u_dir.u_vic.entry_q[vic_d3.refill_index].line) != u_dir.set_d3))) begin
+        matches_current = 1'b0;
+      end
     end
     if (u_dir.valid_d3 && (u_dir.op_d3.op == DIR_OP_LOOKUP)) begin
+      if (u_dir.match_d3.free_valid != (free_ways_d3 != '0)) begin
+        matches_current = 1'b0;
+      end
+      if (u_dir.match_d3.free_valid && !free_ways_d3[u_dir.match_d3.free_way]) begin
+        matches_current = 1'b0;
+      end
+      if (u_dir.match_d3.evict_valid &&
+          (u_dir.locked_ways_d3[u_dir.match_d3.evict_way] ||
+           u_dir.pinned_ways_d3[u_dir.match_d3.evict_way] ||
+           (!u_dir.match_d3.free_valid &&
+            (u_dir.row_d3.entries[u_dir.match_d3.evict_way].fmt == FMT_INV)))) begin
+        matches_current = 1'b0;
+      end
+      miss_flow_d3 = flow_decode(mhn_dir_pkg::info_lookup(u_dir.op_d3.info).opcode,
+                                 state_t'{fmt: FMT_INV, sharers: '0},
+                                 mhn_dir_pkg::info_lookup(u_dir.op_d3.info).src_id);
+      if (u_dir.match_d3.miss_allocates != (miss_flow_d3.next.fmt != FMT_INV)) begin
+        matches_current = 1'b0;
+      end
+      if (!u_dir.match_d3.hit && !vic_d3.hit && (u_dir.match_d3.prior != '0)) begin
+        matches_current = 1'b0;
+      end
+      if (u_dir.match_d3.pinned != ((way_hits & pins_d3) != '0)) begin
+        matches_current = 1'b0;
+      end
       if (u_dir.match_d3.hit != (way_hits != '0)) begin
         matches_current = 1'b0;
       end
@@ -1092,9 +1149,42 @@ module mhn_dir_inv
     end
   end
 
+  // Every line in the directory and the harness is one of the lines that
+  // the harness sends, which differ in the key bits only
+  logic keys_small;
+
+  always_comb begin
+    keys_small = 1'b1;
+    for (int set = 0; set < NUM_SETS; set++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if ((set_view[set][way].fmt != FMT_INV) &&
+            ((line_t'({set_view[set][way].tag, set_idx_t'(set)}) >> LINE_KEY_W) != '0)) begin
+          keys_small = 1'b0;
+        end
+      end
+    end
+    for (int index = 0; index < NUM_VIC; index++) begin
+      if ((u_dir.u_vic.entry_q[index].vstate != VIC_FREE) &&
+          ((u_dir.u_vic.entry_q[index].line >> LINE_KEY_W) != '0)) begin
+        keys_small = 1'b0;
+      end
+    end
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      if (trk_active[trk] && ((trk_line[trk] >> LINE_KEY_W) != '0)) begin
+        keys_small = 1'b0;
+      end
+    end
+    for (int slot = 0; slot < NUM_BINV; slot++) begin
+      if (slot_busy[slot] && ((slot_start[slot].line >> LINE_KEY_W) != '0)) begin
+        keys_small = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (checking) begin
       a_sets_unique : assert (sets_unique);
+      a_keys_small : assert (keys_small);
       a_matches_current : assert (matches_current);
       a_rows_current : assert (rows_current);
       a_sets_apart : assert (sets_apart);
@@ -1174,9 +1264,18 @@ module mhn_dir_inv
       c_swapped : cover (ghost_holds && swap_d3 && (u_dir.op_d3.line == ghost_line));
       c_refilled : cover (ghost_holds && refill_d3 && (u_dir.refill_entry_d3.line == ghost_line));
       c_cleared : cover (ghost_cleared);
+    end
+  end
+
+`ifdef MHN_FV_CROSS
+  // A purge done after crossing a promotion lies near 28 cycles, beyond the
+  // reach run of make formal
+  always_ff @(posedge clk) begin
+    if (checking) begin
       c_purge_crossed : cover (dir_csr_purge_done && purge_crossed_q);
     end
   end
+`endif
 
 `endif
 
