@@ -41,8 +41,9 @@ The proofs are listed in the table below.
        is started only while free, and an answer reaches only a tracker or
        slot that waits for one. At most three tracker grants pass a waiting
        purge.
-     - bounded, 14 cycles (``make formal``); k-induction at depth 8 not
-       closed (``make formal-deep``)
+     - bounded, 14 cycles (``make formal``), with four moves of the ghost
+       line reached within 24 cycles; k-induction at depth 4 undecided
+       (``make formal-deep``)
      - ``mhn_dir_prop``, ``mhn_dir_chk``
    * - ``mhn_binv_own``
      - ``mhn_binv``
@@ -132,30 +133,71 @@ own request ends with no copy, or a back-invalidation of the line sends its
 clear. The directory is read as the row array with the pending D4 write laid
 over it, and the victim entries, which commit at the end of D3.
 
-The k-induction of ``make formal-deep`` adds the strengthening invariants
-below as assertions of the harness (``MHN_FV_STRENGTHEN``). The bounded run
-of ``make formal`` leaves them out, because they double its time.
+The k-induction (task ``deep_prove``) adds the strengthening invariants
+below as assertions of the harness (``MHN_FV_STRENGTHEN``), so each is
+proved with the properties that it supports. The bounded task leaves them
+out, because they double its time.
 
 * Every stored way carries the check bits of its entry and a defined format,
   and the rows of D3 and D4 and every valid victim entry hold defined
   formats. No victim entry is in the undefined state.
-* No row read in D2 finds a check error, no second pass is under way, and no
-  way is retired.
+* No row read in D2 finds a check error, no second pass is under way, no
+  way is retired and the report queue of uncorrectable entries is empty.
+* While the reset scrub runs, the pipeline, the trackers, the slots and the
+  victim entries are idle, and every row that the scrub has passed holds
+  invalid entries with good check bits. Without this an induction start in
+  the middle of the scrub holds any rows at all once the scrub ends.
 * Every operation in D0 to D3 belongs to a tracker that waits for its
   answer, to a slot that waits for its CLEARED, or to the purge, and no
-  tracker or slot has two operations in the pipeline.
-* A busy slot names a location that still holds its line (a valid way with
-  the line's tag, or a victim entry of the line marked draining), and a slot
-  that keeps its location for an owner has that tracker parked on it.
+  tracker or slot has two operations in the pipeline. Each carries the line,
+  opcode and requester of its tracker, or the line, location and owner of
+  its slot. No purge, waiting or in the pipeline, names the ghost core.
+  Every active tracker holds a request that the rules above allow.
+* No two operations in D0 to D4 share a set, and D0 and D4 never share a
+  bank. The row read in D1, the row of D2 and the row of D3 equal the stored
+  row of their set. The decision inputs of D3 agree with that row, the slots
+  and the victim entries: the way hit and its prior state, the free way, the
+  eviction way (never locked, pinned or, when no way is free, invalid), the
+  pinned ways, the miss allocation of the opcode, and the victim hit, free
+  entry and refill entry, unless the commit ahead took the victim entry. No
+  replay flag is set without a cancel, and a purge in D0 carries its flag.
+* Every line is in at most one place, not the ghost line alone: no two
+  valid ways of a set share a tag, no two victim entries in use share a
+  line, and no victim entry in use holds a line that is valid in its set.
+  The victim match is kept as an index and relies on this.
+* A busy slot names a valid location that still holds its line (a valid way
+  with the line's tag, or a victim entry of the line marked draining), no
+  two busy slots name one location, and every draining entry is the
+  location of a busy slot. A slot that keeps its location for an owner has
+  that tracker parked on it, and every parked owner has exactly such a
+  slot. The ghost core holds no copy once the clear of its line is sent.
+* Every line in the directory, the trackers and the slots is one of the 16
+  lines that the harness sends.
 
-The reach task runs 12 cycles from reset in ``make formal`` and covers a
-DONE answer, a ghost holder and a purge. The deep reach task
-(``make formal-deep``) covers the moves of the ghost line between the two
-directories: a demotion of a held ghost line into the victim directory, a
-promotion with swap of a held ghost line, a refill of a freed way by a held
-ghost line, a back-invalidation of the ghost line that completes (its
-CLEARED answer), and a purge that waits across a promotion of its set until
-it is done.
+The invariants that name check bits, retired ways, the report queue, the
+fields of trackers and slots or the 16 lines hold only under the rules of
+the harness (no row errors, two trackers, no CompAck entry), so they stay in
+the harness. Those that hold for any traffic are concurrent assertions of
+the bound checkers of ``mhn_dir`` as well: no two valid ways of the row in
+D3 share a tag, no two busy slots pin one location, and the pipeline is
+empty and the victim directory unused during the reset scrub (added with
+this proof), and no two victim entries share a line, no line is in its set
+and an entry at once, every draining entry is pinned and no set is read
+while an earlier operation on it is unwritten (already in
+``mhn_vic_chk`` and ``mhn_dir_chk``).
+
+The reach task runs 12 cycles from reset and covers a DONE answer, a ghost
+holder and a purge. The moves task covers four moves of the ghost line
+between the two directories: a demotion of a held ghost line into the
+victim directory, a promotion with swap of a held ghost line, a refill of a
+freed way by a held ghost line, and a back-invalidation of the ghost line
+that completes (its CLEARED answer). It keeps the harness to the ghost line
+0 and ghost core 0, lines of set 0, requesters 0 and 1, the opcodes
+ReadShared, ReadUnique and Evict, and purges of core 1 on set 0
+(``MHN_FV_GUIDE``). A cover reached under these rules is reached without
+them too. The fifth move, a purge that waits across a promotion of its set
+until it is done, is in ``deep_cross`` (the same rules, 32 cycles) and in
+the unguided ``deep_reach`` (30 cycles).
 
 2.2 Slots, trackers and CompAck entries
 ---------------------------------------
@@ -208,19 +250,23 @@ reservation.
 3 Running
 =========
 
-``make formal`` runs every short task of ``formal/`` two at a time through
-``scripts/run_formal.py``, which prints one line per task with its verdict,
-time and kind. It fails on a failed, undecided (UNKNOWN), timed-out or
-erroneous task, a line it cannot parse, or a missing tool. A task is stopped
-after 600 s. Continuous integration runs it after the tests.
-``make formal-deep`` runs the k-induction and the deep reach task of the
-directory proof, outside CI, with a limit of two hours per task.
+``make formal`` runs every task of ``formal/`` whose name does not start
+with ``deep_``, two at a time, through ``scripts/run_formal.py``, which
+prints one line per task with its verdict, time and kind, and for a reach
+task the cycle at which each cover was first reached. It fails on a failed,
+undecided (UNKNOWN), timed-out or erroneous task, a line it cannot parse, or
+a missing tool. A task is stopped after 600 s. Continuous integration runs
+it after the tests. ``make formal-deep`` runs the ``deep_`` tasks, outside
+CI, with a limit of two hours per task: the k-induction of the directory
+proof and the two reach tasks that include the purge crossing a promotion.
 
-The times below were measured by ``make formal`` with two tasks at a time,
-on an eight-core machine shared with other work (load average 25 to 35).
-The whole run took 77 s of wall time and 110 s of processor time. It was
-not measured on a quiet machine of two cores. An earlier run with the strengthening invariants in
-the bounded directory proof took 498 s for that task alone.
+The three directory tasks were last measured by
+``make formal PROOFS=mhn_dir_inv FORMAL_JOBS=2`` pinned to two cores
+(``taskset -c 0,1``) of an eight-core machine shared with other work (load
+average 25 to 31). They took 213 s of wall time together. The other rows
+come from an earlier whole run of ``make formal`` on the same machine, which
+took 77 s of wall time and 110 s of processor time with the directory tasks
+of that time. Neither was measured on a quiet machine of two cores.
 
 .. list-table::
    :header-rows: 1
@@ -230,10 +276,14 @@ the bounded directory proof took 498 s for that task alone.
      - Wall time (s)
    * - ``mhn_dir_inv`` prove
      - PASS, bounded at 14 cycles
-     - 73
+     - 154
    * - ``mhn_dir_inv`` reach
-     - PASS, every cover within 12 cycles
-     - 18
+     - PASS, reached at 8 (DONE answer, purge) and 9 (ghost holder)
+     - 41
+   * - ``mhn_dir_inv`` moves
+     - PASS, reached at 18 (demotion), 23 (swap, refill,
+       back-invalidation completed)
+     - 172
    * - ``mhn_binv_own`` prove
      - PASS, full
      - 1
@@ -271,11 +321,49 @@ the bounded directory proof took 498 s for that task alone.
      - PASS, every cover within 12 cycles
      - 2
 
-The deep tasks were run by hand on the same machine. The k-induction at
-depth 8 ended in a counterexample to induction after 11 minutes (section 5).
-The deep reach task had reached the DONE answer, the purge and the ghost
-holder by cycle 9 and none of the five moves by cycle 20 when it was stopped
-after 20 minutes.
+The k-induction was run by hand on the same machine, each run in a copy
+of the proof file under ``build/`` with the depth and engine changed. Every
+counterexample to induction was read from the trace of the induction step,
+and each start state was unreachable. Its missing invariant was added to
+the harness (section 2.1), so the next run began from the current list. The
+base case passed in every run. The runs are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depth, engine
+     - Result
+     - Start state of the counterexample, and the invariant added
+   * - 8, bitwuzla (as found)
+     - counterexample on ``a_slot_owner_parked``, 6 minutes
+     - In the reset scrub, where the properties are not checked: scrub
+       invariants
+   * - 3, bitwuzla
+     - counterexample on ``a_stages_single``, 1 minute
+     - The same
+   * - 4, bitwuzla
+     - counterexamples on ``a_owner_slot``, ``a_entries_apart`` and
+       ``a_slot_located``, 2 to 5 minutes each
+     - An operation whose CompAck flag or line differs from its tracker, a
+       row in D3 that differs from its stored row, a slot with an invalid
+       location, two slots on one way: operation fields, stored rows, slot
+       locations
+   * - 4, yices with the row array mapped to flip-flops
+     - counterexample on ``a_holder_tracked``, 1 minute
+     - A ghost holder while the clear of its line is in flight
+   * - 4, yices; 6, yices; 4, bitwuzla; ``abc pdr``
+     - undecided after 13, 8, 7 and 14 minutes (``abc pdr`` had proved 11
+       assertions)
+     - None
+   * - 2 and 3, yices
+     - counterexamples on ``a_report_idle``, ``a_no_retire``,
+       ``a_stages_owned``, ``a_stages_match``, ``a_slot_located``,
+       ``a_keys_small``, ``a_rows_legal`` and ``a_matches_current``, under
+       2 minutes each
+     - Registers of D0, D2 and D3 that no operation leaves (a report of an
+       uncorrectable way, a replay flag, a retired way, a pin, free or
+       eviction way or prior state that disagrees with the row), a waiting
+       purge of the ghost core during the scrub: pipeline invariants
 
 4 Bound checkers
 ================
@@ -316,28 +404,32 @@ The open points of the proofs are listed below.
   runs the directory proof bounded at 14 cycles, which covers allocation,
   hits, the answers to a held line and the purge share (a DONE answer and a
   purge at cycle 8, a ghost holder at cycle 9) but no move of the ghost line
-  between the two directories. The k-induction of ``make formal-deep`` at
-  depth 8, with the strengthening invariants of section 2.1, does not close.
-  It ends in a counterexample to induction on ``a_slot_owner_parked``, and
-  at depth 6 on the holder properties. Neither start state has been
-  analysed, so it is not known whether an invariant is missing or one of
-  them is wrong. Its base case found no failure within 8 cycles of reset,
-  and the bound checker of ``mhn_dir`` checks invariant 1 in every
-  simulation, demotions and promotions included.
+  between the two directories. The moves task shows that the harness reaches
+  four of the moves (a demotion at cycle 18, a swap, a refill and a
+  completed back-invalidation at cycle 23), so the bounded depth of 14 falls
+  short of them. The k-induction (``deep_prove``, depth 4, with the
+  invariants of section 2.1) no longer ends in a counterexample, but its
+  last step is undecided: yices had no answer after 13 minutes at depth 4
+  and after 8 minutes at depth 6, bitwuzla none after 7 minutes at depth 4,
+  and ``abc pdr`` had proved 11 of the assertions and left the rest open
+  after 14 minutes. So it is not known whether the invariants are complete.
+  Its base case found no failure within 4 cycles of reset, and the bound
+  checker of ``mhn_dir`` checks invariant 1 in every simulation, demotions
+  and promotions included.
 * A bounded run of 24 cycles, deep enough for the moves, did not finish in
   17 minutes, and another of ``abc bmc3`` reached depth 15 in 50 s with
   each cycle about doubling the time, so a bounded proof at the depth of the
   moves does not fit the time of ``make formal``.
 * The directory harness drives two of the four trackers, no CompAck entry,
   no re-install and no row error. Lines differ only in the set and two tag
-  bits. The strengthening invariants hold only under these rules (with
+  bits. Some strengthening invariants hold only under these rules (with
   errors injected a row can be retired and a second pass can run), so they
-  are not written as bound checker assertions. The bound checker of
-  ``mhn_dir`` checks invariant 1 itself in every simulation.
-* The covers of the moves between the two directories are in the deep reach
-  task only. Run once on the shared machine, it had reached none of the five
-  moves by cycle 20 when it was stopped, so their depths are above 20 cycles
-  and not known.
+  stay in the harness (section 2.1). The bound checker of ``mhn_dir``
+  checks invariant 1 itself in every simulation.
+* The moves task reaches its covers under the narrower rules of
+  ``MHN_FV_GUIDE`` (section 2.1). The purge that waits across a promotion
+  of its set lies near 28 cycles and is not in ``make formal``. It is a
+  cover of ``deep_cross`` and ``deep_reach`` only.
 * The tracker allocation proof takes requests from three cores and one I/O
   node, and its trackers are abstract. The CompAck proof takes hand-overs of
   claimed entries and directory answers to re-installs in flight as given,
