@@ -364,6 +364,15 @@ base case passed in every run. The runs are listed below.
        uncorrectable way, a replay flag, a retired way, a pin, free or
        eviction way or prior state that disagrees with the row), a waiting
        purge of the ghost core during the scrub: pipeline invariants
+   * - 2, yices, with every invariant of section 2.1
+     - undecided after 22 minutes, when it was stopped
+     - None
+
+A bounded run of the strengthened harness under the rules of the moves task
+(``MHN_FV_STRENGTHEN`` with ``MHN_FV_GUIDE``, yices) found no failure of any
+assertion within 22 cycles of reset, which passes the four moves, when it
+was stopped after 19 minutes. It checks that the invariants themselves hold
+along the moves. It was run by hand and is not a task of the proof file.
 
 4 Bound checkers
 ================
@@ -407,13 +416,16 @@ The open points of the proofs are listed below.
   between the two directories. The moves task shows that the harness reaches
   four of the moves (a demotion at cycle 18, a swap, a refill and a
   completed back-invalidation at cycle 23), so the bounded depth of 14 falls
-  short of them. The k-induction (``deep_prove``, depth 4, with the
-  invariants of section 2.1) no longer ends in a counterexample, but its
-  last step is undecided: yices had no answer after 13 minutes at depth 4
-  and after 8 minutes at depth 6, bitwuzla none after 7 minutes at depth 4,
-  and ``abc pdr`` had proved 11 of the assertions and left the rest open
-  after 14 minutes. So it is not known whether the invariants are complete.
-  Its base case found no failure within 4 cycles of reset, and the bound
+  short of them. The k-induction (``deep_prove``, with the invariants of
+  section 2.1) no longer ends in a counterexample, but its last step is
+  undecided (section 3): with the final list of invariants yices had no
+  answer after 22 minutes at depth 2, and with earlier lists none after 13
+  minutes at depth 4 and 8 minutes at depth 6, bitwuzla none after 7
+  minutes at depth 4, and ``abc pdr`` had proved 11 of the assertions and
+  left the rest open after 14 minutes. So it is not known whether the
+  invariants are complete. The final list has not been run at depth 4, the
+  depth that the proof file gives. The base case found no failure, a
+  guided bounded run found none within 22 cycles (section 3), and the bound
   checker of ``mhn_dir`` checks invariant 1 in every simulation, demotions
   and promotions included.
 * A bounded run of 24 cycles, deep enough for the moves, did not finish in
@@ -429,7 +441,10 @@ The open points of the proofs are listed below.
 * The moves task reaches its covers under the narrower rules of
   ``MHN_FV_GUIDE`` (section 2.1). The purge that waits across a promotion
   of its set lies near 28 cycles and is not in ``make formal``. It is a
-  cover of ``deep_cross`` and ``deep_reach`` only.
+  cover of ``deep_cross`` and ``deep_reach`` only. A guided run to 28
+  cycles did not reach it, ``deep_cross`` (32 cycles) has not been run, and
+  the earlier unguided deep reach run was stopped at cycle 20, so its depth
+  is not known.
 * The tracker allocation proof takes requests from three cores and one I/O
   node, and its trackers are abstract. The CompAck proof takes hand-overs of
   claimed entries and directory answers to re-installs in flight as given,
