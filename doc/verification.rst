@@ -41,9 +41,8 @@ The proofs are listed in the table below.
        is started only while free, and an answer reaches only a tracker or
        slot that waits for one. At most three tracker grants pass a waiting
        purge.
-     - bounded, 14 cycles (``make formal``), with four moves of the ghost
-       line reached within 24 cycles; k-induction at depth 4 undecided
-       (``make formal-deep``)
+     - full (k-induction, depth 3, with the invariants of section 2.1), and
+       four moves of the ghost line reached within 24 cycles
      - ``mhn_dir_prop``, ``mhn_dir_chk``
    * - ``mhn_binv_own``
      - ``mhn_binv``
@@ -133,10 +132,10 @@ own request ends with no copy, or a back-invalidation of the line sends its
 clear. The directory is read as the row array with the pending D4 write laid
 over it, and the victim entries, which commit at the end of D3.
 
-The k-induction (task ``deep_prove``) adds the strengthening invariants
-below as assertions of the harness (``MHN_FV_STRENGTHEN``), so each is
-proved with the properties that it supports. The bounded task leaves them
-out, because they double its time.
+The k-induction (task ``prove``) adds the strengthening invariants below as
+assertions of the harness (``MHN_FV_STRENGTHEN``), so each is proved with
+the properties that it supports. It closes at depth 3 with bitwuzla on the
+model with the row array mapped to flip-flops.
 
 * Every stored way carries the check bits of its entry and a defined format,
   and the rows of D3 and D4 and every valid victim entry hold defined
@@ -257,13 +256,15 @@ task the cycle at which each cover was first reached. It fails on a failed,
 undecided (UNKNOWN), timed-out or erroneous task, a line it cannot parse, or
 a missing tool. A task is stopped after 600 s. Continuous integration runs
 it after the tests. ``make formal-deep`` runs the ``deep_`` tasks, outside
-CI, with a limit of two hours per task: the k-induction of the directory
-proof and the two reach tasks that include the purge crossing a promotion.
+CI, with a limit of two hours per task: the two reach tasks of the directory
+proof that include the purge crossing a promotion.
 
 The three directory tasks were last measured by
 ``make formal PROOFS=mhn_dir_inv FORMAL_JOBS=2`` pinned to two cores
 (``taskset -c 0,1``) of an eight-core machine shared with other work (load
-average 25 to 31). They took 213 s of wall time together. The other rows
+average 25 to 31). They took 313 s of wall time together, within the six
+minutes that the directory proof may take in CI. The k-induction alone is
+bounded by the 600 s limit of a task. The other rows
 come from an earlier whole run of ``make formal`` on the same machine, which
 took 77 s of wall time and 110 s of processor time with the directory tasks
 of that time. Neither was measured on a quiet machine of two cores.
@@ -275,15 +276,15 @@ of that time. Neither was measured on a quiet machine of two cores.
      - Verdict
      - Wall time (s)
    * - ``mhn_dir_inv`` prove
-     - PASS, bounded at 14 cycles
-     - 154
+     - PASS, full (k-induction, depth 3)
+     - 313
    * - ``mhn_dir_inv`` reach
      - PASS, reached at 8 (DONE answer, purge) and 9 (ghost holder)
-     - 41
+     - 44
    * - ``mhn_dir_inv`` moves
      - PASS, reached at 18 (demotion), 23 (swap, refill,
        back-invalidation completed)
-     - 172
+     - 214
    * - ``mhn_binv_own`` prove
      - PASS, full
      - 1
@@ -321,8 +322,8 @@ of that time. Neither was measured on a quiet machine of two cores.
      - PASS, every cover within 12 cycles
      - 2
 
-The k-induction was run by hand on the same machine, each run in a copy
-of the proof file under ``build/`` with the depth and engine changed. Every
+The k-induction was developed by hand on the same machine, each run in a
+copy of the proof file under ``build/`` with the depth and engine changed. Every
 counterexample to induction was read from the trace of the induction step,
 and each start state was unreachable. Its missing invariant was added to
 the harness (section 2.1), so the next run began from the current list. The
@@ -367,6 +368,9 @@ base case passed in every run. The runs are listed below.
    * - 2, yices, with every invariant of section 2.1
      - undecided after 22 minutes, when it was stopped
      - None
+   * - 3, bitwuzla, with every invariant of section 2.1
+     - proved, 185 s of wall time and 145 s of processor time
+     - None
 
 A bounded run of the strengthened harness under the rules of the moves task
 (``MHN_FV_STRENGTHEN`` with ``MHN_FV_GUIDE``, yices) found no failure of any
@@ -409,32 +413,17 @@ units in every testbench that holds them.
 
 The open points of the proofs are listed below.
 
-* Invariant 1 across promotion and demotion is not proved. ``make formal``
-  runs the directory proof bounded at 14 cycles, which covers allocation,
-  hits, the answers to a held line and the purge share (a DONE answer and a
-  purge at cycle 8, a ghost holder at cycle 9) but no move of the ghost line
-  between the two directories. The moves task shows that the harness reaches
-  four of the moves (a demotion at cycle 18, a swap, a refill and a
-  completed back-invalidation at cycle 23), so the bounded depth of 14 falls
-  short of them. The k-induction (``deep_prove``, with the invariants of
-  section 2.1) no longer ends in a counterexample, but its last step is
-  undecided (section 3): with the final list of invariants yices had no
-  answer after 22 minutes at depth 2, and with earlier lists none after 13
-  minutes at depth 4 and 8 minutes at depth 6, bitwuzla none after 7
-  minutes at depth 4, and ``abc pdr`` had proved 11 of the assertions and
-  left the rest open after 14 minutes. So it is not known whether the
-  invariants are complete. The final list has not been run at depth 4, the
-  depth that the proof file gives. The base case found no failure, a
-  guided bounded run found none within 22 cycles (section 3), and the bound
-  checker of ``mhn_dir`` checks invariant 1 in every simulation, demotions
-  and promotions included.
-* A bounded run of 24 cycles, deep enough for the moves, did not finish in
-  17 minutes, and another of ``abc bmc3`` reached depth 15 in 50 s with
-  each cycle about doubling the time, so a bounded proof at the depth of the
-  moves does not fit the time of ``make formal``.
+* Invariant 1 is proved in full, across promotion and demotion, for the
+  proof build and under the rules of the harness (section 2.1). The proof
+  closes only at depth 3 with bitwuzla: yices found no answer in 22
+  minutes at depth 2 with the same invariants, and with earlier lists none
+  in 13 minutes at depth 4 or 8 minutes at depth 6 (section 3). A change of
+  the directory or the harness can therefore turn the proof undecided
+  before it turns it false, and ``make formal`` then fails on the UNKNOWN
+  verdict or the 600 s limit.
 * The directory harness drives two of the four trackers, no CompAck entry,
   no re-install and no row error. Lines differ only in the set and two tag
-  bits. Some strengthening invariants hold only under these rules (with
+  bits. The full build is not proved. Some strengthening invariants hold only under these rules (with
   errors injected a row can be retired and a second pass can run), so they
   stay in the harness (section 2.1). The bound checker of ``mhn_dir``
   checks invariant 1 itself in every simulation.
