@@ -1213,7 +1213,7 @@ module mhn_dir_inv
     end
   end
 
-`ifdef MHN_FV_GUIDE
+`ifdef MHN_FV_ONE_SET
   // The reach run of the moves keeps to one set, two cores and three
   // opcodes, so that the solver reaches them within its time. A cover
   // reached under these rules is reached without them too.
@@ -1268,8 +1268,8 @@ module mhn_dir_inv
   end
 
 `ifdef MHN_FV_CROSS
-  // A purge done after crossing a promotion lies near 28 cycles, beyond the
-  // reach run of make formal
+  // A purge done after crossing a promotion lies at 28 cycles, which only
+  // the guided reach of the cut harness gets to in its time
   always_ff @(posedge clk) begin
     if (checking) begin
       c_purge_crossed : cover (dir_csr_purge_done && purge_crossed_q);
