@@ -41,9 +41,16 @@ The proofs are listed in the table below.
        is started only while free, and an answer reaches only a tracker or
        slot that waits for one. At most three tracker grants pass a waiting
        purge.
-     - full (k-induction, depth 3, with the invariants of section 2.1), and
-       four moves of the ghost line reached within 24 cycles
+     - full (k-induction, depth 3, with the invariants of section 2.1)
      - ``mhn_dir_prop``, ``mhn_dir_chk``
+   * - ``mhn_dir_move``
+     - ``mhn_dir`` with ``mhn_vic``, the harness of ``mhn_dir_inv`` cut
+     - Reach of the five moves of the ghost line between the two directories
+       (section 2.1). A bounded run of every assertion of ``mhn_dir_inv`` to
+       29 cycles on the cut harness is kept outside CI.
+     - reach, every move within 28 cycles; bounded, 29 cycles
+       (``make formal-deep``)
+     - none (cover statements)
    * - ``mhn_binv_own``
      - ``mhn_binv``
      - A back-invalidation slot is busy exactly from its start to its
@@ -186,17 +193,95 @@ while an earlier operation on it is unwritten (already in
 ``mhn_vic_chk`` and ``mhn_dir_chk``).
 
 The reach task runs 12 cycles from reset and covers a DONE answer, a ghost
-holder and a purge. The moves task covers four moves of the ghost line
-between the two directories: a demotion of a held ghost line into the
-victim directory, a promotion with swap of a held ghost line, a refill of a
-freed way by a held ghost line, and a back-invalidation of the ghost line
-that completes (its CLEARED answer). It keeps the harness to the ghost line
-0 and ghost core 0, lines of set 0, requesters 0 and 1, the opcodes
-ReadShared, ReadUnique and Evict, and purges of core 1 on set 0
-(``MHN_FV_GUIDE``). A cover reached under these rules is reached without
-them too. The fifth move, a purge that waits across a promotion of its set
-until it is done, is in ``deep_cross`` (the same rules, 32 cycles) and in
-the unguided ``deep_reach`` (30 cycles).
+holder and a purge. The moves of the ghost line between the two
+directories lie deeper, and each cycle of the full harness is too costly
+for a reach run to get there within the time of ``make formal``. They are
+covered by ``mhn_dir_move``, which runs the same harness with
+``MHN_FV_CUT``. The cut keeps every assertion, and its parts are listed in
+the table below with what each leaves out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cut
+     - Left out
+   * - The SECDED encoder and decoder are replaced by formal stand-ins
+       (``formal/mhn_secded_enc_cut.sv``, ``formal/mhn_secded_dec_cut.sv``).
+       The encoder gives constant check bits, and the decoder passes the
+       entry through and reports no error.
+     - The check bits and the second pass of D2. The harness injects no row
+       error, so the real decoder finds none either. The SECDED cells have
+       their own unit test.
+   * - Registers without reset in the directory and the line, opcode and
+       requester records of the abstract trackers start at zero
+       (``setundef -zero -init`` in the proof file).
+     - A read of such a register before its first load. The row array is
+       scrubbed before the port opens. The full harness starts these
+       registers at arbitrary values.
+   * - The ghost line is in set 0.
+     - Nothing that the directory can tell apart, because sets differ only
+       in their bank and row, and every row is scrubbed before the first
+       check. Other lookups and purges still go to all four sets.
+   * - Requesters are cores 0 to 7 and I/O nodes 64 to 71, and the ghost
+       core and every purged core are among cores 0 to 7.
+     - Cores 8 to 63, and with them coarse groups 2 to 15.
+
+The reach task of ``mhn_dir_move`` adds the move covers (``MHN_FV_DEEP``
+and ``MHN_FV_CROSS``) and a reach guide (``MHN_FV_GUIDE``). The guide lets
+the new lookups follow one of three scripts on the ghost set, with their
+timing left free: the ghost line, two other lines and then an Evict of one
+of them (demotion, refill, and a purge of the set across the refill), a
+ReadShared of the ghost line by another core (demotion and swap), or
+nothing more with the victim directory disabled (back-invalidation in
+place). A trace under the guide is a trace of the cut harness, and it is also one
+of the full harness, because the stand-ins agree with the SECDED cells on
+rows without errors and zero is one of the start values that the full
+harness allows. Each move is therefore reached by the harness of the proof
+at the depth given. Reset and the scrub take the first three cycles,
+and each operation on the ghost set five more (D0 to D3, and the D4 write
+ahead of the next read of the set). The moves are reached at the cycles in
+the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Cycle
+     - Operations on the ghost set before the move
+   * - ``c_demoted``
+     - 18
+     - 2 installs, then the demoting miss
+   * - ``c_swapped``
+     - 23
+     - 3, then the lookup that swaps
+   * - ``c_refilled``
+     - 23
+     - 3, then the Evict that frees a way
+   * - ``c_cleared``
+     - 23
+     - 3 (the third starts the back-invalidation), then the clear
+   * - ``c_purge_crossed``
+     - 28
+     - 4 (the fourth is the refill), then the purge
+
+An unguided reach run of the cut harness found ``c_demoted`` at cycle 18
+as well, and was stopped at cycle 21 after six minutes, so 18 is the least
+depth of the demotion and the other depths are those of the guided traces.
+
+Two further tasks run outside CI, in ``make formal-deep``. The task
+``deep_moves`` of ``mhn_dir_inv`` reaches the first four moves on the full
+harness, at 18 and 23 cycles, under narrower rules (``MHN_FV_ONE_SET``:
+ghost line 0 and ghost core 0, lines of set 0, requesters 0 and 1, the
+opcodes ReadShared, ReadUnique and Evict, and purges of core 1 on set 0).
+The task ``deep_bounded`` of ``mhn_dir_move`` checks every assertion of
+the harness, without the strengthening invariants, bounded to 29 cycles on
+the cut harness with ``abc bmc3`` after ABC's sequential clean-up
+(``scleanup``, ``scorr``, ``dc2``). It was the bounded form of the claim
+before the k-induction closed, and it caught three faults planted by hand
+in a copy of ``mhn_dir_update.sv`` at cycles 19 to 24, none of them within
+the 14 cycles of the earlier bounded run: a demoted entry that loses its
+sharers, a swap that drops the evicted line, and a refill that leaves the
+victim entry valid.
 
 2.2 Slots, trackers and CompAck entries
 ---------------------------------------
@@ -254,20 +339,18 @@ with ``deep_``, two at a time, through ``scripts/run_formal.py``, which
 prints one line per task with its verdict, time and kind, and for a reach
 task the cycle at which each cover was first reached. It fails on a failed,
 undecided (UNKNOWN), timed-out or erroneous task, a line it cannot parse, or
-a missing tool. A task is stopped after 600 s. Continuous integration runs
-it after the tests. ``make formal-deep`` runs the ``deep_`` tasks, outside
-CI, with a limit of two hours per task: the two reach tasks of the directory
-proof that include the purge crossing a promotion.
+a missing tool. A task is stopped after 600 s. ``make formal-deep`` runs the
+``deep_`` tasks outside CI, with a limit of two hours per task: the reach
+of four moves on the full harness (``mhn_dir_inv`` deep_moves) and the
+bounded run of the cut harness (``mhn_dir_move`` deep_bounded).
 
-The three directory tasks were last measured by
-``make formal PROOFS=mhn_dir_inv FORMAL_JOBS=2`` pinned to two cores
-(``taskset -c 0,1``) of an eight-core machine shared with other work (load
-average 25 to 31). They took 313 s of wall time together, within the six
-minutes that the directory proof may take in CI. The k-induction alone is
-bounded by the 600 s limit of a task. The other rows
-come from an earlier whole run of ``make formal`` on the same machine, which
-took 77 s of wall time and 110 s of processor time with the directory tasks
-of that time. Neither was measured on a quiet machine of two cores.
+The results below are those of one ``make formal`` run (``FORMAL_JOBS=2``)
+on the eight-core machine while other work ran on it, which took 144 s of
+wall time for the 15 tasks. Continuous integration measures the step on two
+cores (section 9). An earlier run of the three directory tasks of that time
+pinned to two cores (``taskset -c 0,1``, load average 25 to 31) took 313 s,
+of which the k-induction took most, so the k-induction is well within the
+600 s limit of a task but not by a wide margin on a slow machine.
 
 .. list-table::
    :header-rows: 1
@@ -277,49 +360,49 @@ of that time. Neither was measured on a quiet machine of two cores.
      - Wall time (s)
    * - ``mhn_dir_inv`` prove
      - PASS, full (k-induction, depth 3)
-     - 313
+     - 137
    * - ``mhn_dir_inv`` reach
      - PASS, reached at 8 (DONE answer, purge) and 9 (ghost holder)
-     - 44
-   * - ``mhn_dir_inv`` moves
-     - PASS, reached at 18 (demotion), 23 (swap, refill,
-       back-invalidation completed)
-     - 214
+     - 22
+   * - ``mhn_dir_move`` reach
+     - PASS, reached at 18 (demotion), 23 (swap, refill, back-
+       invalidation completed) and 28 (purge across a promotion)
+     - 74
    * - ``mhn_binv_own`` prove
      - PASS, full
-     - 1
+     - 3
    * - ``mhn_binv_own`` reach
-     - PASS, every cover within 8 cycles (reached at 4 and 5)
-     - 2
+     - PASS, every cover within 8 cycles
+     - 3
    * - ``mhn_trk_alloc_own`` prove
      - PASS, full
-     - 12
+     - 5
    * - ``mhn_trk_alloc_own`` reach
-     - PASS, every cover within 12 cycles (reached at 7 and 8)
-     - 14
+     - PASS, reached at 7 and 8
+     - 7
    * - ``mhn_trk_ack_own`` prove
      - PASS, full
-     - 2
+     - 1
    * - ``mhn_trk_ack_own`` reach
-     - PASS, every cover within 12 cycles (reached at 5 and 11)
-     - 3
+     - PASS, reached at 5 and 11
+     - 2
    * - ``mhn_trk_wake_own`` prove
      - PASS, full
-     - 2
+     - 1
    * - ``mhn_trk_wake_own`` reach
-     - PASS, every cover within 8 cycles (reached at 5)
+     - PASS, reached at 5
      - 1
    * - ``mhn_haz_order`` prove
      - PASS, full
-     - 11
+     - 8
    * - ``mhn_haz_order`` reach
-     - PASS, every cover within 8 cycles
-     - 3
+     - PASS, reached at 3
+     - 2
    * - ``mhn_dat_lines_own`` prove
      - PASS, full
-     - 2
+     - 3
    * - ``mhn_dat_lines_own`` reach
-     - PASS, every cover within 12 cycles
+     - PASS, reached at 6 and 11
      - 2
 
 The k-induction was developed by hand on the same machine, each run in a
@@ -372,8 +455,8 @@ base case passed in every run. The runs are listed below.
      - proved, 185 s of wall time and 145 s of processor time
      - None
 
-A bounded run of the strengthened harness under the rules of the moves task
-(``MHN_FV_STRENGTHEN`` with ``MHN_FV_GUIDE``, yices) found no failure of any
+A bounded run of the strengthened harness under the rules of the
+``deep_moves`` task (``MHN_FV_STRENGTHEN`` with ``MHN_FV_ONE_SET``, yices) found no failure of any
 assertion within 22 cycles of reset, which passes the four moves, when it
 was stopped after 19 minutes. It checks that the invariants themselves hold
 along the moves. It was run by hand and is not a task of the proof file.
@@ -427,13 +510,13 @@ The open points of the proofs are listed below.
   errors injected a row can be retired and a second pass can run), so they
   stay in the harness (section 2.1). The bound checker of ``mhn_dir``
   checks invariant 1 itself in every simulation.
-* The moves task reaches its covers under the narrower rules of
-  ``MHN_FV_GUIDE`` (section 2.1). The purge that waits across a promotion
-  of its set lies near 28 cycles and is not in ``make formal``. It is a
-  cover of ``deep_cross`` and ``deep_reach`` only. A guided run to 28
-  cycles did not reach it, ``deep_cross`` (32 cycles) has not been run, and
-  the earlier unguided deep reach run was stopped at cycle 20, so its depth
-  is not known.
+* The moves of the ghost line are reached in ``make formal`` only on the
+  cut harness of ``mhn_dir_move`` under its reach guide (section 2.1). Only
+  the demotion was also reached without the guide, at the same cycle, so
+  the other cover depths are those of the guided traces and not shown to
+  be the least. The strengthening invariants were checked along the moves
+  only by a bounded run by hand to 22 cycles, which does not reach the
+  purge across a promotion at 28.
 * The tracker allocation proof takes requests from three cores and one I/O
   node, and its trackers are abstract. The CompAck proof takes hand-overs of
   claimed entries and directory answers to re-installs in flight as given,
