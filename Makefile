@@ -191,9 +191,11 @@ gate:
 # Mutants of the units listed in dv/mutants_ci.txt
 # ----------------------------------------------------------------------------
 
+# A pass of make test on the same sources stands as the baseline of its test
 mutants:
 	SIM_RUN=$(SIM_RUN) python3 scripts/mutants.py run --table dv/mutants.tsv \
-	  --units-file dv/mutants_ci.txt --jobs $(JOBS) --times $(TEST_TIMES)
+	  --units-file dv/mutants_ci.txt --jobs $(JOBS) --times $(TEST_TIMES) \
+	  --baseline-results $(BUILD_DIR)/tests/results.tsv
 
 # Miter proofs of the rows that no test can kill, also run by make mutants
 mutant-proofs:

@@ -15,7 +15,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 from mutant_sby import PROOFS
-from run_tests import available_cores, expected_seconds, read_times
+from run_tests import available_cores, expected_seconds, read_results, read_times
 
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "unit", "test", "reason"]
 
@@ -381,7 +381,8 @@ def run(arguments):
     root = Path(arguments.work)
     times = read_times(arguments.times)
 
-    # Every test named must pass on the unchanged RTL. Its run shares the pool
+    # Every test named must pass on the unchanged RTL. A pass recorded by the
+    # test runner on the same sources stands; any other test runs in the pool
     # with the mutants, longest first, and a failure voids every verdict.
     def baseline(name):
         folder = root / f"baseline_{name}"
@@ -390,7 +391,13 @@ def run(arguments):
         return name, outcome, log
 
     names = sorted({row["test"] for row in selected if row["test"] in tests})
-    jobs = [(expected_seconds(times, name), "baseline", name) for name in names]
+    recorded = read_results(arguments.baseline_results, hook)
+    reused = [name for name in names if recorded.get(name) == "PASS"]
+    if reused:
+        print(f"baselines: {len(reused)} of {len(names)} tests passed on the same sources in "
+              f"{arguments.baseline_results} ({' '.join(reused)})")
+    jobs = [(expected_seconds(times, name), "baseline", name) for name in names
+            if name not in reused]
     jobs += [(expected_seconds(times, row["test"]), "mutant", row) for row in selected]
     jobs.sort(key=lambda job: -job[0])
     with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
@@ -468,6 +475,9 @@ def main():
                             help="wall-clock limit of one miter proof in seconds")
     run_parser.add_argument("--times", default="scripts/test_times.tsv",
                             help="expected processor seconds per test, for the order")
+    run_parser.add_argument("--baseline-results", metavar="FILE",
+                            help="verdicts of a test run; its passes on the same sources "
+                                 "stand as baselines")
 
     arguments = parser.parse_args()
     if arguments.command == "draw":

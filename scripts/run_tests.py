@@ -117,6 +117,32 @@ def expected_seconds(times, name):
     return times.get(name, max(times.values(), default=0.0))
 
 
+def source_digest(hook, trees=("rtl", "dv", "sw")):
+    """One hash over the hook and every file of the trees that a test reads."""
+    digest = hashlib.sha1(Path(hook).read_bytes() if Path(hook).is_file() else b"")
+    paths = [path for tree in trees for path in Path(tree).rglob("*") if path.is_file()]
+    for path in sorted(paths):
+        digest.update(str(path).encode() + b"\0" + path.read_bytes() + b"\0")
+    return digest.hexdigest()
+
+
+def write_results(path, digest, verdicts):
+    """Verdicts of a run, under the digest of the sources it ran on."""
+    lines = [f"# sources {digest}"]
+    lines += [f"{name}\t{verdict}" for name, verdict in sorted(verdicts.items())]
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
+def read_results(path, hook):
+    """Verdicts of an earlier run, or nothing when the sources changed since."""
+    if not path or not Path(path).is_file():
+        return {}
+    lines = Path(path).read_text().splitlines()
+    if not lines or lines[0] != f"# sources {source_digest(hook)}":
+        return {}
+    return dict(line.split("\t", 1) for line in lines[1:] if "\t" in line)
+
+
 def available_cores():
     try:
         return len(os.sched_getaffinity(0))
@@ -319,11 +345,13 @@ def main():
         shutil.rmtree(cache_root, ignore_errors=True)
         cache_root.mkdir()
 
+    digest = source_digest(arguments.hook)
     schedule = Schedule(tests, times, cache_root)
     passed = 0
     failed = len(problems)
     known = []
     measured = {}
+    verdicts = {}
     print_lock = threading.Lock()
 
     def worker():
@@ -345,6 +373,7 @@ def main():
             with print_lock:
                 if processor:
                     measured[test.name] = processor
+                verdicts[test.name] = "PASS" if success else "FAIL"
                 if test.xfail:
                     status = "XPASS" if success else "XFAIL"
                     known.append(f"{status} {test.name}")
@@ -371,6 +400,9 @@ def main():
         merged.update(measured)
         write_times(arguments.write_times, merged)
         print(f"times of {len(measured)} tests written to {arguments.write_times}")
+
+    # The mutant runner takes the passes of this run as its baselines
+    write_results(log_dir / "results.tsv", digest, verdicts)
 
     if cache_root is not None:
         shutil.rmtree(cache_root, ignore_errors=True)
