@@ -147,10 +147,12 @@ class Build:
 
 
 class Work:
-    """One build at a time, largest first, and the tests of finished builds.
+    """Builds first, largest first, and the tests of finished builds.
 
-    A build compiles with the jobs that no test is using when it starts, so
-    that builds and runs together stay within the job count.
+    A build compiles with the jobs that no test or other build holds when it
+    starts, and at least one. A second build may start while the first one
+    runs, so that the single-threaded conversion of one build overlaps the
+    compile of another instead of leaving a core idle.
     """
 
     def __init__(self, builds, times, jobs):
@@ -159,6 +161,7 @@ class Work:
         self.jobs = jobs
         self.ready = []
         self.running_builds = 0
+        self.build_jobs = 0
         self.running_tests = 0
         self.condition = threading.Condition()
 
@@ -166,21 +169,23 @@ class Work:
         """Returns (kind, item, compile jobs)."""
         with self.condition:
             while True:
-                if self.builds and self.running_builds == 0:
+                if self.builds:
+                    share = max(1, self.jobs - self.running_tests - self.build_jobs)
                     self.running_builds += 1
-                    share = max(1, self.jobs - self.running_tests)
+                    self.build_jobs += share
                     return "build", self.builds.pop(0), share
                 if self.ready:
                     self.ready.sort(key=lambda test: -expected_seconds(self.times, test.name))
                     self.running_tests += 1
                     return "test", self.ready.pop(0), 1
-                if self.running_builds == 0 and not self.builds:
+                if self.running_builds == 0:
                     return None, None, 0
                 self.condition.wait()
 
-    def built(self, build):
+    def built(self, build, share):
         with self.condition:
             self.running_builds -= 1
+            self.build_jobs -= share
             build.done = True
             if build.ok:
                 self.ready.extend(build.tests)
@@ -438,7 +443,7 @@ def main():
                           f"{detail}", flush=True)
                     if not item.ok:
                         failed.extend(test.name for test in item.tests)
-                work.built(item)
+                work.built(item, share)
                 continue
             try:
                 reason, elapsed, spent, data = run_test(item, by_test[item.name], log_dir,
