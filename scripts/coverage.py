@@ -26,6 +26,24 @@ VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lin
 # bench did not finish one of its two compile units in 1,380 against 431 for
 # all of it, while the runs take three to four times as long unoptimized.
 COMPILE_OPTIONS = "OPT_FAST=-O0 OPT_SLOW=-O0"
+
+# clang compiles the generated C++ in about half the processor time of g++
+# at -O0 (75 against 147 s for one compile unit of the top-level bench), so
+# it is taken where installed. Its coroutines need C++20, and it reads the
+# precompiled header by its .gch name.
+CLANG_NAMES = ["clang++-19", "clang++"]
+
+
+def compiler():
+    """Name of the C++ compiler, its make variables and its Verilator options."""
+    for name in CLANG_NAMES:
+        if shutil.which(name):
+            return name, (f" CXX={name} LINK={name} CFG_CXXFLAGS_PCH_I=-include-pch"
+                          " CFG_GCH_IF_CLANG=.gch"
+                          " CFG_CXXFLAGS_COROUTINES=-std=gnu++20"), \
+                ["-CFLAGS", "-Wno-unknown-warning-option"]
+    return "c++", "", []
+
 SCOPE_FILE = "dv/coverage.vlt"
 TARGET_PERCENT = 90.0
 
@@ -201,7 +219,9 @@ def run_build(build, log_dir, timeout, jobs):
     if build.folder.exists():
         shutil.rmtree(build.folder)
     build.folder.mkdir(parents=True)
-    command = ["verilator"] + VERILATOR_OPTIONS + ["-MAKEFLAGS", COMPILE_OPTIONS] + [
+    _, make_variables, compile_flags = compiler()
+    command = ["verilator"] + VERILATOR_OPTIONS + compile_flags + [
+        "-MAKEFLAGS", COMPILE_OPTIONS + make_variables] + [
         SCOPE_FILE, "-f", build.filelist, "--top-module", build.top, "-Mdir", str(build.folder),
         "--build-jobs", str(jobs), "--verilate-jobs", "1"]
     log = log_dir / f"build_{build.key}.log"
@@ -418,6 +438,7 @@ def main():
         builds[key].tests.append(test)
     by_test = {test.name: builds[build_key(test)] for test in tests}
 
+    print(f"C++ compiler of the builds: {compiler()[0]}", flush=True)
     work = Work(list(builds.values()), times, max(1, arguments.jobs))
     lock = threading.Lock()
     failed = []
