@@ -568,6 +568,13 @@ other seeds and offered rates. ``make regress`` runs both lists, and
 processor seconds of each test, by which the runner starts the longest
 tests first.
 
+``make test`` also writes the verdict of each test it ran to
+``build/tests/results.tsv``, headed by a SHA-1 hash of ``rtl/``, ``dv/``,
+``sw/`` and the simulator hook. ``make mutants`` takes a pass recorded there
+as the baseline of a mutant's test (the test must pass on the unchanged RTL)
+while the hash still matches the sources, and runs the baseline itself
+otherwise.
+
 8 Coverage
 ==========
 
@@ -582,7 +589,15 @@ its scope, merges the data and tallies the lines and branches of ``rtl/`` per
 unit. The generated C++ is compiled at ``-O0``, because with optimization one of
 the two compile units of the top-level bench had not finished after 1,380
 processor seconds, against about 430 for the whole bench unoptimized. The
-unoptimized runs take three to four times as long as optimized ones.
+unoptimized runs take three to four times as long as optimized ones. The
+compiler is clang 19 where it is installed, and g++ otherwise. clang compiled
+one compile unit of the top-level bench in 75 processor seconds against 147
+for g++ 12, and in ``bash .ci/run`` the full and the layout top-level benches
+took 353 and 279 processor seconds against 441 and 368 with g++ in an earlier
+run. The per-test hits of two top-level tests were the same from both
+compilers. The coverage log names the compiler on its first line.
+Builds start as soon as a job is free, so that the single-threaded
+conversion of one bench overlaps the compile of another.
 
 Every register starts at zero in these runs. Verilator has two states, so a
 reset driven low at time zero may have no edge, and from a random start the
@@ -631,31 +646,77 @@ bench (outside the CI scope) and every top-level test.
      - With the regression
 
 The CI scope is the part of the CI list named in ``dv/coverage_ci.txt``,
-chosen so that coverage fits the time of continuous integration. It holds
-the directed top-level tests of the full build that take under about 12
-processor seconds in the simulator, the tests written to reach the
-promotion, victim-wait, queued-report and core-swap cover points, six tests
-of the layout build (the victim directory filling while all 8
-back-invalidation slots drain, every victim entry draining or locked, a purge
-meeting promotions, and corrected rows under traffic), and the atomic ALU and
-intake benches, 72 tests in all. The long random tests,
-the target measurements, the other layout-build tests and the other unit
-benches run in ``make test`` only. The layout-build directory bench is left
-out of the CI scope because its build with coverage had used 254 processor
-seconds to write the C++ and more than 970 to compile one unit of it, at 6 GB
-of memory, when it was stopped unfinished. Every test of the CI scope also runs in the
-simulator in ``make test``, so each CI test keeps its verdict from the
-simulator, and the coverage step adds the Verilator verdict of the tests it runs.
+chosen so that coverage fits the time of continuous integration. Its 25
+tests were picked from the coverage data of each test of an earlier, wider
+scope of 72 tests (the directed top-level tests of the full build under about
+12 processor seconds in the simulator, six tests of the layout build and the
+atomic ALU and intake benches), one at a time by the lines, branches and
+cover points that a test adds per processor second, until every line, branch
+and cover point that the 72 tests reached was reached. The main tests of the
+atomic ALU bench and of the request types were then added for margin. The
+tests are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Tests
+   * - Top level, full build
+     - ``top_req_types``, ``top_field_err``, ``top_axi_err``,
+       ``top_cu_lost``, ``top_wb_binv_race``, ``top_unexp_snoop_together``,
+       ``top_promote_free_way``, ``top_victim_waits``,
+       ``top_vic_reset_mid``, ``top_ack_reinstall_park``,
+       ``top_amo_mem_err``, ``top_core_swaps``, ``top_reg_header_fields``,
+       ``top_ecc_report_queue``, ``top_ecc_inflight``,
+       ``top_ecc_retire_full``, ``top_purge_regs``,
+       ``top_purge_victim_locked``
+   * - Top level, layout build
+     - ``top_vic_all_pinned_pnr``, ``top_vic_purge_draining_race``,
+       ``top_purge_meets_promotion_pnr``, ``top_ecc_traffic_pnr``
+   * - Atomic ALU
+     - ``amo_unit``, ``amo_short_reset``
+   * - Intake
+     - ``req_in_unit``
+
+The layout build stays in the scope because only there does the sweep of
+victim hits around a purge (``c_purge_after_promotion``,
+``c_promotion_after_purge``) fit the time of a short test. The same sweep in
+the full build took about 130 processor seconds in the simulator, and more
+than 140 in Verilator before it was stopped. The layout build's victim
+directory (16 entries for 8 back-invalidation slots) also fills with every
+slot draining in a few seconds, which the full build reaches only in
+``top_vic_all_pinned`` and ``top_vic_all_pinned_idle_slots`` at about 25
+processor seconds each in Verilator. The intake bench alone reaches the clean-up of offline cores and a refused
+credited request, and the atomic ALU bench every operation and size. A
+change of the RTL or of a test can move coverage, and ``make coverage``
+then fails on the figure or on an unhit cover point until the scope is
+widened. The long random tests, the target measurements, the other
+top-level and unit tests run in ``make test`` only. The layout-build
+directory bench is left out of the CI scope because its build with coverage
+had used 254 processor seconds to write the C++ and more than 970 to compile
+one unit of it, at 6 GB of memory, when it was stopped unfinished. Every test
+of the CI scope also runs in the simulator in ``make test``, so each CI test
+keeps its verdict from the simulator, and the coverage step adds the
+Verilator verdict of the tests it runs.
 
 9 Continuous integration
 ========================
 
-``bash .ci/run`` installs the packages it uses, checks that the tools are on
-the path and runs the steps in the table below, in order, each under a time
-limit. It ends with one ``N passed, N failed`` line, in which each test of
-``make test`` counts once and each other step counts as one. The install and
-the step limits add up to 115 minutes, under the 120 minutes within which a
-run must finish. Each step prints its wall and processor seconds.
+``bash .ci/run`` installs the packages it uses (clang 19 among them, for the
+coverage builds), checks that the tools are on the path and runs the steps
+in the table below, each under a time limit. Lint, elaboration and the tests
+run one after the other. The formal step then starts in the background, and
+the coverage and mutant steps run one after the other beside it at niceness
+10. The longest proof holds one core for most of the formal step, and the
+lower priority lets the two other steps take the core that the proofs leave
+without slowing the proofs. Each step runs in a subshell of its own and
+records its own exit status, wall seconds and processor seconds (those of
+every process it waited for), so the time of a step that runs beside another
+is not counted twice. The run ends with one ``N passed, N failed`` line, in
+which each test of ``make test`` counts once and each other step counts as
+one. The install and the step limits add up to 115 minutes, under the 120
+minutes within which a run must finish, and they hold as well when the
+steps run one after the other.
 
 .. list-table::
    :header-rows: 1
@@ -686,10 +747,14 @@ run must finish. Each step prints its wall and processor seconds.
      - 900
 
 The run time was measured by ``bash .ci/run`` on a clean clone pinned to two
-cores (``taskset -c 0,1``) of an eight-core machine. Other work ran on the
-other cores during the run, so the wall times are somewhat longer than on a
-quiet machine of two cores, and the processor seconds are the better guide.
-The results are listed in the table below.
+cores (``taskset -c 0,1``) of an eight-core machine. Other work ran on all
+cores of the machine during the run (a load average of 20 to 30), so the
+wall times are longer than on a quiet machine of two cores, and the
+processor seconds are the better guide. The results are listed in the table
+below. The formal step ran beside the coverage step, so its wall time is
+part of the coverage step's. clang 19 was already installed on the machine,
+so the times hold no package install. Its install took about 34 s to unpack,
+after a download of 117 MB, when it was installed by hand.
 
 .. list-table::
    :header-rows: 1
@@ -699,36 +764,52 @@ The results are listed in the table below.
      - Processor (s)
      - Result
    * - Lint
-     - 27
-     - 40
+     - 39
+     - 43
      - PASS
    * - Elaboration
-     - 1
+     - 3
      - 1
      - PASS
    * - Tests
-     - 1,227
-     - 2,424
+     - 1,239
+     - 1,768
      - 214 passed, 0 failed, ``top_ovf_ratio`` a known issue
    * - Coverage, CI scope
-     - 881
-     - 1,521 (builds 897, runs 621)
-     - PASS, 98.5 % of lines and 96.6 % of branches over 72 tests, every cover point hit but the excluded one
-   * - Formal proofs
-     - 55
-     - 101
+     - 884
+     - 1,068 (builds 730, runs 336)
+     - PASS, 98.5 % of lines (1,277 of 1,296) and 96.6 % of branches (798
+       of 826) over the 25 tests of the CI scope, every cover point hit but
+       the excluded one
+   * - Formal proofs (beside coverage)
+     - 136
+     - 127
      - PASS, 14 tasks
    * - Mutants
      - 383
-     - 757
+     - 632
      - PASS, 30 killed, 11 equivalent by proof, 2 waived of 43
    * - Whole run
-     - 2,574
-     - 4,847
+     - 2,548
+     - 3,640
      - 219 passed, 0 failed
 
-The 4,847 processor seconds of the run take at least 41 minutes on two
-cores, within the limit of 45 minutes but above the half hour aimed at.
-During the test step the regression ran on the other cores of the machine,
-which slowed the test step. In an earlier run of the test list on a quieter
-machine the test step took 785 s of wall time and 1,528 processor seconds.
+Before the changes of sections 7 to 9 that concern the CI time (a coverage
+scope of 72 tests compiled with g++ one bench at a time, the mutant
+baselines run a second time and the formal step after coverage), the same
+run took 2,574 s of wall time and 4,847 processor seconds, with coverage at
+1,521 processor seconds (builds 897, runs 621) and mutants at 757. The
+processor seconds of the unchanged test step vary with the load of the
+machine (1,528 on a quieter machine, 2,424 in that run, and 1,718 and 1,768
+in the two runs of these changes), so the changes are best judged by the steps whose
+work changed. A first run of the same changes, in which the mutant step
+also ran at niceness 10 after the proofs had ended, took 2,606 s and 3,618
+processor seconds (coverage 856 s and 1,057, mutants 514 s and 662).
+
+On two idle cores a run takes about half its processor seconds, about
+30 minutes for the run of the table, within the 45 minutes required and
+near the half hour aimed at. The wall time of both runs stayed near 43
+minutes because other work shared the two cores, and the steps got 1.2 to
+1.5 cores on average. A deeper formal step runs beside coverage, where its
+longest proof takes one core while coverage uses the other, so it lengthens
+the run by less than its own time as long as it ends before coverage does.
