@@ -26,6 +26,24 @@ VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lin
 # bench did not finish one of its two compile units in 1,380 against 431 for
 # all of it, while the runs take three to four times as long unoptimized.
 COMPILE_OPTIONS = "OPT_FAST=-O0 OPT_SLOW=-O0"
+
+# clang compiles the generated C++ in about half the processor time of g++
+# at -O0 (75 against 147 s for one compile unit of the top-level bench), so
+# it is taken where installed. Its coroutines need C++20, and it reads the
+# precompiled header by its .gch name.
+CLANG_NAMES = ["clang++-19", "clang++"]
+
+
+def compiler():
+    """Name of the C++ compiler, its make variables and its Verilator options."""
+    for name in CLANG_NAMES:
+        if shutil.which(name):
+            return name, (f" CXX={name} LINK={name} CFG_CXXFLAGS_PCH_I=-include-pch"
+                          " CFG_GCH_IF_CLANG=.gch"
+                          " CFG_CXXFLAGS_COROUTINES=-std=gnu++20"), \
+                ["-CFLAGS", "-Wno-unknown-warning-option"]
+    return "c++", "", []
+
 SCOPE_FILE = "dv/coverage.vlt"
 TARGET_PERCENT = 90.0
 
@@ -147,10 +165,12 @@ class Build:
 
 
 class Work:
-    """One build at a time, largest first, and the tests of finished builds.
+    """Builds first, largest first, and the tests of finished builds.
 
-    A build compiles with the jobs that no test is using when it starts, so
-    that builds and runs together stay within the job count.
+    A build compiles with the jobs that no test or other build holds when it
+    starts, and at least one. A second build may start while the first one
+    runs, so that the single-threaded conversion of one build overlaps the
+    compile of another instead of leaving a core idle.
     """
 
     def __init__(self, builds, times, jobs):
@@ -159,6 +179,7 @@ class Work:
         self.jobs = jobs
         self.ready = []
         self.running_builds = 0
+        self.build_jobs = 0
         self.running_tests = 0
         self.condition = threading.Condition()
 
@@ -166,21 +187,23 @@ class Work:
         """Returns (kind, item, compile jobs)."""
         with self.condition:
             while True:
-                if self.builds and self.running_builds == 0:
+                if self.builds:
+                    share = max(1, self.jobs - self.running_tests - self.build_jobs)
                     self.running_builds += 1
-                    share = max(1, self.jobs - self.running_tests)
+                    self.build_jobs += share
                     return "build", self.builds.pop(0), share
                 if self.ready:
                     self.ready.sort(key=lambda test: -expected_seconds(self.times, test.name))
                     self.running_tests += 1
                     return "test", self.ready.pop(0), 1
-                if self.running_builds == 0 and not self.builds:
+                if self.running_builds == 0:
                     return None, None, 0
                 self.condition.wait()
 
-    def built(self, build):
+    def built(self, build, share):
         with self.condition:
             self.running_builds -= 1
+            self.build_jobs -= share
             build.done = True
             if build.ok:
                 self.ready.extend(build.tests)
@@ -196,7 +219,9 @@ def run_build(build, log_dir, timeout, jobs):
     if build.folder.exists():
         shutil.rmtree(build.folder)
     build.folder.mkdir(parents=True)
-    command = ["verilator"] + VERILATOR_OPTIONS + ["-MAKEFLAGS", COMPILE_OPTIONS] + [
+    _, make_variables, compile_flags = compiler()
+    command = ["verilator"] + VERILATOR_OPTIONS + compile_flags + [
+        "-MAKEFLAGS", COMPILE_OPTIONS + make_variables] + [
         SCOPE_FILE, "-f", build.filelist, "--top-module", build.top, "-Mdir", str(build.folder),
         "--build-jobs", str(jobs), "--verilate-jobs", "1"]
     log = log_dir / f"build_{build.key}.log"
@@ -413,6 +438,7 @@ def main():
         builds[key].tests.append(test)
     by_test = {test.name: builds[build_key(test)] for test in tests}
 
+    print(f"C++ compiler of the builds: {compiler()[0]}", flush=True)
     work = Work(list(builds.values()), times, max(1, arguments.jobs))
     lock = threading.Lock()
     failed = []
@@ -438,7 +464,7 @@ def main():
                           f"{detail}", flush=True)
                     if not item.ok:
                         failed.extend(test.name for test in item.tests)
-                work.built(item)
+                work.built(item, share)
                 continue
             try:
                 reason, elapsed, spent, data = run_test(item, by_test[item.name], log_dir,
