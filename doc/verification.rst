@@ -878,6 +878,65 @@ of the CI scope also runs in the simulator in ``make test``, so each CI test
 keeps its verdict from the simulator, and the coverage step adds the
 Verilator verdict of the tests it runs.
 
+8.3 Whole regression
+--------------------
+
+One ``make coverage COVERAGE_SCOPE=regress`` run covered both lists as they
+stood before the top-level tests of the flows, errors and registers of the
+specification (``top_flows_*``, ``top_spec_*``) were added: 254 tests, of
+which the 53 of the two directory benches are excluded and
+``top_ovf_ratio`` is left out as a known issue. The other 201 passed in
+Verilator. The run took 7,580 processor seconds (builds 1,782, runs 5,794)
+and 6,712 s of wall time at three jobs on the shared machine. Every cover
+point was hit but the excluded one, and the lines and branches of each unit
+are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rtl/amo``
+     - 100/100 (100.0 %)
+     - 24/24 (100.0 %)
+   * - ``rtl/axi``
+     - 21/21 (100.0 %)
+     - 28/30 (93.3 %)
+   * - ``rtl/binv``
+     - 38/39 (97.4 %)
+     - 33/34 (97.1 %)
+   * - ``rtl/common``
+     - 56/56 (100.0 %)
+     - 48/48 (100.0 %)
+   * - ``rtl/csr``
+     - 126/127 (99.2 %)
+     - 48/48 (100.0 %)
+   * - ``rtl/dat``
+     - 117/117 (100.0 %)
+     - 104/104 (100.0 %)
+   * - ``rtl/dir``
+     - 259/259 (100.0 %)
+     - 113/114 (99.1 %)
+   * - ``rtl/haz``
+     - 29/29 (100.0 %)
+     - 22/22 (100.0 %)
+   * - ``rtl/req_in``
+     - 112/112 (100.0 %)
+     - 44/44 (100.0 %)
+   * - ``rtl/snp``
+     - 104/105 (99.0 %)
+     - 61/62 (98.4 %)
+   * - ``rtl/trk``
+     - 295/299 (98.7 %)
+     - 274/278 (98.6 %)
+   * - ``rtl/vic``
+     - 36/36 (100.0 %)
+     - 26/26 (100.0 %)
+   * - Total
+     - 1,293/1,300 (99.5 %)
+     - 825/834 (98.9 %)
+
 9 Continuous integration
 ========================
 
