@@ -347,10 +347,8 @@ bounded run of the cut harness (``mhn_dir_move`` deep_bounded).
 The results below are those of one ``make formal`` run (``FORMAL_JOBS=2``)
 on the eight-core machine while other work ran on it, which took 144 s of
 wall time for the 15 tasks. Continuous integration measures the step on two
-cores (section 9). An earlier run of the three directory tasks of that time
-pinned to two cores (``taskset -c 0,1``, load average 25 to 31) took 313 s,
-of which the k-induction took most, so the k-induction is well within the
-600 s limit of a task but not by a wide margin on a slow machine.
+cores (section 9). There the k-induction took 310 s, about half the 600 s
+limit of a task, so a machine of half that speed would fail the step.
 
 .. list-table::
    :header-rows: 1
@@ -985,14 +983,14 @@ steps run one after the other.
      - 900
 
 The run time was measured by ``bash .ci/run`` on a clean clone pinned to two
-cores (``taskset -c 0,1``) of an eight-core machine. Other work ran on all
-cores of the machine during the run (a load average of 20 to 30), so the
-wall times are longer than on a quiet machine of two cores, and the
-processor seconds are the better guide. The results are listed in the table
-below. The formal step ran beside the coverage step, so its wall time is
-part of the coverage step's. clang 19 was already installed on the machine,
-so the times hold no package install. Its install took about 34 s to unpack,
-after a download of 117 MB, when it was installed by hand.
+cores (``taskset -c 0,1``) of an eight-core machine. During the first 25
+minutes of the run, ``make test-times`` ran on the other six cores, so the
+wall times are somewhat longer than on a quiet machine of two cores. clang
+19 was already installed on the machine, so the times hold no package
+install. Its install took about 34 s to unpack, after a download of 117 MB,
+when it was installed by hand. The formal step ran beside the coverage and
+mutant steps, so its wall time is part of theirs. The results are listed in
+the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1002,35 +1000,35 @@ after a download of 117 MB, when it was installed by hand.
      - Processor (s)
      - Result
    * - Lint
-     - 39
-     - 43
+     - 30
+     - 45
      - PASS
    * - Elaboration
-     - 3
+     - 2
      - 1
      - PASS
    * - Tests
-     - 1,239
-     - 1,768
-     - 214 passed, 0 failed, ``top_ovf_ratio`` a known issue
+     - 1,178
+     - 2,168
+     - 263 passed, 0 failed, ``top_ovf_ratio`` a known issue
    * - Coverage, CI scope
-     - 884
-     - 1,068 (builds 730, runs 336)
+     - 744
+     - 1,039 (builds 762, runs 276)
      - PASS, 98.5 % of lines (1,277 of 1,296) and 96.6 % of branches (798
        of 826) over the 25 tests of the CI scope, every cover point hit but
        the excluded one
-   * - Formal proofs (beside coverage)
-     - 136
-     - 127
-     - PASS, 14 tasks
+   * - Formal proofs (beside coverage and mutants)
+     - 318
+     - 297
+     - PASS, 15 tasks, the k-induction of ``mhn_dir_inv`` in 310 s
    * - Mutants
-     - 383
-     - 632
+     - 332
+     - 656
      - PASS, 30 killed, 11 equivalent by proof, 2 waived of 43
    * - Whole run
-     - 2,548
-     - 3,640
-     - 219 passed, 0 failed
+     - 2,287
+     - 4,210
+     - 268 passed, 0 failed
 
 Before the changes of sections 7 to 9 that concern the CI time (a coverage
 scope of 72 tests compiled with g++ one bench at a time, the mutant
@@ -1044,10 +1042,8 @@ work changed. A first run of the same changes, in which the mutant step
 also ran at niceness 10 after the proofs had ended, took 2,606 s and 3,618
 processor seconds (coverage 856 s and 1,057, mutants 514 s and 662).
 
-On two idle cores a run takes about half its processor seconds, about
-30 minutes for the run of the table, within the 45 minutes required and
-near the half hour aimed at. The wall time of both runs stayed near 43
-minutes because other work shared the two cores, and the steps got 1.2 to
-1.5 cores on average. A deeper formal step runs beside coverage, where its
-longest proof takes one core while coverage uses the other, so it lengthens
-the run by less than its own time as long as it ends before coverage does.
+The run of the table took 38 minutes of wall time, within the 45 minutes
+required and above the half hour aimed at. Its 4,210 processor seconds take
+about 35 minutes on two idle cores. It holds the deeper directory proof
+(section 3) and 49 top-level tests more than the run before it, of the
+flows, errors and registers of the specification.
