@@ -161,8 +161,10 @@ W beats follow the order of the AW addresses. The W beats of a write may be issu
 handshake, which AXI4 allows, and the memory must accept them. ``m_axi_wstrb`` is all ones except
 in a WriteUniquePtl that writes only the bytes of the request (section 6.6). The memory may
 interleave R beats of different IDs and must return the beats of one burst in order.
-``m_axi_rready`` is low in the first cycle after reset (section 12) and may be low while DAT out is
-stalled, and ``m_axi_bready`` may be low. EXOKAY is treated as OKAY. A B response whose
+``m_axi_rready`` is low in the first cycle after reset (section 12). After that it may be low in a
+cycle only if, in one of the two cycles before it, DAT out was stalled (``dat_out_valid`` high and
+``dat_out_ready`` low) or a DAT in flit was accepted, because a DAT in beat takes the write port of
+the line store ahead of an R beat bound for a buffer line. ``m_axi_bready`` may be low. EXOKAY is treated as OKAY. A B response whose
 ``m_axi_bid`` has no outstanding write is ignored. Section 8.8 gives the order of accesses to one
 line.
 

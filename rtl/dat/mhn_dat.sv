@@ -57,6 +57,7 @@ module mhn_dat
     output logic                         dat_trk_rbeat_valid,
     input  logic                         trk_dat_amo_valid,
     input  trk_dat_amo_t                 trk_dat_amo,
+    output logic                         dat_trk_amo_ready,
     output logic                         dat_trk_amo_done_valid,
     output trk_idx_t                     dat_trk_amo_done_trk,
 
@@ -154,6 +155,9 @@ module mhn_dat
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_kind = {1'b0, in_snoop};
+
+  // Every run is taken in its cycle
+  assign dat_trk_amo_ready = 1'b1;
 
   // ==========================================================================
   // Reservation and use counts

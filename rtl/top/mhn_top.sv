@@ -173,6 +173,7 @@ module mhn_top
   logic                            dat_trk_rlast;
   logic                            trk_dat_amo_valid;
   trk_dat_amo_t                    trk_dat_amo;
+  logic                            dat_trk_amo_ready;
   logic                            dat_trk_amo_done_valid;
   trk_idx_t                        dat_trk_amo_done_trk;
   dbid_t                           trk_dat_rdbid;
@@ -319,6 +320,7 @@ module mhn_top
       .dat_trk_rbeat_valid   (dat_trk_rbeat_valid),
       .trk_dat_amo_valid     (trk_dat_amo_valid),
       .trk_dat_amo           (trk_dat_amo),
+      .dat_trk_amo_ready     (dat_trk_amo_ready),
       .dat_trk_amo_done_valid(dat_trk_amo_done_valid),
       .dat_trk_amo_done_trk  (dat_trk_amo_done_trk),
       .trk_axi_ar_valid      (trk_axi_ar_valid),
@@ -448,6 +450,7 @@ module mhn_top
       .dat_trk_rbeat_valid   (dat_trk_rbeat_valid),
       .trk_dat_amo_valid     (trk_dat_amo_valid),
       .trk_dat_amo           (trk_dat_amo),
+      .dat_trk_amo_ready     (dat_trk_amo_ready),
       .dat_trk_amo_done_valid(dat_trk_amo_done_valid),
       .dat_trk_amo_done_trk  (dat_trk_amo_done_trk),
       .axi_dat_wq_valid      (axi_dat_wq_valid),

@@ -89,6 +89,7 @@ module mhn_trk
     input  logic                         dat_trk_rbeat_valid,
     output logic                         trk_dat_amo_valid,
     output trk_dat_amo_t                 trk_dat_amo,
+    input  logic                         dat_trk_amo_ready,
     input  logic                         dat_trk_amo_done_valid,
     input  trk_idx_t                     dat_trk_amo_done_trk,
 
@@ -737,6 +738,7 @@ module mhn_trk
       .trk_dat_rhdr         (trk_dat_rhdr),
       .trk_dat_amo_valid    (trk_dat_amo_valid),
       .trk_dat_amo          (trk_dat_amo),
+      .dat_trk_amo_ready    (dat_trk_amo_ready),
       .trk_axi_ar_valid     (trk_axi_ar_valid),
       .trk_axi_ar           (trk_axi_ar),
       .axi_trk_ar_ready     (axi_trk_ar_ready),

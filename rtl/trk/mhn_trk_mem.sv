@@ -74,6 +74,7 @@ module mhn_trk_mem
     output trk_dat_rhdr_t                trk_dat_rhdr,
     output logic                         trk_dat_amo_valid,
     output trk_dat_amo_t                 trk_dat_amo,
+    input  logic                         dat_trk_amo_ready,
 
     // Memory master
     output logic        trk_axi_ar_valid,
@@ -203,18 +204,21 @@ module mhn_trk_mem
   // ==========================================================================
 
   logic                   amo_grant_valid;
+  logic                   amo_fire;
   logic     [NUM_TRK-1:0] amo_grant;
   trk_idx_t               amo_grant_index;
   trk_amo_t               amo_granted;
 
-  // The run has no ready, so a grant always fires
+  // A run holds the data buffer's read and write ports for several cycles
+  assign amo_fire = amo_grant_valid && dat_trk_amo_ready;
+
   mhn_rr_arb #(
       .N(NUM_TRK)
   ) u_amo_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (entry_amo_want),
-      .advance    (amo_grant_valid),
+      .advance    (amo_fire),
       .grant_valid(amo_grant_valid),
       .grant      (amo_grant),
       .grant_index(amo_grant_index)
@@ -230,7 +234,7 @@ module mhn_trk_mem
   assign trk_dat_amo.amo_op       = amo_granted.amo_op;
   assign trk_dat_amo.data_id      = amo_granted.offset[LINE_OFS_W-1];
   assign trk_dat_amo.offset       = amo_granted.offset[BEAT_OFS_W-1:0];
-  assign amo_accepted             = amo_grant_valid ? amo_grant : '0;
+  assign amo_accepted             = amo_fire ? amo_grant : '0;
 
   // ==========================================================================
   // Memory reads

@@ -104,6 +104,7 @@ module tb_mhn_trk;
   logic                           trk_dat_alloc_operand;
   logic                           trk_dat_amo_valid;
   trk_dat_amo_t                   trk_dat_amo;
+  logic                           amo_ready;
   logic                           amo_done_valid;
   trk_idx_t                       amo_done_trk;
   logic                           stream_last;
@@ -188,6 +189,7 @@ module tb_mhn_trk;
       .dat_trk_rbeat_valid   (stream_beat),
       .trk_dat_amo_valid     (trk_dat_amo_valid),
       .trk_dat_amo           (trk_dat_amo),
+      .dat_trk_amo_ready     (amo_ready),
       .dat_trk_amo_done_valid(amo_done_valid),
       .dat_trk_amo_done_trk  (amo_done_trk),
       .trk_axi_ar_valid      (trk_axi_ar_valid),
@@ -3026,7 +3028,7 @@ module tb_mhn_trk;
       end
     end
     if (holding_one > 1) fail($sformatf("%0d atomics hold one of their two lines", holding_one));
-    if (!trk_dat_amo_valid) return;
+    if (!trk_dat_amo_valid || !amo_ready) return;
     index = trk_dat_amo.trk;
     if (!rec[index].busy || !rec[index].atomic || rec[index].amo_run) begin
       fail($sformatf("atomic run of tracker %0d not expected", index));
@@ -3047,7 +3049,8 @@ module tb_mhn_trk;
     end
     rec[index].amo_run = 1'b1;
     item.trk = trk_idx_t'(index);
-    item.due = cycle + AmoLatency;
+    // The data buffer takes one run at a time, for a variable number of cycles
+    item.due = cycle + AmoLatency + $urandom_range(0, 3);
     amo_queue.push_back(item);
   endtask
 
@@ -3059,6 +3062,10 @@ module tb_mhn_trk;
     amo_done_trk   <= amo_queue[0].trk;
     rec[amo_queue[0].trk].amo_done = 1'b1;
     void'(amo_queue.pop_front());
+  endtask
+
+  task automatic drive_amo_ready();
+    amo_ready <= amo_queue.size() == 0 && !(trk_dat_amo_valid && amo_ready);
   endtask
 
   task automatic drive_beat();
@@ -3427,6 +3434,7 @@ module tb_mhn_trk;
       drive_dir_response();
       drive_lost();
       drive_amo_done();
+      drive_amo_ready();
       drive_snoop();
       drive_event();
       drive_beat();
@@ -3474,6 +3482,7 @@ module tb_mhn_trk;
     axi_trk_b_valid      <= 1'b0;
     axi_trk_b            <= '0;
     amo_done_valid       <= 1'b0;
+    amo_ready            <= 1'b1;
     amo_done_trk         <= '0;
   endtask
 
