@@ -112,6 +112,10 @@ case $status in
   2) result="FAIL, no answer" ;;
   *) result="FAIL, exit $status" ;;
 esac
+
+# The macros are boxes of the reference, compared at their pins only
+boxes=$(grep -o 'boxes, compared at their pins alone: [0-9]*' "$eqdir/eqcheck.out" | head -1 \
+  | sed 's/.*: //')
 echo "equivalence (control rule $control_rule, golden_x $golden_x): $result after $elapsed s," \
-  "log $eqdir/eqcheck.out"
+  "macros compared at their pins: ${boxes:-not reported}, log $eqdir/eqcheck.out"
 [ $status -eq 0 ]

@@ -25,6 +25,7 @@ foreach lib {
   fakeram7_256x256.lib
   fakeram7_256x34.lib
   fakeram7_128x64.lib
+  fakeregfile_32x46.lib
 } {
   read_liberty $lib_dir/$lib
 }
