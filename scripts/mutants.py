@@ -196,6 +196,21 @@ def candidates(path):
     return found
 
 
+def changed_lines(path, since):
+    """Line numbers added or changed in path since the revision, all for a new file."""
+    known = subprocess.run(["git", "cat-file", "-e", f"{since}:{path}"], capture_output=True)
+    if known.returncode != 0:
+        return None
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], check=True,
+                          capture_output=True, text=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start = int(match.group(1))
+        length = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 def draw(arguments):
     table = read_table(arguments.table)
     taken = {(row["file"], row["line"]) for row in table}
@@ -203,7 +218,12 @@ def draw(arguments):
     for path in arguments.files:
         if not Path(path).is_file():
             raise SystemExit(f"draw: {path} is missing")
-        pool += [entry for entry in candidates(path) if (entry[0], entry[1]) not in taken]
+        entries = [entry for entry in candidates(path) if (entry[0], entry[1]) not in taken]
+        if arguments.since:
+            numbers = changed_lines(path, arguments.since)
+            if numbers is not None:
+                entries = [entry for entry in entries if entry[1] in numbers]
+        pool += entries
     control = [entry for entry in pool if entry[3] == "control"]
     data = [entry for entry in pool if entry[3] == "data"]
     want_control = (arguments.count + 1) // 2
@@ -457,6 +477,8 @@ def main():
     draw_parser.add_argument("files", nargs="+", help="unit RTL files")
     draw_parser.add_argument("--table", default="dv/mutants.tsv")
     draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--since", metavar="REV",
+                             help="draw only lines added or changed since this git revision")
 
     renumber_parser = commands.add_parser("renumber", help="follow moved lines, drop gone ones")
     renumber_parser.add_argument("--table", default="dv/mutants.tsv")
