@@ -20,6 +20,8 @@ The cells are listed in the table below.
      - Function
    * - ``mhn_sp_ram``
      - Single-port RAM wrapper over the ASAP7 macros or flops
+   * - ``mhn_rf_ram``
+     - One-read, one-write RAM with a bit mask over the ASAP7 register files
    * - ``mhn_secded_enc``, ``mhn_secded_dec``
      - Extended Hamming code, encode and decode
    * - ``mhn_plru_tree``
@@ -143,7 +145,132 @@ it. ``mhn_dir_row_backdoor``, bound into ``mhn_dir`` as ``u_row_backdoor``,
 gives the same two tasks by set, and the top-level environment passes its
 callers through one at a time.
 
-3 SECDED
+3 Register-file RAM
+===================
+
+3.1 Operation
+-------------
+
+``mhn_rf_ram`` has one write port and one read port on ``clk``, so one write
+and one read can be made in every cycle. A write stores the bits whose
+``write_mask`` bit is high and leaves the rest of the row unchanged. Read data
+is registered inside the macros and is valid in the cycle after the read. It
+then holds until the next read, also across writes to the same row. A read in
+the cycle of a write to the same row returns the row as it was before that
+write, so a row written in cycle t can be read from cycle t+1. The wrapper has
+no reset, and the rows are undefined until written.
+
+The parameters are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``DEPTH``
+     - 16
+     - Rows, 2 to 32
+   * - ``WIDTH``
+     - 256
+     - Bits per row
+   * - ``ADDRESS_WIDTH``
+     - ``$clog2(DEPTH)``
+     - Address bits, at most 5
+
+The ports are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``write_enable``
+     - in
+     - 1
+     - A write is made this cycle
+   * - ``write_address``
+     - in
+     - ``ADDRESS_WIDTH``
+     - Row written
+   * - ``write_data``
+     - in
+     - ``WIDTH``
+     - Write data
+   * - ``write_mask``
+     - in
+     - ``WIDTH``
+     - Bits written, one per data bit
+   * - ``read_enable``
+     - in
+     - 1
+     - A read is made this cycle
+   * - ``read_address``
+     - in
+     - ``ADDRESS_WIDTH``
+     - Row read
+   * - ``read_data``
+     - out
+     - ``WIDTH``
+     - Read data, valid in the cycle after the read
+
+3.2 Array
+---------
+
+The array is ``fakeregfile_32x46`` register-file macros side by side, as many
+as ``WIDTH`` / 46 rounded up, each on rows 0 to ``DEPTH`` - 1 of its 32. The
+padding bits above ``WIDTH`` have a mask of zero and are never written. Both
+macro clocks are ``clk``. A ``DEPTH`` outside 2 to 32 or an
+``ADDRESS_WIDTH`` over 5 stops elaboration with an error. There is no flop
+array for small sizes. The data buffer's store of 16 rows of 256 bits takes 6
+macros, with 20 bits and 16 rows unused.
+
+The macro pins are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pin
+     - Direction
+     - Width
+     - Meaning
+   * - ``wclk``, ``rclk``
+     - in
+     - 1
+     - Write and read clocks
+   * - ``wen_in``, ``waddr_in``
+     - in
+     - 1, 5
+     - Write enable and row
+   * - ``wdata_in``, ``wmask_in``
+     - in
+     - 46, 46
+     - Write data and bit mask
+   * - ``ren_in``, ``raddr_in``
+     - in
+     - 1, 5
+     - Read enable and row
+   * - ``rdata_out``
+     - out
+     - 46
+     - Read data
+
+Under ``SYNTHESIS`` the model declares its pins only, so synthesis uses the
+library cell of the same name. In simulation the model writes the masked bits
+and registers the read data on the rising edge, and the read samples the row
+before the write of the same edge.
+
+3.3 Testbench access
+--------------------
+
+The wrapper holds no testbench access, and no backdoor is bound into it. The
+data buffer's bound checker ``mhn_dat_chk`` keeps its own shadow copy of the
+array and compares every read with it (Malkoha-HN Microarchitecture: Unit
+Interfaces, section 5).
+
+4 SECDED
 ========
 
 The code is an extended Hamming code. Data bit i sits at the i-th codeword
@@ -172,7 +299,7 @@ The decoder outputs are listed in the table below.
 
 Exactly one of the two flags is set whenever the syndrome is not zero.
 
-4 Tree pseudo-LRU
+5 Tree pseudo-LRU
 =================
 
 ``mhn_plru_tree`` is combinational, and the caller keeps the ``N - 1`` tree
@@ -186,7 +313,7 @@ eligible. A touch of ``touch_way`` points every node on its path away from
 it, and ``plru_next`` is the new tree, equal to ``plru_state`` without a
 touch.
 
-5 Round-robin arbiter
+6 Round-robin arbiter
 =====================
 
 ``mhn_rr_arb`` grants the first requester at or after its pointer, in
@@ -195,7 +322,7 @@ increasing index order with wrap-around. ``grant`` is one-hot and
 ``advance`` is high and a grant is given, the pointer moves to the index
 after the grant. The pointer starts at index 0.
 
-6 FIFO and skid buffer
+7 FIFO and skid buffer
 ======================
 
 ``mhn_fifo`` holds ``DEPTH`` entries of ``WIDTH`` bits. ``pop_valid`` and
@@ -208,19 +335,22 @@ cycles.
 ``out_ready`` stays high. ``in_ready`` and ``out_valid`` are registers, and
 ``in_ready`` is low in reset and in the first cycle after it.
 
-7 Reset synchronizer
+8 Reset synchronizer
 ====================
 
 ``mhn_rst_sync`` asserts ``sync_rst_n`` as soon as ``rst_n`` falls and
 releases it on the ``STAGES``-th rising clock edge after ``rst_n`` rises
 (two by default).
 
-8 Verification
+9 Verification
 ==============
 
-Each cell has a self-checking testbench in ``dv/unit/common/``, listed in
-``dv/tests.list``, and the cells with handshakes or invariants carry the
-bound checkers of ``dv/chk/``. The table below lists what each test covers.
+Each cell but ``mhn_rf_ram`` has a self-checking testbench in
+``dv/unit/common/``, listed in ``dv/tests.list``, and the cells with
+handshakes or invariants carry the bound checkers of ``dv/chk/``. The table
+below lists what each test covers. ``mhn_rf_ram`` and its macro model run
+only inside the data buffer, in the data buffer and top-level tests, where
+``mhn_dat_chk`` checks every read against its shadow copy.
 
 .. list-table::
    :header-rows: 1

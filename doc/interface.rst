@@ -162,9 +162,10 @@ handshake, which AXI4 allows, and the memory must accept them. ``m_axi_wstrb`` i
 in a WriteUniquePtl that writes only the bytes of the request (section 6.6). The memory may
 interleave R beats of different IDs and must return the beats of one burst in order.
 ``m_axi_rready`` is low in the first cycle after reset (section 12). After that it may be low in a
-cycle only if, in one of the two cycles before it, DAT out was stalled (``dat_out_valid`` high and
-``dat_out_ready`` low) or a DAT in flit was accepted, because a DAT in beat takes the write port of
-the line store ahead of an R beat bound for a buffer line. ``m_axi_bready`` may be low. EXOKAY is treated as OKAY. A B response whose
+cycle only if, in one of the two cycles before it, ``dat_out_valid`` was high or a DAT in flit was
+accepted. R beats that go to DAT out wait while DAT out is stalled or carries CompData from a buffer
+line, and R beats bound for a buffer line wait while a DAT in beat takes the write port of the line
+store. ``m_axi_bready`` may be low. EXOKAY is treated as OKAY. A B response whose
 ``m_axi_bid`` has no outstanding write is ignored. Section 8.8 gives the order of accesses to one
 line.
 

@@ -470,6 +470,8 @@ Net                   Direction Meaning
                                 ``mhn_snp``. At most one a cycle.
 ``trk_dat_send*``     trk > dat Sends a line on DAT out as CompData with the given header. With
                                 ``free_line`` set the tracker gives the line up after the send.
+                                Ready is registered, high while the two-entry send queue has
+                                room.
 ``trk_dat_free*``     trk > dat Pulse: the tracker gives its line up without sending it.
 ``dat_trk_rid``       dat > trk Combinational lookup of the tracker that owns the AXI R beat
                                 offered at the port (``m_axi_rid``).
@@ -489,27 +491,101 @@ buffer, so the tracker may be reused while DAT out holds it.
 
 DAT in flits find their line by agent: a line is owned by the agent that reserved it, and DAT in
 carries the tracker index as DBID (write data) or the agent's snoop TxnID (snoop data). R beats find
-their line by ARID, the tracker index.
-A line is free once its tracker has given it up and no send or memory write of it is pending.
-A line is entered for at most one memory write at a time, because a tracker enters its write once
-and the line is not reserved again until the write is out, so the line state keeps one
-write-pending bit per line.
-A DAT in flit that matches no reserved line is reported on ``dat_csr_unexp`` and dropped.
+their line by ARID, the tracker index. A DAT in flit that matches no reserved line is reported on
+``dat_csr_unexp`` one cycle after it is taken, and dropped.
 
-A DAT in flit is matched and written into its line in the cycle it arrives, and its report on
-``dat_csr_unexp`` follows one cycle later. R beats wait in a two-entry skid buffer (``mhn_skid``)
-whose ``m_axi_rready`` is a flop, high while the second entry is empty. A beat passes every cycle
-while DAT out takes them, and ``dat_out_ready`` has no path to ``m_axi_rready``. The two beats of a
-burst are told apart by RLAST. DAT out has no output register: a flit is driven from the head of the
-skid buffer or from the line store, and a source shown and not taken stays chosen until it is
-taken.
+A line is free once its tracker has given it up, its events are out and no send or memory write of
+it is pending. A send or memory write is pending from the cycle after its push until its last beat
+is taken on DAT out or W, and the line can be reserved again from the next cycle. A line is entered
+for at most one memory write at a time, because a tracker enters its write once and the line is not
+reserved again until the write is out, so the line state keeps one write-pending bit per line.
+
+The 16 beats of the 8 lines are kept in ``mhn_rf_ram``, six ``fakeregfile_32x46`` register-file
+macros side by side (Malkoha-HN common cells, section 3). Beat ``data_id`` of line n is in row
+2n + ``data_id``, so 16 of the 32 rows are used, and the top 20 of the 276 bits are never written.
+The array has one write port, with a mask per bit, and one read port, whose data is at the macro
+output in the cycle after the read.
+
+The byte valids of each beat are kept in flip-flops beside the array, 33 bits per beat: a written
+bit per byte, set by the byte enables of write data, and a full bit, set by snoop or memory data.
+Both are cleared when the line is reserved. Write data lands on its byte enables, and snoop and
+memory data fill only the bytes that write data has not written, whichever arrives first. The byte
+valids give the mask of every write, so every write is one masked write of one beat and no write
+reads the array first. The masks are listed in the table below.
+
+================================ ==================================================================
+Write                            Mask
+================================ ==================================================================
+Write data on DAT in             ``be`` of the flit.
+Snoop data on DAT in             Bytes whose written bit is low.
+Memory data from AXI R           Bytes whose written bit is low.
+Atomic, operand and old line     The addressed bytes of beat PA[5] (section 5.1).
+================================ ==================================================================
+
+One write is made per cycle. The write port serves its sources in the fixed order below.
+
+1. A DAT in flit that matches a line is written in the cycle it is taken. DAT in never waits for the
+   port.
+2. An R beat for a buffer line is written when it reaches the head of the R skid buffer. It waits
+   there while a DAT in flit takes the port.
+3. The writes of an atomic run wait while either of the other two takes the port.
+
+One read is made per cycle. AXI W, the buffer sends to DAT out and the atomic run each ask for the
+read port, and a round-robin arbiter (``mhn_rr_arb``) grants one of them, moving past it after every
+grant. W and DAT out ask only when their output stage is empty or is emptied in the same cycle, and
+the run asks as section 5.1 gives. The byte valids of a beat for W or DAT out are taken at its
+grant, and become WSTRB or ``be``: all ones for a full beat, the written bits otherwise.
+
+AXI W and the buffer sends each have an output stage. A register loaded at the read holds the
+header (``data_id``, ``be``, target and IDs, or WSTRB and WLAST), and a 256-bit hold register holds
+the data. A beat is driven from the macro output in the cycle after its read. If its channel does
+not take it, it is copied into the hold register and driven from there until it is taken, so the
+array serves other reads while W or DAT out stalls and a valid already shown never drops. When the
+channel takes every beat and no other reader is granted, the two beats of a line leave in
+consecutive cycles. A send leaves the send queue and a memory write leaves the W queue once the read
+of its last beat is granted, and each keeps its line pending until that beat is taken.
+
+R beats that stream to DAT out do not pass the store. They are driven from the head of the R skid
+buffer with ``be`` all ones. DAT out takes its flit either from that head or from the send output
+stage. A source shown and not taken stays chosen until it is taken, and the two alternate when both
+wait.
+
+A read in the cycle of a write to the same row returns the row as it was before that write. A beat
+must therefore be read only once every write that set its valid bits is in the array. The design
+keeps to this rule as follows:
+
+* DAT in is written in the cycle it is taken and an R beat in the cycle it leaves the skid buffer.
+  The event of a message is registered and comes at least two cycles after its last write, and the
+  trackers enter a send, a memory write or a run of a line only after the events of the messages
+  that it waits for.
+* The send and W queues offer an entry from the cycle after its push, never in the push cycle.
+* While a send or memory write of a line is pending, DAT in does not match the line, and the
+  trackers route no R beat to it.
+* A run writes only its own two lines. Its reads come before its writes, and its done follows its
+  last write by one cycle, so the sends and the memory write that follow it read the new data.
+* The byte valids of a beat read for W or DAT out are taken at the grant from flip-flops that change
+  at the same clock edge as the array, so the ``be`` sent always covers data that was read.
+
+The bound checker ``mhn_dat_chk`` asserts that no beat is read in the cycle of a write to it and
+compares every read, on the bytes that the valid bits show, with a shadow copy of the array that
+every write updates.
+
+R beats wait in a two-entry skid buffer (``mhn_skid``) whose ``m_axi_rready`` is a flop, high while
+the second entry is empty. The head waits while DAT out carries a buffer send or is stalled (a beat
+that streams), or while a DAT in flit takes the write port (a beat for a buffer line). One more beat
+taken behind a waiting head fills the second entry, and RREADY is low from the next cycle. A beat
+passes every cycle while DAT out takes them, ``dat_out_ready`` has no path to ``m_axi_rready``, and
+the two beats of a burst are told apart by RLAST. This gives the rule of the specification
+(Malkoha-HN Interface Specification, section 2.3): after the first cycle after reset, RREADY may be
+low in a cycle only if, in one of the two cycles before it, ``dat_out_valid`` was high or a DAT in
+flit was taken.
 
 5.1 Atomics in the data buffer
 ------------------------------
 
 An atomic holds two buffer lines: an operand line, reserved with ``trk_dat_alloc_operand`` high, and
-an old line, reserved with it low. Write data of the tracker goes to its operand line, and snoop data
-never does, so the operand and the old line cannot overwrite each other. The old line takes the
+an old line, reserved with it low. Write data of the tracker goes to its operand line, and snoop
+data never does, so the operand and the old line cannot overwrite each other. The old line takes the
 owner's snoop data or the memory read, with ``trk_dat_rhdr`` naming it. The nets of the atomic run
 are listed in the table below.
 
@@ -517,38 +593,70 @@ are listed in the table below.
 Net                        Direction Meaning
 ========================== ========= ==============================================================
 ``trk_dat_alloc_operand``  trk > dat With ``trk_dat_alloc*``: the line is an operand line.
-``trk_dat_amo_valid``      trk > dat Pulse: run ``trk_dat_amo`` (tracker, old line, operand line,
-                                     opcode, size, operation, PA[5:0]). At most one a cycle, no
-                                     ready.
-``dat_trk_amo_done*``      dat > trk Pulse three cycles after the run, naming the tracker
-                                     (``dat_trk_amo_done_trk``).
+``trk_dat_amo_valid``      trk > dat Request for a run of ``trk_dat_amo`` (tracker, old line,
+                                     operand line, opcode, size, operation, PA[5:0]), taken in a
+                                     cycle in which ``dat_trk_amo_ready`` is high. The trackers
+                                     keep it high until a run is taken. While ready is low the run
+                                     offered may change, because the trackers' round-robin pointer
+                                     moves only on a take.
+``dat_trk_amo_ready``      dat > trk Registered. High while no run is in progress, low from the
+                                     cycle after a take until the cycle of its done.
+``dat_trk_amo_done*``      dat > trk Pulse in the cycle after the last write of a run, naming the
+                                     tracker of that run (``dat_trk_amo_done_trk``). Its distance
+                                     from the take varies with the load on both ports.
 ========================== ========= ==============================================================
 
-A run reads beat PA[5] of both lines in its cycle and passes it to ``mhn_amo`` (section 8). The
-buffer lines serve as the result registers of the ALU, so no copy of either line is kept in the
-ALU. The writes of a run are listed in the table below.
+One run is in progress at a time. The tracker index is taken with the run and held with it until
+its done, which names it, so a run granted while another is in progress waits in the trackers and
+is never lost. A run reads beat PA[5] of both lines through the read port, keeps only the 16-byte
+window PA[4] of the old beat, and passes the window and the operand beat to ``mhn_amo``
+(section 8). The steps of a run taken in cycle t at zero load are listed in the table below.
 
-======= ========= ===================================================================================
-Cycle   Line      Write
-======= ========= ===================================================================================
-t       old       ``merge_data`` on ``merge_be``: the bytewise result of CLR, SET, EOR, AtomicSwap
-                  and AtomicCompare. The arithmetic operations write the old bytes back unchanged.
-t       operand   The old bytes, taken from the read port of the old line, on ``merge_be``. The byte
-                  valids of the line are set on exactly those bytes and cleared elsewhere.
-t+1     old       ``arith_data`` on ``arith_be`` while ``arith_valid`` is high (ADD, SMAX, SMIN,
-                  UMAX and UMIN).
-======= ========= ===================================================================================
+======= ================================= ==========================================================
+Cycle   Port                              Work
+======= ================================= ==========================================================
+t       read old line, beat PA[5]         Take. The read is asked for from ``trk_dat_amo`` itself,
+                                          and the run is held in a register.
+t+1     read operand line, beat PA[5]     ``dat_trk_amo_ready`` low. Window PA[4] of the old beat,
+                                          at the macro output, is loaded into the 128-bit old
+                                          window register.
+t+2     write operand line                ALU: ``in_valid`` with the old window register and the
+                                          operand beat from the macro output, whose ``be`` are the
+                                          operand line's written bits. ``merge_data`` is held in the
+                                          new window register. The old bytes are written into the
+                                          operand line on the addressed bytes.
+t+3     write old line                    ``arith_data`` (ADD, SMAX, SMIN, UMAX and UMIN), or the
+                                          held ``merge_data`` (CLR, SET, EOR, AtomicSwap and
+                                          AtomicCompare), on the addressed bytes.
+t+4                                       ``dat_trk_amo_done_valid`` and ``dat_trk_amo_ready``
+                                          high. A next run can be taken in this cycle.
+======= ================================= ==========================================================
 
-A send of the operand line is then the CompData of the atomic, with ``be`` on the addressed bytes of
-beat PA[5] and all zero in the other flit. Every other send is of a full line and carries ``be`` all
-ones. The old line is then written to memory by ``trk_axi_aw`` with strobes all ones. The windowed
-results of ``mhn_amo`` are left unconnected in the data buffer, and synthesis removes the registers
-behind them. The copy of the old bytes equals ``out_old_data`` only for a legal, naturally aligned
-operation, and runs in consecutive cycles must not share a line, so that the writes of cycles t and
-t+1 never meet in one line. The bound checker ``mhn_dat_chk`` asserts both rules.
+Every run makes exactly these two writes. The arithmetic operations leave out the bytewise write of
+the old line, which would only write the old bytes back, and the bytewise operations have no
+arithmetic write. AtomicStore writes the old bytes into its operand line too, although that line is
+given up without a send. An AtomicCompare that does not match writes the old bytes back.
+
+Under load each step waits as the ports require. A read that is not granted is asked for again in
+the next cycle, and the ALU always runs in the cycle after the operand read, because the macro
+output holds the operand beat only until the next read. A write that meets DAT in or a waiting R
+beat waits a cycle, the operand line is always written first, and an arithmetic result that waits is
+held in the new window register. The buffer lines serve as the result registers of the ALU, and only
+the old window and the new window are kept beside them.
+
+After the operand line is written, its byte valids are set on exactly the addressed bytes and
+cleared elsewhere, and its full bits are cleared. A send of the operand line is then the CompData of
+the atomic, with ``be`` on the addressed bytes of beat PA[5] and all zero in the other flit. Every
+other send is of a full line and carries ``be`` all ones. The old line is then written to memory by
+``trk_axi_aw`` with strobes all ones. The windowed results of ``mhn_amo`` are left unconnected in
+the data buffer, and synthesis removes the registers behind them. The copy of the old bytes equals
+``out_old_data`` only for a legal, naturally aligned operation. The bound checker ``mhn_dat_chk``
+asserts that rule, one run at a time with ready low while it is in progress, exactly two writes
+before each done, a done that names the tracker of its run, and a run that is done within 256 cycles
+of its take.
 
 The tracker must hold both lines, with both messages in them and no send or memory write of either
-pending, when it starts a run, and it may send, write or free the lines from the cycle of
+pending, while it requests a run, and it may send, write or free the lines from the cycle of
 ``dat_trk_amo_done_valid``. To avoid a deadlock of atomics that each hold one line, the trackers let
 at most one atomic hold one of its two lines at a time.
 
@@ -563,12 +671,42 @@ and filled, its index, run started and run done) is kept in the spare bits of th
    the operand line. DBIDResp is sent once both are held.
 2. When the owner returns no data, or there is nothing to snoop, memory is read into the old line
    after the last snoop response.
-3. Once every snoop response is in and both messages are in their lines, the run is started.
+3. Once every snoop response is in and both messages are in their lines, the run is requested. It
+   counts as started when the data buffer takes it.
 4. After the run the old line is written to memory with ``want_bresp`` set and then given up. A
    failed memory read skips the write and counts as its BRESP.
 5. AtomicStore gives the operand line up once the run is done and sends Comp after the BRESP. The
    other atomics send the operand line as CompData after the BRESP. Both carry the read or write
    error. The tracker then completes.
+
+5.2 Zero-load distances
+-----------------------
+
+Every path that reads the store is one cycle longer than with the store in flip-flops, and an
+atomic is two to three cycles longer at the ports. The distances are listed in the table below, in
+cycles. The unit figures are measured by make test (``dat_distances``) on the data buffer
+testbench, and the slice figures by make test (``top_store_distances``) with a mesh latency of 1, a
+memory latency of 20 and a BRESP latency of 2. The before column is the slice with the store in
+flip-flops, whose data buffer showed a queue entry in the cycle after its push and pulsed done
+three cycles after the run.
+
+=========================================================== ====== ====
+Path                                                        Before Now
+=========================================================== ====== ====
+``trk_dat_send`` push to the first ``dat_out_valid``        1      2
+``axi_dat_wq`` push to the first ``m_axi_wvalid``           1      2
+AXI R beat taken to the same beat streamed on DAT out       1      1
+Run taken to ``dat_trk_amo_done_valid``                     3      4
+ReadShared miss, REQ to ARVALID                             6      6
+WriteBackFull, last CopyBackWrData to the first WVALID      4      5
+ReadUnique on SH2, last SnpResp to the first CompData       4      5
+ReadOnce of an owned line, last SnpRespData to CompData     6      7
+AtomicLoad ADD of 8 bytes, REQ to the first WVALID          39     41
+AtomicLoad ADD of 8 bytes, REQ to the first CompData        46     49
+=========================================================== ====== ====
+
+``dat_distances`` checks the unit figures as listed. ``top_store_distances`` requires the three
+store reads to grow by exactly one cycle and the two atomic paths by two to three.
 
 6 Trackers to memory master
 ===========================

@@ -21,6 +21,7 @@ BOXES = [
     "fakeram7_256x256",
     "fakeram7_256x34",
     "fakeram7_128x64",
+    "fakeregfile_32x46",
     "mhn_secded_dec",
 ]
 

@@ -47,7 +47,8 @@ set top_cells [dict get $top_design modules $top cells]
 set unit_modules {}
 dict for {instance cell} $top_cells {
   set type [dict get $cell type]
-  if {[string match {$*} $type] || [string match fakeram7_* $type]} {
+  if {[string match {$*} $type] || [string match fakeram7_* $type] ||
+      [string match fakeregfile_* $type]} {
     continue
   }
   # Counts are kept per module, so a unit must appear once in the top

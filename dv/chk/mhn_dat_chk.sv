@@ -11,7 +11,9 @@ module mhn_dat_chk
     parameter int NumKinds    = 3,
     parameter int SendCountW  = 2,
     parameter int WriteCountW = $clog2(NUM_DATBUF + 1),
-    parameter int SlotW       = DATBUF_W + 1
+    parameter int SlotW       = DATBUF_W + 1,
+    parameter int NumSlots    = NUM_DATBUF * 2,
+    parameter int AmoLimit    = 256
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -59,23 +61,44 @@ module mhn_dat_chk
     input logic                                          send_valid,
     input logic                                          trk_dat_amo_valid,
     input trk_dat_amo_t                                  trk_dat_amo,
+    input logic                                          dat_trk_amo_ready,
     input logic                                          dat_trk_amo_done_valid,
-    input logic                                          amo_arith_valid,
-    input logic          [      SlotW-1:0]               amo_arith_slot,
-    input logic          [   NumLines-1:0]               line_operand
+    input trk_idx_t                                      dat_trk_amo_done_trk,
+    input logic                                          amo_take,
+    input logic                                          amo_write_valid,
+    input logic                                          amo_write_ready,
+    input logic          [   NumLines-1:0]               line_operand,
+    input logic                                          in_accept,
+    input logic                                          r_head_buffer,
+    input logic                                          w_read_grant,
+    input logic                                          send_read_grant,
+    input logic                                          amo_read_grant,
+    input logic                                          store_write_valid,
+    input logic          [      SlotW-1:0]               store_write_slot,
+    input logic          [       BE_W-1:0]               store_write_be,
+    input logic          [     DATA_W-1:0]               store_write_data,
+    input logic                                          store_read_valid,
+    input logic          [      SlotW-1:0]               store_read_slot,
+    input logic          [     DATA_W-1:0]               read_data,
+    input logic          [   NumSlots-1:0]               slot_full,
+    input logic          [   NumSlots-1:0][    BE_W-1:0] slot_written
 );
 
   localparam int KindMemory = 2;
+  localparam int SendSlots = 3;
 
   logic [NumLines-1:0] line_free;
   int                  write_total;
+  int                  send_total;
 
   always_comb begin
     write_total = 0;
+    send_total  = 0;
     for (int line = 0; line < NumLines; line++) begin
       line_free[line] = !line_owned[line] && (line_sends[line] == '0) &&
           (line_writes[line] == '0) && !(|line_event[line]);
       write_total += int'(line_writes[line]);
+      send_total += int'(line_sends[line]);
     end
   end
 
@@ -131,17 +154,17 @@ module mhn_dat_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       r_to_buffer |-> line_sends[r_line] == '0 && line_writes[r_line] == '0);
 
-  // W queue never overflows and matches the per-line counts
+  // W queue never overflows and matches the per-line counts. A line leaves
+  // the queue when its last beat is read and its count when that beat leaves.
   a_wq_room :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) axi_dat_wq_valid |-> wq_push_ready);
   a_wq_count :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) int'(wq_count) == write_total);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      int'(wq_count) + int'(m_axi_wvalid && m_axi_wlast) == write_total);
 
-  // Send counts stay within the send queue
-  for (genvar line = 0; line < NumLines; line++) begin : gen_line
-    a_sends_range :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) line_sends[line] <= SendCountW'(2));
-  end
+  // Send counts stay within the send queue and the output register
+  a_sends_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) send_total <= SendSlots);
 
   // A completed message never lands on an event still pending
   a_in_event_not_pending :
@@ -160,6 +183,15 @@ module mhn_dat_chk
   a_out_fair :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       out_fire && out_sel_r && send_valid |=> !(out_fire && out_sel_r && send_valid));
+
+  // A beat for a buffer line waits only for a DAT in write, and one more beat
+  // behind it closes AXI R
+  a_r_buffer_wait :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      r_head_buffer && !r_to_buffer |-> in_accept);
+  a_r_buffer_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      r_head_buffer && !r_to_buffer && m_axi_rvalid && m_axi_rready |=> !m_axi_rready);
 
   // Back-invalidation slots only take snoop data and write it to memory
   a_slot_no_send :
@@ -190,17 +222,8 @@ module mhn_dat_chk
       line_sends[trk_dat_amo.operand_line] == '0 &&
       line_writes[trk_dat_amo.operand_line] == '0);
 
-  // Done three cycles after the run, and only then
-  a_amo_done :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      trk_dat_amo_valid |-> ##3 dat_trk_amo_done_valid);
-  a_amo_done_only :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dat_trk_amo_done_valid |-> $past(
-      trk_dat_amo_valid, 3
-  ));
-
-  // The old value is copied from the read port, which equals the windowed old
-  // result only for a legal, naturally aligned operation
+  // The old value is copied from the old window, which equals the windowed
+  // old result only for a legal, naturally aligned operation
   a_amo_run_aligned :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       trk_dat_amo_valid |-> (trk_dat_amo.offset & beat_ofs_t'((1 << trk_dat_amo.size) - 1)) == '0);
@@ -209,20 +232,138 @@ module mhn_dat_chk
       trk_dat_amo_valid |-> trk_dat_amo.size <= amo_size_t'(4) &&
       (trk_dat_amo.size != amo_size_t'(4) || trk_dat_amo.opcode == REQ_ATOMIC_COMPARE));
 
-  // Runs in consecutive cycles never share a line, so the run write and the
-  // arithmetic write never meet
-  a_amo_lines_apart :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      trk_dat_amo_valid && amo_arith_valid |->
-      trk_dat_amo.old_line != amo_arith_slot[SlotW-1:1] &&
-      trk_dat_amo.operand_line != amo_arith_slot[SlotW-1:1]);
-
   // Slots never reserve an operand line
   a_slot_no_operand :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       trk_dat_alloc_valid && dat_trk_alloc_ready && agent_is_binv(
       trk_dat_alloc_agent
   ) |-> !trk_dat_alloc_operand);
+
+  // ==========================================================================
+  // Line store
+  // ==========================================================================
+
+  // One write and one read per cycle at the array
+  a_one_write :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(
+      {in_accept, r_to_buffer, amo_write_valid && amo_write_ready}
+  ));
+  a_write_source :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      store_write_valid == (in_accept || r_to_buffer || amo_write_valid));
+  a_one_read :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(
+      {w_read_grant, send_read_grant, amo_read_grant}
+  ));
+  a_read_source :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      store_read_valid == (w_read_grant || send_read_grant || amo_read_grant));
+
+  // A beat is never read in the cycle of a write to it, because the read
+  // would miss the bytes of that write
+  a_read_not_written :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      store_read_valid && store_write_valid |-> store_read_slot != store_write_slot);
+
+  // Shadow copy of the array, written by every write the buffer makes
+  logic [DATA_W-1:0] shadow        [NumSlots];
+  logic              compare_q;
+  logic [DATA_W-1:0] expect_data_q;
+  logic [DATA_W-1:0] expect_mask_q;
+  logic [  BE_W-1:0] read_valid_be;
+
+  always_ff @(posedge clk) begin
+    if (store_write_valid) begin
+      for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+        if (store_write_be[byte_index]) begin
+          shadow[store_write_slot][byte_index*8+:8] <= store_write_data[byte_index*8+:8];
+        end
+      end
+    end
+  end
+
+  // Bytes that the valid bits show at the read
+  assign read_valid_be = slot_full[store_read_slot] ? '1 : slot_written[store_read_slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_q <= 1'b0;
+    end else begin
+      compare_q <= store_read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_read_valid) begin
+      expect_data_q <= shadow[store_read_slot];
+      for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+        expect_mask_q[byte_index*8+:8] <= {8{read_valid_be[byte_index]}};
+      end
+    end
+  end
+
+  // A read returns every byte that its valid bits show
+  a_read_valid_bytes :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      compare_q |-> ((read_data ^ expect_data_q) & expect_mask_q) == '0);
+
+  // ==========================================================================
+  // Atomic runs
+  // ==========================================================================
+
+  // One run at a time, each answered by exactly one done that names its
+  // tracker, after both of its writes
+  logic              amo_busy_q;
+  trk_idx_t          amo_trk_q;
+  logic        [1:0] amo_writes_q;
+  int unsigned       amo_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_busy_q   <= 1'b0;
+      amo_trk_q    <= '0;
+      amo_writes_q <= '0;
+      amo_cycles_q <= 0;
+    end else begin
+      if (dat_trk_amo_done_valid) begin
+        amo_busy_q <= 1'b0;
+      end
+      if (amo_take) begin
+        amo_busy_q   <= 1'b1;
+        amo_trk_q    <= trk_dat_amo.trk;
+        amo_writes_q <= '0;
+        amo_cycles_q <= 0;
+      end else begin
+        if (amo_write_valid && amo_write_ready) begin
+          amo_writes_q <= amo_writes_q + 2'd1;
+        end
+        if (amo_busy_q) begin
+          amo_cycles_q <= amo_cycles_q + 1;
+        end
+      end
+    end
+  end
+
+  a_amo_take :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      amo_take == (trk_dat_amo_valid && dat_trk_amo_ready));
+  a_amo_one_run :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      amo_take |-> !amo_busy_q || dat_trk_amo_done_valid);
+  a_amo_ready_low :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      amo_busy_q && !dat_trk_amo_done_valid |-> !dat_trk_amo_ready);
+  a_amo_done_run :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dat_trk_amo_done_valid |-> amo_busy_q && dat_trk_amo_done_trk == amo_trk_q);
+  a_amo_done_writes :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dat_trk_amo_done_valid |-> amo_writes_q == 2'd2);
+  a_amo_writes_in_run :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      amo_write_valid |-> amo_busy_q && !dat_trk_amo_done_valid);
+  a_amo_bounded :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) amo_cycles_q < AmoLimit);
 
   a_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
@@ -235,10 +376,16 @@ module mhn_dat_chk
         dat_trk_send_ready,
         dat_trk_evt_valid,
         dat_csr_unexp_valid,
-        dat_trk_amo_done_valid
+        dat_trk_amo_ready,
+        dat_trk_amo_done_valid,
+        store_write_valid,
+        store_read_valid
       }
   ));
 
 endmodule
 
-bind mhn_dat mhn_dat_chk #(.SlotW(SlotW)) u_mhn_dat_chk (.*);
+bind mhn_dat mhn_dat_chk #(
+    .SlotW   (SlotW),
+    .NumSlots(NumSlots)
+) u_mhn_dat_chk (.*);

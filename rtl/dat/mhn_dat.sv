@@ -75,15 +75,16 @@ module mhn_dat
   // ==========================================================================
 
   localparam int NumKinds = 3;
+  localparam int NumSlots = NUM_DATBUF * 2;
   localparam int SendDepth = 2;
-  localparam int SendCountW = $clog2(SendDepth + 1);
+  localparam int SendCountW = $clog2(SendDepth + 2);
   localparam int WriteCountW = $clog2(NUM_DATBUF + 1);
   localparam int SlotW = DATBUF_W + 1;
 
   // Line state
   logic                                          alloc_fire;
   logic          [ NUM_DATBUF-1:0]               line_owned;
-  agent_t                                        line_owner           [NUM_DATBUF];
+  agent_t                                        line_owner         [NUM_DATBUF];
   logic          [ NUM_DATBUF-1:0]               line_operand;
   logic          [ NUM_DATBUF-1:0]               line_still;
   logic          [ NUM_DATBUF-1:0]               event_pending_next;
@@ -99,6 +100,7 @@ module mhn_dat
   logic                                          in_complete;
 
   // Memory beat
+  logic                                          r_write_ready;
   logic                                          r_to_buffer;
   logic                                          r_to_out;
   logic          [   DATBUF_W-1:0]               r_line;
@@ -110,54 +112,61 @@ module mhn_dat
   logic          [ AXI_DATA_W-1:0]               r_data;
   logic                                          r_out_taken;
 
+  // Store reads
+  logic          [       BE_W-1:0]               w_read_be;
+  logic          [       BE_W-1:0]               send_read_be;
+  logic          [     DATA_W-1:0]               read_data;
+  logic                                          w_read_valid;
+  logic          [      SlotW-1:0]               w_read_slot;
+  logic                                          w_read_grant;
+  logic                                          send_read_valid;
+  logic          [      SlotW-1:0]               send_read_slot;
+  logic                                          send_read_grant;
+  logic                                          amo_read_valid;
+  logic          [      SlotW-1:0]               amo_read_slot;
+  logic                                          amo_read_grant;
+
   // Sends and writes
-  logic          [      SlotW-1:0]               send_slot;
-  logic          [     DATA_W-1:0]               send_data;
-  logic          [       BE_W-1:0]               send_be;
   logic                                          send_push;
-  logic                                          send_pop;
-  logic          [   DATBUF_W-1:0]               send_pop_line;
-  logic          [      SlotW-1:0]               w_slot;
-  logic          [     DATA_W-1:0]               w_data;
-  logic          [       BE_W-1:0]               w_strb;
-  logic                                          wq_pop;
-  logic          [   DATBUF_W-1:0]               wq_head;
+  logic                                          send_release;
+  logic          [   DATBUF_W-1:0]               send_release_line;
+  logic                                          wq_release;
+  logic          [   DATBUF_W-1:0]               wq_release_line;
 
   // Atomic run
-  logic          [      SlotW-1:0]               amo_old_slot;
-  logic          [     DATA_W-1:0]               amo_old_data;
   logic          [      SlotW-1:0]               amo_operand_slot;
-  logic          [     DATA_W-1:0]               amo_operand_data;
   logic          [       BE_W-1:0]               amo_operand_be;
-  logic                                          amo_run_valid;
-  logic          [      SlotW-1:0]               amo_run_old_slot;
-  logic          [      SlotW-1:0]               amo_run_operand_slot;
-  logic          [     DATA_W-1:0]               amo_run_new_data;
-  logic          [     DATA_W-1:0]               amo_run_old_data;
-  logic          [       BE_W-1:0]               amo_run_be;
-  logic                                          amo_arith_valid;
-  logic          [      SlotW-1:0]               amo_arith_slot;
-  logic          [     DATA_W-1:0]               amo_arith_data;
-  logic          [       BE_W-1:0]               amo_arith_be;
-
+  logic                                          amo_write_valid;
+  logic                                          amo_write_ready;
+  logic          [      SlotW-1:0]               amo_write_slot;
+  logic                                          amo_write_operand;
+  logic          [       BE_W-1:0]               amo_write_be;
+  logic          [     DATA_W-1:0]               amo_write_data;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [ SendCountW-1:0]               line_sends           [NUM_DATBUF];
-  logic          [WriteCountW-1:0]               line_writes          [NUM_DATBUF];
+  logic          [ SendCountW-1:0]               line_sends         [NUM_DATBUF];
+  logic          [WriteCountW-1:0]               line_writes        [NUM_DATBUF];
   logic          [ NUM_DATBUF-1:0][NumKinds-1:0] line_event;
   logic          [            1:0]               in_kind;
+  logic                                          r_head_buffer;
   logic                                          send_valid;
   logic                                          out_fire;
   logic                                          out_sel_r;
   logic                                          wq_push_ready;
   logic          [WriteCountW-1:0]               wq_count;
+  logic                                          amo_take;
+  logic                                          store_write_valid;
+  logic          [      SlotW-1:0]               store_write_slot;
+  logic          [       BE_W-1:0]               store_write_be;
+  logic          [     DATA_W-1:0]               store_write_data;
+  logic                                          store_read_valid;
+  logic          [      SlotW-1:0]               store_read_slot;
+  logic          [   NumSlots-1:0]               slot_full;
+  logic          [   NumSlots-1:0][    BE_W-1:0] slot_written;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_kind = {1'b0, in_snoop};
-
-  // Every run is taken in its cycle
-  assign dat_trk_amo_ready = 1'b1;
 
   // ==========================================================================
   // Reservation and use counts
@@ -179,12 +188,12 @@ module mhn_dat
       .send_push            (send_push),
       .send_push_line       (trk_dat_send.line),
       .send_push_free       (trk_dat_send.free_line),
-      .send_pop             (send_pop),
-      .send_pop_line        (send_pop_line),
+      .send_pop             (send_release),
+      .send_pop_line        (send_release_line),
       .wq_push              (axi_dat_wq_valid),
       .wq_push_line         (axi_dat_wq_line),
-      .wq_pop               (wq_pop),
-      .wq_pop_line          (wq_head),
+      .wq_pop               (wq_release),
+      .wq_pop_line          (wq_release_line),
       .event_pending_next   (event_pending_next),
       .alloc_fire           (alloc_fire),
       .line_owned           (line_owned),
@@ -236,6 +245,8 @@ module mhn_dat
       .dat_trk_rbeat_valid(dat_trk_rbeat_valid),
       .seen_memory        (seen_memory),
       .r_out_taken        (r_out_taken),
+      .r_write_ready      (r_write_ready),
+      .r_head_buffer      (r_head_buffer),
       .r_to_buffer        (r_to_buffer),
       .r_to_out           (r_to_out),
       .r_line             (r_line),
@@ -288,43 +299,52 @@ module mhn_dat
   // ==========================================================================
 
   mhn_dat_store #(
-      .SLOT_W(SlotW)
+      .SLOT_W   (SlotW),
+      .NUM_SLOTS(NumSlots)
   ) u_store (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .alloc_fire          (alloc_fire),
-      .alloc_line          (dat_trk_alloc_line),
-      .in_accept           (in_accept),
-      .in_line             (in_line),
-      .in_data_id          (dat_in_flit.data_id),
-      .in_write            (!in_snoop),
-      .in_be               (dat_in_flit.be),
-      .in_data             (dat_in_flit.data),
-      .r_to_buffer         (r_to_buffer),
-      .r_line              (r_line),
-      .r_data_id           (r_data_id),
-      .r_data              (r_data),
-      .amo_run_valid       (amo_run_valid),
-      .amo_run_old_slot    (amo_run_old_slot),
-      .amo_run_operand_slot(amo_run_operand_slot),
-      .amo_run_new_data    (amo_run_new_data),
-      .amo_run_old_data    (amo_run_old_data),
-      .amo_run_be          (amo_run_be),
-      .amo_arith_valid     (amo_arith_valid),
-      .amo_arith_slot      (amo_arith_slot),
-      .amo_arith_data      (amo_arith_data),
-      .amo_arith_be        (amo_arith_be),
-      .send_slot           (send_slot),
-      .send_data           (send_data),
-      .send_be             (send_be),
-      .amo_old_slot        (amo_old_slot),
-      .amo_old_data        (amo_old_data),
-      .amo_operand_slot    (amo_operand_slot),
-      .amo_operand_data    (amo_operand_data),
-      .amo_operand_be      (amo_operand_be),
-      .w_slot              (w_slot),
-      .w_data              (w_data),
-      .w_strb              (w_strb)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_fire       (alloc_fire),
+      .alloc_line       (dat_trk_alloc_line),
+      .in_accept        (in_accept),
+      .in_line          (in_line),
+      .in_data_id       (dat_in_flit.data_id),
+      .in_write         (!in_snoop),
+      .in_be            (dat_in_flit.be),
+      .in_data          (dat_in_flit.data),
+      .r_write_ready    (r_write_ready),
+      .r_to_buffer      (r_to_buffer),
+      .r_line           (r_line),
+      .r_data_id        (r_data_id),
+      .r_data           (r_data),
+      .amo_write_valid  (amo_write_valid),
+      .amo_write_ready  (amo_write_ready),
+      .amo_write_slot   (amo_write_slot),
+      .amo_write_operand(amo_write_operand),
+      .amo_write_be     (amo_write_be),
+      .amo_write_data   (amo_write_data),
+      .w_read_valid     (w_read_valid),
+      .w_read_slot      (w_read_slot),
+      .w_read_grant     (w_read_grant),
+      .send_read_valid  (send_read_valid),
+      .send_read_slot   (send_read_slot),
+      .send_read_grant  (send_read_grant),
+      .amo_read_valid   (amo_read_valid),
+      .amo_read_slot    (amo_read_slot),
+      .amo_read_grant   (amo_read_grant),
+      .w_read_be        (w_read_be),
+      .send_read_be     (send_read_be),
+      .read_data        (read_data),
+      .amo_operand_slot (amo_operand_slot),
+      .amo_operand_be   (amo_operand_be),
+      .store_write_valid(store_write_valid),
+      .store_write_slot (store_write_slot),
+      .store_write_be   (store_write_be),
+      .store_write_data (store_write_data),
+      .store_read_valid (store_read_valid),
+      .store_read_slot  (store_read_slot),
+      .slot_full        (slot_full),
+      .slot_written     (slot_written)
   );
 
   // ==========================================================================
@@ -338,23 +358,22 @@ module mhn_dat
       .rst_n                 (rst_n),
       .trk_dat_amo_valid     (trk_dat_amo_valid),
       .trk_dat_amo           (trk_dat_amo),
+      .dat_trk_amo_ready     (dat_trk_amo_ready),
       .dat_trk_amo_done_valid(dat_trk_amo_done_valid),
       .dat_trk_amo_done_trk  (dat_trk_amo_done_trk),
-      .amo_old_slot          (amo_old_slot),
-      .amo_old_data          (amo_old_data),
+      .amo_read_valid        (amo_read_valid),
+      .amo_read_slot         (amo_read_slot),
+      .amo_read_grant        (amo_read_grant),
+      .read_data             (read_data),
       .amo_operand_slot      (amo_operand_slot),
-      .amo_operand_data      (amo_operand_data),
       .amo_operand_be        (amo_operand_be),
-      .amo_run_valid         (amo_run_valid),
-      .amo_run_old_slot      (amo_run_old_slot),
-      .amo_run_operand_slot  (amo_run_operand_slot),
-      .amo_run_new_data      (amo_run_new_data),
-      .amo_run_old_data      (amo_run_old_data),
-      .amo_run_be            (amo_run_be),
-      .amo_arith_valid       (amo_arith_valid),
-      .amo_arith_slot        (amo_arith_slot),
-      .amo_arith_data        (amo_arith_data),
-      .amo_arith_be          (amo_arith_be)
+      .amo_write_valid       (amo_write_valid),
+      .amo_write_ready       (amo_write_ready),
+      .amo_write_slot        (amo_write_slot),
+      .amo_write_operand     (amo_write_operand),
+      .amo_write_be          (amo_write_be),
+      .amo_write_data        (amo_write_data),
+      .amo_take              (amo_take)
   );
 
   // ==========================================================================
@@ -378,12 +397,14 @@ module mhn_dat
       .r_err             (r_err),
       .r_data            (r_data),
       .r_out_taken       (r_out_taken),
-      .send_slot         (send_slot),
-      .send_data         (send_data),
-      .send_be           (send_be),
+      .send_read_valid   (send_read_valid),
+      .send_read_slot    (send_read_slot),
+      .send_read_grant   (send_read_grant),
+      .send_read_be      (send_read_be),
+      .read_data         (read_data),
       .send_push         (send_push),
-      .send_pop          (send_pop),
-      .send_pop_line     (send_pop_line),
+      .send_release      (send_release),
+      .send_release_line (send_release_line),
       .dat_out_valid     (dat_out_valid),
       .dat_out_ready     (dat_out_ready),
       .dat_out_flit      (dat_out_flit),
@@ -400,11 +421,13 @@ module mhn_dat
       .rst_n           (rst_n),
       .axi_dat_wq_valid(axi_dat_wq_valid),
       .axi_dat_wq_line (axi_dat_wq_line),
-      .w_slot          (w_slot),
-      .w_data          (w_data),
-      .w_strb          (w_strb),
-      .wq_pop          (wq_pop),
-      .wq_head         (wq_head),
+      .w_read_valid    (w_read_valid),
+      .w_read_slot     (w_read_slot),
+      .w_read_grant    (w_read_grant),
+      .w_read_be       (w_read_be),
+      .read_data       (read_data),
+      .wq_release      (wq_release),
+      .wq_release_line (wq_release_line),
       .m_axi_wvalid    (m_axi_wvalid),
       .m_axi_wready    (m_axi_wready),
       .m_axi_wdata     (m_axi_wdata),

@@ -31,8 +31,10 @@ module mhn_dat_read
     // Memory beats seen per line
     input logic [NUM_DATBUF-1:0][1:0] seen_memory,
 
-    // Beat held in the register
+    // Beat at the head of the skid buffer
     input  logic                           r_out_taken,
+    input  logic                           r_write_ready,
+    output logic                           r_head_buffer,
     output logic                           r_to_buffer,
     output logic                           r_to_out,
     output logic          [  DATBUF_W-1:0] r_line,
@@ -107,7 +109,10 @@ module mhn_dat_read
   assign r_hdr               = head.hdr;
   assign r_data_id           = head.beat.last;
   assign r_line              = head.hdr.line;
-  assign r_to_buffer         = head_valid && head.hdr.to_buffer;
+
+  // A beat for a buffer line waits at the head while DAT in takes the write port
+  assign r_head_buffer       = head_valid && head.hdr.to_buffer;
+  assign r_to_buffer         = r_head_buffer && r_write_ready;
   assign r_to_out            = head_valid && !head.hdr.to_buffer;
   assign r_complete          = r_to_buffer && seen_memory[r_line][!r_data_id];
   assign r_dbid              = head.dbid;

@@ -1,5 +1,5 @@
 // ============================================================================
-// mhn_dat_store.sv : Buffer line storage with byte merge
+// mhn_dat_store.sv : Buffer line store with byte valids
 // ============================================================================
 
 module mhn_dat_store
@@ -7,7 +7,8 @@ module mhn_dat_store
   import mhn_flow_pkg::*;
   import mhn_if_pkg::*;
 #(
-    parameter int SLOT_W = DATBUF_W + 1
+    parameter int SLOT_W    = DATBUF_W + 1,
+    parameter int NUM_SLOTS = NUM_DATBUF * 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +17,7 @@ module mhn_dat_store
     input logic                alloc_fire,
     input logic [DATBUF_W-1:0] alloc_line,
 
-    // DAT in beat
+    // DAT in beat, written in its cycle
     input logic                in_accept,
     input logic [DATBUF_W-1:0] in_line,
     input logic                in_data_id,
@@ -24,78 +25,128 @@ module mhn_dat_store
     input logic [    BE_W-1:0] in_be,
     input logic [  DATA_W-1:0] in_data,
 
-    // Memory beat
-    input logic                  r_to_buffer,
-    input logic [  DATBUF_W-1:0] r_line,
-    input logic                  r_data_id,
-    input logic [AXI_DATA_W-1:0] r_data,
+    // Memory beat, written when DAT in leaves the port free
+    output logic                  r_write_ready,
+    input  logic                  r_to_buffer,
+    input  logic [  DATBUF_W-1:0] r_line,
+    input  logic                  r_data_id,
+    input  logic [AXI_DATA_W-1:0] r_data,
 
-    // Atomic results
-    input logic              amo_run_valid,
-    input logic [SLOT_W-1:0] amo_run_old_slot,
-    input logic [SLOT_W-1:0] amo_run_operand_slot,
-    input logic [DATA_W-1:0] amo_run_new_data,
-    input logic [DATA_W-1:0] amo_run_old_data,
-    input logic [  BE_W-1:0] amo_run_be,
-    input logic              amo_arith_valid,
-    input logic [SLOT_W-1:0] amo_arith_slot,
-    input logic [DATA_W-1:0] amo_arith_data,
-    input logic [  BE_W-1:0] amo_arith_be,
+    // Atomic results, written last
+    input  logic              amo_write_valid,
+    output logic              amo_write_ready,
+    input  logic [SLOT_W-1:0] amo_write_slot,
+    input  logic              amo_write_operand,
+    input  logic [  BE_W-1:0] amo_write_be,
+    input  logic [DATA_W-1:0] amo_write_data,
 
-    // Read ports, a beat each
-    input  logic [SLOT_W-1:0] send_slot,
-    output logic [DATA_W-1:0] send_data,
-    output logic [  BE_W-1:0] send_be,
-    input  logic [SLOT_W-1:0] amo_old_slot,
-    output logic [DATA_W-1:0] amo_old_data,
+    // Read requests, one granted per cycle
+    input  logic              w_read_valid,
+    input  logic [SLOT_W-1:0] w_read_slot,
+    output logic              w_read_grant,
+    input  logic              send_read_valid,
+    input  logic [SLOT_W-1:0] send_read_slot,
+    output logic              send_read_grant,
+    input  logic              amo_read_valid,
+    input  logic [SLOT_W-1:0] amo_read_slot,
+    output logic              amo_read_grant,
+
+    // Byte valids of the beats asked for, and the data one cycle after the read
+    output logic [  BE_W-1:0] w_read_be,
+    output logic [  BE_W-1:0] send_read_be,
+    output logic [DATA_W-1:0] read_data,
+
+    // Operand byte enables for the ALU
     input  logic [SLOT_W-1:0] amo_operand_slot,
-    output logic [DATA_W-1:0] amo_operand_data,
     output logic [  BE_W-1:0] amo_operand_be,
-    input  logic [SLOT_W-1:0] w_slot,
-    output logic [DATA_W-1:0] w_data,
-    output logic [  BE_W-1:0] w_strb
+
+    // Array ports and byte valids for the bound checker
+    output logic                           store_write_valid,
+    output logic [   SLOT_W-1:0]           store_write_slot,
+    output logic [     BE_W-1:0]           store_write_be,
+    output logic [   DATA_W-1:0]           store_write_data,
+    output logic                           store_read_valid,
+    output logic [   SLOT_W-1:0]           store_read_slot,
+    output logic [NUM_SLOTS-1:0]           slot_full,
+    output logic [NUM_SLOTS-1:0][BE_W-1:0] slot_written
 );
 
   localparam int NumBeats = 2;
-  localparam int NumSlots = NUM_DATBUF * NumBeats;
+  localparam int NumReaders = 3;
+  localparam int ReaderW = $clog2(NumReaders);
+  localparam int ReaderWrite = 0;
+  localparam int ReaderSend = 1;
+  localparam int ReaderAmo = 2;
 
   typedef logic [DATBUF_W-1:0] line_idx_t;
 
-  // Per beat slot: full line data present, and bytes written by write data
-  logic [NumSlots-1:0]             slot_full;
-  logic [NumSlots-1:0][  BE_W-1:0] slot_written;
-  logic [NumSlots-1:0][DATA_W-1:0] slot_data;
+  logic [    SLOT_W-1:0] in_slot;
+  logic [    SLOT_W-1:0] r_slot;
+  logic                  amo_write_fire;
+  logic [    DATA_W-1:0] write_mask;
+  logic [NumReaders-1:0] read_request;
+  logic [NumReaders-1:0] read_grant;
+  logic [   ReaderW-1:0] read_index;
+
+  assign in_slot = {in_line, in_data_id};
+  assign r_slot = {r_line, r_data_id};
+
+  // ==========================================================================
+  // Write port
+  // ==========================================================================
+
+  // DAT in is never held, an R beat waits in the skid buffer behind it, and
+  // the atomic waits for both. Every write carries the mask of the bytes it
+  // may set, so none needs a read of the array first.
+  assign r_write_ready = !in_accept;
+  assign amo_write_ready = !in_accept && !r_to_buffer;
+  assign amo_write_fire = amo_write_valid && amo_write_ready;
+
+  always_comb begin
+    store_write_valid = 1'b0;
+    store_write_slot  = amo_write_slot;
+    store_write_be    = amo_write_be;
+    store_write_data  = amo_write_data;
+    if (in_accept) begin
+      store_write_valid = 1'b1;
+      store_write_slot  = in_slot;
+      store_write_be    = in_write ? in_be : ~slot_written[in_slot];
+      store_write_data  = in_data;
+    end else if (r_to_buffer) begin
+      store_write_valid = 1'b1;
+      store_write_slot  = r_slot;
+      store_write_be    = ~slot_written[r_slot];
+      store_write_data  = r_data;
+    end else if (amo_write_valid) begin
+      store_write_valid = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int byte_index = 0; byte_index < BE_W; byte_index++) begin
+      write_mask[byte_index*8+:8] = {8{store_write_be[byte_index]}};
+    end
+  end
+
+  // ==========================================================================
+  // Byte valids
+  // ==========================================================================
 
   // Write data lands on its byte enables. Snoop and memory data fill only the
   // bytes that write data has not written, so either may arrive first.
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_slot
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_slot
     localparam line_idx_t SlotLine = line_idx_t'(slot / NumBeats);
-    localparam logic SlotBeat = 1'(slot % NumBeats);
 
-    logic            in_hit;
-    logic            r_hit;
-    logic            arith_hit;
-    logic            new_hit;
-    logic            old_hit;
-    logic            operand_hit;
-    logic [BE_W-1:0] in_bytes;
-    logic [BE_W-1:0] r_bytes;
+    logic in_hit;
+    logic r_hit;
+    logic operand_line_hit;
+    logic operand_slot_hit;
 
-    assign in_hit      = in_accept && in_line == SlotLine && in_data_id == SlotBeat;
-    assign r_hit       = r_to_buffer && r_line == SlotLine && r_data_id == SlotBeat;
-    assign arith_hit   = amo_arith_valid && amo_arith_slot == SLOT_W'(slot);
-    assign new_hit     = amo_run_valid && amo_run_old_slot == SLOT_W'(slot);
-    assign old_hit     = amo_run_valid && amo_run_operand_slot == SLOT_W'(slot);
-    assign operand_hit = amo_run_valid && amo_run_operand_slot[SLOT_W-1:1] == SlotLine;
-
-    always_comb begin
-      if (in_write) begin
-        in_bytes = {BE_W{in_hit}} & in_be;
-      end else begin
-        in_bytes = {BE_W{in_hit}} & ~slot_written[slot];
-      end
-      r_bytes = {BE_W{r_hit}} & ~slot_written[slot] & ~in_bytes;
-    end
+    assign in_hit = in_accept && in_slot == SLOT_W'(slot);
+    assign r_hit = r_to_buffer && r_slot == SLOT_W'(slot);
+    assign operand_line_hit = amo_write_fire && amo_write_operand &&
+        amo_write_slot[SLOT_W-1:1] == SlotLine;
+    assign operand_slot_hit = operand_line_hit && amo_write_slot == SLOT_W'(slot);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -104,11 +155,11 @@ module mhn_dat_store
       end else if (alloc_fire && alloc_line == SlotLine) begin
         slot_full[slot]    <= 1'b0;
         slot_written[slot] <= '0;
-      end else if (operand_hit) begin
+      end else if (operand_line_hit) begin
         // The operand line now holds the old value for CompData, marked by its
         // byte valids alone, so its other beat is sent with be all zero.
         slot_full[slot]    <= 1'b0;
-        slot_written[slot] <= old_hit ? amo_run_be : '0;
+        slot_written[slot] <= operand_slot_hit ? amo_write_be : '0;
       end else begin
         if ((in_hit && !in_write) || r_hit) begin
           slot_full[slot] <= 1'b1;
@@ -118,32 +169,67 @@ module mhn_dat_store
         end
       end
     end
-
-    // Line data is not reset, because the full bits and byte valids say what it holds
-    for (genvar byte_index = 0; byte_index < BE_W; byte_index++) begin : gen_byte
-      always_ff @(posedge clk) begin
-        if (arith_hit && amo_arith_be[byte_index]) begin
-          slot_data[slot][byte_index*8+:8] <= amo_arith_data[byte_index*8+:8];
-        end else if (new_hit && amo_run_be[byte_index]) begin
-          slot_data[slot][byte_index*8+:8] <= amo_run_new_data[byte_index*8+:8];
-        end else if (old_hit && amo_run_be[byte_index]) begin
-          slot_data[slot][byte_index*8+:8] <= amo_run_old_data[byte_index*8+:8];
-        end else if (in_bytes[byte_index]) begin
-          slot_data[slot][byte_index*8+:8] <= in_data[byte_index*8+:8];
-        end else if (r_bytes[byte_index]) begin
-          slot_data[slot][byte_index*8+:8] <= r_data[byte_index*8+:8];
-        end
-      end
-    end
   end
 
-  // A sent line is full, except the operand line of an atomic after its run
-  assign send_data        = slot_data[send_slot];
-  assign send_be          = slot_full[send_slot] ? '1 : slot_written[send_slot];
-  assign amo_old_data     = slot_data[amo_old_slot];
-  assign amo_operand_data = slot_data[amo_operand_slot];
-  assign amo_operand_be   = slot_written[amo_operand_slot];
-  assign w_data           = slot_data[w_slot];
-  assign w_strb           = slot_full[w_slot] ? '1 : slot_written[w_slot];
+  assign amo_operand_be = slot_written[amo_operand_slot];
+
+  // ==========================================================================
+  // Read port
+  // ==========================================================================
+
+  always_comb begin
+    read_request              = '0;
+    read_request[ReaderWrite] = w_read_valid;
+    read_request[ReaderSend]  = send_read_valid;
+    read_request[ReaderAmo]   = amo_read_valid;
+  end
+
+  mhn_rr_arb #(
+      .N(NumReaders)
+  ) u_read_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (read_request),
+      .advance    (1'b1),
+      .grant_valid(store_read_valid),
+      .grant      (read_grant),
+      .grant_index(read_index)
+  );
+
+  assign w_read_grant    = read_grant[ReaderWrite];
+  assign send_read_grant = read_grant[ReaderSend];
+  assign amo_read_grant  = read_grant[ReaderAmo];
+
+  always_comb begin
+    unique case (read_index)
+      ReaderW'(ReaderWrite): store_read_slot = w_read_slot;
+      ReaderW'(ReaderSend):  store_read_slot = send_read_slot;
+      default:               store_read_slot = amo_read_slot;
+    endcase
+  end
+
+  // A sent or written line is full, except the operand line of an atomic
+  // after its run. The byte valids are looked up for each reader before the
+  // grant, which keeps W and DAT out ready off the lookup.
+  assign w_read_be    = slot_full[w_read_slot] ? '1 : slot_written[w_read_slot];
+  assign send_read_be = slot_full[send_read_slot] ? '1 : slot_written[send_read_slot];
+
+  // ==========================================================================
+  // Array
+  // ==========================================================================
+
+  mhn_rf_ram #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(DATA_W)
+  ) u_array (
+      .clk          (clk),
+      .write_enable (store_write_valid),
+      .write_address(store_write_slot),
+      .write_data   (store_write_data),
+      .write_mask   (write_mask),
+      .read_enable  (store_read_valid),
+      .read_address (store_read_slot),
+      .read_data    (read_data)
+  );
 
 endmodule
