@@ -562,6 +562,26 @@ module mhn_top_chk
       !(m_axi_awvalid && aw_line == ar_line))
   else $error("axi ar: read issued while a write to its line has no BRESP");
 
+  // RREADY may drop only behind a DAT out flit or a DAT in flit of the two
+  // cycles before. Streamed beats wait while DAT out is stalled or carries a
+  // buffer send, and buffer beats while DAT in takes the store's write port.
+  logic       dat_in_taken;
+  logic [1:0] rready_cause;
+
+  assign dat_in_taken = dat_in_valid && dat_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rready_cause <= '0;
+    end else begin
+      rready_cause <= {rready_cause[0], dat_out_valid || dat_in_taken};
+    end
+  end
+
+  a_rready_low_cause :
+  assert property (@(posedge clk) settled && !m_axi_rready |-> rready_cause != '0)
+  else $error("axi r: RREADY low with no DAT out flit or DAT in flit in the two cycles before");
+
   // The table is sized for the test traffic, and running out of it is a checker fault
   a_write_table_room :
   assert property (@(posedge clk) disable iff (!active)
