@@ -231,3 +231,41 @@ B3   At 0.45 requests per cycle, 8 cycles saved   low      The occupancy gain is
                                                                                                        busy trackers, TRK_HWM and the
                                                                                                        mean wait for the port
 ==== ============================================ ======== =========================================== ===================================
+
+=====================================================================================================
+6 Review of the line store in register files
+=====================================================================================================
+
+The move of the data buffer's line store into register-file macros (Malkoha-HN Slice Architecture,
+section 16.1) was reviewed from the requirements, the changed plan and the specification of the
+slice with the flip-flop store. The merge rule with a mask per bit, the priority of DAT in at the write port, the
+read-after-write rule and the store's load at 0.45 requests per cycle held up under the cases
+worked. Its findings are listed in the table below.
+
+==== ============================================ ======== =========================================== ===================================
+ID   Failing case                                 Severity Fix                                         Covered by
+==== ============================================ ======== =========================================== ===================================
+L1   4,096 data flip-flops go, but the output     high     Blocked R beats wait in the existing R      make synth before and after, per
+     registers of AXI W and DAT out, an operand            skid buffer, and the atomic registers       unit (``doc/implementation.rst``,
+     and an old-line register, an R holding                only its 16-byte old window and takes the   section 3.2)
+     register and the arbiters add about 1,170,            operand beat from the macro output. The
+     so at most about 2,930 are freed, under the           plan counts about 900 added flip-flops and
+     3,000 stated.                                         asks for at least 2,500 freed by Yosys
+                                                           stat
+L2   Atomics A and B have their messages in. The  high     The run request gets a ready, low from a    ``dat_amo_pairs``,
+     trackers grant A in cycle t and B in t+1,             run's first read until its last write is    ``top_store_amo_pairs`` and
+     which the run request without a ready                 in the array, and the tracker index         ``top_store_amo_pairs_pnr``, with
+     allows. A still reads in t+1, B's request is          travels with the run to its done pulse      DAT in traffic on the write port
+     dropped, no done ever comes for B, and B's                                                        during the runs
+     tracker holds its line for ever.
+L3   Beat 0 of a WriteBackFull arrives on DAT in  low      The specification allows RREADY low after   ``dat_r_meets_in``,
+     in the cycle of an R beat for a reserved              a DAT in flit is accepted (section 2.3),    ``top_store_r_meets_in``, and the
+     line. The R beat cannot be written, and               and the port checkers follow it             RREADY rule asserted in every
+     RREADY drops while DAT out is idle, which                                                         top-level test
+     the specification did not allow.
+L4   At zero load an atomic whose messages are    low      The specification gives one cycle more on   ``dat_distances``,
+     in at cycle t runs at t+2, is done at t+4             AXI W and CompData from the buffer and two  ``top_store_distances``
+     or later and presents WVALID two cycles               to three on an atomic
+     later than with the flip-flop store, and
+     its CompData takes one more read.
+==== ============================================ ======== =========================================== ===================================

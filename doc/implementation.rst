@@ -135,10 +135,10 @@ not counted. Flip-flops inside the RAM macros are not counted by either tool.
 -----------
 
 The table below gives the figures measured by ``make synth`` on the full configuration with the
-banked directory (eight banks of 256 rows), before the later changes of the data buffer. A second
-run with those changes counted 27,596 flip-flops by the register record and 28,295 by Yosys, which
-misses the target by 295, because ``u_dat`` grew from 5,483 to 5,834 (5,842 by Yosys). Its slack by
-the layout estimate was +30 ps. No state has yet been removed to make up for that growth.
+banked directory (eight banks of 256 rows) and the line store of the data buffer in register-file
+macros. The same run on the slice with the line store in flip-flops counted 27,276 flip-flops by
+the register record and 27,975 by Yosys, with +40 ps by the layout estimate, so the register files
+free 3,212 and 3,207.
 
 .. list-table::
    :header-rows: 1
@@ -149,27 +149,31 @@ the layout estimate was +30 ps. No state has yet been removed to make up for tha
      - State
    * - Flip-flops outside the macros, register record of synthesis
      - at most 28,000
-     - 27,276
+     - 24,064
      - met
    * - Flip-flops outside the macros, Yosys ``stat``
      - at most 28,000
-     - 27,975
+     - 24,768
+     - met
+   * - Flip-flops freed by the register-file line store, Yosys ``stat``
+     - at least 2,500 (architecture, section 16.1)
+     - 3,207
      - met
    * - Worst setup slack at the slow corner, layout estimate of synthesis
      - at least 0 ps
-     - +37 ps
+     - +21 ps
      - met
    * - Worst setup slack at the slow corner, ideal clocks, wires by fan-out
      - (reported only)
-     - -1,022 ps
+     - -916 ps
      - before any repair
    * - Cells
      - (reported only)
-     - 254,207
+     - 215,811
      -
 
 The flip-flops of each unit instance are given in the table below, with the architecture's budget
-for the units inside each instance.
+for the units inside each instance and the Yosys count with the line store in flip-flops.
 
 .. list-table::
    :header-rows: 1
@@ -177,50 +181,66 @@ for the units inside each instance.
    * - Instance
      - Register record
      - Yosys
+     - Yosys, store in flip-flops
      - Budget
    * - ``u_trk`` (trackers, ``mhn_haz``, ``mhn_binv``, CompAck table)
      - 10,843
+     - 11,484
      - 11,484
      - 9,900
    * - ``u_dir`` (pipeline, retire table, ``mhn_vic``)
      - 7,209
      - 7,209
+     - 7,209
      - 7,200
    * - ``u_dat`` (with ``mhn_amo``)
-     - 5,834
+     - 2,622
+     - 2,635
      - 5,842
      - 5,100
    * - ``u_axi``
+     - 1,408
      - 1,408
      - 1,408
      - 1,600
    * - ``u_snp``
      - 911
      - 955
+     - 955
      - 1,000
    * - ``u_req_in``
+     - 605
      - 605
      - 605
      - 500
    * - ``u_csr``
      - 464
      - 470
+     - 470
      - 800
    * - ``u_rst_sync``
      - 2
      - 2
+     - 2
      -
    * - Total
-     - 27,276
+     - 24,064
+     - 24,768
      - 27,975
      - 27,600
 
 The budgets are those of the architecture with the banked row array (``mhn_dir`` pipeline 3,100 and
 ``mhn_vic`` 4,100, the channel registers of 1,500 being spread over the units). The slice meets the
-target by 25 flip-flops (Yosys), while the trackers, the data buffer, the intake and, by 9, the
-directory are above their unit budgets. In ``u_trk`` Yosys counts 641 more than the register
-record, mostly because its FSM pass recodes the phase and re-install state of every tracker as
-one-hot (ten and six bits in place of four and three).
+target by 3,232 flip-flops (Yosys), while the trackers, the intake and, by 9, the directory are
+above their unit budgets. In ``u_trk`` Yosys counts 641 more than the register record, mostly
+because its FSM pass recodes the phase and re-install state of every tracker as one-hot (ten and
+six bits in place of four and three).
+
+The line store took 4,096 data flip-flops out of ``u_dat``, which the six ``fakeregfile_32x46``
+macros now hold. The byte valids and full bits (528) stay in flip-flops, because every write's mask
+comes from them. Against the 4,096, the output registers of AXI W and DAT out, the 128-bit old
+window and the held result of the atomic, the run register and the read arbiter add about 890.
+The architecture estimated about 900 and asked for at least 2,500 freed.
 
 The two-entry skid buffer of the AXI R path, which keeps RREADY in a register, added 289
 flip-flops to ``u_dat``, and the hold of a dropped lock for ``LOST_WATCH`` cycles added a watch
@@ -258,16 +278,14 @@ variant in place of its flow fields and keeps the progress of an atomic in spare
 which saved 1,088. The round-robin arbiters keep their last grant as a pointer instead of a mask,
 which saved 504, 477 of them in ``u_trk``. The atomic ALU writes its results straight into the
 buffer lines instead of into its own window registers, and each buffer line keeps one
-write-pending bit, which saved 511 in ``u_dat``. The line store of the data buffer (16 beats of 256
-bits with byte valids) takes 4,624 of ``u_dat``, so its budget cannot be met while the lines stay
-in flip-flops.
+write-pending bit, which saved 511 in ``u_dat``.
 
 The slack by ideal clocks is measured before timing repair and without a clock tree, so only the
 slack of the layout estimate is judged. The unrepaired figure is listed because it shows the
-longest logic. The latest path of the layout estimate runs from the line of the operation in D0
-(``op_d0``) through the compare with every victim entry, which keeps the back-invalidation target
+longest logic. The latest path of the layout estimate runs from the line of the operation in D1
+(``op_d1``) through the compare with every victim entry, which keeps the back-invalidation target
 off the line of an operation behind, and the walk of the 63-bit victim PLRU, to the registered
-target of D2 (``u_vic.choice_d3``), with 37 ps to spare.
+target of D2 (``u_vic.choice_d3``), with 21 ps to spare.
 
 The bank select and read mux were timed on the netlist of the same run, with ideal clocks and
 wires estimated from the area, before repair. The read path from a macro output (218 ps
