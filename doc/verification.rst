@@ -547,7 +547,7 @@ from reset that the harness allows.
 
 The outputs are compared as the port tables define them. A valid, ready or
 pulse output is compared in every cycle, and a payload while its valid is
-high. The four harnesses are listed below.
+high. The five harnesses are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -586,6 +586,15 @@ high. The four harnesses are listed below.
      - Every input free
      - Every register in every cycle, as every register of the block is
        reset
+   * - ``mhn_dat_amo_miter.sv`` (``mhn_dat_amo``, the atomic unit of
+       ``mhn_dat``, with the shared ``mhn_amo``)
+     - Full build
+     - Every input free
+     - State, ready, done record and ALU stage valids in every cycle. The
+       arrival flag of the old beat and the held run while a run is in
+       flight. The old window in RUN and WRITE_OPERAND, and in READ_OPERAND
+       once loaded. The new window in the two write states, and the ALU
+       stage while valid. Invariant: ready is high only in IDLE.
 
 A block proved with every input free is equivalent in any surrounding
 logic, so the proof of ``mhn_dat_lines`` holds for ``mhn_dat``, and the
@@ -658,6 +667,17 @@ it. The rows proved in this way are listed below.
        depth
      - Directory, every input free
      - All
+   * - M058
+     - The arrival flag of the old beat resets to 1, so the old window loads
+       from the store output in the first cycle after reset
+     - Buffer atomic unit, every input free
+     - All (the operand slot while a run is in flight)
+
+The fault of row M058 loads the old window only while the unit is idle, in
+a cycle where ready is still low. The window is read in RUN and
+WRITE_OPERAND, and every run loads it again in the cycle after its old-beat
+read. Because the proof holds with every input free, it holds inside
+``mhn_dat`` as well.
 
 The fault of row M035 is not in the directory, but it reaches the directory
 only through the fields of a clear that the slots leave at zero. The
@@ -674,9 +694,9 @@ row counts as equivalent only when both parts pass in the same run.
 
 The directory proofs hold for the proof build only. Their faults and the
 logic that reads them are the same at every size, but the full build is not
-proved. The other three harnesses run on the full build.
+proved. The other four harnesses run on the full build.
 
-``make mutant-proofs`` runs the proofs of the eleven rows one after the
+``make mutant-proofs`` runs the proofs of the twelve rows one after the
 other, and ``make mutants`` runs the proof of each row after its test, so such a row is
 counted as equivalent only when its proof passed in that run. A proof that
 fails, is undecided within 600 s or cannot start (a missing tool, a row whose
@@ -692,7 +712,11 @@ took 37 to 46 s each, the snoop, back-invalidation and buffer-line proofs
 included, and passed with 30 rows killed, 11 equivalent and 2 waived of 43.
 Row M035 survived ``trk_flows`` there and was counted as equivalent after
 both parts of its proof passed in 74 s. Neither run was timed on a quiet
-machine of two cores.
+machine of two cores. Both runs predate row M058, whose proof alone
+(``scripts/mutant_sby.py M058``) passed in 15 and 21 s in two runs on the
+shared machine. The row survived ``dat_buffer`` and was counted as
+equivalent in a run of that row alone (``scripts/mutants.py run dat --ids
+M058 --jobs 2``), where the proof took 19 s of 23 s of wall time.
 
 The miters were checked against faults that tests catch, and against the
 framing of each proof. With the directory harness of M015 the induction does
@@ -716,6 +740,20 @@ part of M035 does not close when the second copy takes free values in those
 fields for every operation instead of for clears alone, as the assertion on
 the D0 operation fails, since a lookup carries its requester down the
 pipeline.
+
+The atomic-unit harness was checked on five faults outside the table, each
+one operator on a line of ``mhn_dat_amo.sv``: the arrival flag also set by
+the operand grant, the old window loaded in every cycle, the bytewise result
+never loaded, the done pulse on any write ready, and ready inverted. Bounded
+runs of 10 cycles from reset (``scripts/mutant_sby.py ID --like M058 --bmc
+--depth 10`` on a table of those rows) fail on each of them, at cycles 2 to
+5, on the assertions of the arrival flag, the old window, the new window,
+done and ready. With the register pairs taken out of a copy of the harness,
+the first three still fail on the write data at cycle 5, and the induction
+of row M058 no longer closes, as the assertion on the read slot fails, so
+that proof rests on the register pairs. Row M054, which drops the reset
+branch of the unit, is no check of this harness, because read_slang refuses
+an edge on the reset without a reset branch.
 
 
 7 Test lists and regression

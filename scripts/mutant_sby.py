@@ -46,6 +46,8 @@ PROOFS = {
              "depth": 1, "engine": "smtbmc bitwuzla"},
     "M053": {"unit": "dir", "harness": DIR_MITER, "defines": [],
              "depth": 1, "engine": "smtbmc bitwuzla"},
+    "M058": {"unit": "dat_amo", "harness": "formal/mutants/mhn_dat_amo_miter.sv",
+             "defines": [], "proof_build": False, "depth": 1, "engine": "smtbmc bitwuzla"},
 }
 
 PACKAGES = ["rtl/mhn_pkg.sv", "rtl/mhn_flow_pkg.sv", "rtl/mhn_if_pkg.sv",
@@ -77,6 +79,11 @@ UNITS = {
         "common": [],
         "files": ["rtl/dat/mhn_dat_lines.sv"],
         "modules": ["dat_lines"],
+    },
+    "dat_amo": {
+        "common": ["rtl/amo/mhn_amo.sv"],
+        "files": ["rtl/dat/mhn_dat_amo.sv"],
+        "modules": ["dat_amo"],
     },
 }
 
