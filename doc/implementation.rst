@@ -305,11 +305,13 @@ from a make target, and only the layout estimate above covers them after repair.
 The reduced build is described by two files: ``syn/config.mk`` for the stock
 OpenROAD-flow-scripts flow and ``syn/mhn_top.sdc``. The config names the top,
 the define ``MHN_CFG_PNR``, the SDC, the ASAP7 platform with the corners WC and
-BC, the ``fakeram7_128x64`` macros with a halo of 2 um, four cores, and two
-hooks. ``syn/time_resets.tcl`` times the clear pins before clock tree
+BC, the ``fakeram7_128x64`` RAM macros of the directory and the
+``fakeregfile_32x46`` register files of the data buffer with a halo of 2 um,
+four cores, and two hooks. ``syn/time_resets.tcl`` times the clear pins before clock tree
 synthesis (section 2.2), and ``syn/final_report.tcl`` writes whether every
 net is routed and the worst and total slack at each corner after extraction.
-The simulation model of the macro is ``rtl/macros/fakeram7_128x64.sv``.
+The simulation models of the macros are ``rtl/macros/fakeram7_128x64.sv`` and
+``rtl/macros/fakeregfile_32x46.sv``.
 
 ``make pnr`` runs the steps below and fails if any of them fails or cannot
 run. The programs behind them are given in ``tools/README.rst``.
@@ -357,8 +359,13 @@ responses and the checks of the reference model run as on the RTL.
 -----------
 
 The table below gives the figures of one run of ``make pnr`` on the banked
-directory (two banks, each of 15 macros of 128 x 64), from a clean clone of
-the release RTL. Slacks are taken after extraction of the routed design.
+directory (two banks, each of 15 macros of 128 x 64) with the line store in
+six register files of 32 x 46, on a copy of the working tree with the RTL as
+committed. Slacks are taken after extraction of the routed design. The run
+was made from a build folder other than ``build``, so its gate-level step
+found no file list (the file lists of ``dv/gate`` name ``build/pnr``), and
+``make gate`` was run again on the same netlist from ``build``, where both
+tests passed.
 
 .. list-table::
    :header-rows: 1
@@ -369,7 +376,7 @@ the release RTL. Slacks are taken after extraction of the routed design.
      - State
    * - Synthesized cells and registers
      - (reported only)
-     - 129,203 and 17,123
+     - 96,175 and 13,911
      -
    * - Every net routed
      - yes
@@ -381,23 +388,24 @@ the release RTL. Slacks are taken after extraction of the routed design.
      - met
    * - Setup slack, WC (SS, 0.63 V, 100 C)
      - at least 0 ps
-     - +196.83 ps
+     - +274.30 ps
      - met
    * - Hold slack, WC
      - at least 0 ps
-     - +53.99 ps
+     - +53.80 ps
      - met
    * - Setup slack, BC (FF, 0.77 V, 25 C)
      - at least 0 ps
-     - +343.22 ps
+     - +384.89 ps
      - met
    * - Hold slack, BC
      - at least 0 ps
-     - +14.10 ps
+     - +18.91 ps
      - met
    * - Equivalence of the routed netlist
      - proved
-     - proved, with the control rule off (section 5)
+     - proved, with the control rule off (section 5), the 36 macros compared
+       at their pins
      - met
    * - ``gate_reset``: control outputs known after reset from unknown state
      - all 13, in each of 512 cycles
@@ -405,16 +413,16 @@ the release RTL. Slacks are taken after extraction of the routed design.
      - met
    * - ``gate_traffic``: random traffic on the netlist
      - no error
-     - passed, 2,519 and 2,531 requests, 1,671 reads checked, 0 errors
+     - passed, 2,558 and 2,484 requests, 1,689 reads checked, 0 errors
      - met
    * - Design area (cells and macros), die
      - (reported only)
-     - 29,699 um2 at 42 % utilization, 30 macros
+     - 25,700 um2 at 42 % utilization, 36 macros
      -
 
 The times of the run are listed in the table below. The machine had eight
-cores, of which other work used about four, so the wall times are only a
-guide.
+cores, with the router set to two and other work using the rest, so the wall
+times are only a guide.
 
 .. list-table::
    :header-rows: 1
@@ -422,16 +430,14 @@ guide.
    * - Step
      - Wall time
    * - Synthesis
-     - 79 s
-   * - Flow up to the final report, 4 cores
-     - 368 s
+     - 103 s
+   * - Flow up to the final report, 2 cores
+     - 596 s
    * - Equivalence check of the routed netlist
-     - 374 s
-   * - ``make gate`` (``gate_reset`` 4.1 s and ``gate_traffic`` 28.1 s of
+     - 235 s
+   * - ``make gate`` (``gate_reset`` 2.0 s and ``gate_traffic`` 13.3 s of
        processor time)
-     - about 25 s
-   * - ``make pnr`` in all
-     - 851 s
+     - about 10 s
 
 5 Equivalence check settings
 ============================
@@ -496,7 +502,7 @@ could come only from timing, and recovery and removal of the clear pins are
 timed in layout. A netlist in which a clear passes through any other gate is
 refused by the check.
 
-The 30 macros are compared at their pins only.
+The 36 macros (30 RAM macros and 6 register files) are compared at their pins only.
 
 6 Known issues
 ==============
