@@ -537,6 +537,9 @@ The open points of the implementation flows are listed in the table below.
    * - The minimum output delay is 0 % of the period on every output.
      - Hold at the receiving side is not budgeted beyond the clock
        uncertainty.
+   * - The file lists of ``dv/gate`` name ``build/pnr/gate/netlist.f``.
+     - ``make pnr`` with another ``BUILD_DIR`` fails its gate-level step, and
+       ``make gate`` must then be run from the default build folder.
 
 7 Victim directory overflow
 ===========================
