@@ -839,6 +839,48 @@ had not finished writing the C++ after 250 processor seconds. Its tests run
 in ``make test``, and the same RTL is covered by the layout-build directory
 bench (outside the CI scope) and every top-level test.
 
+The simulation models of the RAM and register-file macros (``rtl/macros``)
+are left out by a line exclusion, because synthesis reads only their ports
+and the library cells replace them. The register-file wrapper
+(``rtl/common/mhn_rf_ram.sv``) holds no procedural code, so Verilator gives it
+no line or branch point, as it gives none to the top level. The wrapper and
+the line store of the data buffer are measured by the cover points of
+``mhn_cov_rf_ram`` and ``mhn_cov_dat``, bound to ``mhn_rf_ram`` and
+``mhn_dat`` in the data buffer bench and in both top-level benches. These
+points are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Condition
+   * - ``mhn_cov_dat.c_r_behind_in``
+     - An R beat for a buffer line waits at the head of the R skid buffer
+       while DAT in takes the write port
+   * - ``mhn_cov_dat.c_amo_write_behind_in``
+     - An atomic result write is held while DAT in takes the write port
+   * - ``mhn_cov_dat.c_amo_write_behind_r``
+     - An atomic result write is held while an R beat is written into a
+       buffer line
+   * - ``mhn_cov_dat.c_read_three_readers``
+     - AXI W, DAT out and the atomic unit ask for the read port in one cycle
+   * - ``mhn_cov_dat.c_w_beat_held``
+     - A W beat is shown from its hold register after WREADY was low
+   * - ``mhn_cov_dat.c_out_beat_held``
+     - A buffer beat is shown from the DAT out hold register after DAT out
+       refused it
+   * - ``mhn_cov_dat.c_run_waits``
+     - A run request waits with ready low while a run is in flight
+   * - ``mhn_cov_dat.c_run_next_window``
+     - A run is taken in the cycle of the done pulse of the run before, the
+       first cycle in which ready is high again
+   * - ``mhn_cov_rf_ram.c_write_full_mask``
+     - A write with every mask bit set
+   * - ``mhn_cov_rf_ram.c_write_part_mask``
+     - A write with some but not all mask bits set
+   * - ``mhn_cov_rf_ram.c_read_with_write``
+     - A read and a write of different rows in one cycle
+
 8.2 Scopes
 ----------
 
@@ -861,15 +903,16 @@ bench (outside the CI scope) and every top-level test.
      - With the regression
 
 The CI scope is the part of the CI list named in ``dv/coverage_ci.txt``,
-chosen so that coverage fits the time of continuous integration. Its 25
+chosen so that coverage fits the time of continuous integration. Its 26
 tests were picked from the coverage data of each test of an earlier, wider
 scope of 72 tests (the directed top-level tests of the full build under about
 12 processor seconds in the simulator, six tests of the layout build and the
 atomic ALU and intake benches), one at a time by the lines, branches and
 cover points that a test adds per processor second, until every line, branch
 and cover point that the 72 tests reached was reached. The main tests of the
-atomic ALU bench and of the request types were then added for margin. The
-tests are listed in the table below.
+atomic ALU bench and of the request types were then added for margin, and
+``dat_buffer`` was added with the line store in register files. The tests are
+listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -892,6 +935,8 @@ tests are listed in the table below.
      - ``amo_unit``, ``amo_short_reset``
    * - Intake
      - ``req_in_unit``
+   * - Data buffer
+     - ``dat_buffer``
 
 The layout build stays in the scope because only there does the sweep of
 victim hits around a purge (``c_purge_after_promotion``,
@@ -902,17 +947,89 @@ directory (16 entries for 8 back-invalidation slots) also fills with every
 slot draining in a few seconds, which the full build reaches only in
 ``top_vic_all_pinned`` and ``top_vic_all_pinned_idle_slots`` at about 25
 processor seconds each in Verilator. The intake bench alone reaches the clean-up of offline cores and a refused
-credited request, and the atomic ALU bench every operation and size. A
-change of the RTL or of a test can move coverage, and ``make coverage``
-then fails on the figure or on an unhit cover point until the scope is
-widened. The long random tests, the target measurements, the other
-top-level and unit tests run in ``make test`` only. The layout-build
-directory bench is left out of the CI scope because its build with coverage
-had used 254 processor seconds to write the C++ and more than 970 to compile
-one unit of it, at 6 GB of memory, when it was stopped unfinished. Every test
-of the CI scope also runs in the simulator in ``make test``, so each CI test
-keeps its verdict from the simulator, and the coverage step adds the
-Verilator verdict of the tests it runs.
+credited request, and the atomic ALU bench every operation and size.
+
+``dat_buffer`` was chosen from one run of 38 tests (``make coverage
+COVERAGE_SCOPE=test`` with the 25 earlier tests, the five tests of the data
+buffer bench and the eight top-level line store tests ``top_store_*`` named in
+``TESTS``). The 25 earlier tests missed four lines, six branches and five
+cover points, all of them in the atomic unit of the data buffer or in the
+cover points of the line store. ``dat_buffer`` alone reached every one of
+them. ``dat_amo_pairs`` missed an atomic write held behind an R beat, and the
+eight top-level tests together missed an old-beat read of an atomic that waits
+more than one cycle for the read port and a new-value write held for the write
+port, which only the data buffer bench reaches. ``dat_buffer`` runs in under a
+second, and its bench adds one build of 165 and 176 processor seconds with g++
+in the two runs.
+
+A change of the RTL or of a test can move coverage, and ``make coverage`` then
+fails on the figure or on an unhit cover point until the scope is widened. The
+long random tests, the target measurements, the other top-level and unit tests
+run in ``make test`` only. The layout-build directory bench is left out of the
+CI scope because its build with coverage had used 254 processor seconds to
+write the C++ and more than 970 to compile one unit of it, at 6 GB of memory,
+when it was stopped unfinished. Every test of the CI scope also runs in the
+simulator in ``make test``, so each CI test keeps its verdict from the
+simulator, and the coverage step adds the Verilator verdict of the tests it
+runs.
+
+One ``make coverage`` run of the CI scope, at three jobs on the shared machine
+and with g++ 12, because clang was not installed there, passed with 98.4 % of
+lines (1,332 of 1,353) and 96.9 % of branches (837 of 864). Every cover point
+was hit but the excluded one, and all 26 tests passed in Verilator. The run
+took 1,620 processor seconds (builds 1,318, runs 301) and 575 s of wall time.
+The run of 38 tests, which did not yet hold the three cover points of
+``mhn_cov_rf_ram``, reached the same lines and branches and the same other
+cover points. The two lines of ``rtl/dat`` that no test reaches are the
+``default`` arms of two ``unique case`` statements of the atomic unit (the run
+state and the operand size), which no encoded state or size takes. The lines
+and branches of each unit are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rtl/amo``
+     - 100/100 (100.0 %)
+     - 24/24 (100.0 %)
+   * - ``rtl/axi``
+     - 21/21 (100.0 %)
+     - 28/30 (93.3 %)
+   * - ``rtl/binv``
+     - 38/39 (97.4 %)
+     - 32/34 (94.1 %)
+   * - ``rtl/common``
+     - 52/52 (100.0 %)
+     - 40/40 (100.0 %)
+   * - ``rtl/csr``
+     - 126/127 (99.2 %)
+     - 45/48 (93.8 %)
+   * - ``rtl/dat``
+     - 172/174 (98.9 %)
+     - 142/142 (100.0 %)
+   * - ``rtl/dir``
+     - 259/259 (100.0 %)
+     - 113/114 (99.1 %)
+   * - ``rtl/haz``
+     - 29/29 (100.0 %)
+     - 22/22 (100.0 %)
+   * - ``rtl/req_in``
+     - 112/112 (100.0 %)
+     - 44/44 (100.0 %)
+   * - ``rtl/snp``
+     - 103/105 (98.1 %)
+     - 59/62 (95.2 %)
+   * - ``rtl/trk``
+     - 284/299 (95.0 %)
+     - 262/278 (94.2 %)
+   * - ``rtl/vic``
+     - 36/36 (100.0 %)
+     - 26/26 (100.0 %)
+   * - Total
+     - 1,332/1,353 (98.4 %)
+     - 837/864 (96.9 %)
 
 8.3 Whole regression
 --------------------
@@ -920,12 +1037,13 @@ Verilator verdict of the tests it runs.
 One ``make coverage COVERAGE_SCOPE=regress`` run covered both lists as they
 stood before the top-level tests of the flows, errors and registers of the
 specification (``top_flows_*``, ``top_spec_*``) were added: 254 tests, of
-which the 53 of the two directory benches are excluded and
-``top_ovf_ratio`` is left out as a known issue. The other 201 passed in
-Verilator. The run took 7,580 processor seconds (builds 1,782, runs 5,794)
-and 6,712 s of wall time at three jobs on the shared machine. Every cover
-point was hit but the excluded one, and the lines and branches of each unit
-are listed in the table below.
+which the 53 of the two directory benches are excluded and ``top_ovf_ratio``
+is left out as a known issue. The other 201 passed in Verilator. The run also
+predates the line store in register files, so its ``rtl/common`` and
+``rtl/dat`` rows are those of the earlier data buffer. The run took 7,580
+processor seconds (builds 1,782, runs 5,794) and 6,712 s of wall time at three
+jobs on the shared machine. Every cover point was hit but the excluded one,
+and the lines and branches of each unit are listed in the table below.
 
 .. list-table::
    :header-rows: 1

@@ -25,3 +25,5 @@ dv/chk/mhn_cov_top.sv
 dv/chk/mhn_cov_req.sv
 dv/chk/mhn_cov_dir.sv
 dv/chk/mhn_cov_amo.sv
+dv/chk/mhn_cov_dat.sv
+dv/chk/mhn_cov_rf_ram.sv

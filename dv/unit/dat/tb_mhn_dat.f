@@ -10,4 +10,6 @@ dv/chk/mhn_dat_chk.sv
 dv/chk/mhn_dat_prop.sv
 dv/chk/mhn_amo_chk.sv
 dv/chk/mhn_cov_amo.sv
+dv/chk/mhn_cov_dat.sv
+dv/chk/mhn_cov_rf_ram.sv
 dv/unit/dat/tb_mhn_dat.sv
