@@ -347,7 +347,7 @@ bounded run of the cut harness (``mhn_dir_move`` deep_bounded).
 The results below are those of one ``make formal`` run (``FORMAL_JOBS=2``)
 on the eight-core machine while other work ran on it, which took 144 s of
 wall time for the 15 tasks. Continuous integration measures the step on two
-cores (section 9). There the k-induction took 310 s, about half the 600 s
+cores (section 9). There the k-induction took 340 s, more than half the 600 s
 limit of a task, so a machine of half that speed would fail the step.
 
 .. list-table::
@@ -716,7 +716,9 @@ machine of two cores. Both runs predate row M058, whose proof alone
 (``scripts/mutant_sby.py M058``) passed in 15 and 21 s in two runs on the
 shared machine. The row survived ``dat_buffer`` and was counted as
 equivalent in a run of that row alone (``scripts/mutants.py run dat --ids
-M058 --jobs 2``), where the proof took 19 s of 23 s of wall time.
+M058 --jobs 2``), where the proof took 19 s of 23 s of wall time. In the ``make mutants`` step of the continuous integration run of section 9
+every row ran, M054 to M059 included, and the step passed with 35 rows
+killed, 12 equivalent and 2 waived of 49, the proof of M058 taking 11 s.
 
 The miters were checked against faults that tests catch, and against the
 framing of each proof. With the directory harness of M015 the induction does
@@ -1139,14 +1141,11 @@ steps run one after the other.
      - 900
 
 The run time was measured by ``bash .ci/run`` on a clean clone pinned to two
-cores (``taskset -c 0,1``) of an eight-core machine. During the first 25
-minutes of the run, ``make test-times`` ran on the other six cores, so the
-wall times are somewhat longer than on a quiet machine of two cores. clang
-19 was already installed on the machine, so the times hold no package
-install. Its install took about 34 s to unpack, after a download of 117 MB,
-when it was installed by hand. The formal step ran beside the coverage and
-mutant steps, so its wall time is part of theirs. The results are listed in
-the table below.
+cores (``taskset -c 0,1``) of an eight-core machine, while other work ran on
+the other six cores, so the wall times are somewhat longer than on a quiet
+machine of two cores. The run installed clang 19 itself. The formal step ran
+beside the coverage and mutant steps, so its wall time is part of theirs.
+The results are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1155,36 +1154,50 @@ the table below.
      - Wall (s)
      - Processor (s)
      - Result
+   * - Install
+     - 15
+     - (not recorded)
+     - clang 19 and its packages
    * - Lint
-     - 30
-     - 45
+     - 16
+     - 24
      - PASS
    * - Elaboration
-     - 2
      - 1
+     - 0
      - PASS
    * - Tests
-     - 1,178
-     - 2,168
-     - 263 passed, 0 failed, ``top_ovf_ratio`` a known issue
+     - 895
+     - 1,583
+     - 275 passed, 0 failed, ``top_ovf_ratio`` a known issue
    * - Coverage, CI scope
-     - 744
-     - 1,039 (builds 762, runs 276)
-     - PASS, 98.5 % of lines (1,277 of 1,296) and 96.6 % of branches (798
-       of 826) over the 25 tests of the CI scope, every cover point hit but
+     - 875
+     - 1,271 (builds 1,021, runs 248)
+     - PASS, 98.4 % of lines (1,332 of 1,353) and 96.9 % of branches (837
+       of 864) over the 26 tests of the CI scope, every cover point hit but
        the excluded one
    * - Formal proofs (beside coverage and mutants)
-     - 318
-     - 297
-     - PASS, 15 tasks, the k-induction of ``mhn_dir_inv`` in 310 s
+     - 349
+     - 328
+     - PASS, 15 tasks, the k-induction of ``mhn_dir_inv`` in 340 s
    * - Mutants
-     - 332
-     - 656
-     - PASS, 30 killed, 11 equivalent by proof, 2 waived of 43
+     - 296
+     - 571
+     - PASS, 35 killed, 12 equivalent by proof, 2 waived of 49
    * - Whole run
-     - 2,287
-     - 4,210
-     - 268 passed, 0 failed
+     - 2,098
+     - 3,801
+     - 280 passed, 0 failed
+
+The run of the table took 35 minutes of wall time, within the 45 minutes
+required and above the half hour aimed at. Its 3,801 processor seconds take
+about 32 minutes on two idle cores. It holds the register-file line store
+with its 12 new tests and the data buffer bench in the coverage scope.
+
+An earlier run of the same steps on the slice with the line store in
+flip-flops took 2,287 s of wall time and 4,210 processor seconds (tests
+2,168, coverage 1,039 over 25 tests, mutants 656 over 43 rows), with
+``make test-times`` on the other six cores for its first 25 minutes.
 
 Before the changes of sections 7 to 9 that concern the CI time (a coverage
 scope of 72 tests compiled with g++ one bench at a time, the mutant
@@ -1198,8 +1211,3 @@ work changed. A first run of the same changes, in which the mutant step
 also ran at niceness 10 after the proofs had ended, took 2,606 s and 3,618
 processor seconds (coverage 856 s and 1,057, mutants 514 s and 662).
 
-The run of the table took 38 minutes of wall time, within the 45 minutes
-required and above the half hour aimed at. Its 4,210 processor seconds take
-about 35 minutes on two idle cores. It holds the deeper directory proof
-(section 3) and 49 top-level tests more than the run before it, of the
-flows, errors and registers of the specification.
