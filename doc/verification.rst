@@ -785,6 +785,13 @@ other seeds and offered rates. ``make regress`` runs both lists, and
 processor seconds of each test, by which the runner starts the longest
 tests first.
 
+With the register-file line store both lists were run on the committed
+sources: ``make test`` passed 275 tests with ``top_ovf_ratio`` a known issue,
+and the 50 tests of ``dv/regress.list``, run by ``scripts/run_tests.py
+--list dv/regress.list`` (the part of ``make regress`` that ``make test``
+does not run), all passed. ``scripts/test_times.tsv`` was not rewritten, so
+each new test is taken to be as long as the longest and starts first.
+
 ``make test`` also writes the verdict of each test it ran to
 ``build/tests/results.tsv``, headed by a SHA-1 hash of ``rtl/``, ``dv/``,
 ``sw/`` and the simulator hook. ``make mutants`` takes a pass recorded there
