@@ -718,7 +718,12 @@ shared machine. The row survived ``dat_buffer`` and was counted as
 equivalent in a run of that row alone (``scripts/mutants.py run dat --ids
 M058 --jobs 2``), where the proof took 19 s of 23 s of wall time. In the ``make mutants`` step of the continuous integration run of section 9
 every row ran, M054 to M059 included, and the step passed with 35 rows
-killed, 12 equivalent and 2 waived of 49, the proof of M058 taking 11 s.
+killed, 12 equivalent and 2 waived of 49, the proof of M058 taking 11 s. Rows M054 to M059 were drawn by ``scripts/mutants.py draw --since`` over
+the lines of the data buffer and its register-file wrapper that the line
+store added or changed, three in control logic and three in data, and the
+table was committed before they first ran. No earlier row lost its line in
+that change; the line of M040 moved, and ``scripts/mutants.py renumber``
+followed it.
 
 The miters were checked against faults that tests catch, and against the
 framing of each proof. With the directory harness of M015 the induction does
