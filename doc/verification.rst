@@ -722,7 +722,7 @@ killed, 12 equivalent and 2 waived of 49, the proof of M058 taking 11 s. Rows M0
 the lines of the data buffer and its register-file wrapper that the line
 store added or changed, three in control logic and three in data, and the
 table was committed before they first ran. No earlier row lost its line in
-that change; the line of M040 moved, and ``scripts/mutants.py renumber``
+that change. The line of M040 moved, and ``scripts/mutants.py renumber``
 followed it.
 
 The miters were checked against faults that tests catch, and against the
