@@ -1696,3 +1696,385 @@ The overflow test runs under the conditions below:
 * The same streams run once with VIC_EN 1 and once, after a reset, with VIC_EN 0.
 * The counts of the ratio are taken over the churn, and the test also reports the counts of the
   fill, the highest number of busy back-invalidation slots and the occupancy at the end.
+
+=====================================================================================================
+14 Home-side stashing
+=====================================================================================================
+
+Home-side stashing places a line in the cache of a named core, the stash target t, which did not
+request it. This section is specified but not yet built in this release, and until it is built a
+request with one of the opcodes of section 14.1 is refused by the field check as an undefined
+opcode (section 9.1). An I/O requester can write a line and have the new line placed at t, and any
+requester can have a line placed at t without writing it. The slice offers the line to t with a
+snoop, and t accepts or declines, so a core never receives a line that it cannot take. The
+requester gets its completion before the offer and never waits for t. A declined offer leaves
+memory and the directory as the request without stashing would leave them.
+
+14.1 Opcodes
+------------
+
+The stash requests are listed in the table below. The codes 0x0e and 0x0f stay undefined.
+
+====== ===================== ======== ==============================================================
+Code   Request               Class    Purpose
+====== ===================== ======== ==============================================================
+0x10   WriteUniqueFullStash  I/O      Write a whole line and offer the new line to t in UD
+0x11   WriteUniquePtlStash   I/O      Write the bytes marked by byte enables and offer the new line
+                                      to t in UC
+0x12   StashOnceUnique       any      Offer the line to t, and on accept read it for t as ReadUnique
+0x13   StashOnceShared       any      Offer the line to t, and on accept read it for t as ReadShared
+====== ===================== ======== ==============================================================
+
+The offer and its two answers use the snoop and response codes below, which no other message uses.
+
+====== ================= ========= =================================================================
+Code   Message           Channel   Purpose
+====== ================= ========= =================================================================
+0x6    SnpStash          SNP       Offer of a line to the stash target
+0xb    StashAccept       RSP in    The target takes the line and names the TxnID for its CompData
+0xc    StashDecline      RSP in    The target does not take the line
+====== ================= ========= =================================================================
+
+14.2 Fields
+-----------
+
+A stash request carries t in the bits of the ``size`` and ``amo_op`` fields, which only atomics use,
+as the table below gives. Every other field is used as in section 3.2, and ``addr`` names the line
+by PA[47:6].
+
+=========== ======= ================================================================================
+Field       Bits    Meaning
+=========== ======= ================================================================================
+stash_tgt   6:1     Core ID of the stash target, 0 to 63. Bits 6:4 are the ``size`` field and bits
+                    3:1 the ``amo_op`` field of the other requests.
+=========== ======= ================================================================================
+
+Every value of ``stash_tgt`` names a core, so the field is not checked. A target that is offline is
+handled as section 14.6 gives, and a target equal to the requester is allowed.
+
+SnpStash goes to t alone, with ``txn_id`` the tracker index n and ``addr`` the line address.
+``fwd_nid`` and ``fwd_txn_id`` are sent as zero and must be ignored. The table below gives the
+fields of the other messages of a stash, in the notation of section 3.6. In it u is the TxnID that t
+chose in its accept, and s the ``txn_id`` of the SnpStash.
+
+=================== ========= ======== ======== ======== ============ ==============================
+Message             tgt_id    txn_id   dbid     resp     err          Notes
+=================== ========= ======== ======== ======== ============ ==============================
+StashAccept         slice     s        u        I        OK           Sent by t
+StashDecline        slice     s        0        I        OK           Sent by t
+CompData to t       t         u        n or a   granted  per flit     ``be`` all ones, the same
+                                                state    (section     ``dbid`` in both flits
+                                                         9.2)
+CompAck from t      slice     u        n or a   I        OK           As for a read
+=================== ========= ======== ======== ======== ============ ==============================
+
+The slice finds the tracker of an answer by its ``txn_id``, as for a snoop response, takes u from
+its ``dbid`` field, and does not check its ``src_id`` (section 9.4). The CompData UD of WriteUniqueFullStash carries ``pass_dirty`` 1, because
+memory is not written and t takes over the dirty data. It is the one message of the slice with
+``pass_dirty`` 1 (section 3.6). A forwarding snoop sent on behalf of t carries ``fwd_nid`` t and
+``fwd_txn_id`` u, so the owner's CompData reaches t with ``txn_id`` u and ``dbid`` n.
+
+14.3 Flows
+----------
+
+A stash request takes one tracker and waits in its line's order like any other request (section
+8.1). The tracker sends the requester r its Comp at the point that the flows below give, and then,
+unless section 14.6 stops it, sends SnpStash to t. The SnpStash is not presented on SNP out before the cycle in
+which that Comp enters the RSP out register. On StashAccept the tracker serves t as it would serve a
+read by t. It sends t the CompData with ``txn_id`` u, t sends CompAck, and the CompAck table, the
+way lock and the completion of section 6.9 apply. After StashDecline, or when no offer is sent,
+nothing is sent to t. The tracker keeps the line until its last message, as a read does.
+
+A StashOnceUnique or StashOnceShared makes no directory update before the answer. It reaches the
+head when any other request would make its lookup, which is after every earlier request to the line
+has completed and after any back-invalidation of the line (section 8.7). It then sends Comp I to r
+and the offer. On StashAccept it makes its lookup as a ReadUnique (StashOnceUnique) or ReadShared
+(StashOnceShared) from t with TxnID u, and from then on it is that read in every respect (sections
+6.2, 6.3 and 6.9). The table below gives the outcomes.
+
+============== ============================= ======================================= ==============
+Answer         Directory                     Target sees                             Entry after
+============== ============================= ======================================= ==============
+No offer sent  no operation                  nothing                                 unchanged
+StashDecline   no operation                  SnpStash                                unchanged
+StashAccept    one lookup, as ReadShared or  SnpStash, then CompData (from the slice as the read
+               ReadUnique from t             or forwarded by an owner), CompAck
+============== ============================= ======================================= ==============
+
+A write stash makes its lookup as the plain write does, and the lookup reads CTRL.STASH_EN and the
+OFFLINE bit of t (section 14.6). When stashing is disabled or t is offline, the request does not go
+ahead. It is then WriteUniqueFull or WriteUniquePtl in every respect (section 6.6), with the entry
+INV, its Comp after the BRESP and no offer. Otherwise it goes ahead and writes EX(t) at its lookup.
+Its snoops are those of the plain write, and they go to every core that the entry covers, t
+included, so that t holds nothing when the offer arrives. The requester receives DBIDResp and sends
+its data as for the plain write. It receives Comp OK once every snoop response is in and the data is
+in the buffer, and for WriteUniquePtlStash once its memory write is entered. The table below gives
+what follows for a write stash that goes ahead. A declined stash in it includes one whose offer was
+not sent.
+
+============================= ======================== ============================ ===============
+Request and answer            Memory                   Target sees                  Entry after
+============================= ======================== ============================ ===============
+WriteUniqueFullStash accepted not written              SnpStash, then CompData UD   EX(t)
+                                                       from the buffer, CompAck
+WriteUniqueFullStash declined the whole line with      SnpStash, or nothing         INV, by a second
+                              strobes all ones, as for                              operation
+                              WriteUniqueFull
+WriteUniquePtlStash accepted  written before the Comp  SnpStash, then CompData UC   EX(t)
+                              as for WriteUniquePtl,   read from memory, CompAck
+                              then read for t
+WriteUniquePtlStash declined  written before the Comp  SnpStash, or nothing         INV, by a second
+                              as for WriteUniquePtl                                 operation
+============================= ======================== ============================ ===============
+
+The memory read of an accepted WriteUniquePtlStash is held until the BRESP of its write (section
+8.8), and its CompData is streamed or sent from the buffer as for any memory read.
+
+A write stash that went ahead and is declined makes a second directory operation on its line while
+it still holds the line and its way lock. The operation turns the EX(t) of the lookup into INV and
+frees the way or victim entry, with the refill of section 10.4 for a freed way. It never needs
+room, so it never waits for a free location or starts a back-invalidation. This is the one flow
+with two directory operations. Without it a CleanUnique that t sent from SC before the stash's
+SnpInvalidate would wait behind the stash, find EX(t), and be granted UC without data for a line
+that t no longer holds (section 14.10).
+
+14.4 Completion points
+----------------------
+
+A stash tracker completes, and frees its line for the next request, at the point given in the table
+below.
+
+=============================================== ===================================================
+Request and outcome                             The tracker completes when
+=============================================== ===================================================
+StashOnce, no offer sent                        its Comp has entered the RSP out register
+StashOnce, StashDecline                         the answer is received
+StashOnce, StashAccept                          as the ReadShared or ReadUnique it becomes
+Write stash that does not go ahead              as WriteUniqueFull or WriteUniquePtl
+Write stash, StashAccept                        CompAck is received, or earlier when it hands over
+                                                to a CompAck entry, as for a read
+Write stash, StashDecline or no offer sent      its memory write is entered and its second
+                                                directory operation has made its update
+=============================================== ===================================================
+
+The CompData of an accepted write stash is the last message that the tracker owes apart from the
+CompAck, so it claims a CompAck entry as a read does. A forwarded StashOnce always carries the
+tracker index, as a forwarded read does.
+
+14.5 Rules for stash targets
+----------------------------
+
+The rules below extend the list of section 5.2, and the testbench requester checker checks them in
+the same way.
+
+12. A core answers every SnpStash with exactly one StashAccept or StashDecline carrying the
+    ``txn_id`` of the snoop. It must decline when it holds the line in any state, when it has a
+    request for the line outstanding, or when it has no room for the line. An outstanding request
+    includes an Evict or WriteBackFull until it has completed (rule 5), a StashOnce until its Comp
+    has arrived, and a request refused with RetryAck that has not been resent. Otherwise the core
+    may accept or decline.
+13. The ``dbid`` of a StashAccept carries a TxnID u that is unique among the core's transactions
+    that have not completed (rule 8). From the accept until its CompAck is sent, the stash is the
+    core's one outstanding transaction for the line (rule 6), so the core sends no request for the
+    line in that time, an Evict or WriteBackFull included.
+14. The core installs the CompData with ``txn_id`` u in the state that it carries (SC, UC, or UD,
+    which makes the core responsible for the dirty data) and sends CompAck with the received
+    ``dbid`` after both flits are in, as rule 3 gives for a read.
+15. A core that is to be taken offline first declines every offer, then completes every stash that
+    it has accepted (CompAck sent), and only then flushes its cache (section 11.1). It declines
+    every offer that reaches it after that, also once its OFFLINE bit is set.
+16. A core may send StashOnceUnique and StashOnceShared for a line in any state, naming any core,
+    itself included. The request gets Comp I and sends no CompAck.
+
+14.6 Enable bit and offline mask
+--------------------------------
+
+CTRL.STASH_EN and the OFFLINE bit of t are read at two points. The lookup of a write stash reads
+them to choose between EX(t) and INV, and a tracker reads them again when it is about to send its
+offer, to decide whether the offer is sent. A write stash sends its offer only when both reads
+allow it, so one that wrote INV sends no offer even if STASH_EN is set by then. A write to CTRL,
+OFFLINE_LO or OFFLINE_HI is seen by every read made from the cycle after its access phase, and a
+read in the cycle of the access phase may see either value.
+
+After the offer only the answer decides. An accept is served whatever STASH_EN and the OFFLINE bit
+of t are when it arrives, because t then waits for the CompData. A core that keeps rule 15 never
+accepts once its OFFLINE bit is set. If one does, the slice still serves the accept, and the line is
+then held by an offline core, which is the requester's error.
+
+14.7 Errors
+-----------
+
+The errors of stash requests are handled as in the list below.
+
+* Field checks. In this release every stash opcode fails the opcode check (code 0). Once stashing
+  is built, a write stash from a core fails the class check (code 1), and the other checks of
+  section 9.1 apply as to any request.
+* Unexpected answers. A StashAccept or StashDecline whose ``txn_id`` names a tracker or slot with
+  no offer outstanding is an unexpected flit (section 9.4). A StashAccept or StashDecline with
+  ``err`` other than OK, and a SnpResp or SnpRespFwded whose ``txn_id`` names a tracker whose offer
+  is outstanding, are logged as unexpected flits and count as a StashDecline of that offer. Snoop
+  data never answers an offer, and it is dropped as section 9.4 gives.
+* Memory write errors. A write stash that goes ahead sends its Comp with OK before its write has a
+  response. A write error of that write (the write of WriteUniquePtlStash, or the write of a
+  declined WriteUniqueFullStash) is logged in WERR_ADDR_LO and WERR_ADDR_HI and sets
+  IRQ_STATUS.MEM_WERR, as for a writeback (section 9.3). A write stash that does not go ahead
+  returns its write error in its Comp, as the plain write does.
+* Memory read errors. The CompData to t carries the error of its memory read as section 9.2 gives
+  for a read, and t keeps the granted state.
+* Directory errors. A stash that has made its lookup re-installs a lost entry as section 9.5 gives,
+  with EX(t) for a write stash before its answer or after an accept. A declined write stash needs
+  no re-install, because its second operation finds the line in neither directory and writes
+  nothing.
+
+14.8 Registers
+--------------
+
+Stashing adds the register fields below to the map of section 11. In this release they are not
+built, so CTRL bit 2 reads 0 and ignores writes, and the three counter offsets are unmapped.
+
+====== ================== ========== ============ ==================================================
+Offset Name               Access     Reset        Fields
+====== ================== ========== ============ ==================================================
+0x008  CTRL               RW         0x00000001   [2] STASH_EN, stash enable, reset value 0. Bits
+                                                  1:0 as in section 11.
+0x0A0  CNT_STASH_OFFER    counter    0            SnpStash offers sent
+0x0A4  CNT_STASH_ACCEPT   counter    0            StashAccept answers received and served
+0x0A8  CNT_STASH_DECLINE  counter    0            StashDecline answers received, and the answers
+                                                  counted as declines (section 14.7)
+====== ================== ========== ============ ==================================================
+
+An offer that is not sent is counted in none of the three. Each offer is counted once more, as an
+accept or a decline, when its answer arrives. While no offer is outstanding and no counter has been
+written since reset, CNT_STASH_OFFER therefore equals the sum of the other two. Stash requests are
+counted in CNT_REQ and CNT_RETRY like any other request.
+
+14.9 Ordering
+-------------
+
+The table below gives every case in which a stash meets another request, an offer, a
+back-invalidation, a purge or an offline mark on one line or one core. Any other pair of events of
+a stash has no defined order.
+
+=========================================== ========================================================
+Case                                        Outcome
+=========================================== ========================================================
+Request to the line ahead of the stash      The stash makes its lookup, or sends its Comp and
+                                            offer, once that request has completed.
+Request to the line behind the stash        The request waits until the stash has completed
+                                            (section 14.4).
+Request of t for the line open at the offer t must decline (rule 12). This covers a request waiting
+                                            behind the stash and one refused with RetryAck. A write
+                                            stash then writes memory and clears its entry, so t's
+                                            request finds INV, and a CleanUnique from SC gets
+                                            CompData (section 8.3). A StashOnce leaves the entry
+                                            unchanged.
+t holds the line at the offer               t must decline. Only a StashOnce meets this case,
+                                            because a write stash has invalidated t before its
+                                            offer.
+Evict of t ahead of a StashOnce             The offer can reach t before the Comp of the Evict, and
+                                            t then declines. After that Comp t may accept.
+Entry lists t after a silent drop           A write stash snoops t like any holder. A StashOnce
+                                            that t accepts is served as the read by t that finds
+                                            this entry (EX(t) gives UC from memory).
+Requester of a StashOnce owns the line      On accept the read for t sends the forwarding snoop to
+                                            the requester, which answers as any owner does, also
+                                            while its StashOnce is outstanding (rule 2).
+StashOnce naming its own requester          The offer can arrive before the Comp, and the core then
+                                            declines. After the Comp it may accept if it holds
+                                            nothing.
+Two stashes to one line                     Served in the line's order, so the second offer is sent
+                                            after the first stash has completed. A write stash
+                                            invalidates the copy that an earlier stash placed.
+Several offers to one core                  At most one offer per line is outstanding at a core
+                                            from this slice. Offers for different lines are
+                                            independent.
+Back-invalidation before the stash heads    The stash waits for it (section 8.7).
+Back-invalidation during a StashOnce offer  Allowed, because a StashOnce holds no lock before its
+                                            lookup. Its snoops may reach t, which answers as a core
+                                            in I. After an accept the lookup waits for the
+                                            back-invalidation and then finds INV.
+Back-invalidation of a stash's entry        Not possible. The way or victim entry of a write stash,
+                                            or of an accepted StashOnce, is locked from the lookup
+                                            until the tracker or its CompAck entry completes.
+EX(t) of a write stash needs room           Placed as any miss (section 10.4). It may demote a line
+                                            or back-invalidate one, also when t declines later.
+STASH_EN changes during a stash             As section 14.6 gives.
+t offline before a write stash's lookup     The write stash does not go ahead.
+t offline between the lookup and the offer  The offer is not sent. The write stash writes memory
+                                            and makes its second directory operation.
+t offline after the offer                   t must decline (rule 15). An accept is still served.
+Purge of t while a write stash holds EX(t)  The purge turns EX(t) into INV and the way stays locked
+                                            (section 11.2). The second directory operation then
+                                            finds no entry and writes nothing.
+Purge of t after an accepted stash          t has sent its CompAck before it was taken offline
+                                            (rule 15). A purge before that CompAck arrives finds the
+                                            entry locked and works as for a read.
+Retry and credits                           A stash request is retried and credited as any request.
+                                            Offers, answers and the CompData to t take no credit.
+Reset                                       Every stash is dropped, with its offer, answer and
+                                            CompData in flight (section 12).
+=========================================== ========================================================
+
+The Comp to r and the messages to t have no defined order at their receivers, because the mesh
+keeps no order (section 8.1).
+
+14.10 Protocol model
+--------------------
+
+The message model of the protocol covers the four requests, the offer, both answers and the
+CompData to a core that sent no request. It was run in five configurations that meet the stash
+flows with the reads, upgrades and evictions of the target, silent drops, retry, the CompAck table,
+the victim directory with back-invalidation, and the offline mark and purge of the target. It found
+no error in this section. The decisions below were made while writing it, and each of them is part
+of this specification.
+
+* A write stash snoops t with the other holders, and t answers before the offer. Without the
+  snoop, t can decline while it still holds a copy that the write has made stale.
+* The offer of a write stash follows every snoop response of the request, because it follows the
+  Comp. A SnpInvalidate still on its way to t could otherwise remove the line that t has just
+  installed. The model keeps this order and does not check the other one.
+* A core declines while it has a request or eviction of the line outstanding, and an accepted
+  stash is its one transaction for the line (rules 12 and 13). A core may always decline, which
+  stands for having no room.
+* A StashOnce sends its offer before its lookup and holds no lock until the lookup, so a
+  back-invalidation of the line may start during the offer.
+* The enable bit and the offline mask are read at the lookup and at the offer, and an accept is
+  always served. An accept that is dropped leaves t waiting for CompData forever.
+* A core to be taken offline declines every offer from then on (rule 15).
+* The CompData of an accepted stash claims a CompAck entry as a read does.
+
+Each counterexample in the table below was found by running the model with one of these rules
+taken out. The top-level test named with it will drive its trace once the stash flows are built.
+
+============================================= =========================================
+Counterexample                                Top-level test
+============================================= =========================================
+Declined write stash keeps EX(t)              ``top_stash_decline_cleanunique``
+Write stash does not snoop t                  ``top_stash_target_holder``
+Core accepts with a request outstanding       ``top_stash_busy_target``
+Core accepts after it was marked offline      ``top_stash_offline_fence``
+Accept dropped after STASH_EN is cleared      ``top_stash_accept_after_disable``
+============================================= =========================================
+
+The cases run as follows.
+
+* Declined write stash keeps EX(t). Cores 0 and 1 hold the line in SC, and core 0 sends
+  CleanUnique, which waits behind a WriteUniqueFullStash for core 0 from the I/O requester. The
+  stash writes EX(0) and invalidates both cores. Core 0 declines, because its CleanUnique is
+  outstanding, or STASH_EN is cleared before the offer, and the data goes to memory. Without the
+  second directory operation the CleanUnique then finds EX(0) and gets Comp UC without data,
+  although core 0 holds the line in I. This is design review case S1.
+* Write stash does not snoop t. Core 0 holds the line in UC with EX(0), and a WriteUniqueFullStash
+  for core 0 sends no snoop. The write is made while core 0 still holds its old copy.
+* Core accepts with a request outstanding. Core 0 sends ReadShared, which waits behind a
+  WriteUniqueFullStash for core 0. Core 0 accepts the offer although its ReadShared is outstanding
+  and receives the line in UD. Its ReadShared then finds EX(0) and is served from memory, which the
+  stash did not write, so core 0 replaces its line with stale data and the I/O write is lost.
+* Core accepts after it was marked offline. A StashOnceUnique for core 0, which holds nothing,
+  sends its offer. Core 0 is marked offline without having declined offers first, then accepts,
+  and the read for core 0 gives it the line in UC while it is offline. This is design review case
+  S2, reached with a StashOnce.
+* Accept dropped after STASH_EN is cleared. A StashOnceUnique for core 0 sends its offer, core 0
+  accepts, and STASH_EN is cleared before the accept arrives. A tracker that read the bit again
+  would complete without CompData, and core 0 would wait for it forever. This is design review
+  case S3.
