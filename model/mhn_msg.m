@@ -35,6 +35,15 @@ const
   UPGRADE_AFTER_DROP : false; -- a core that dropped its copy may send CleanUnique from I
   OTHER_LINES_CLEAN : false; -- lines above 0 are read with ReadUnique only, never written or dropped
 
+  -- stashing, off unless a configuration sets it
+  STASH_WRITES  : false;  -- WriteUniqueFullStash and WriteUniquePtlStash from the I/O requester
+  STASH_ONCE_IO : false;  -- StashOnceUnique and StashOnceShared from the I/O requester
+  STASH_ONCE_CORE : false; -- StashOnceUnique and StashOnceShared from cores other than the target
+  STASH_TARGET  : 0;      -- target core of every stash request
+  STASH_SELF    : false;  -- the target may send StashOnce naming itself
+  STASH_TOGGLE  : false;  -- software may clear and set the stash enable bit
+  STASH_RESET   : true;   -- stash enable value after reset
+
 type
   Core      : 0 .. CORE_COUNT - 1;
   Requester : 0 .. IO_NODE;
@@ -55,24 +64,26 @@ type
 
   Opcode : enum {
     ReadShared, ReadUnique, CleanUnique, MakeUnique, Evict, WriteBackFull,
-    ReadOnce, WriteUniqueFull, WriteUniquePtl, AtomicLoad
+    ReadOnce, WriteUniqueFull, WriteUniquePtl, AtomicLoad,
+    WriteUniqueFullStash, WriteUniquePtlStash, StashOnceUnique, StashOnceShared
   };
 
   MsgType : enum {
     -- REQ
     Request,
     -- SNP
-    SnpOnce, SnpUnique, SnpInvalidate, SnpSharedFwd, SnpUniqueFwd,
+    SnpOnce, SnpUnique, SnpInvalidate, SnpSharedFwd, SnpUniqueFwd, SnpStash,
     -- RSP from home
     Comp, CompDBIDResp, DBIDResp, RetryAck, CreditGrant,
     -- RSP to home
-    CompAck, SnpResp, SnpRespFwded,
+    CompAck, SnpResp, SnpRespFwded, StashAccept, StashDecline,
     -- DAT
     CompData, SnpRespData, SnpRespDataFwded, CopyBackWrData, NonCopyBackWrData
   };
 
-  -- requester transaction slot, stands for the TxnID
-  Slot      : enum { SlotRequest, SlotEviction };
+  -- requester transaction slot, stands for the TxnID (SlotStash for the
+  -- TxnID that a stash target chose in its accept)
+  Slot      : enum { SlotRequest, SlotEviction, SlotStash };
   CacheState: enum { CacheI, CacheS, CacheE, CacheM };
   WbMark    : enum { WbInvalid, WbClean, WbDirty };
 
@@ -88,7 +99,7 @@ type
     ackEntry : AckIndex;
     fromBinv : boolean;     -- snoop transaction of the back-invalidation slot
     credit   : boolean;
-    forward  : Core;        -- requester of a forwarding snoop
+    forward  : Core;        -- requester of a forwarding snoop, stash target of a request
     state    : CacheState;  -- granted state of CompData, final state of SnpResp
     mark     : WbMark;      -- CopyBackWrData marking, SnpRespData dirty flag
     fresh    : boolean;     -- payload holds the last write of the line
@@ -117,6 +128,7 @@ type
     state    : CacheState;
     fresh    : boolean;
     dropped  : boolean;     -- I after a silent drop, until the next request
+    stash    : boolean;     -- stash accepted, CompData not yet received
     request  : RequestSlot;
     eviction : EvictionSlot;
   end;
@@ -161,7 +173,8 @@ type
   Outcome : enum { Placed, StartsBinv, Parks };
 
   TrackerPhase : enum {
-    TrkFree, TrkChained, TrkLookup, TrkWaitBinv, TrkParked, TrkParkedBinv, TrkActive
+    TrkFree, TrkChained, TrkLookup, TrkWaitBinv, TrkParked, TrkParkedBinv, TrkActive,
+    TrkOffer                    -- StashOnce at the head of its chain, before any update
   };
 
   Predecessor : enum { PredNone, PredTracker, PredAck, PredBinv };
@@ -187,6 +200,11 @@ type
     dataWait     : boolean;
     baseKnown    : boolean;     -- partial or atomic base line came from the owner
     baseFresh    : boolean;
+    target       : Core;        -- stash target, until the Comp to the requester
+    stashAhead   : boolean;     -- write stash wrote EX of its target
+    offerWait    : boolean;
+    bufferData   : boolean;     -- CompData of the write data due to the target
+    clearDue     : boolean;     -- second directory operation of a declined write stash
   end;
 
   AckEntry : record
@@ -225,6 +243,8 @@ var
   memoryFresh  : array [Line] of boolean;
   victimEnable : boolean;
   offline      : boolean;      -- OFFLINE_CORE is marked offline
+  closing      : boolean;      -- OFFLINE_CORE declines every offer
+  stashEnable  : boolean;
   purge        : PurgeState;
 
 -- =============================================================================
@@ -446,6 +466,21 @@ begin
   return e;
 end;
 
+function IsStashOnce(op: Opcode): boolean;
+begin
+  return op = StashOnceUnique | op = StashOnceShared;
+end;
+
+function IsWriteStash(op: Opcode): boolean;
+begin
+  return op = WriteUniqueFullStash | op = WriteUniquePtlStash;
+end;
+
+function IsStash(op: Opcode): boolean;
+begin
+  return IsStashOnce(op) | IsWriteStash(op);
+end;
+
 function IsCore(r: Requester): boolean;
 begin
   return r != IO_NODE;
@@ -531,6 +566,36 @@ end;
 function EvictionDone(c: Core; l: Line): boolean;
 begin
   return cache[c][l].eviction.phase = Idle;
+end;
+
+-- A declined or unsent write stash clears its EX entry before it releases the line.
+function DeclineClearsEntry(): boolean;
+begin
+  return true;
+end;
+
+-- The snoops of a write stash reach its target like any other holder.
+function WriteStashSnoopsTarget(): boolean;
+begin
+  return true;
+end;
+
+-- An accept is served whatever the enable bit and the offline mask say by then.
+function AcceptHonoured(): boolean;
+begin
+  return true;
+end;
+
+-- A core declines an offer while it has a request or eviction of the line outstanding.
+function DeclinesWhileRequesting(): boolean;
+begin
+  return true;
+end;
+
+-- A core to be taken offline first declines every offer.
+function OfflineFencesOffers(): boolean;
+begin
+  return true;
 end;
 
 -- =============================================================================
@@ -722,9 +787,9 @@ end;
 -- tracker owes apart from CompAck. Forwarded reads keep the tracker index.
 function AckCandidate(t: Tracker): AckOr;
 begin
-  if ACK_TABLE & IsRead(tracker[t].opcode) & !tracker[t].forwarded
+  if ACK_TABLE & (IsRead(tracker[t].opcode) | tracker[t].slot = SlotStash) & !tracker[t].forwarded
      & SnoopsIn(t) & !tracker[t].dataWait & tracker[t].ackWait
-     & tracker[t].memoryData != tracker[t].completion then
+     & (tracker[t].memoryData | tracker[t].bufferData) != tracker[t].completion then
     return FreeAckEntry();
   end;
   return ACK_COUNT;
@@ -777,6 +842,61 @@ begin
   DropLock(loc);
 end;
 
+-- =============================================================================
+-- Stash offer
+-- =============================================================================
+
+-- After the Comp to the requester the tracker acts for the target.
+procedure ActForTarget(t: Tracker);
+begin
+  tracker[t].requester := tracker[t].target;
+  tracker[t].slot := SlotStash;
+  undefine tracker[t].target;
+end;
+
+-- A declined or unsent write stash writes memory as the plain write, then
+-- clears its entry in a second directory operation.
+procedure StashNotTaken(t: Tracker);
+begin
+  if tracker[t].opcode = WriteUniqueFullStash then
+    memoryFresh[tracker[t].line] := tracker[t].baseFresh;
+    tracker[t].baseKnown := false;
+    undefine tracker[t].baseFresh;
+  end;
+  tracker[t].clearDue := DeclineClearsEntry();
+end;
+
+-- Second sample of the enable bit and the offline mask.
+procedure StashOffer(t: Tracker);
+var
+  m : Message;
+begin
+  if stashEnable & !Offline(tracker[t].requester) then
+    m := NewMessage(SnpStash, HOME_NODE, tracker[t].requester, tracker[t].line);
+    m.tracker := t;
+    Send(m);
+    tracker[t].offerWait := true;
+  elsif IsWriteStash(tracker[t].opcode) then
+    StashNotTaken(t);
+  else
+    CompleteTracker(t);
+  end;
+end;
+
+procedure SendBufferData(t: Tracker; a: AckOr);
+var
+  m : Message;
+begin
+  m := NewMessage(CompData, HOME_NODE, tracker[t].requester, tracker[t].line);
+  m.slot := tracker[t].slot;
+  SetDbid(m, t, a);
+  m.state := tracker[t].grant;
+  m.fresh := tracker[t].baseFresh;
+  tracker[t].baseKnown := false;
+  undefine tracker[t].baseFresh;
+  Send(m);
+end;
+
 -- Write completion of an I/O write or an atomic, once operand and snoops are in.
 procedure CommitWrite(t: Tracker; a: AckOr);
 var
@@ -799,6 +919,24 @@ begin
       StaleOthers(l);
       memoryFresh[l] := base;
       SendToRequester(t, Comp, ACK_COUNT);
+    case WriteUniqueFullStash, WriteUniquePtlStash:
+      StaleOthers(l);
+      if tracker[t].opcode = WriteUniquePtlStash then
+        memoryFresh[l] := base;
+        tracker[t].baseKnown := false;
+        undefine tracker[t].baseFresh;
+      elsif tracker[t].stashAhead then
+        -- the write data waits in the buffer for the offer
+        tracker[t].baseKnown := true;
+        tracker[t].baseFresh := true;
+      else
+        memoryFresh[l] := true;
+      end;
+      SendToRequester(t, Comp, ACK_COUNT);
+      if tracker[t].stashAhead then
+        ActForTarget(t);
+        StashOffer(t);
+      end;
     case AtomicLoad:
       assert base "atomic operated on a stale line";
       m := NewMessage(CompData, HOME_NODE, tracker[t].requester, l);
@@ -824,6 +962,10 @@ begin
     SendMemoryData(t, a);
     tracker[t].memoryData := false;
   end;
+  if tracker[t].bufferData then
+    SendBufferData(t, a);
+    tracker[t].bufferData := false;
+  end;
   if tracker[t].completion & !tracker[t].dataWait
      & (SnoopsIn(t) | EarlyWriteCompletion(tracker[t].opcode)) then
     CommitWrite(t, a);
@@ -834,7 +976,8 @@ begin
     return;
   end;
   done := !tracker[t].memoryData & !tracker[t].completion & !tracker[t].ackWait
-          & !tracker[t].dataWait
+          & !tracker[t].dataWait & !tracker[t].bufferData & !tracker[t].offerWait
+          & !tracker[t].clearDue
           & (SnoopsIn(t) | EarlyWriteCompletion(tracker[t].opcode));
   if done then
     CompleteTracker(t);
@@ -883,6 +1026,7 @@ begin
       m.tracker := t;
       if kind = SnpSharedFwd | kind = SnpUniqueFwd then
         m.forward := tracker[t].requester;
+        m.slot := tracker[t].slot;
       end;
       Send(m);
     end;
@@ -909,6 +1053,9 @@ begin
   tracker[t].dataWait := false;
   tracker[t].baseKnown := false;
   tracker[t].forwarded := false;
+  tracker[t].bufferData := false;
+  tracker[t].offerWait := false;
+  tracker[t].clearDue := false;
 
   switch op
     case ReadShared:
@@ -963,15 +1110,18 @@ begin
         Snoop(t, SnpOnce, targets);
       end;
 
-    case WriteUniqueFull, WriteUniquePtl, AtomicLoad:
+    case WriteUniqueFull, WriteUniquePtl, AtomicLoad, WriteUniqueFullStash, WriteUniquePtlStash:
       tracker[t].dataWait := true;
       tracker[t].completion := true;
       SendToRequester(t, DBIDResp, ACK_COUNT);
-      if e.format = FmtEx & op != WriteUniqueFull then
-        targets[e.pointer] := true;
+      for c: Core do targets[c] := Lists(e, c); end;
+      -- the stash target is snooped too, so that it holds nothing at the offer
+      if IsWriteStash(op) & tracker[t].stashAhead & !WriteStashSnoopsTarget() then
+        targets[tracker[t].target] := false;
+      end;
+      if e.format = FmtEx & op != WriteUniqueFull & op != WriteUniqueFullStash then
         Snoop(t, SnpUnique, targets);
       else
-        for c: Core do targets[c] := Lists(e, c); end;
         Snoop(t, SnpInvalidate, targets);
       end;
   end;
@@ -1177,7 +1327,16 @@ begin
     return;
   end;
   e := OldEntry(l);
-  n := NewEntry(tracker[t].opcode, e, tracker[t].requester);
+  if IsWriteStash(tracker[t].opcode) then
+    tracker[t].stashAhead := stashEnable & !Offline(tracker[t].target);
+    if tracker[t].stashAhead then
+      n := PointerEntry(FmtEx, tracker[t].target);
+    else
+      n := InvalidEntry();
+    end;
+  else
+    n := NewEntry(tracker[t].opcode, e, tracker[t].requester);
+  end;
   Placement(t, hw, hv, n, outcome);
   if outcome != Parks then
     undefine tracker[t].woken;
@@ -1188,6 +1347,32 @@ begin
     tracker[t].phase := TrkActive;
     StartFlow(t, e);
   end;
+end;
+
+-- StashOnce makes no update before the accept, so it goes from the head of
+-- its chain straight to the Comp and the offer.
+procedure StashOnceHead(t: Tracker);
+begin
+  SendToRequester(t, Comp, ACK_COUNT);
+  ActForTarget(t);
+  tracker[t].phase := TrkOffer;
+  StashOffer(t);
+end;
+
+-- Second directory operation of a declined or unsent write stash, under its lock.
+procedure ClearStashEntry(t: Tracker);
+var
+  l : Line;
+begin
+  l := tracker[t].line;
+  if HitWay(l) then
+    FreeWay();
+    Refill(t);
+  elsif HitVictim(l) then
+    FreeVictim();
+  end;
+  tracker[t].clearDue := false;
+  Progress(t);
 end;
 
 procedure CompleteBinv();
@@ -1337,6 +1522,9 @@ begin
   tracker[chosen].slot := m.slot;
   tracker[chosen].line := m.line;
   tracker[chosen].location := LocNone;
+  if IsStash(m.opcode) then
+    tracker[chosen].target := m.forward;
+  end;
   if behind then
     tracker[chosen].phase := TrkChained;
     tracker[chosen].predKind := PredBinv;
@@ -1426,6 +1614,52 @@ begin
   end;
   Progress(t);
 end;
+
+procedure HomeStashAnswer(m: Message);
+var
+  t : Tracker;
+begin
+  t := m.tracker;
+  if tracker[t].phase != TrkActive & tracker[t].phase != TrkOffer | tracker[t].line != m.line
+     | tracker[t].requester != m.source | !tracker[t].offerWait then
+    error "stash answer to a tracker with no offer outstanding";
+  end;
+  tracker[t].offerWait := false;
+
+  if m.kind = StashDecline
+     | !AcceptHonoured() & (!stashEnable | Offline(tracker[t].requester)) then
+    if IsStashOnce(tracker[t].opcode) then
+      CompleteTracker(t);
+    else
+      StashNotTaken(t);
+      Progress(t);
+    end;
+    return;
+  end;
+
+  -- accept, served as a read by the target
+  switch tracker[t].opcode
+    case StashOnceUnique, StashOnceShared:
+      if tracker[t].opcode = StashOnceUnique then
+        tracker[t].opcode := ReadUnique;
+      else
+        tracker[t].opcode := ReadShared;
+      end;
+      undefine tracker[t].offerWait;
+      tracker[t].phase := TrkLookup;
+    case WriteUniqueFullStash:
+      tracker[t].ackWait := true;
+      tracker[t].grant := CacheM;
+      tracker[t].bufferData := true;
+      Progress(t);
+    case WriteUniquePtlStash:
+      tracker[t].ackWait := true;
+      tracker[t].grant := CacheE;
+      tracker[t].memoryData := true;
+      Progress(t);
+  end;
+end;
+
 procedure HomeData(m: Message);
 var
   t : Tracker;
@@ -1491,7 +1725,7 @@ var
   m : Message;
 begin
   m := NewMessage(CompData, snoop.target, snoop.forward, snoop.line);
-  m.slot := SlotRequest;
+  m.slot := snoop.slot;
   m.tracker := snoop.tracker;
   m.state := state;
   m.fresh := fresh;
@@ -1617,6 +1851,15 @@ begin
       end;
 
     case CompData:
+      if m.slot = SlotStash then
+        if !cache[c][l].stash then error "CompData for a stash that was not accepted"; end;
+        if m.state = CacheI then error "stash granted no state"; end;
+        cache[c][l].state := m.state;
+        cache[c][l].fresh := m.fresh;
+        cache[c][l].stash := false;
+        SendAck(c, m);
+        return;
+      end;
       if m.slot != SlotRequest then error "CompData for an eviction"; end;
       switch cache[c][l].request.opcode
         case ReadShared, ReadUnique, CleanUnique:
@@ -1648,6 +1891,12 @@ begin
         cache[c][l].eviction.phase := Idle;
       else
         if cache[c][l].request.phase != Sent then error "unexpected Comp"; end;
+        -- a StashOnce completes at its Comp, with no CompAck
+        if IsStashOnce(cache[c][l].request.opcode) then
+          undefine cache[c][l].request;
+          cache[c][l].request.phase := Idle;
+          return;
+        end;
         switch cache[c][l].request.opcode
           case CleanUnique:
             if cache[c][l].request.afterDrop then
@@ -1715,13 +1964,18 @@ begin
       undefine io;
       io.phase := Idle;
     case DBIDResp:
-      if io.phase != Sent | io.opcode = ReadOnce | io.line != m.line then error "unexpected DBIDResp"; end;
+      if io.phase != Sent | io.opcode = ReadOnce | IsStashOnce(io.opcode) | io.line != m.line then
+        error "unexpected DBIDResp";
+      end;
       d := NewMessage(NonCopyBackWrData, IO_NODE, HOME_NODE, m.line);
       d.tracker := m.tracker;
       Send(d);
       io.phase := WriteSent;
     case Comp:
-      if io.phase != WriteSent | io.line != m.line then error "unexpected Comp"; end;
+      if io.line != m.line
+         | !(io.phase = WriteSent | io.phase = Sent & IsStashOnce(io.opcode)) then
+        error "unexpected Comp";
+      end;
       undefine io;
       io.phase := Idle;
   else
@@ -1756,7 +2010,21 @@ begin
   m.opcode := op;
   m.slot := s;
   m.credit := credit;
+  if IsStash(op) then
+    m.forward := STASH_TARGET;
+  end;
   Send(m);
+end;
+
+-- A core declines when it holds the line, has a request or eviction of it
+-- outstanding, or is being taken offline. Room is not modelled, so a core
+-- may always decline.
+function MayAcceptStash(c: Core; l: Line): boolean;
+begin
+  return cache[c][l].state = CacheI & !cache[c][l].stash
+         & (cache[c][l].request.phase = Idle & cache[c][l].eviction.phase = Idle
+            | !DeclinesWhileRequesting())
+         & !(OfflineFencesOffers() & closing & c = OFFLINE_CORE);
 end;
 
 function MayIssue(): boolean;
@@ -1775,9 +2043,11 @@ ruleset c: Core; l: Line do
 
   ruleset op: Opcode do
     rule "core request"
-      Uses(c, l) & !Offline(c) & cache[c][l].request.phase = Idle & EvictionDone(c, l)
+      (!IsStashOnce(op) | STASH_ONCE_CORE) & Uses(c, l) & !Offline(c) & cache[c][l].request.phase = Idle & EvictionDone(c, l)
+      & !cache[c][l].stash
       & !(OTHER_LINES_CLEAN & l > 0 & op = ReadShared)
-      & ((op = ReadShared | op = ReadUnique) & cache[c][l].state = CacheI
+      & (IsStashOnce(op) & STASH_ONCE_CORE & (c != STASH_TARGET | STASH_SELF) & l = 0
+         | (op = ReadShared | op = ReadUnique) & cache[c][l].state = CacheI
          | op = CleanUnique & CORE_UPGRADES & cache[c][l].state = CacheS
          | (op = MakeUnique & CORE_UPGRADES & MAKE_UNIQUE | op = AtomicLoad & CORE_ATOMICS)
            & (cache[c][l].state = CacheI | cache[c][l].state = CacheS))
@@ -1796,7 +2066,7 @@ ruleset c: Core; l: Line do
   -- what the slice and the core then do.
   rule "core upgrade after a silent drop"
     UPGRADE_AFTER_DROP & CORE_UPGRADES & Uses(c, l) & !Offline(c)
-    & cache[c][l].request.phase = Idle & EvictionDone(c, l)
+    & cache[c][l].request.phase = Idle & EvictionDone(c, l) & !cache[c][l].stash
     & cache[c][l].state = CacheI & !isundefined(cache[c][l].dropped) & MayIssue()
   ==>
   begin
@@ -1874,7 +2144,9 @@ end;
 
 ruleset l: Line; op: Opcode do
   rule "io request"
-    IO_REQUESTS & Uses(IO_NODE, l) & io.phase = Idle & (op = ReadOnce | op = WriteUniqueFull | op = WriteUniquePtl)
+    (IO_REQUESTS | STASH_WRITES | STASH_ONCE_IO) & Uses(IO_NODE, l) & io.phase = Idle
+    & (IO_REQUESTS & (op = ReadOnce | op = WriteUniqueFull | op = WriteUniquePtl)
+       | STASH_WRITES & IsWriteStash(op) | STASH_ONCE_IO & IsStashOnce(op))
     & MayIssue()
   ==>
   begin
@@ -1900,7 +2172,7 @@ end;
 
 ruleset j: NetIndex do
   rule "deliver"
-    j < netCount
+    j < netCount & net[j].kind != SnpStash
   ==>
   var
     m : Message;
@@ -1915,6 +2187,8 @@ ruleset j: NetIndex do
           HomeSnoopResponse(m);
         case CompAck, CopyBackWrData, NonCopyBackWrData:
           HomeData(m);
+        case StashAccept, StashDecline:
+          HomeStashAnswer(m);
       else
         error "unexpected message at home";
       end;
@@ -1931,12 +2205,51 @@ ruleset j: NetIndex do
   end;
 end;
 
+-- The core chooses freely where the rules let it accept.
+ruleset j: NetIndex; take: boolean do
+  rule "core answers a stash offer"
+    (STASH_WRITES | STASH_ONCE_IO | STASH_ONCE_CORE) & j < netCount & net[j].kind = SnpStash
+    & (!take | MayAcceptStash(net[j].target, net[j].line))
+  ==>
+  var
+    m : Message;
+    a : Message;
+    c : Core;
+    l : Line;
+  begin
+    m := net[j];
+    Take(j);
+    c := m.target;
+    l := m.line;
+    if take then
+      a := NewMessage(StashAccept, c, HOME_NODE, l);
+      cache[c][l].stash := true;
+      undefine cache[c][l].dropped;
+    else
+      a := NewMessage(StashDecline, c, HOME_NODE, l);
+    end;
+    a.tracker := m.tracker;
+    Send(a);
+  end;
+end;
+
 ruleset t: Tracker do
   rule "lookup"
     tracker[t].phase = TrkLookup
   ==>
   begin
-    Lookup(t);
+    if IsStashOnce(tracker[t].opcode) then
+      StashOnceHead(t);
+    else
+      Lookup(t);
+    end;
+  end;
+
+  rule "clear declined stash"
+    STASH_WRITES & tracker[t].phase = TrkActive & tracker[t].clearDue
+  ==>
+  begin
+    ClearStashEntry(t);
   end;
 
   rule "replay parked lookup"
@@ -1954,6 +2267,13 @@ begin
   victimEnable := !victimEnable;
 end;
 
+rule "toggle stash enable"
+  STASH_TOGGLE
+==>
+begin
+  stashEnable := !stashEnable;
+end;
+
 rule "back-invalidation without snoops"
   binv.active & !exists c: Core do binv.snoopWait[c] end
 ==>
@@ -1965,14 +2285,24 @@ end;
 -- Offline core and purge
 -- =============================================================================
 
+-- From here on the core declines every offer, before it completes its
+-- accepted stashes and flushes.
+rule "core stops taking stashes"
+  PURGE & (STASH_WRITES | STASH_ONCE_IO | STASH_ONCE_CORE) & !closing
+==>
+begin
+  closing := true;
+end;
+
 -- Software takes the core offline once it has flushed and stopped.
 rule "mark core offline"
   PURGE & !offline
   & forall l: Line do
       cache[OFFLINE_CORE][l].state = CacheI & cache[OFFLINE_CORE][l].request.phase = Idle
-      & cache[OFFLINE_CORE][l].eviction.phase = Idle
+      & cache[OFFLINE_CORE][l].eviction.phase = Idle & !cache[OFFLINE_CORE][l].stash
     end
   & credits[OFFLINE_CORE] = 0 & owed[OFFLINE_CORE] = 0
+  & (closing | !OfflineFencesOffers() | !(STASH_WRITES | STASH_ONCE_IO | STASH_ONCE_CORE))
 ==>
 begin
   offline := true;
@@ -2005,6 +2335,7 @@ begin
     for l: Line do
       undefine cache[c][l];
       cache[c][l].state := CacheI;
+      cache[c][l].stash := false;
       cache[c][l].request.phase := Idle;
       cache[c][l].eviction.phase := Idle;
     end;
@@ -2033,6 +2364,8 @@ begin
   end;
   victimEnable := VICTIM_RESET;
   offline := false;
+  closing := false;
+  stashEnable := STASH_RESET;
   purge := PurgeIdle;
 end;
 
@@ -2091,6 +2424,7 @@ invariant "the last write is never lost"
     | (exists t: Tracker do
          tracker[t].phase = TrkActive & tracker[t].line = l
          & (tracker[t].opcode = MakeUnique | tracker[t].opcode = WriteUniqueFull
+            | tracker[t].opcode = WriteUniqueFullStash & tracker[t].completion
             | tracker[t].baseKnown & tracker[t].baseFresh)
        end)
   end;
@@ -2166,6 +2500,34 @@ invariant "requester waits for its own eviction"
 invariant "offline core holds no line"
   offline -> forall l: Line do cache[OFFLINE_CORE][l].state = CacheI end;
 
+invariant "an accepted stash is the one transaction of its core for the line"
+  !(STASH_WRITES | STASH_ONCE_IO | STASH_ONCE_CORE)
+  | forall c: Core do
+    forall l: Line do
+      cache[c][l].stash
+      -> cache[c][l].request.phase = Idle & cache[c][l].eviction.phase = Idle
+         & cache[c][l].state = CacheI
+    end
+  end;
+
+-- The accept in flight, a tracker serving it, or its CompData in flight.
+invariant "an accepted stash is served"
+  !(STASH_WRITES | STASH_ONCE_IO | STASH_ONCE_CORE)
+  | forall c: Core do
+    forall l: Line do
+      cache[c][l].stash
+      -> (exists i: NetIndex do
+            i < netCount & net[i].line = l
+            & (net[i].kind = StashAccept & net[i].source = c
+               | net[i].kind = CompData & net[i].target = c & net[i].slot = SlotStash)
+          end)
+         | exists t: Tracker do
+             tracker[t].phase != TrkFree & tracker[t].line = l & tracker[t].requester = c
+             & tracker[t].slot = SlotStash & (tracker[t].phase != TrkActive | tracker[t].ackWait)
+           end
+    end
+  end;
+
 -- A pinned way and a draining entry may still list the core, until their
 -- back-invalidation frees them.
 invariant "purged core left in no precise entry"
@@ -2177,4 +2539,5 @@ liveness "every request completes and the purge ends"
   !COMPLETION
   | netCount = 0 & Outstanding() = 0 & !binv.active & purge != PurgeBusy
   & forall t: Tracker do tracker[t].phase = TrkFree end
+  & forall c: Core do forall l: Line do !cache[c][l].stash end end
   & forall a: AckIndex do !ack[a].busy end;

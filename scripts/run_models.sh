@@ -36,6 +36,11 @@ configurations=(
   "msg_purge    mhn_msg  TRACKER_COUNT=1 REQUEST_LIMIT=1 SHARER_POINTERS=2 PURGE=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
   "msg_purge_ack mhn_msg TRACKER_COUNT=1 REQUEST_LIMIT=1 SHARER_POINTERS=2 PURGE=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
   "msg_purge_drain mhn_msg LINE_COUNT=3 TRACKER_COUNT=2 REQUEST_LIMIT=2 LINE_USERS=2 OFFLINE_CORE=1 PURGE=true SILENT_DROPS=false CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false CORE_EVICTIONS=false VICTIM_TOGGLE=false ACK_TABLE=false COMPLETION=false"
+  "msg_stash_write mhn_msg LINE_COUNT=1 REQUEST_LIMIT=2 LINE_USERS=2 STASH_WRITES=true STASH_TOGGLE=true CORE_ATOMICS=false IO_REQUESTS=false VICTIM_TOGGLE=false COMPLETION=false"
+  "msg_stash_once mhn_msg LINE_COUNT=1 REQUEST_LIMIT=2 LINE_USERS=2 STASH_ONCE_CORE=true STASH_SELF=true ANY_CORE_DROPS=true STASH_TOGGLE=true CORE_ATOMICS=false IO_REQUESTS=false VICTIM_TOGGLE=false COMPLETION=false"
+  "msg_stash_offline mhn_msg LINE_COUNT=1 REQUEST_LIMIT=2 LINE_USERS=1 OFFLINE_CORE=0 PURGE=true STASH_WRITES=true STASH_ONCE_IO=true STASH_TOGGLE=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false"
+  "msg_stash_victim mhn_msg TRACKER_COUNT=1 REQUEST_LIMIT=2 LINE_USERS=1 STASH_WRITES=true STASH_ONCE_IO=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false ACK_TABLE=false COMPLETION=false"
+  "msg_stash_binv mhn_msg TRACKER_COUNT=2 REQUEST_LIMIT=2 LINE_USERS=1 STASH_WRITES=true STASH_ONCE_IO=true CORE_ATOMICS=false CORE_UPGRADES=false IO_REQUESTS=false VICTIM_TOGGLE=false VICTIM_RESET=false"
   "pipe         mhn_pipe"
   "pipe_one_bank mhn_pipe BANK_COUNT=1"
   "pipe_three_sets mhn_pipe SET_COUNT=3 LINES_PER_SET=1 LOOKUP_COUNT=3 ACK_TABLE=false"
@@ -73,6 +78,11 @@ variants=(
   "purge_edits_draining@msg_purge_drain@/^function PurgeSkipsDraining/,/^end;/s/return true;/return false;/@one operation per line|directory superset|lock locations|one directory"
   "purge_refills_locked_way@msg_purge@/^function PurgeRefillChecksLock/,/^end;/s/return true;/return false;/@lock locations"
   "purge_keeps_way_pointer@msg_purge@/^procedure PurgeSet/,/^end;/s/way.entry := RemovePointer(way.entry, c);/way.entry := way.entry;/@purged core left in no precise entry"
+  "stash_decline_keeps_entry@msg_stash_write@/^function DeclineClearsEntry/,/^end;/s/return true;/return false;/@CleanUnique completed without data"
+  "stash_target_not_snooped@msg_stash_write@/^function WriteStashSnoopsTarget/,/^end;/s/return true;/return false;/@directory superset|cached copies|exclusive ownership"
+  "stash_accept_during_request@msg_stash_write@/^function DeclinesWhileRequesting/,/^end;/s/return true;/return false;/;/^invariant \"an accepted stash is the one transaction/,/;\$/d@CleanUnique|unexpected|superset|exclusive ownership|last write"
+  "stash_offline_unfenced@msg_stash_offline@/^function OfflineFencesOffers/,/^end;/s/return true;/return false;/@offline core holds no line"
+  "stash_accept_dropped@msg_stash_offline@/^function AcceptHonoured/,/^end;/s/return true;/return false;/@accepted stash is served"
 )
 
 # =============================================================================
