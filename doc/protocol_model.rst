@@ -9,8 +9,8 @@ The coherence protocol of the slice is checked with two Murphi models,
 which are run by the rumur model checker. ``model/mhn_msg.m`` models the
 messages between the requesters and the home node, with the home-side
 serialization, the directory formats, the victim directory,
-back-invalidation, the CompAck table, retry and credit grant, and an
-offline core with its purge. ``model/mhn_pipe.m`` models the banked
+back-invalidation, the CompAck table, retry and credit grant, an
+offline core with its purge, and home-side stashing. ``model/mhn_pipe.m`` models the banked
 directory pipeline cycle by cycle from D0 to D4, with one lookup per cycle,
 the macro output of each bank, the bank rule, the same-set stall, the victim edits committed at the end of
 D3, the check of the D2 choices in D3, the second D2 pass of a corrected
@@ -188,6 +188,11 @@ requester waits for its eviction   No core has a request and an eviction pending
 no message to a reused tracker     Checked on receipt, as an error, for trackers and CompAck
                                    entries
 offline core holds no line         The offline core holds every line in I
+an accepted stash is the one       A core that has accepted a stash holds the line in I and has
+transaction of its core for the    no request or eviction of it pending until the CompData
+line                               arrives
+an accepted stash is served        An accepted stash has its accept or its CompData in flight,
+                                   or a tracker that serves it
 purged core left in no precise     Once the purge operation is made, no way that is not pinned
 entry                              and no valid victim entry holds EX, SH1 or SH2 listing the
                                    offline core
@@ -318,6 +323,110 @@ still queueing states after about 230 s of run time, and so was msg_drop
 with the exhaustive one, because the canonical form cost more time per
 state than the merged states saved.
 
+2.6 Home-side stashing
+----------------------
+
+In the stash configurations every stash request names core 0 as its
+target. The I/O requester sends the write stashes, and the I/O requester
+or core 1 sends StashOnceUnique and StashOnceShared. In msg_stash_once
+core 0 may also send StashOnce naming itself. A request carries its
+target in the field that a forwarding snoop uses for its requester. The
+trackers follow the flows of the specification (Malkoha-HN Interface
+Specification, section 14). A StashOnce at the head of its chain sends its
+Comp, reads the enable bit and the offline mask and sends its offer in one
+step. On accept it becomes a ReadUnique or ReadShared of the target and
+looks up. A write stash reads the enable bit and the offline mask at its
+lookup and writes EX of the target or INV. The commit of its write, its
+Comp and the second read of the enable bit and the offline mask are one
+step. The requester may receive the Comp at any later point, so only the
+order of that read against other events matters, and every order is
+reached with the read before or after them. A declined or unsent write
+stash writes memory in the step of the answer and clears its entry in a
+later step of its own, so other steps fall between the two.
+
+A core answers an offer in a step of its own. It may accept only where the
+requester rules of the specification allow it, and it may always decline,
+which stands for the room at the core that the model does not track. A
+core that accepts marks its line as waiting for the stash. The CompData to
+it carries a transaction slot of its own that stands for the TxnID of the
+accept, and a forwarding snoop on its behalf carries that slot to the
+owner. A CompData for that slot at a core that accepted nothing stops the
+run, as any unexpected message does. Software may clear and set the stash
+enable bit at any step in the configurations that toggle it. In
+msg_stash_offline core 0 is also the offline core. It stops taking
+stashes in a step of its own, at any point, and can be marked offline only
+after that, once it holds no line and no accepted stash.
+
+The configurations below meet the stash flows with the other features of
+the model. Core 2 is idle in all of them, and in msg_stash_offline,
+msg_stash_victim and msg_stash_binv core 1 is idle too. Line 1 is used by
+core 0 alone.
+
+================= ===== ======== ======== ======= ======== ==============================
+Name              Lines Trackers Requests CompAck Liveness Requests and victim enable
+================= ===== ======== ======== ======= ======== ==============================
+msg_stash_write   1     2        2        yes     no       write stashes from I/O, and
+                                                           reads, CleanUnique,
+                                                           MakeUnique, Evict,
+                                                           WriteBackFull and stores of
+                                                           cores 0 and 1
+msg_stash_once    1     2        2        yes     no       StashOnce from core 1 and
+                                                           from core 0, and reads,
+                                                           upgrades, evictions, stores
+                                                           and silent drops of cores 0
+                                                           and 1
+msg_stash_offline 1     2        2        yes     yes      all four stash requests from
+                                                           I/O, and reads, evictions,
+                                                           stores and silent drops of
+                                                           core 0, which goes offline
+                                                           and is purged
+msg_stash_victim  2     1        2        no      no       all four stash requests from
+                                                           I/O on line 0, and reads,
+                                                           evictions and stores of core
+                                                           0, victim enable toggled
+msg_stash_binv    2     2        2        yes     yes      as msg_stash_victim, victim
+                                                           disabled from reset
+================= ===== ======== ======== ======= ======== ==============================
+
+The stash enable bit is toggled in msg_stash_write, msg_stash_once and
+msg_stash_offline, and it stays set in msg_stash_victim and
+msg_stash_binv. msg_stash_write holds the case of review finding S1 (a
+CleanUnique of the target behind a declined write stash), and
+msg_stash_offline those of S2 and S3 (an offer crossing the offline mark,
+and the enable bit cleared between the offer and the accept).
+msg_stash_binv meets a StashOnce waiting for its answer with a
+back-invalidation of its line in place, and a write stash whose EX entry
+needs the way with a back-invalidation (review finding S4).
+
+Each case in the list below was shown to be reached by a probe, a copy
+of the configuration with one added invariant that fails when the case
+occurs, run on this text. The probes are not part of ``make model``.
+
+* In msg_stash_once, a forwarding snoop on behalf of the target, and an
+  offer that reaches core 0 while its own StashOnce, which names core 0,
+  is outstanding.
+* In msg_stash_write, CompData to the target that claims the CompAck entry,
+  and a CleanUnique of the target waiting while a declined write stash
+  clears its entry.
+* In msg_stash_offline, a purge that empties the way of a write stash under
+  its lock, and an accept that arrives while the enable bit is clear or
+  the core is offline.
+* In msg_stash_victim, a clear whose freed way can be refilled from a valid
+  victim entry.
+* In msg_stash_binv, a back-invalidation of the line of a StashOnce that
+  waits for its answer, and a write stash that parks or starts a
+  back-invalidation for its EX entry.
+
+On an earlier text of the stash rules, a probe found no back-invalidation
+during the offer of a StashOnce with the victim directory enabled and two
+trackers, because two lines always fit in the way and the victim entry.
+msg_stash_binv therefore runs with the victim directory disabled.
+
+Three wider configurations stopped at the limit of 300 s of processor
+time and are not run: msg_stash_write and msg_stash_once with all three
+cores and two sharer pointers (3,020,000 and 3,470,000 states when they
+stopped), and msg_stash_victim with two trackers (2,020,000 states).
+
 3. Pipeline model
 =================
 
@@ -411,78 +520,104 @@ parked operations are woken    A parked lookup has a wake event pending, or a lo
 
 The table below gives the run of every configuration by ``make model``
 on the text of the models in this revision, with two checkers side by
-side, each on one thread of an 8-thread host that other jobs shared.
-Processor time is the user and system time of the checker, to which the
-limit of 300 s applies. Wall-clock time and the load (the 1-minute load
-average when the run started) show how far the host was shared. The
-compile, about two minutes per checker at that load, is not included.
-The checkers of pipe_three_sets and of the two variants of 6.19 were
-reused from an earlier build of the same text. Every configuration
-passed.
+side (``MODEL_JOBS=2``, and ``MODEL_BUILD_JOBS=3`` for the compiles),
+each on one thread of an 8-thread host that other jobs shared. Processor
+time is the user and system time of the checker, to which the limit of
+300 s applies. Wall-clock time and the load (the 1-minute load average
+when the run started) show how far the host was shared. The compiles,
+about 17 minutes for all 51 checkers, are not included. Every
+configuration passed.
 
 =============== ====== ========= ============== ============== =====
 Run             Result States    Processor (s)  Wall-clock (s) Load
 =============== ====== ========= ============== ============== =====
-msg_upgrade     pass   874,249   61             173            20.78
-msg_drop        pass   1,585,836 116            258            20.78
-msg_drop_evict  pass   700,559   49             79             24.02
-msg_drop_lines  pass   1,029,462 112            133            20.64
-msg_io          pass   1,324,670 103            120            20.19
-msg_atomic      pass   967,598   70             157            9.84
-msg_retry       pass   862,524   94             246            10.01
-msg_victim      pass   79,264    9              24             21.87
-msg_ack         pass   52,667    12             38             22.75
-msg_chain       pass   1,127,608 119            289            24.75
-msg_ack_chain   pass   46,345    9              27             24.64
-msg_purge       pass   130,425   14             35             23.93
-msg_purge_ack   pass   35,586    8              23             22.04
-msg_purge_drain pass   668,853   95             222            21.26
-pipe            pass   754,105   31             77             14.66
-pipe_one_bank   pass   730,009   30             70             16.35
-pipe_three_sets pass   859,478   46             94             18.76
+msg_upgrade     pass   874,249   72             72             2.34
+msg_drop        pass   1,585,836 139            139            2.34
+msg_drop_evict  pass   700,559   59             59             2.09
+msg_drop_lines  pass   1,029,462 135            136            2.03
+msg_io          pass   1,324,670 128            129            2.03
+msg_atomic      pass   967,598   84             84             2.02
+msg_retry       pass   862,524   113            114            2.02
+msg_victim      pass   79,264    11             11             2.00
+msg_ack         pass   52,667    15             15             2.00
+msg_chain       pass   1,127,608 150            152            2.00
+msg_ack_chain   pass   46,345    12             12             2.00
+msg_purge       pass   130,425   17             17             2.00
+msg_purge_ack   pass   35,586    11             11             2.00
+msg_purge_drain pass   668,853   117            118            2.00
+pipe            pass   754,105   31             31             2.08
+pipe_one_bank   pass   730,009   31             31             2.04
+pipe_three_sets pass   859,478   48             48             2.03
 =============== ====== ========= ============== ============== =====
 
-msg_chain (119 s) and msg_drop (116 s) are the closest to the limit of
+The stash configurations of section 2.6 ran in the same ``make model``
+run, with the results below.
+
+================= ====== ========= ============== ============== =====
+Run               Result States    Processor (s)  Wall-clock (s) Load
+================= ====== ========= ============== ============== =====
+msg_stash_write   pass   592,478   57             57             2.03
+msg_stash_once    pass   1,149,638 98             98             2.02
+msg_stash_offline pass   157,204   33             33             2.01
+msg_stash_victim  pass   183,344   25             24             2.00
+msg_stash_binv    pass   413,021   101            101            2.08
+================= ====== ========= ============== ============== =====
+
+msg_chain (150 s) and msg_drop (139 s) are the closest to the limit of
 processor time. Before the cuts of section 2.5, the same host gave 220 s
 for msg_chain (2,236,221 states) and 232 s for msg_drop (3,311,532
-states), at loads of 6 to 18. The whole ``make model`` run took 46
-minutes, of which 24 were compiles. The state counts of the pipeline
+states), at loads of 6 to 18. The whole ``make model`` run took 30
+minutes, of which 17 were compiles. The state counts of the pipeline
 configurations did not change when the macro output was added, because
 the output of a bank is defined only while it holds the row of the D1
 operation.
 
+The stash additions left the state counts of the other configurations
+unchanged, and made their checkers slower, because the state and the set
+of rules are larger. Run alone by hand on the same host at a load of 2
+to 6 (rumur, gcc and the checker as the script runs them, timed with the
+shell's ``time``), the msg_chain checker took 118 s of processor time on
+the text before stashing and 132 s on this text, before a last change to
+one condition of the write stash snoops that msg_chain does not reach. An earlier form of the
+stash rules, without the configuration constants at the head of their
+guards, took 167 s in a ``make model`` run.
+
 Every variant reproduced its failure in the same run, as the table below
-shows. Of the directed tests of section 6, only those of counterexample
-6.19 (``dir_vic_stall`` and ``dir_bank_b2_corrected``) were run for this
-revision, with ``make test``, and both passed.
+shows. The directed tests of section 6 were not run for this revision,
+and those of 6.22 to 6.26 are not written yet.
 
 ============================ ========== ======= ============= ==============
 Variant                      Result     States  Processor (s) Wall-clock (s)
 ============================ ========== ======= ============= ==============
-no_coarse_cleanunique_rule   reproduced 521,236 31            59
+no_coarse_cleanunique_rule   reproduced 521,236 42            43
 drop_upgrade_installs        reproduced 3,782   0             0
 snponce_marks_clean          reproduced 12,710  1             1
 early_io_write_completion    reproduced 5,471   0             0
-chain_behind_binv            reproduced 189,337 14            30
-request_during_eviction      reproduced 8,582   0             1
+chain_behind_binv            reproduced 189,337 20            21
+request_during_eviction      reproduced 8,582   1             1
 no_same_set_stall            reproduced 2,457   0             0
-no_second_choice_check       reproduced 91,398  2             5
-second_pass_keeps_choices    reproduced 116,327 4             10
-no_cancel_behind_second_pass reproduced 148,286 6             13
-no_cancel_loses_lines        reproduced 159,904 6             11
-cancel_sent_again_at_once    reproduced 4,037   0             0
+no_second_choice_check       reproduced 91,398  3             3
+second_pass_keeps_choices    reproduced 116,327 4             4
+no_cancel_behind_second_pass reproduced 148,286 7             6
+no_cancel_loses_lines        reproduced 159,904 6             6
+cancel_sent_again_at_once    reproduced 4,037   0             1
 no_bank_rule                 reproduced 1,945   0             0
 ack_entry_drops_chain        reproduced 380     0             0
 ack_entry_drops_lock         reproduced 377     0             0
 ack_release_no_wake          reproduced 1,203   0             0
-ack_entry_drops_lock_pipe    reproduced 14,466  0             1
-ack_release_no_wake_pipe     reproduced 243,307 8             17
-clear_keeps_no_entry         reproduced 672,681 27            47
-wake_lost_in_pipeline        reproduced 97,205  3             6
-freeing_not_a_wake_event     reproduced 422,731 17            26
-purge_edits_draining         reproduced 271,574 32            44
-purge_refills_locked_way     reproduced 5,558   0             1
+ack_entry_drops_lock_pipe    reproduced 14,466  0             0
+ack_release_no_wake_pipe     reproduced 243,307 9             10
+clear_keeps_no_entry         reproduced 672,681 28            29
+wake_lost_in_pipeline        reproduced 97,205  3             3
+freeing_not_a_wake_event     reproduced 422,731 18            19
+purge_edits_draining         reproduced 271,574 41            42
+purge_refills_locked_way     reproduced 5,558   0             0
 purge_keeps_way_pointer      reproduced 1,084   0             0
+stash_decline_keeps_entry    reproduced 221,163 22            23
+stash_target_not_snooped     reproduced 3,596   0             0
+stash_accept_during_request  reproduced 14,542  1             1
+stash_offline_unfenced       reproduced 2,545   0             0
+stash_accept_dropped         reproduced 716     0             0
 ============================ ========== ======= ============= ==============
 
 5. Rules for the specification
@@ -490,7 +625,7 @@ purge_keeps_way_pointer      reproduced 1,084   0             0
 
 Each rule below was needed by the models, or is a decision that the
 models had to make. Rules 5.1 to 5.5, 5.12, 5.14 to 5.19, 5.22, 5.26
-and 5.27 fail without the rule, as section 6 shows.
+to 5.32 fail without the rule, as section 6 shows.
 
 5.1 A CleanUnique confirms the requester only by a pointer match (EX or
 SH). A COARSE entry counts as not listing the requester, so the flow is
@@ -630,6 +765,35 @@ D0 would replace its row at the macro output when both are in one bank.
 Sent again one cycle later, it would be in D0 beside the operation
 accepted in the cancel cycle.
 
+5.28 A write stash snoops its target together with every other core that
+the entry covers, and sends its offer only after every snoop response is
+in. Without the snoop the target declines while it still holds a copy
+that the write has made stale.
+
+5.29 A write stash that has written EX of its target and is declined, or
+whose offer is not sent, clears the entry with a second directory
+operation under its way lock before it releases the line. This is review
+finding S1.
+
+5.30 A core declines an offer while it holds the line or has a request or
+eviction of it outstanding, and from its accept until its CompAck is sent
+the stash is its one transaction for the line.
+
+5.31 An accept is served whatever the enable bit and the offline mask say
+when it arrives. This is review finding S3.
+
+5.32 A core that is to be taken offline declines every offer from then on,
+completes its accepted stashes and only then flushes. This is review
+finding S2.
+
+5.33 A StashOnce makes no directory operation before the answer and holds
+no lock while it waits for it, so a back-invalidation of its line may
+start during the offer (rule 5.21). The models did not check the other
+choice, a lookup before the offer.
+
+The Malkoha-HN Interface Specification gives rules 5.28 to 5.33 in
+sections 14.3 to 14.6 and 14.9.
+
 6. Counterexamples
 ==================
 
@@ -678,7 +842,19 @@ Counterexample                         Directed test
      once                              while a cancelled operation waits)
 6.21 Core takes UC after a CleanUnique ``top_cu_after_drop``
      sent from I
+6.22 Declined write stash keeps EX(t)  ``top_stash_decline_cleanunique``
+6.23 Write stash does not snoop its    ``top_stash_target_holder``
+     target
+6.24 Target accepts with a request     ``top_stash_busy_target``
+     outstanding
+6.25 Target accepts after it was       ``top_stash_offline_fence``
+     marked offline
+6.26 Accept dropped after the enable   ``top_stash_accept_after_disable``
+     bit is cleared
 ====================================== ==========================================
+
+The tests of 6.22 to 6.26 are planned with the RTL of the stash flows and
+are not written yet.
 
 6.1 CleanUnique on a COARSE entry (``no_coarse_cleanunique_rule``,
 msg_upgrade). Core 1 holds line A in S and sends CleanUnique, which is
@@ -915,6 +1091,56 @@ such a CleanUnique to SH2 of the core and a sharer, and requires Comp UC
 without data, the line kept in I, EX of the core, and a later ReadShared
 from another core served from memory.
 
+6.22 Declined write stash keeps EX(t) (``stash_decline_keeps_entry``,
+msg_stash_write). Core 0 reads line 0 and gets E, and core 1 reads it,
+which leaves both cores in S under a COARSE entry. The I/O requester sends
+WriteUniqueFullStash naming core 0, and core 0 then sends CleanUnique,
+which waits behind it. The stash writes EX(0), invalidates both cores and
+takes its data. Software clears the stash enable bit before the commit,
+so the offer is not sent, and the data is written to memory. Without rule
+5.29 the stash completes with EX(0) left in the way, and the CleanUnique
+finds EX(0), which lists core 0 by a pointer, and gets Comp UC without
+data while core 0 holds I. Failed check: a core received Comp for
+CleanUnique without a copy. An earlier run of this variant, on a text of
+msg_stash_write without the toggle of the enable bit, reached the same
+failure through a decline of core 0, whose CleanUnique was outstanding,
+as in review finding S1. ``top_stash_decline_cleanunique`` will drive
+both forms and check with the scoreboard the data that core 0 writes
+back.
+
+6.23 Write stash does not snoop its target (``stash_target_not_snooped``,
+msg_stash_write). Core 0 reads line 0 and holds it in E with EX(0). The
+I/O requester sends WriteUniqueFullStash naming core 0, and without rule
+5.28 its lookup snoops no core, because the entry lists only the target.
+The write is made while core 0 still holds its copy. Failed check: cached
+copies hold the last write.
+
+6.24 Target accepts with a request outstanding
+(``stash_accept_during_request``, msg_stash_write, with the check that an
+accepted stash is its core's one transaction taken out). Core 0 sends
+ReadShared, which waits behind a WriteUniqueFullStash naming core 0.
+Without rule 5.30 core 0 accepts the offer and receives the line in M.
+Its ReadShared then finds EX(0), is served from memory, which the stash
+did not write, and core 0 replaces its line with stale data. Failed check:
+cached copies hold the last write.
+
+6.25 Target accepts after it was marked offline
+(``stash_offline_unfenced``, msg_stash_offline). The I/O requester sends
+StashOnceUnique naming core 0, which holds nothing, and the tracker sends
+its Comp and its offer. Without rule 5.32 core 0 is marked offline before
+the offer arrives and accepts it. The accept is served as a ReadUnique of
+core 0, which installs the line in E while offline. Failed check: offline
+core holds no line. Review finding S2 has a write stash, and the model
+reached the same failure with a StashOnce first.
+
+6.26 Accept dropped after the enable bit is cleared
+(``stash_accept_dropped``, msg_stash_offline). The I/O requester sends
+StashOnceUnique naming core 0, core 0 accepts the offer, and software
+clears the stash enable bit before the accept reaches home. Without rule
+5.31 the tracker reads the bit again, treats the accept as a decline and
+completes, and core 0 waits for a CompData that never comes. Failed check:
+an accepted stash is served. This is review finding S3.
+
 7. Limits of the models
 =======================
 
@@ -984,6 +1210,29 @@ the time limit or is outside the protocol.
   unit. A memory write takes effect when it is entered
   in the outstanding-write table, and a CompAck entry is claimed in the
   same step as the response that names it.
+
+In the stash configurations the message model leaves out the items
+below.
+
+* A stash target other than core 0, and more than one stash target in a
+  run.
+* Atomics, plain I/O requests beside the stash requests, and several
+  requests outstanding from the I/O requester, which has one slot.
+* Write stashes together with StashOnce from a core, StashOnce from the
+  I/O requester together with upgrades, and stashes with three cores on
+  one line, with two sharer pointers or with CleanUnique from I after a
+  silent drop.
+* The victim directory enabled with two trackers, the CompAck table
+  with the victim directory enabled, the purge with two lines, and the
+  liveness check in msg_stash_write, msg_stash_once and msg_stash_victim.
+  Liveness is checked in msg_stash_offline and msg_stash_binv.
+* The room at the target (a core may always decline), unexpected and
+  error answers, the counters, the field checks and memory errors. The
+  order of the SnpStash and the Comp at the ports is not modelled,
+  because the model sends both in one step and the network keeps no
+  order.
+* A SnpStash presented before every snoop response of a write stash is
+  in. Rule 5.28 keeps the order, and the other order was not run.
 
 The pipeline model leaves out the protocol flows, the ordering of replays
 against new lookups (a cancelled operation is modelled ahead of new ones),
