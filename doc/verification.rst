@@ -1201,6 +1201,12 @@ The results are listed in the table below.
      - 3,801
      - 280 passed, 0 failed
 
+A second run on a clean clone of the same RTL, tests and scripts, with only
+documents and the message model changed, took 2,375 s of wall time and 4,549
+processor seconds (tests 1,138 s, coverage 865 s, formal 302 s, mutants
+345 s) and ended 280 passed, 0 failed, so the test step's processor time
+varies by about half with the machine.
+
 The run of the table took 35 minutes of wall time, within the 45 minutes
 required and above the half hour aimed at. Its 3,801 processor seconds take
 about 32 minutes on two idle cores. It holds the register-file line store
