@@ -204,7 +204,8 @@ structure, and its fields are listed below from the most significant bit down.
 -----------
 
 The request opcodes are listed in the table below. The class column gives the requesters that may
-send each opcode. Any other value is an undefined opcode.
+send each opcode. The stash requests of section 14.1 (0x10 to 0x13) are also defined. Any other
+value is an undefined opcode.
 
 ====== ================= ======== ==================================================================
 Code   Request           Class    Purpose
@@ -1112,7 +1113,8 @@ Code Kind      Priority Condition
 ==== ========= ======== =============================================================================
 0    opcode    1        The opcode is not in section 3.1.
 2    source    2        ``src_id`` is 72 or above.
-1    class     3        A core opcode from an I/O requester, or an I/O opcode from a core.
+1    class     3        A core opcode from an I/O requester, or an I/O opcode or write stash
+                        (section 14.1) from a core.
 6    offline   4        The source is a core that is marked offline.
 3    address   5        The slice index of ``addr`` (section 4) is not ``strap_slice_idx``.
 4    atomic    6        An atomic with an illegal size or an address not aligned to its size
@@ -1499,12 +1501,13 @@ not counted. The register map is given in the table below.
 ====== =============== ========== ============ ==================================================
 Offset Name            Access     Reset        Fields
 ====== =============== ========== ============ ==================================================
-0x000  ID              RO         0x4D484E10   [31:8] NAME, 0x4D484E (MHN in ASCII).
+0x000  ID              RO         0x4D484E11   [31:8] NAME, 0x4D484E (MHN in ASCII).
                                                [7:4] MAJOR and [3:0] MINOR, the release
-                                               (1.0)
+                                               (1.1)
 0x004  STRAPS          RO         strap pins   [4:0] slice index, [14:8] node ID
 0x008  CTRL            RW         0x00000001   [0] VIC_EN, victim directory enable.
                                                [1] PURGE_START, reads 0.
+                                               [2] STASH_EN (section 14.8).
 0x00C  STATUS          RO         0            [0] SCRUB_DONE, [1] PURGE_BUSY,
                                                [2] PURGE_DONE
 0x010  IRQ_STATUS      W1C        0            [0] REQ_ERR, [1] UNEXP, [2] MEM_WERR,
@@ -1540,6 +1543,8 @@ Offset Name            Access     Reset        Fields
                        clears                  since reset or the last write
 0x080  RETIRE0 to      RO         0            Retire table entry i at offset 0x080 + 4i:
 0x09C  RETIRE7                                 [31] valid, [26:16] set, [3:0] way
+0x0A0  CNT_STASH_*     counter    0            Three stash counters at 0x0A0 to 0x0A8
+                                               (section 14.8)
 ====== =============== ========== ============ ==================================================
 
 After a write, TRK_HWM restarts from the current number of busy trackers. In the layout
@@ -1703,9 +1708,7 @@ The overflow test runs under the conditions below:
 =====================================================================================================
 
 Home-side stashing places a line in the cache of a named core, the stash target t, which did not
-request it. This section is specified but not yet built in this release, and until it is built a
-request with one of the opcodes of section 14.1 is refused by the field check as an undefined
-opcode (section 9.1). An I/O requester can write a line and have the new line placed at t, and any
+request it. An I/O requester can write a line and have the new line placed at t, and any
 requester can have a line placed at t without writing it. The slice offers the line to t with a
 snoop, and t accepts or declines, so a core never receives a line that it cannot take. The
 requester gets its completion before the offer and never waits for t. A declined offer leaves
@@ -1787,9 +1790,10 @@ way lock and the completion of section 6.9 apply. After StashDecline, or when no
 nothing is sent to t. The tracker keeps the line until its last message, as a read does.
 
 A StashOnceUnique or StashOnceShared makes no directory update before the answer. It reaches the
-head when any other request would make its lookup, which is after every earlier request to the line
-has completed and after any back-invalidation of the line (section 8.7). It then sends Comp I to r
-and the offer. On StashAccept it makes its lookup as a ReadUnique (StashOnceUnique) or ReadShared
+head once every earlier request to the line has completed. It then sends Comp I to r and the offer.
+It does not wait for a back-invalidation of the line first, because it holds nothing until its
+lookup, and its lookup after an accept waits for the back-invalidation as any lookup does (section
+8.7). On StashAccept it makes its lookup as a ReadUnique (StashOnceUnique) or ReadShared
 (StashOnceShared) from t with TxnID u, and from then on it is that read in every respect (sections
 6.2, 6.3 and 6.9). The table below gives the outcomes.
 
@@ -1907,9 +1911,8 @@ then held by an offline core, which is the requester's error.
 
 The errors of stash requests are handled as in the list below.
 
-* Field checks. In this release every stash opcode fails the opcode check (code 0). Once stashing
-  is built, a write stash from a core fails the class check (code 1), and the other checks of
-  section 9.1 apply as to any request.
+* Field checks. A write stash from a core fails the class check (code 1), and the other checks of
+  section 9.1 apply as to any request. ``stash_tgt`` is not checked.
 * Unexpected answers. A StashAccept or StashDecline whose ``txn_id`` names a tracker or slot with
   no offer outstanding is an unexpected flit (section 9.4). A StashAccept or StashDecline with
   ``err`` other than OK, and a SnpResp or SnpRespFwded whose ``txn_id`` names a tracker whose offer
@@ -1930,8 +1933,7 @@ The errors of stash requests are handled as in the list below.
 14.8 Registers
 --------------
 
-Stashing adds the register fields below to the map of section 11. In this release they are not
-built, so CTRL bit 2 reads 0 and ignores writes, and the three counter offsets are unmapped.
+Stashing adds the register fields below to the map of section 11.
 
 ====== ================== ========== ============ ==================================================
 Offset Name               Access     Reset        Fields
@@ -1989,7 +1991,9 @@ Two stashes to one line                     Served in the line's order, so the s
 Several offers to one core                  At most one offer per line is outstanding at a core
                                             from this slice. Offers for different lines are
                                             independent.
-Back-invalidation before the stash heads    The stash waits for it (section 8.7).
+Back-invalidation before the stash heads    A write stash waits for it at its lookup (section 8.7).
+                                            A StashOnce sends its Comp and offer without waiting,
+                                            and after an accept its lookup waits for it.
 Back-invalidation during a StashOnce offer  Allowed, because a StashOnce holds no lock before its
                                             lookup. Its snoops may reach t, which answers as a core
                                             in I. After an accept the lookup waits for the

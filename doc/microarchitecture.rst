@@ -869,3 +869,83 @@ Alone, the unit holds 606 flip-flops by the Yosys count of ``syn/flop_stat.tcl``
 as the top, more than its budget of 400 in the slice architecture. Most of them are the merged
 window of the first stage and the new and old windows of the second. In the data buffer only the
 first stage's control and its two 64-bit arithmetic operands remain (section 5.1).
+
+9 Home-side stashing
+====================
+
+Stashing adds no unit. The trackers run the stash flows of section 14 of the specification, the
+snoop engine sends the offers and routes their answers, and the registers hold the enable bit and
+the three counters. The directory sees only lookups, so it needs no new operation kind.
+
+9.1 Trackers
+------------
+
+Intake allocates a stash request like any request, and the stash target travels in the ``size`` and
+``amo_op`` fields of ``req_trk_alloc`` (``req_stash_tgt`` in ``mhn_pkg``). A tracker keeps the
+target in the register that holds the operand of an atomic until it sends its offer.
+
+A write stash decides at its lookup whether it goes ahead. In the cycle in which its lookup is
+accepted at the directory port the tracker reads ``csr_stash_en`` and bit t of
+``csr_offline_mask``. When both allow it, the lookup carries the stash opcode with ``src_id`` t, so
+that ``flow_decode`` writes EX(t) and snoops every holder, t included. Otherwise the lookup carries
+WriteUniqueFull or WriteUniquePtl with the requester's ID, and the tracker keeps that opcode, so
+that the request is the plain write from then on. A replayed lookup reads both again, and a write
+stash that has once been sent as a plain write stays one.
+
+A write stash that is declined, or whose offer was not sent, makes its second directory operation
+as a lookup with opcode Evict and ``src_id`` t. The tracker still holds its lock, which the lookup
+leaves out of its lock masks as for any lookup of its own client. ``flow_decode`` turns EX(t) into
+INV, a freed way is refilled as section 10.4 of the specification gives, and a line that a purge
+has already turned INV is a miss that writes nothing. The operation needs no room, so it is never
+answered PARK. It can be answered REPLAY and is then sent again like any lookup. The tracker
+completes once the DONE response of this operation has come and its memory write is entered.
+
+A StashOnce that heads its chain sends Comp I to its requester and then its offer, with no lookup.
+On an accept the tracker takes the read that the request becomes as its opcode, t as its requester
+and the TxnID of the accept as its TxnID, and requests its lookup with the priority of a woken
+tracker. A write stash that is accepted takes t and that TxnID in the same way after its Comp has
+left, so that its CompData, the forwarding fields and the CompAck table see a read by t.
+
+9.2 Offers and answers
+----------------------
+
+The table below lists the nets of the offers.
+
+========================= ========= ===============================================================
+Net                       Direction Meaning
+========================= ========= ===============================================================
+``trk_snp_offer_valid``   trk > snp Valid/ready with ``trk_snp_offer`` (tracker, target, line): one
+``trk_snp_offer``                   offer. A tracker asks for it only after its Comp has entered
+``snp_trk_offer_ready``   snp > trk the RSP out register, and has at most one offer open.
+``snp_trk_answer_valid``  snp > trk Pulse with ``snp_trk_answer`` (tracker, accept, TxnID u): the
+``snp_trk_answer``                  answer to the offer of that tracker, at most one a cycle.
+``csr_stash_en``          csr > trk CTRL.STASH_EN, registered.
+                          csr > snp
+``csr_offline_mask``      csr > trk The offline mask, which the trackers read for a write stash.
+``snp_csr_stash_offer``   snp > csr Pulse: a SnpStash was sent on SNP out.
+``snp_csr_stash_accept``  snp > csr Pulse: an accept was passed to its tracker.
+``snp_csr_stash_decline`` snp > csr Pulse: a decline, or an answer counted as one, was passed
+                                    to its tracker.
+========================= ========= ===============================================================
+
+``mhn_snp`` reads ``csr_stash_en`` and bit t of ``csr_offline_mask`` in the cycle in which it would
+load the offer for SNP out. When either forbids it, the offer is dropped without a flit, it is
+answered as declined in the same or the next cycle, and no counter counts it. Otherwise the
+SnpStash is loaded, sent to t alone with the tracker index as TxnID, and the tracker's offer is
+open from the cycle after the flit is sent.
+
+``mhn_snp`` keeps one open bit per tracker. A StashAccept or StashDecline from RSP in whose
+``txn_id`` names a tracker with an open offer closes it and is passed on as the answer, the accept
+with the TxnID u from its ``dbid`` field. An answer with ``err`` other than OK, and a SnpResp or
+SnpRespFwded whose ``txn_id`` names a tracker with an open offer, are reported on
+``snp_csr_unexp`` and passed on as a decline. A StashAccept or StashDecline for a tracker or slot
+without an open offer is reported on ``snp_csr_unexp`` and dropped. Snoop data never answers an
+offer and is dropped as section 4 gives. The RSP in decoder of ``mhn_trk`` leaves StashAccept and StashDecline
+to ``mhn_snp`` and does not report them itself.
+
+9.3 Data buffer
+---------------
+
+The CompData of an accepted WriteUniqueFullStash is sent from the buffer line that holds the write
+data, with ``resp`` UD. ``mhn_dat`` sets ``pass_dirty`` on CompData with ``resp`` UD and on no
+other CompData, because no other flow grants UD.

@@ -58,6 +58,26 @@ package mhn_flow_pkg;
         (opcode == REQ_WRITE_UNIQUE_PTL);
   endfunction
 
+  function automatic logic op_is_stash_write(req_op_e opcode);
+    return (opcode == REQ_WRITE_UNIQUE_FULL_STASH) || (opcode == REQ_WRITE_UNIQUE_PTL_STASH);
+  endfunction
+
+  function automatic logic op_is_stash_once(req_op_e opcode);
+    return (opcode == REQ_STASH_ONCE_UNIQUE) || (opcode == REQ_STASH_ONCE_SHARED);
+  endfunction
+
+  // The write stash without its stash, and the read that an accepted
+  // StashOnce becomes
+  function automatic req_op_e op_stash_plain(req_op_e opcode);
+    unique case (opcode)
+      REQ_WRITE_UNIQUE_FULL_STASH: return REQ_WRITE_UNIQUE_FULL;
+      REQ_WRITE_UNIQUE_PTL_STASH:  return REQ_WRITE_UNIQUE_PTL;
+      REQ_STASH_ONCE_UNIQUE:       return REQ_READ_UNIQUE;
+      REQ_STASH_ONCE_SHARED:       return REQ_READ_SHARED;
+      default:                     return opcode;
+    endcase
+  endfunction
+
   function automatic logic op_is_core(req_op_e opcode);
     return (opcode == REQ_READ_SHARED) || (opcode == REQ_READ_UNIQUE) ||
         (opcode == REQ_CLEAN_UNIQUE) || (opcode == REQ_MAKE_UNIQUE) || (opcode == REQ_EVICT) ||
@@ -65,7 +85,9 @@ package mhn_flow_pkg;
   endfunction
 
   // The directory pipeline and the trackers both take their decisions from here.
-  // Only cores cache, so the top bit of the requester ID is not read.
+  // Only cores cache, so the top bit of the requester ID is not read. A write
+  // stash that goes ahead is looked up with its target in place of the
+  // requester, and its second operation is an Evict of the target.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic flow_t flow_decode(req_op_e opcode, state_t prior, node_id_t requester);
     flow_t    flow;
@@ -191,11 +213,23 @@ package mhn_flow_pkg;
         end
       end
 
-      REQ_WRITE_UNIQUE_PTL: begin
+      REQ_WRITE_UNIQUE_FULL_STASH: begin
         flow.first_rsp     = RSP1_DBID;
         flow.data_from_req = 1'b1;
         flow.mem_write     = 1'b1;
-        flow.next          = state_t'{fmt: FMT_INV, sharers: '0};
+        flow.next          = st_ex(core);
+        if (present) begin
+          flow.snp_op  = SNP_INVALIDATE;
+          flow.snp_tgt = TGT_ALL;
+        end
+      end
+
+      REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_PTL_STASH: begin
+        flow.first_rsp     = RSP1_DBID;
+        flow.data_from_req = 1'b1;
+        flow.mem_write     = 1'b1;
+        flow.next          = (opcode == REQ_WRITE_UNIQUE_PTL_STASH) ? st_ex(core) :
+            state_t'{fmt: FMT_INV, sharers: '0};
         if (prior.fmt == FMT_EX) begin
           flow.snp_op         = SNP_UNIQUE;
           flow.snp_tgt        = TGT_OWNER;

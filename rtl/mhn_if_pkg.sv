@@ -116,6 +116,20 @@ package mhn_if_pkg;
     cstate_e  owner_final;
   } snp_trk_done_t;
 
+  // Stash offer of a tracker, sent to its target alone
+  typedef struct packed {
+    trk_idx_t trk;
+    core_id_t tgt;
+    line_t    line;
+  } trk_snp_offer_t;
+
+  // Answer to an offer. An offer that was not sent is answered as declined.
+  typedef struct packed {
+    trk_idx_t trk;
+    logic     accept;
+    txn_id_t  txn;
+  } snp_trk_answer_t;
+
   // Data buffer event
   typedef enum logic [1:0] {
     DEV_WRITE_DATA = 2'h0,

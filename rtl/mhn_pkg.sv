@@ -217,19 +217,23 @@ package mhn_pkg;
   // ==========================================================================
 
   typedef enum logic [4:0] {
-    REQ_READ_SHARED       = 5'h01,
-    REQ_READ_UNIQUE       = 5'h02,
-    REQ_CLEAN_UNIQUE      = 5'h03,
-    REQ_MAKE_UNIQUE       = 5'h04,
-    REQ_EVICT             = 5'h05,
-    REQ_WRITE_BACK_FULL   = 5'h06,
-    REQ_READ_ONCE         = 5'h07,
-    REQ_WRITE_UNIQUE_FULL = 5'h08,
-    REQ_WRITE_UNIQUE_PTL  = 5'h09,
-    REQ_ATOMIC_STORE      = 5'h0a,
-    REQ_ATOMIC_LOAD       = 5'h0b,
-    REQ_ATOMIC_SWAP       = 5'h0c,
-    REQ_ATOMIC_COMPARE    = 5'h0d
+    REQ_READ_SHARED             = 5'h01,
+    REQ_READ_UNIQUE             = 5'h02,
+    REQ_CLEAN_UNIQUE            = 5'h03,
+    REQ_MAKE_UNIQUE             = 5'h04,
+    REQ_EVICT                   = 5'h05,
+    REQ_WRITE_BACK_FULL         = 5'h06,
+    REQ_READ_ONCE               = 5'h07,
+    REQ_WRITE_UNIQUE_FULL       = 5'h08,
+    REQ_WRITE_UNIQUE_PTL        = 5'h09,
+    REQ_ATOMIC_STORE            = 5'h0a,
+    REQ_ATOMIC_LOAD             = 5'h0b,
+    REQ_ATOMIC_SWAP             = 5'h0c,
+    REQ_ATOMIC_COMPARE          = 5'h0d,
+    REQ_WRITE_UNIQUE_FULL_STASH = 5'h10,
+    REQ_WRITE_UNIQUE_PTL_STASH  = 5'h11,
+    REQ_STASH_ONCE_UNIQUE       = 5'h12,
+    REQ_STASH_ONCE_SHARED       = 5'h13
   } req_op_e;
 
   typedef enum logic [2:0] {
@@ -238,7 +242,8 @@ package mhn_pkg;
     SNP_UNIQUE     = 3'h2,
     SNP_INVALIDATE = 3'h3,
     SNP_SHARED_FWD = 3'h4,
-    SNP_UNIQUE_FWD = 3'h5
+    SNP_UNIQUE_FWD = 3'h5,
+    SNP_STASH      = 3'h6
   } snp_op_e;
 
   // Home to requester and requester to home share one encoding space
@@ -250,7 +255,9 @@ package mhn_pkg;
     RSP_CREDIT_GRANT   = 4'h5,
     RSP_COMP_ACK       = 4'h8,
     RSP_SNP_RESP       = 4'h9,
-    RSP_SNP_RESP_FWDED = 4'ha
+    RSP_SNP_RESP_FWDED = 4'ha,
+    RSP_STASH_ACCEPT   = 4'hb,
+    RSP_STASH_DECLINE  = 4'hc
   } rsp_op_e;
 
   typedef enum logic [2:0] {
@@ -304,6 +311,11 @@ package mhn_pkg;
     amo_op_e    amo_op;
     logic       credited;
   } req_flit_t;
+
+  // Stash requests name their target core in the size and amo_op bits
+  function automatic core_id_t req_stash_tgt(logic [2:0] size, amo_op_e amo_op);
+    return {size, amo_op};
+  endfunction
 
   typedef struct packed {
     node_id_t             tgt_id;
