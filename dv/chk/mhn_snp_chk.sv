@@ -9,28 +9,43 @@ module mhn_snp_chk
 #(
     parameter int COUNT_WIDTH = $clog2(NUM_CORES + 1)
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         trk_snp_job_valid,
-    input logic                         snp_trk_job_ready,
-    input logic      [     SNP_JOB_W:0] snp_trk_free_jobs,
-    input logic                         snp_out_valid,
-    input logic                         snp_out_ready,
-    input snp_flit_t                    snp_out_flit,
-    input logic                         snp_trk_done_valid,
-    input logic      [NUM_SNP_JOBS-1:0] slot_free,
-    input logic      [NUM_SNP_JOBS-1:0] slot_request,
-    input logic                         emit_fire,
-    input logic      [ COUNT_WIDTH-1:0] slot_count        [NUM_SNP_JOBS],
-    input logic      [NUM_SNP_JOBS-1:0] rsp_hit,
-    input logic      [NUM_SNP_JOBS-1:0] dat_hit,
-    input logic                         job_fire
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               trk_snp_job_valid,
+    input trk_snp_job_t                       trk_snp_job,
+    input logic                               snp_trk_job_ready,
+    input logic            [     SNP_JOB_W:0] snp_trk_free_jobs,
+    input logic                               snp_out_valid,
+    input logic                               snp_out_ready,
+    input snp_flit_t                          snp_out_flit,
+    input logic                               snp_trk_done_valid,
+    input logic            [NUM_SNP_JOBS-1:0] slot_free,
+    input logic            [NUM_SNP_JOBS-1:0] slot_request,
+    input logic                               emit_fire,
+    input logic                               emit_offline,
+    input logic            [ COUNT_WIDTH-1:0] slot_count           [NUM_SNP_JOBS],
+    input logic            [NUM_SNP_JOBS-1:0] rsp_hit,
+    input logic            [NUM_SNP_JOBS-1:0] dat_hit,
+    input logic                               job_fire,
+    input logic                               trk_snp_offer_valid,
+    input trk_snp_offer_t                     trk_snp_offer,
+    input logic                               snp_trk_offer_ready,
+    input logic                               snp_trk_answer_valid,
+    input snp_trk_answer_t                    snp_trk_answer,
+    input logic                               snp_csr_stash_offer,
+    input logic                               snp_csr_stash_accept,
+    input logic                               snp_csr_stash_decline,
+    input logic                               offer_load,
+    input logic                               offer_send,
+    input logic                               offer_sent,
+    input logic            [     NUM_TRK-1:0] offer_open
 );
 
   // Reset
   a_quiet_in_reset :
   assert property (@(posedge clk)
-      !rst_n |-> !snp_trk_job_ready && !snp_out_valid && !snp_trk_done_valid);
+      !rst_n |-> !snp_trk_job_ready && !snp_out_valid && !snp_trk_done_valid &&
+      !snp_trk_offer_ready && !snp_trk_answer_valid && (offer_open == '0));
 
   // Free count and ready
   a_free_count :
@@ -49,9 +64,15 @@ module mhn_snp_chk
       snp_out_valid && !snp_out_ready |=> snp_out_valid && $stable(
       snp_out_flit
   ));
+  // A target found offline is passed over without SNP out
   a_emit_only_when_free :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      emit_fire |-> (!snp_out_valid || snp_out_ready) && (slot_request != '0));
+      emit_fire && !emit_offline |-> (!snp_out_valid || snp_out_ready) && !offer_load);
+  a_emit_has_request :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) emit_fire |-> (slot_request != '0));
+  a_offer_only_when_free :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      offer_load |-> !snp_out_valid || snp_out_ready);
   a_snoop_to_core :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       snp_out_valid |-> snp_out_flit.tgt_id < node_id_t'(NUM_CORES));
@@ -75,6 +96,115 @@ module mhn_snp_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {snp_trk_job_ready, snp_trk_free_jobs, snp_out_valid, snp_trk_done_valid, job_fire}
   ));
+  a_offer_known :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
+      {
+        snp_trk_offer_ready,
+        snp_trk_answer_valid,
+        snp_csr_stash_offer,
+        snp_csr_stash_accept,
+        snp_csr_stash_decline,
+        offer_open
+      }
+  ));
+
+  // ==========================================================================
+  // Stash offers
+  // ==========================================================================
+
+  // Offers of each tracker from intake to answer, their targets, and whether
+  // the SnpStash has left
+  logic     [NUM_TRK-1:0] offer_owed;
+  logic     [NUM_TRK-1:0] offer_flit_sent;
+  core_id_t               offer_target    [NUM_TRK];
+  logic                   offer_intake;
+  logic                   stash_flit_sent;
+  trk_idx_t               stash_flit_trk;
+
+  assign offer_intake    = trk_snp_offer_valid && snp_trk_offer_ready;
+  assign stash_flit_sent = snp_out_valid && snp_out_ready && (snp_out_flit.opcode == SNP_STASH);
+  assign stash_flit_trk  = trk_idx_t'(snp_out_flit.txn_id);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_owed      <= '0;
+      offer_flit_sent <= '0;
+    end else begin
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        if (snp_trk_answer_valid && (snp_trk_answer.trk == trk_idx_t'(trk))) begin
+          offer_owed[trk]      <= 1'b0;
+          offer_flit_sent[trk] <= 1'b0;
+        end
+        if (stash_flit_sent && (stash_flit_trk == trk_idx_t'(trk))) begin
+          offer_flit_sent[trk] <= 1'b1;
+        end
+        if (offer_intake && (trk_snp_offer.trk == trk_idx_t'(trk))) begin
+          offer_owed[trk]   <= 1'b1;
+          offer_target[trk] <= trk_snp_offer.tgt;
+        end
+      end
+    end
+  end
+
+  // Offer handshake
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_snp_offer_valid && !snp_trk_offer_ready |=> trk_snp_offer_valid && $stable(
+      trk_snp_offer
+  ));
+  a_offer_single :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      offer_intake |-> !offer_owed[trk_snp_offer.trk]);
+
+  // A SnpStash goes to the target of its offer once, with no forwarding fields
+  a_stash_target :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      snp_out_valid && (snp_out_flit.opcode == SNP_STASH) |->
+      (snp_out_flit.txn_id < txn_id_t'(NUM_TRK)) && offer_owed[stash_flit_trk] &&
+      (snp_out_flit.tgt_id == node_id_t'(offer_target[stash_flit_trk])) &&
+      (snp_out_flit.fwd_nid == '0) && (snp_out_flit.fwd_txn_id == '0));
+  a_stash_once :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      stash_flit_sent |-> !offer_flit_sent[stash_flit_trk]);
+  a_stash_offer_count :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) |-> snp_csr_stash_offer == $past(
+      stash_flit_sent
+  ));
+
+  // One answer per offer, an accept only after the SnpStash has left
+  a_answer_owed :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      snp_trk_answer_valid |-> offer_owed[snp_trk_answer.trk]);
+  a_accept_after_flit :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      snp_trk_answer_valid && snp_trk_answer.accept |-> offer_flit_sent[snp_trk_answer.trk]);
+  a_open_owed :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (offer_open & ~(offer_owed & offer_flit_sent)) == '0);
+
+  // Counter pulses go with answers of sent offers only
+  a_accept_count :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      snp_csr_stash_accept == (snp_trk_answer_valid && snp_trk_answer.accept));
+  a_decline_count :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      snp_csr_stash_decline == (snp_trk_answer_valid && !snp_trk_answer.accept &&
+                                offer_flit_sent[snp_trk_answer.trk]));
+  a_send_is_load :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) offer_send |-> offer_load);
+  a_sent_is_stash :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) offer_sent == stash_flit_sent);
+
+  // A tracker with an open offer has no snoop job, so a snoop response to
+  // it can only answer the offer
+  a_offer_job_apart :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) job_fire && !agent_is_binv(
+      trk_snp_job.agent
+  ) |-> !offer_owed[agent_trk(
+      trk_snp_job.agent
+  )]);
 
   // ==========================================================================
   // Slot occupancy report

@@ -1,1 +1,2 @@
+rtl/snp/mhn_snp_offer.sv
 rtl/snp/mhn_snp.sv

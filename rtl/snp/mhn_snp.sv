@@ -7,33 +7,42 @@ module mhn_snp
   import mhn_flow_pkg::*;
   import mhn_if_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  slice_idx_t                    strap_slice_idx,
-    input  node_id_t                      strap_node_id,
-    input  logic                          trk_snp_job_valid,
-    input  trk_snp_job_t                  trk_snp_job,
-    output logic                          snp_trk_job_ready,
-    output logic          [  SNP_JOB_W:0] snp_trk_free_jobs,
-    output logic                          snp_out_valid,
-    input  logic                          snp_out_ready,
-    output snp_flit_t                     snp_out_flit,
-    input  logic                          rsp_in_valid,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  slice_idx_t                      strap_slice_idx,
+    input  node_id_t                        strap_node_id,
+    input  logic                            trk_snp_job_valid,
+    input  trk_snp_job_t                    trk_snp_job,
+    output logic                            snp_trk_job_ready,
+    output logic            [  SNP_JOB_W:0] snp_trk_free_jobs,
+    output logic                            snp_out_valid,
+    input  logic                            snp_out_ready,
+    output snp_flit_t                       snp_out_flit,
+    input  logic                            rsp_in_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Snoop responses need neither DBID, pass_dirty nor err
-    input  rsp_flit_t                     rsp_in_flit,
-    input  logic                          dat_trk_evt_valid,
-    input  dat_trk_evt_t                  dat_trk_evt,
+    input  rsp_flit_t                       rsp_in_flit,
+    input  logic                            dat_trk_evt_valid,
+    input  dat_trk_evt_t                    dat_trk_evt,
     // verilator lint_on UNUSEDSIGNAL
-    input  node_id_t                      dat_snp_evt_src_id,
-    output logic                          snp_trk_evt_valid,
-    output logic                          snp_trk_done_valid,
-    output snp_trk_done_t                 snp_trk_done,
-    input  logic          [NUM_CORES-1:0] csr_offline_mask,
-    output logic                          snp_csr_unexp_valid,
-    output unexp_log_t                    snp_csr_unexp,
-    output logic                          snp_csr_unexp_data_valid,
-    output unexp_log_t                    snp_csr_unexp_data
+    input  node_id_t                        dat_snp_evt_src_id,
+    output logic                            snp_trk_evt_valid,
+    output logic                            snp_trk_done_valid,
+    output snp_trk_done_t                   snp_trk_done,
+    input  logic                            trk_snp_offer_valid,
+    input  trk_snp_offer_t                  trk_snp_offer,
+    output logic                            snp_trk_offer_ready,
+    output logic                            snp_trk_answer_valid,
+    output snp_trk_answer_t                 snp_trk_answer,
+    input  logic            [NUM_CORES-1:0] csr_offline_mask,
+    input  logic                            csr_stash_en,
+    output logic                            snp_csr_stash_offer,
+    output logic                            snp_csr_stash_accept,
+    output logic                            snp_csr_stash_decline,
+    output logic                            snp_csr_unexp_valid,
+    output unexp_log_t                      snp_csr_unexp,
+    output logic                            snp_csr_unexp_data_valid,
+    output unexp_log_t                      snp_csr_unexp_data
 );
 
   // ==========================================================================
@@ -125,55 +134,71 @@ module mhn_snp
   // Declarations
   // ==========================================================================
 
-  slot_state_e                      slot_state      [NUM_SNP_JOBS];
-  slot_state_e                      slot_next       [NUM_SNP_JOBS];
-  job_t                             slot_job        [NUM_SNP_JOBS];
-  count_t                           slot_count      [NUM_SNP_JOBS];
-  merge_t                           slot_merge      [NUM_SNP_JOBS];
+  slot_state_e                         slot_state      [NUM_SNP_JOBS];
+  slot_state_e                         slot_next       [NUM_SNP_JOBS];
+  job_t                                slot_job        [NUM_SNP_JOBS];
+  count_t                              slot_count      [NUM_SNP_JOBS];
+  merge_t                              slot_merge      [NUM_SNP_JOBS];
 
-  logic        [  NUM_SNP_JOBS-1:0] slot_free;
-  logic        [  NUM_SNP_JOBS-1:0] slot_free_next;
-  logic        [  NUM_SNP_JOBS-1:0] slot_active;
-  logic        [  NUM_SNP_JOBS-1:0] slot_done;
-  logic        [  NUM_SNP_JOBS-1:0] slot_request;
-  logic        [     SNP_JOB_W-1:0] alloc_slot;
-  logic        [SlotCountWidth-1:0] free_jobs;
-  logic        [SlotCountWidth-1:0] free_jobs_next;
+  logic           [  NUM_SNP_JOBS-1:0] slot_free;
+  logic           [  NUM_SNP_JOBS-1:0] slot_free_next;
+  logic           [  NUM_SNP_JOBS-1:0] slot_active;
+  logic           [  NUM_SNP_JOBS-1:0] slot_done;
+  logic           [  NUM_SNP_JOBS-1:0] slot_request;
+  logic           [     SNP_JOB_W-1:0] alloc_slot;
+  logic           [SlotCountWidth-1:0] free_jobs;
+  logic           [SlotCountWidth-1:0] free_jobs_next;
 
-  logic                             job_fire;
-  job_t                             job_new;
-  logic                             job_has_target;
-  logic        [   NumPointers-1:0] pointer_live;
-  logic        [        GROUPS-1:0] groups_live;
-  group_idx_t                       job_first_group;
+  logic                                job_fire;
+  job_t                                job_new;
+  logic                                job_has_target;
+  logic           [   NumPointers-1:0] pointer_live;
+  logic           [        GROUPS-1:0] groups_live;
+  group_idx_t                          job_first_group;
 
-  logic                             out_free;
-  logic                             emit_fire;
-  logic                             emit_send;
-  logic                             emit_offline;
-  logic        [  NUM_SNP_JOBS-1:0] emit_grant;
-  logic        [     SNP_JOB_W-1:0] emit_slot;
+  logic                                out_free;
+  logic                                out_is_offer;
+  logic                                emit_fire;
+  logic                                emit_send;
+  logic                                emit_offline;
+  logic           [  NUM_SNP_JOBS-1:0] emit_grant;
+  logic           [     SNP_JOB_W-1:0] emit_slot;
   // verilator lint_off UNUSEDSIGNAL
   // The flit needs neither the skip flags nor the line offset
-  job_t                             emit_job;
-  pa_t                              emit_line_pa;
+  job_t                                emit_job;
+  pa_t                                 emit_line_pa;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [               1:0] emit_member;
-  core_id_t                         emit_core;
+  logic           [               1:0] emit_member;
+  core_id_t                            emit_core;
 
-  logic                             rsp_is_snoop;
-  logic                             rsp_in_range;
-  logic        [  NUM_SNP_JOBS-1:0] rsp_hit;
-  logic                             rsp_unexpected;
-  logic                             dat_is_snoop;
-  logic        [  NUM_SNP_JOBS-1:0] dat_hit;
-  logic                             dat_unexpected;
+  logic                                offer_valid;
+  trk_snp_offer_t                      offer_held;
+  logic                                offer_first;
+  logic                                offer_pick;
+  logic                                offer_load;
+  logic                                offer_send;
+  logic                                offer_sent;
+  // verilator lint_off UNUSEDSIGNAL
+  // The flit needs no line offset, and the open bits are for the checker
+  pa_t                                 offer_line_pa;
+  logic           [       NUM_TRK-1:0] offer_open;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                rsp_offer_open;
+  logic                                answer_unexp;
 
-  logic                             done_fire;
-  logic                             emit_any;
-  logic                             done_any;
-  logic        [  NUM_SNP_JOBS-1:0] done_grant;
-  logic        [     SNP_JOB_W-1:0] done_slot;
+  logic                                rsp_is_snoop;
+  logic                                rsp_in_range;
+  logic           [  NUM_SNP_JOBS-1:0] rsp_hit;
+  logic                                rsp_unexpected;
+  logic                                dat_is_snoop;
+  logic           [  NUM_SNP_JOBS-1:0] dat_hit;
+  logic                                dat_unexpected;
+
+  logic                                done_fire;
+  logic                                emit_any;
+  logic                                done_any;
+  logic           [  NUM_SNP_JOBS-1:0] done_grant;
+  logic           [     SNP_JOB_W-1:0] done_slot;
 
   // ==========================================================================
   // Job intake
@@ -269,11 +294,26 @@ module mhn_snp
   end
 
   assign out_free  = !snp_out_valid || snp_out_ready;
+
+  // Jobs and the held offer take turns on SNP out while both wait
+  assign offer_pick = offer_valid && (!emit_any || offer_first);
+  assign offer_load = offer_pick && out_free;
+
   // A target marked offline since its job was loaded is passed over without a
   // snoop, so no snoop ever leaves for a core that is offline when it is sent.
   assign emit_offline = csr_offline_mask[emit_core];
-  assign emit_fire    = emit_any && (out_free || emit_offline);
+  assign emit_fire    = emit_any && (emit_offline || (out_free && !offer_pick));
   assign emit_send    = emit_fire && !emit_offline;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_first <= 1'b0;
+    end else if (offer_load) begin
+      offer_first <= 1'b0;
+    end else if (emit_fire) begin
+      offer_first <= 1'b1;
+    end
+  end
 
   mhn_rr_arb #(
       .N(NUM_SNP_JOBS)
@@ -303,16 +343,28 @@ module mhn_snp
     end
   end
 
+  assign offer_line_pa = line_pa(offer_held.line, strap_slice_idx);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snp_out_valid <= 1'b0;
+      out_is_offer  <= 1'b0;
     end else if (out_free) begin
-      snp_out_valid <= emit_send;
+      snp_out_valid <= emit_send || offer_send;
+      out_is_offer  <= offer_send;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (emit_send) begin
+    if (offer_send) begin
+      snp_out_flit.tgt_id     <= node_id_t'(offer_held.tgt);
+      snp_out_flit.src_id     <= strap_node_id;
+      snp_out_flit.txn_id     <= txn_id_t'(offer_held.trk);
+      snp_out_flit.opcode     <= SNP_STASH;
+      snp_out_flit.addr       <= offer_line_pa[PA_W-1:LINE_OFS_W];
+      snp_out_flit.fwd_nid    <= '0;
+      snp_out_flit.fwd_txn_id <= '0;
+    end else if (emit_send) begin
       snp_out_flit.tgt_id <= node_id_t'(emit_core);
       snp_out_flit.src_id <= strap_node_id;
       snp_out_flit.txn_id <= agent_snp_txn(emit_job.agent);
@@ -339,9 +391,10 @@ module mhn_snp
 
   // A response counts only against a slot with a snoop outstanding. When a
   // response and snoop data for one slot meet, the data needs a second one.
+  // A snoop response to a tracker with an open offer answers the offer.
   always_comb begin
     for (int slot = 0; slot < NUM_SNP_JOBS; slot++) begin
-      rsp_hit[slot] = rsp_is_snoop && rsp_in_range && slot_active[slot] &&
+      rsp_hit[slot] = rsp_is_snoop && rsp_in_range && !rsp_offer_open && slot_active[slot] &&
           (slot_job[slot].agent == snp_txn_agent(rsp_in_flit.txn_id)) && (slot_count[slot] != '0);
       dat_hit[slot] = dat_is_snoop && slot_active[slot] &&
           (slot_job[slot].agent == dat_trk_evt.agent) &&
@@ -357,7 +410,7 @@ module mhn_snp
   assign snp_trk_evt_valid = dat_trk_evt_valid && !dat_unexpected;
 
   // Reports of a response and of snoop data
-  assign snp_csr_unexp_valid = rsp_unexpected;
+  assign snp_csr_unexp_valid = rsp_unexpected || answer_unexp;
   assign snp_csr_unexp.is_dat = 1'b0;
   assign snp_csr_unexp.src_id = rsp_in_flit.src_id;
   assign snp_csr_unexp.txn_id = rsp_in_flit.txn_id;
@@ -513,6 +566,39 @@ module mhn_snp
       free_jobs <= free_jobs_next;
     end
   end
+
+  // ==========================================================================
+  // Stash offers
+  // ==========================================================================
+
+  // An offer is open once its flit has left SNP out
+  assign offer_sent = snp_out_valid && snp_out_ready && out_is_offer;
+
+  mhn_snp_offer u_offer (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .trk_snp_offer_valid  (trk_snp_offer_valid),
+      .trk_snp_offer        (trk_snp_offer),
+      .snp_trk_offer_ready  (snp_trk_offer_ready),
+      .offer_valid          (offer_valid),
+      .offer_held           (offer_held),
+      .offer_load           (offer_load),
+      .offer_send           (offer_send),
+      .offer_sent           (offer_sent),
+      .offer_sent_trk       (trk_idx_t'(snp_out_flit.txn_id)),
+      .csr_stash_en         (csr_stash_en),
+      .csr_offline_mask     (csr_offline_mask),
+      .rsp_in_valid         (rsp_in_valid),
+      .rsp_in_flit          (rsp_in_flit),
+      .offer_open           (offer_open),
+      .rsp_offer_open       (rsp_offer_open),
+      .answer_unexp         (answer_unexp),
+      .snp_trk_answer_valid (snp_trk_answer_valid),
+      .snp_trk_answer       (snp_trk_answer),
+      .snp_csr_stash_offer  (snp_csr_stash_offer),
+      .snp_csr_stash_accept (snp_csr_stash_accept),
+      .snp_csr_stash_decline(snp_csr_stash_decline)
+  );
 
   // ==========================================================================
   // Completions, one a cycle from the slots that are done

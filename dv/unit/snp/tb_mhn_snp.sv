@@ -19,28 +19,37 @@ module tb_mhn_snp;
   // DUT
   // ==========================================================================
 
-  logic                          clk;
-  logic                          rst_n;
-  logic                          trk_snp_job_valid;
-  trk_snp_job_t                  trk_snp_job;
-  logic                          snp_trk_job_ready;
-  logic          [  SNP_JOB_W:0] snp_trk_free_jobs;
-  logic                          snp_out_valid;
-  logic                          snp_out_ready;
-  snp_flit_t                     snp_out_flit;
-  logic                          rsp_in_valid;
-  rsp_flit_t                     rsp_in_flit;
-  logic                          dat_trk_evt_valid;
-  dat_trk_evt_t                  dat_trk_evt;
-  logic                          snp_trk_done_valid;
-  snp_trk_done_t                 snp_trk_done;
-  logic          [NUM_CORES-1:0] csr_offline_mask;
-  node_id_t                      dat_snp_evt_src_id;
-  logic                          snp_trk_evt_valid;
-  logic                          snp_csr_unexp_valid;
-  unexp_log_t                    snp_csr_unexp;
-  logic                          snp_csr_unexp_data_valid;
-  unexp_log_t                    snp_csr_unexp_data;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            trk_snp_job_valid;
+  trk_snp_job_t                    trk_snp_job;
+  logic                            snp_trk_job_ready;
+  logic            [  SNP_JOB_W:0] snp_trk_free_jobs;
+  logic                            snp_out_valid;
+  logic                            snp_out_ready;
+  snp_flit_t                       snp_out_flit;
+  logic                            rsp_in_valid;
+  rsp_flit_t                       rsp_in_flit;
+  logic                            dat_trk_evt_valid;
+  dat_trk_evt_t                    dat_trk_evt;
+  logic                            snp_trk_done_valid;
+  snp_trk_done_t                   snp_trk_done;
+  logic            [NUM_CORES-1:0] csr_offline_mask;
+  node_id_t                        dat_snp_evt_src_id;
+  logic                            snp_trk_evt_valid;
+  logic                            snp_csr_unexp_valid;
+  unexp_log_t                      snp_csr_unexp;
+  logic                            snp_csr_unexp_data_valid;
+  unexp_log_t                      snp_csr_unexp_data;
+  logic                            trk_snp_offer_valid;
+  trk_snp_offer_t                  trk_snp_offer;
+  logic                            snp_trk_offer_ready;
+  logic                            snp_trk_answer_valid;
+  snp_trk_answer_t                 snp_trk_answer;
+  logic                            csr_stash_en;
+  logic                            snp_csr_stash_offer;
+  logic                            snp_csr_stash_accept;
+  logic                            snp_csr_stash_decline;
 
   mhn_snp u_dut (
       .clk                     (clk),
@@ -62,7 +71,16 @@ module tb_mhn_snp;
       .snp_trk_evt_valid       (snp_trk_evt_valid),
       .snp_trk_done_valid      (snp_trk_done_valid),
       .snp_trk_done            (snp_trk_done),
+      .trk_snp_offer_valid     (trk_snp_offer_valid),
+      .trk_snp_offer           (trk_snp_offer),
+      .snp_trk_offer_ready     (snp_trk_offer_ready),
+      .snp_trk_answer_valid    (snp_trk_answer_valid),
+      .snp_trk_answer          (snp_trk_answer),
       .csr_offline_mask        (csr_offline_mask),
+      .csr_stash_en            (csr_stash_en),
+      .snp_csr_stash_offer     (snp_csr_stash_offer),
+      .snp_csr_stash_accept    (snp_csr_stash_accept),
+      .snp_csr_stash_decline   (snp_csr_stash_decline),
       .snp_csr_unexp_valid     (snp_csr_unexp_valid),
       .snp_csr_unexp           (snp_csr_unexp),
       .snp_csr_unexp_data_valid(snp_csr_unexp_data_valid),
@@ -98,29 +116,66 @@ module tb_mhn_snp;
     dat_trk_evt_t evt;
   } response_t;
 
-  job_model_t                  jobs                [int];
-  response_t                   responses           [$];
-  trk_snp_job_t                job_queue           [$];
-  int                          first_delay         [int];
-  int                          error_count;
-  int                          cycle;
-  int                          idle_cycles;
-  int                          occupied;
-  int                          ready_percent;
-  int                          respond_delay;
-  int                          snoops_seen;
-  int                          dones_seen;
-  int                          unexpected_sent;
-  int                          unexpected_seen;
-  int                          unexpected_together;
-  bit                          unexpected_rsp_now;
-  bit                          unexpected_dat_now;
-  int                          answer_dat_percent;
-  logic         [NUM_BINV-1:0] binv_txn_seen;
-  logic                        inject_rsp_valid;
-  rsp_flit_t                   inject_rsp;
-  logic                        inject_dat_valid;
-  dat_trk_evt_t                inject_dat;
+  typedef enum int {
+    OFFER_IDLE,
+    OFFER_QUEUED,
+    OFFER_HELD,
+    OFFER_SENT,
+    OFFER_ANSWERED
+  } offer_phase_e;
+
+  typedef struct {
+    offer_phase_e   phase;
+    trk_snp_offer_t offer;
+    int             intake_cycle;
+    int             open_cycle;
+  } offer_model_t;
+
+  offer_model_t                   offers               [NUM_TRK];
+  trk_snp_offer_t                 offer_queue          [      $];
+  bit                             offer_taken;
+  int                             offer_valid_percent;
+  bit                             stash_auto_answer;
+  int                             stash_accept_percent;
+  bit                             answer_due;
+  snp_trk_answer_t                answer_expected;
+  bit                             offer_pulse_due;
+  int                             offers_sent;
+  int                             offers_dropped;
+  int                             stash_accepts;
+  int                             stash_declines;
+  int                             offer_pulses;
+  int                             accept_pulses;
+  int                             decline_pulses;
+  int                             answer_collisions;
+  int                             reset_reports_before;
+  string                          test_name;
+  int                             max_offer_wait;
+  int                             stash_flit_cycles    [      $];
+  int                             job_snoop_cycles     [      $];
+  job_model_t                     jobs                 [int];
+  response_t                      responses            [      $];
+  trk_snp_job_t                   job_queue            [      $];
+  int                             first_delay          [int];
+  int                             error_count;
+  int                             cycle;
+  int                             idle_cycles;
+  int                             occupied;
+  int                             ready_percent;
+  int                             respond_delay;
+  int                             snoops_seen;
+  int                             dones_seen;
+  int                             unexpected_sent;
+  int                             unexpected_seen;
+  int                             unexpected_together;
+  bit                             unexpected_rsp_now;
+  bit                             unexpected_dat_now;
+  int                             answer_dat_percent;
+  logic            [NUM_BINV-1:0] binv_txn_seen;
+  logic                           inject_rsp_valid;
+  rsp_flit_t                      inject_rsp;
+  logic                           inject_dat_valid;
+  dat_trk_evt_t                   inject_dat;
 
   // Line address rebuilt with the slice index, from the architecture's fold
   function automatic logic [41:0] line_address(line_t line);
@@ -261,6 +316,34 @@ module tb_mhn_snp;
     return 1'b0;
   endfunction
 
+  // Offer state as the trackers see it, open from the cycle after the SnpStash left
+  function automatic bit offer_open_now(int txn);
+    if (txn >= NUM_TRK) return 1'b0;
+    return offers[txn].phase == OFFER_SENT && cycle >= offers[txn].open_cycle;
+  endfunction
+
+  function automatic bit offer_forbidden(int trk);
+    return !csr_stash_en || csr_offline_mask[offers[trk].offer.tgt];
+  endfunction
+
+  function automatic bit offers_busy();
+    foreach (offers[trk]) if (offers[trk].phase != OFFER_IDLE) return 1'b1;
+    return offer_queue.size() != 0 || answer_due;
+  endfunction
+
+  function automatic rsp_flit_t stash_answer_flit(int txn, rsp_op_e op, int dbid, resp_err_e err);
+    rsp_flit_t flit;
+    flit        = '0;
+    flit.tgt_id = NodeId;
+    flit.src_id = node_id_t'($urandom_range(63));
+    flit.txn_id = txn_id_t'(txn);
+    flit.opcode = op;
+    flit.dbid   = dbid_t'(dbid);
+    flit.resp   = ST_I;
+    flit.err    = err;
+    return flit;
+  endfunction
+
   // ==========================================================================
   // Drivers
   // ==========================================================================
@@ -281,6 +364,18 @@ module tb_mhn_snp;
       end
     end
     snp_out_ready <= ($urandom_range(99) < ready_percent);
+
+    // An offer stays presented until it is taken
+    if (!trk_snp_offer_valid || offer_taken) begin
+      offer_taken = 1'b0;
+      if (offer_queue.size() != 0 && $urandom_range(99) < offer_valid_percent) begin
+        trk_snp_offer_valid <= 1'b1;
+        trk_snp_offer       <= offer_queue[0];
+      end else begin
+        trk_snp_offer_valid <= 1'b0;
+        trk_snp_offer       <= trk_snp_offer_t'($urandom);
+      end
+    end
 
     // At most one RSP flit and one data event a cycle, the oldest due first
     rsp_taken = 1'b0;
@@ -345,19 +440,114 @@ module tb_mhn_snp;
     responses.push_back(answer);
   endtask
 
+  // The target's answer to an offer
+  task automatic schedule_stash_answer(snp_flit_t flit);
+    response_t answer;
+    bit        accept;
+    accept = ($urandom_range(99) < stash_accept_percent);
+    answer.due = cycle + 1 + $urandom_range(respond_delay);
+    answer.is_dat = 1'b0;
+    answer.evt = '0;
+    answer.rsp = stash_answer_flit(
+        flit.txn_id,
+        accept ? RSP_STASH_ACCEPT : RSP_STASH_DECLINE,
+        accept ? $urandom_range(
+            255
+        ) : 0,
+        ERR_OK
+    );
+    answer.rsp.src_id = flit.tgt_id;
+    responses.push_back(answer);
+  endtask
+
   // ==========================================================================
   // Monitor and checks
   // ==========================================================================
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (snp_trk_job_ready !== 1'b0 || snp_out_valid !== 1'b0 || snp_trk_done_valid !== 1'b0) begin
-        $error("ready or valid high in reset");
+      if (snp_trk_job_ready !== 1'b0 || snp_out_valid !== 1'b0 || snp_trk_done_valid !== 1'b0 ||
+          snp_trk_offer_ready !== 1'b0 || snp_trk_answer_valid !== 1'b0 ||
+          snp_csr_stash_offer !== 1'b0 || snp_csr_stash_accept !== 1'b0 ||
+          snp_csr_stash_decline !== 1'b0) begin
+        $error("ready, valid or pulse high in reset");
         error_count++;
       end
     end else begin
       cycle++;
       idle_cycles++;
+
+      // Answers: one owed from RSP in of the cycle before, else a dropped offer
+      // A drop that meets an answer from RSP in can only be seen inside the engine
+      if (u_dut.u_offer.offer_drop && u_dut.u_offer.rsp_close) answer_collisions++;
+      if (snp_csr_stash_accept) accept_pulses++;
+      if (snp_csr_stash_decline) decline_pulses++;
+      if (answer_due) begin
+        idle_cycles = 0;
+        if (snp_trk_answer_valid !== 1'b1 || snp_trk_answer !== answer_expected) begin
+          $error("answer %b %p, expected %p", snp_trk_answer_valid, snp_trk_answer,
+                 answer_expected);
+          error_count++;
+        end
+        if (snp_csr_stash_accept !== answer_expected.accept ||
+            snp_csr_stash_decline !== !answer_expected.accept) begin
+          $error("accept pulse %b, decline pulse %b for answer %p", snp_csr_stash_accept,
+                 snp_csr_stash_decline, answer_expected);
+          error_count++;
+        end
+        if (answer_expected.accept) stash_accepts++;
+        else stash_declines++;
+        offers[answer_expected.trk].phase = OFFER_IDLE;
+        answer_due = 1'b0;
+      end else if (snp_trk_answer_valid) begin
+        int trk;
+        idle_cycles = 0;
+        trk = snp_trk_answer.trk;
+        if (offers[trk].phase != OFFER_HELD) begin
+          $error("answer %p for tracker %0d, which has no offer waiting", snp_trk_answer, trk);
+          error_count++;
+        end else if (!offer_forbidden(trk)) begin
+          $error("offer of tracker %0d dropped while stashing is allowed", trk);
+          error_count++;
+        end else if (snp_trk_answer.accept !== 1'b0 || snp_trk_answer.txn !== '0) begin
+          $error("dropped offer answered %p", snp_trk_answer);
+          error_count++;
+        end
+        if (snp_csr_stash_accept || snp_csr_stash_decline) begin
+          $error("counter pulse for the dropped offer of tracker %0d", trk);
+          error_count++;
+        end
+        offers[trk].phase = OFFER_IDLE;
+        offers_dropped++;
+      end else if (snp_csr_stash_accept || snp_csr_stash_decline) begin
+        $error("accept or decline pulse with no answer");
+        error_count++;
+      end
+
+      // Offer counter pulse in the cycle after the SnpStash left
+      if (snp_csr_stash_offer !== offer_pulse_due) begin
+        $error("offer pulse %b, expected %b", snp_csr_stash_offer, offer_pulse_due);
+        error_count++;
+      end
+      if (snp_csr_stash_offer) offer_pulses++;
+      offer_pulse_due = 1'b0;
+
+      // Offer handshake
+      if (trk_snp_offer_valid && snp_trk_offer_ready) begin
+        int trk;
+        idle_cycles = 0;
+        trk = trk_snp_offer.trk;
+        if (offer_queue.size() == 0 || trk_snp_offer !== offer_queue[0] ||
+            offers[trk].phase != OFFER_QUEUED) begin
+          $error("offer %p taken out of turn", trk_snp_offer);
+          error_count++;
+        end else begin
+          offers[trk].phase        = OFFER_HELD;
+          offers[trk].intake_cycle = cycle;
+          void'(offer_queue.pop_front());
+        end
+        offer_taken = 1'b1;
+      end
 
       // Completion
       if (snp_trk_done_valid) begin
@@ -420,12 +610,47 @@ module tb_mhn_snp;
         occupied++;
       end
 
+      // SnpStash on SNP out
+      if (snp_out_valid && snp_out_ready && snp_out_flit.opcode == SNP_STASH) begin
+        int trk;
+        idle_cycles = 0;
+        trk = snp_out_flit.txn_id;
+        stash_flit_cycles.push_back(cycle);
+        if (trk >= NUM_TRK || offers[trk].phase != OFFER_HELD) begin
+          $error("SnpStash %p with no offer waiting", snp_out_flit);
+          error_count++;
+        end else begin
+          trk_snp_offer_t offer;
+          offer = offers[trk].offer;
+          if (snp_out_flit.tgt_id !== node_id_t'(offer.tgt) || snp_out_flit.src_id !== NodeId ||
+              snp_out_flit.addr !== line_address(
+                  offer.line
+              ) || snp_out_flit.fwd_nid !== '0 || snp_out_flit.fwd_txn_id !== '0) begin
+            $error("SnpStash fields %p for offer %p", snp_out_flit, offer);
+            error_count++;
+          end
+          if (offer_forbidden(trk)) begin
+            $error("SnpStash of tracker %0d sent while stashing is forbidden", trk);
+            error_count++;
+          end
+          if (cycle - offers[trk].intake_cycle > max_offer_wait) begin
+            max_offer_wait = cycle - offers[trk].intake_cycle;
+          end
+          offers[trk].phase      = OFFER_SENT;
+          offers[trk].open_cycle = cycle + 1;
+          offers_sent++;
+          offer_pulse_due = 1'b1;
+          if (stash_auto_answer) schedule_stash_answer(snp_out_flit);
+        end
+      end
+
       // SNP out
-      if (snp_out_valid && snp_out_ready) begin
+      if (snp_out_valid && snp_out_ready && snp_out_flit.opcode != SNP_STASH) begin
         int agent;
         int core;
         idle_cycles = 0;
         snoops_seen++;
+        job_snoop_cycles.push_back(cycle);
         agent = txn_agent(snp_out_flit.txn_id);
         core  = snp_out_flit.tgt_id;
         if (snp_out_flit.txn_id >= 64 && snp_out_flit.txn_id < 64 + NUM_BINV) begin
@@ -466,7 +691,26 @@ module tb_mhn_snp;
       // Responses delivered this cycle
       unexpected_rsp_now = 1'b0;
       unexpected_dat_now = 1'b0;
-      if (rsp_in_valid && rsp_in_flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) begin
+      if (rsp_in_valid && offer_open_now(
+              rsp_in_flit.txn_id
+          ) && rsp_in_flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED, RSP_STASH_ACCEPT,
+                                          RSP_STASH_DECLINE}) begin
+        // Closes the offer. Only a clean StashAccept is an accept.
+        int trk;
+        trk = rsp_in_flit.txn_id;
+        answer_due = 1'b1;
+        answer_expected.trk = trk_idx_t'(trk);
+        answer_expected.accept = (rsp_in_flit.opcode == RSP_STASH_ACCEPT) &&
+            (rsp_in_flit.err == ERR_OK);
+        answer_expected.txn = answer_expected.accept ? txn_id_t'(rsp_in_flit.dbid) : '0;
+        unexpected_rsp_now     = !(rsp_in_flit.opcode inside {RSP_STASH_ACCEPT,
+                                                              RSP_STASH_DECLINE}) ||
+            (rsp_in_flit.err != ERR_OK);
+        offers[trk].phase = OFFER_ANSWERED;
+      end else if (rsp_in_valid && rsp_in_flit.opcode inside {RSP_STASH_ACCEPT,
+                                                              RSP_STASH_DECLINE}) begin
+        unexpected_rsp_now = 1'b1;
+      end else if (rsp_in_valid && rsp_in_flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) begin
         int agent;
         agent = txn_agent(rsp_in_flit.txn_id);
         if (jobs.exists(agent) && jobs[agent].answered < jobs[agent].sent) begin
@@ -540,7 +784,7 @@ module tb_mhn_snp;
         end
       end
 
-      if (jobs.size() == 0 && job_queue.size() == 0) idle_cycles = 0;
+      if (jobs.size() == 0 && job_queue.size() == 0 && !offers_busy()) idle_cycles = 0;
       if (idle_cycles > WatchdogLimit) begin
         $fatal(1, "no progress for %0d cycles with %0d jobs", idle_cycles, jobs.size());
       end
@@ -555,10 +799,10 @@ module tb_mhn_snp;
     int guard;
     guard = 0;
     while (jobs.size() != 0 || job_queue.size() != 0 || responses.size() != 0 ||
-           inject_rsp_valid || inject_dat_valid) begin
+           inject_rsp_valid || inject_dat_valid || offers_busy()) begin
       @(posedge clk);
       guard++;
-      if (guard > WatchdogLimit) $fatal(1, "jobs did not drain (%0d left)", jobs.size());
+      if (guard > WatchdogLimit) $fatal(1, "%0d jobs and some offers did not drain", jobs.size());
     end
     repeat (4) @(posedge clk);
   endtask
@@ -596,14 +840,65 @@ module tb_mhn_snp;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     trk_snp_job_valid = 1'b0;
+    trk_snp_offer_valid = 1'b0;
     inject_rsp_valid = 1'b0;
     inject_dat_valid = 1'b0;
     rst_n = 1'b1;
     jobs.delete();
     job_queue.delete();
     responses.delete();
-    occupied = 0;
-    cycle    = 0;
+    offer_queue.delete();
+    foreach (offers[trk]) offers[trk].phase = OFFER_IDLE;
+    offer_taken     = 1'b0;
+    answer_due      = 1'b0;
+    offer_pulse_due = 1'b0;
+    // The counters are cleared with the slice
+    offer_pulses    = 0;
+    accept_pulses   = 0;
+    decline_pulses  = 0;
+    occupied        = 0;
+    cycle           = 0;
+  endtask
+
+  task automatic add_offer(int trk, int tgt);
+    trk_snp_offer_t offer;
+    offer.trk = trk_idx_t'(trk);
+    offer.tgt = core_id_t'(tgt);
+    offer.line = line_t'({$urandom, $urandom});
+    offers[trk].phase = OFFER_QUEUED;
+    offers[trk].offer = offer;
+    offer_queue.push_back(offer);
+  endtask
+
+  task automatic wait_offer(int trk, offer_phase_e phase);
+    int guard;
+    guard = 0;
+    while (offers[trk].phase != phase || (phase == OFFER_SENT && !offer_open_now(
+        trk
+    ))) begin
+      @(posedge clk);
+      guard++;
+      if (guard > WatchdogLimit)
+        $fatal(1, "offer of tracker %0d never reached %s", trk, phase.name());
+    end
+  endtask
+
+  // Flits queued here leave on RSP in one a cycle from the next falling edge
+  task automatic send_rsp(rsp_flit_t flit);
+    response_t answer;
+    answer.due    = cycle;
+    answer.is_dat = 1'b0;
+    answer.rsp    = flit;
+    answer.evt    = '0;
+    responses.push_back(answer);
+  endtask
+
+  task automatic expect_reports(string name, int first_report, int count);
+    if (unexpected_seen - first_report != count) begin
+      $error("%s: %0d unexpected reports, expected %0d", name, unexpected_seen - first_report,
+             count);
+      error_count++;
+    end
   endtask
 
   // ==========================================================================
@@ -877,36 +1172,318 @@ module tb_mhn_snp;
   endtask
 
   // ==========================================================================
-  // Sequence
+  // Stash offers
   // ==========================================================================
 
-  initial begin
-    rst_n               = 1'b0;
-    error_count         = 0;
-    cycle               = 0;
-    idle_cycles         = 0;
-    occupied            = 0;
-    ready_percent       = 100;
-    respond_delay       = 6;
-    answer_dat_percent  = 30;
-    snoops_seen         = 0;
-    dones_seen          = 0;
-    unexpected_sent     = 0;
-    unexpected_seen     = 0;
-    unexpected_together = 0;
-    inject_rsp_valid    = 1'b0;
-    inject_dat_valid    = 1'b0;
-    inject_rsp          = '0;
-    inject_dat          = '0;
-    trk_snp_job_valid   = 1'b0;
-    trk_snp_job         = '0;
-    csr_offline_mask    = '0;
-    do_reset();
+  task automatic run_stash_answers();
+    int accepts_before;
+    int declines_before;
+    stash_auto_answer = 1'b0;
+    csr_stash_en      = 1'b1;
+    accepts_before    = stash_accepts;
+    declines_before   = stash_declines;
+    add_offer(3, 17);
+    add_offer(9, 63);
+    add_offer(0, 0);
+    wait_offer(3, OFFER_SENT);
+    wait_offer(9, OFFER_SENT);
+    wait_offer(0, OFFER_SENT);
+    send_rsp(stash_answer_flit(3, RSP_STASH_ACCEPT, 8'h5a, ERR_OK));
+    send_rsp(stash_answer_flit(9, RSP_STASH_DECLINE, 0, ERR_OK));
+    send_rsp(stash_answer_flit(0, RSP_STASH_ACCEPT, 8'hff, ERR_OK));
+    wait_idle();
+    if (stash_accepts - accepts_before != 2 || stash_declines - declines_before != 1) begin
+      $error("accept and decline: %0d accepts and %0d declines", stash_accepts - accepts_before,
+             stash_declines - declines_before);
+      error_count++;
+    end
+  endtask
 
-    // A job offered in the first cycle after reset
-    add_job(make_job(0, FMT_SH2, TGT_ALL, SNP_INVALIDATE, 1, 2, 3, 0, 0));
+  task automatic run_stash_dropped();
+    int dropped_before;
+    int sent_before;
+    stash_auto_answer = 1'b1;
+    dropped_before    = offers_dropped;
+    sent_before       = offers_sent;
+
+    // By the enable bit, then by the offline bit of the target alone
+    csr_stash_en      = 1'b0;
+    add_offer(4, 20);
+    wait_idle();
+    csr_stash_en = 1'b1;
+    @(negedge clk);
+    csr_offline_mask     = '0;
+    csr_offline_mask[20] = 1'b1;
+    add_offer(5, 20);
+    add_offer(6, 21);
     wait_idle();
 
+    // Both bits are read when the offer would be loaded, not at intake
+    ready_percent = 0;
+    add_job(make_job(40, FMT_EX, TGT_OWNER, SNP_ONCE, 66, 10, 0, 0, 0));
+    while (!snp_out_valid) @(posedge clk);
+    add_offer(7, 30);
+    wait_offer(7, OFFER_HELD);
+    repeat (3) @(posedge clk);
+    #1;
+    csr_stash_en = 1'b0;
+    repeat (3) @(posedge clk);
+    ready_percent = 100;
+    wait_idle();
+    ready_percent = 0;
+    add_job(make_job(41, FMT_EX, TGT_OWNER, SNP_ONCE, 66, 11, 0, 0, 0));
+    while (!snp_out_valid) @(posedge clk);
+    add_offer(8, 20);
+    wait_offer(8, OFFER_HELD);
+    #1;
+    csr_stash_en = 1'b1;
+    csr_offline_mask[20] = 1'b0;
+    repeat (3) @(posedge clk);
+    ready_percent = 100;
+    wait_idle();
+
+    if (offers_dropped - dropped_before != 3 || offers_sent - sent_before != 2) begin
+      $error("dropped offers: %0d dropped and %0d sent, expected 3 and 2",
+             offers_dropped - dropped_before, offers_sent - sent_before);
+      error_count++;
+    end
+  endtask
+
+  task automatic run_stash_errors();
+    int reports_before;
+    int declines_before;
+    stash_auto_answer = 1'b0;
+    csr_stash_en      = 1'b1;
+    reports_before    = unexpected_seen;
+    declines_before   = stash_declines;
+    add_offer(10, 1);
+    add_offer(11, 2);
+    add_offer(12, 3);
+    add_offer(13, 4);
+    wait_offer(13, OFFER_SENT);
+
+    // An answer with an error, and snoop responses to open offers, decline
+    send_rsp(stash_answer_flit(10, RSP_STASH_ACCEPT, 8'h33, ERR_DERR));
+    send_rsp(stash_answer_flit(11, RSP_SNP_RESP, 0, ERR_OK));
+    send_rsp(stash_answer_flit(12, RSP_SNP_RESP_FWDED, 0, ERR_OK));
+    // Snoop data is stray and leaves the offer open
+    inject_unexpected_dat(13);
+    wait_idle_rsp();
+    if (!offer_open_now(13)) begin
+      $error("snoop data closed the offer of tracker 13");
+      error_count++;
+    end
+    send_rsp(stash_answer_flit(13, RSP_STASH_DECLINE, 0, ERR_NDERR));
+    wait_idle();
+
+    // Answers that find no open offer are dropped
+    send_rsp(stash_answer_flit(11, RSP_STASH_ACCEPT, 8'h44, ERR_OK));
+    send_rsp(stash_answer_flit(14, RSP_STASH_DECLINE, 0, ERR_OK));
+    send_rsp(stash_answer_flit(64 + 1, RSP_STASH_ACCEPT, 8'h01, ERR_OK));
+    send_rsp(stash_answer_flit(64 + NUM_BINV, RSP_STASH_DECLINE, 0, ERR_OK));
+    send_rsp(stash_answer_flit(255, RSP_STASH_ACCEPT, 8'h02, ERR_OK));
+
+    // An offer is not open while its SnpStash waits on SNP out
+    ready_percent = 0;
+    add_job(make_job(42, FMT_EX, TGT_OWNER, SNP_ONCE, 66, 12, 0, 0, 0));
+    while (!snp_out_valid) @(posedge clk);
+    add_offer(15, 5);
+    wait_offer(15, OFFER_HELD);
+    send_rsp(stash_answer_flit(15, RSP_STASH_ACCEPT, 8'h55, ERR_OK));
+    wait_idle_rsp();
+    ready_percent = 100;
+    wait_offer(15, OFFER_SENT);
+    send_rsp(stash_answer_flit(15, RSP_STASH_ACCEPT, 8'h56, ERR_OK));
+    wait_idle();
+
+    // Four failed answers, one stray data event, six answers to no open offer
+    expect_reports("stash errors", reports_before, 11);
+    if (stash_declines - declines_before != 4) begin
+      $error("stash errors: %0d declines, expected 4", stash_declines - declines_before);
+      error_count++;
+    end
+  endtask
+
+  // A dropped offer meets a run of answers on RSP in
+  task automatic run_stash_collision();
+    int collisions_before;
+    stash_auto_answer = 1'b0;
+    collisions_before = answer_collisions;
+    for (int offset = 0; offset < 8; offset++) begin
+      csr_stash_en = 1'b1;
+      for (int trk = 20; trk < 26; trk++) add_offer(trk, trk + offset);
+      wait_offer(25, OFFER_SENT);
+      wait_offer(24, OFFER_SENT);
+      @(posedge clk);
+      #1;
+      csr_stash_en = 1'b0;
+      for (int trk = 20; trk < 26; trk++) begin
+        send_rsp(stash_answer_flit(
+                 trk, (trk % 2) ? RSP_STASH_ACCEPT : RSP_STASH_DECLINE, trk * 3, ERR_OK));
+      end
+      repeat (offset) @(posedge clk);
+      #1;
+      add_offer(26, offset);
+      wait_idle();
+    end
+    if (answer_collisions == collisions_before) begin
+      $error("no dropped offer met an answer from RSP in");
+      error_count++;
+    end
+  endtask
+
+  // Offers and a long fan-out take turns on SNP out
+  task automatic run_stash_share();
+    int sent_before;
+    int first_stash;
+    int last_stash;
+    int job_snoops;
+    stash_auto_answer   = 1'b1;
+    csr_stash_en        = 1'b1;
+    ready_percent       = 100;
+    offer_valid_percent = 100;
+    max_offer_wait      = 0;
+    sent_before         = offers_sent;
+    stash_flit_cycles.delete();
+    job_snoop_cycles.delete();
+    add_job(make_job(1, FMT_COARSE, TGT_ALL, SNP_INVALIDATE, 70, 0, 0, 0, 16'hFFFF));
+    while (jobs.size() == 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    for (int trk = 40; trk < 48; trk++) add_offer(trk, trk);
+    wait_idle();
+    first_stash = stash_flit_cycles[0];
+    last_stash  = stash_flit_cycles[$];
+    job_snoops  = 0;
+    foreach (job_snoop_cycles[index]) begin
+      if (job_snoop_cycles[index] > first_stash && job_snoop_cycles[index] < last_stash) begin
+        job_snoops++;
+      end
+    end
+    if (offers_sent - sent_before != 8 || max_offer_wait > 3 || job_snoops < 7) begin
+      $error("sharing SNP out: %0d offers sent, longest wait %0d, %0d snoops between offers",
+             offers_sent - sent_before, max_offer_wait, job_snoops);
+      error_count++;
+    end
+    offer_valid_percent = 70;
+  endtask
+
+  // Offers mixed with jobs under backpressure and changing enables
+  task automatic run_stash_mixed();
+    int added;
+    int offers_added;
+    int dropped_before;
+    bit pause;
+    stash_auto_answer    = 1'b1;
+    stash_accept_percent = 50;
+    added                = 0;
+    offers_added         = 0;
+    dropped_before       = offers_dropped;
+    pause                = 1'b0;
+    while (added < RandomJobs / 2 || offers_added < 400) begin
+      @(negedge clk);
+      if (cycle % 300 == 0) begin
+        ready_percent       = $urandom_range(30, 100);
+        respond_delay       = $urandom_range(0, 30);
+        answer_dat_percent  = $urandom_range(0, 60);
+        offer_valid_percent = $urandom_range(30, 100);
+        pause               = 1'b1;
+      end
+
+      // Enables change only while no job or offer is held
+      if (pause) begin
+        if (jobs.size() == 0 && job_queue.size() == 0 && !offers_busy()) begin
+          csr_offline_mask = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
+          csr_stash_en     = ($urandom_range(99) < 80);
+          pause            = 1'b0;
+        end
+        continue;
+      end
+
+      if (job_queue.size() < 3 && $urandom_range(99) < 40) begin
+        int agent;
+        agent = ($urandom_range(99) < 15) ? slot_agent($urandom_range(NUM_BINV - 1)) :
+            $urandom_range(NUM_TRK / 2 - 1);
+        if (!agent_in_use(agent)) begin
+          add_job(random_job(agent));
+          added++;
+        end
+      end
+      if ($urandom_range(99) < 20) begin
+        int trk;
+        trk = $urandom_range(NUM_TRK / 2, NUM_TRK - 1);
+        if (offers[trk].phase == OFFER_IDLE) begin
+          add_offer(trk, $urandom_range(63));
+          offers_added++;
+        end
+      end
+    end
+    wait_idle();
+    csr_offline_mask = '0;
+    if (offers_dropped - dropped_before < 40) begin
+      $error("mixed traffic dropped only %0d offers", offers_dropped - dropped_before);
+      error_count++;
+    end
+  endtask
+
+  task automatic run_stash_reset();
+    stash_auto_answer = 1'b0;
+    csr_stash_en      = 1'b1;
+    ready_percent     = 100;
+    for (int trk = 50; trk < 54; trk++) add_offer(trk, trk - 50);
+    wait_offer(53, OFFER_SENT);
+    ready_percent = 0;
+    add_job(make_job(43, FMT_EX, TGT_OWNER, SNP_ONCE, 66, 13, 0, 0, 0));
+    while (!snp_out_valid) @(posedge clk);
+    add_offer(54, 9);
+    wait_offer(54, OFFER_HELD);
+    ready_percent = 100;
+    do_reset();
+
+    // Answers to the offers before reset find nothing open
+    reset_reports_before = unexpected_seen;
+    for (int trk = 50; trk < 55; trk++) begin
+      send_rsp(stash_answer_flit(trk, (trk % 2) ? RSP_STASH_ACCEPT : RSP_STASH_DECLINE, trk, ERR_OK
+               ));
+    end
+    wait_idle();
+    expect_reports("answers after reset", reset_reports_before, 5);
+
+    // A new offer right after reset
+    add_offer(50, 33);
+    wait_offer(50, OFFER_SENT);
+    send_rsp(stash_answer_flit(50, RSP_STASH_ACCEPT, 8'h77, ERR_OK));
+    wait_idle();
+  endtask
+
+  task automatic wait_idle_rsp();
+    int guard;
+    guard = 0;
+    while (responses.size() != 0 || inject_rsp_valid || inject_dat_valid || answer_due) begin
+      @(posedge clk);
+      guard++;
+      if (guard > WatchdogLimit) $fatal(1, "responses did not drain");
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic run_stash();
+    run_stash_answers();
+    run_stash_dropped();
+    run_stash_errors();
+    run_stash_collision();
+    run_stash_share();
+    run_stash_reset();
+    run_stash_mixed();
+    $display("offers sent %0d, dropped %0d, accepts %0d, declines %0d, collisions %0d",
+             offers_sent, offers_dropped, stash_accepts, stash_declines, answer_collisions);
+    if (offer_pulses != accept_pulses + decline_pulses) begin
+      $error("counter pulses: %0d offers, %0d accepts, %0d declines", offer_pulses, accept_pulses,
+             decline_pulses);
+      error_count++;
+    end
+  endtask
+
+  task automatic run_snoop();
     run_formats();
     run_offline();
     run_round_robin();
@@ -927,6 +1504,62 @@ module tb_mhn_snp;
     wait_idle();
 
     run_random();
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    rst_n                = 1'b0;
+    error_count          = 0;
+    cycle                = 0;
+    idle_cycles          = 0;
+    occupied             = 0;
+    ready_percent        = 100;
+    respond_delay        = 6;
+    answer_dat_percent   = 30;
+    snoops_seen          = 0;
+    dones_seen           = 0;
+    unexpected_sent      = 0;
+    unexpected_seen      = 0;
+    unexpected_together  = 0;
+    inject_rsp_valid     = 1'b0;
+    inject_dat_valid     = 1'b0;
+    inject_rsp           = '0;
+    inject_dat           = '0;
+    trk_snp_job_valid    = 1'b0;
+    trk_snp_job          = '0;
+    csr_offline_mask     = '0;
+    csr_stash_en         = 1'b0;
+    trk_snp_offer_valid  = 1'b0;
+    trk_snp_offer        = '0;
+    offer_valid_percent  = 70;
+    stash_auto_answer    = 1'b0;
+    stash_accept_percent = 50;
+    answer_due           = 1'b0;
+    offer_pulse_due      = 1'b0;
+    offers_sent          = 0;
+    offers_dropped       = 0;
+    stash_accepts        = 0;
+    stash_declines       = 0;
+    offer_pulses         = 0;
+    accept_pulses        = 0;
+    decline_pulses       = 0;
+    answer_collisions    = 0;
+    max_offer_wait       = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "snoop";
+    do_reset();
+
+    // A job offered in the first cycle after reset
+    add_job(make_job(0, FMT_SH2, TGT_ALL, SNP_INVALIDATE, 1, 2, 3, 0, 0));
+    wait_idle();
+
+    if (test_name == "stash") begin
+      run_stash();
+    end else begin
+      run_snoop();
+    end
 
     $display("snoops %0d, completions %0d, unexpected %0d", snoops_seen, dones_seen,
              unexpected_seen);
