@@ -39,10 +39,11 @@ NUM_RETIRE = 8
 
 REGISTERS = [
     # name              offset  access  reset        group          fields
-    ("ID",              0x000, "RO",  0x4D484E10, None,
+    ("ID",              0x000, "RO",  0x4D484E11, None,
      [("MINOR", 0, 4), ("MAJOR", 4, 4), ("NAME", 8, 24)]),
     ("STRAPS",          0x004, "RO",  None,       None,         [("SLICE", 0, 5), ("NODE_ID", 8, 7)]),
-    ("CTRL",            0x008, "RW",  0x00000001, None,         [("VIC_EN", 0, 1), ("PURGE_START", 1, 1)]),
+    ("CTRL",            0x008, "RW",  0x00000001, None,
+     [("VIC_EN", 0, 1), ("PURGE_START", 1, 1), ("STASH_EN", 2, 1)]),
     ("STATUS",          0x00C, "RO",  0x00000000, None,
      [("SCRUB_DONE", 0, 1), ("PURGE_BUSY", 1, 1), ("PURGE_DONE", 2, 1)]),
     ("IRQ_STATUS",      0x010, "W1C", 0x00000000, "IRQ",        IRQ_FIELDS),
@@ -72,6 +73,10 @@ REGISTERS = [
 ] + [
     (f"RETIRE{index}", 0x080 + 4 * index, "RO", 0x00000000, "RETIRE", RETIRE_FIELDS)
     for index in range(NUM_RETIRE)
+] + [
+    ("CNT_STASH_OFFER",   0x0A0, "CNT", 0x00000000, None,       []),
+    ("CNT_STASH_ACCEPT",  0x0A4, "CNT", 0x00000000, None,       []),
+    ("CNT_STASH_DECLINE", 0x0A8, "CNT", 0x00000000, None,       []),
 ]
 
 # Field-check kinds, the bit of each in REQERR_SEEN and its code in REQERR_INFO

@@ -44,6 +44,9 @@
 #define MHN_RETIRE5_OFFSET                 0x094u
 #define MHN_RETIRE6_OFFSET                 0x098u
 #define MHN_RETIRE7_OFFSET                 0x09Cu
+#define MHN_CNT_STASH_OFFER_OFFSET         0x0A0u
+#define MHN_CNT_STASH_ACCEPT_OFFSET        0x0A4u
+#define MHN_CNT_STASH_DECLINE_OFFSET       0x0A8u
 #define MHN_RETIRE_OFFSET(index)           (0x080u + 4u * (index))
 #define MHN_NUM_RETIRE                     8u
 
@@ -52,7 +55,7 @@
 /* -------------------------------------------------------------------------- */
 
 /* STRAPS resets to the strap pins and has no fixed value */
-#define MHN_ID_RESET                       0x4D484E10u
+#define MHN_ID_RESET                       0x4D484E11u
 #define MHN_CTRL_RESET                     0x00000001u
 #define MHN_STATUS_RESET                   0x00000000u
 #define MHN_IRQ_STATUS_RESET               0x00000000u
@@ -84,6 +87,9 @@
 #define MHN_RETIRE5_RESET                  0x00000000u
 #define MHN_RETIRE6_RESET                  0x00000000u
 #define MHN_RETIRE7_RESET                  0x00000000u
+#define MHN_CNT_STASH_OFFER_RESET          0x00000000u
+#define MHN_CNT_STASH_ACCEPT_RESET         0x00000000u
+#define MHN_CNT_STASH_DECLINE_RESET        0x00000000u
 
 /* -------------------------------------------------------------------------- */
 /* Access kinds                                                               */
@@ -128,6 +134,9 @@
 #define MHN_RETIRE5_ACCESS                 MHN_ACCESS_RO
 #define MHN_RETIRE6_ACCESS                 MHN_ACCESS_RO
 #define MHN_RETIRE7_ACCESS                 MHN_ACCESS_RO
+#define MHN_CNT_STASH_OFFER_ACCESS         MHN_ACCESS_CNT
+#define MHN_CNT_STASH_ACCEPT_ACCESS        MHN_ACCESS_CNT
+#define MHN_CNT_STASH_DECLINE_ACCESS       MHN_ACCESS_CNT
 
 /* -------------------------------------------------------------------------- */
 /* Fields                                                                     */
@@ -149,6 +158,8 @@
 #define MHN_CTRL_VIC_EN_MASK               0x00000001u
 #define MHN_CTRL_PURGE_START_SHIFT         1u
 #define MHN_CTRL_PURGE_START_MASK          0x00000002u
+#define MHN_CTRL_STASH_EN_SHIFT            2u
+#define MHN_CTRL_STASH_EN_MASK             0x00000004u
 
 #define MHN_STATUS_SCRUB_DONE_SHIFT        0u
 #define MHN_STATUS_SCRUB_DONE_MASK         0x00000001u

@@ -65,6 +65,12 @@ module mhn_cov_req
   `MHN_COV_ACCEPT(c_op_atomic_load_io, accepted_io, REQ_ATOMIC_LOAD)
   `MHN_COV_ACCEPT(c_op_atomic_swap_io, accepted_io, REQ_ATOMIC_SWAP)
   `MHN_COV_ACCEPT(c_op_atomic_compare_io, accepted_io, REQ_ATOMIC_COMPARE)
+  `MHN_COV_ACCEPT(c_op_write_unique_full_stash, accepted_io, REQ_WRITE_UNIQUE_FULL_STASH)
+  `MHN_COV_ACCEPT(c_op_write_unique_ptl_stash, accepted_io, REQ_WRITE_UNIQUE_PTL_STASH)
+  `MHN_COV_ACCEPT(c_op_stash_once_unique_core, accepted_core, REQ_STASH_ONCE_UNIQUE)
+  `MHN_COV_ACCEPT(c_op_stash_once_shared_core, accepted_core, REQ_STASH_ONCE_SHARED)
+  `MHN_COV_ACCEPT(c_op_stash_once_unique_io, accepted_io, REQ_STASH_ONCE_UNIQUE)
+  `MHN_COV_ACCEPT(c_op_stash_once_shared_io, accepted_io, REQ_STASH_ONCE_SHARED)
 
 `undef MHN_COV_ACCEPT
 
@@ -85,6 +91,12 @@ module mhn_cov_req
   `MHN_COV_ERROR(c_err_credit, REQERR_CREDIT)
 
 `undef MHN_COV_ERROR
+
+  // A write stash from a core
+  c_err_class_write_stash :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      error_fire && (error_kind == REQERR_CLASS) && source_is_core &&
+      (opcode inside {REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH}));
 
   // ==========================================================================
   // RetryAck paths

@@ -9,35 +9,41 @@ module mhn_csr_chk
 #(
     parameter int NUM_IRQ = 6
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        apb_psel,
-    input logic                        apb_penable,
-    input logic                        apb_pwrite,
-    input logic                        apb_pready,
-    input logic       [APB_DATA_W-1:0] apb_prdata,
-    input logic                        apb_pslverr,
-    input logic                        irq_err,
-    input logic                        csr_req_open,
-    input logic                        dir_csr_scrub_done,
-    input logic       [   NUM_IRQ-1:0] irq_status,
-    input logic       [   NUM_IRQ-1:0] irq_enable,
-    input logic                        csr_dir_purge_valid,
-    input set_idx_t                    csr_dir_purge_set,
-    input core_id_t                    csr_dir_purge_core,
-    input logic                        dir_csr_purge_ready,
-    input logic                        dir_csr_purge_done,
-    input logic                        purge_start,
-    input logic                        purge_accept,
-    input logic                        purge_refuse,
-    input logic                        purge_done,
-    input logic       [           2:0] purge_in_flight,
-    input logic                        dir_csr_retire_ovf,
-    input logic                        scrub_done,
-    input logic                        snp_csr_unexp_valid,
-    input logic                        snp_csr_unexp_data_valid,
-    input slice_idx_t                  strap_slice_idx
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          apb_psel,
+    input logic                          apb_penable,
+    input logic                          apb_pwrite,
+    input logic                          apb_pready,
+    input logic       [  APB_DATA_W-1:0] apb_prdata,
+    input logic                          apb_pslverr,
+    input logic                          irq_err,
+    input logic                          csr_req_open,
+    input logic                          dir_csr_scrub_done,
+    input logic       [     NUM_IRQ-1:0] irq_status,
+    input logic       [     NUM_IRQ-1:0] irq_enable,
+    input logic                          csr_dir_purge_valid,
+    input set_idx_t                      csr_dir_purge_set,
+    input core_id_t                      csr_dir_purge_core,
+    input logic                          dir_csr_purge_ready,
+    input logic                          dir_csr_purge_done,
+    input logic                          purge_start,
+    input logic                          purge_accept,
+    input logic                          purge_refuse,
+    input logic                          purge_done,
+    input logic       [             2:0] purge_in_flight,
+    input logic                          dir_csr_retire_ovf,
+    input logic                          scrub_done,
+    input logic                          snp_csr_unexp_valid,
+    input logic                          snp_csr_unexp_data_valid,
+    input slice_idx_t                    strap_slice_idx,
+    input logic                          write_access,
+    input logic       [  APB_ADDR_W-3:0] word_addr,
+    input logic       [APB_DATA_W/8-1:0] apb_pstrb,
+    input logic                          csr_stash_en
 );
+
+  localparam logic [APB_ADDR_W-3:0] CtrlWord = 10'(12'h008 >> 2);
 
   // APB: no wait state and never an error
   a_ready_in_access :
@@ -103,9 +109,19 @@ module mhn_csr_chk
   c_purge_refused_busy :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) purge_refuse && csr_req_open);
 
+  // The stash enable is off in reset and moves only on a CTRL write with byte 0
+  a_stash_en_reset :
+  assert property (@(posedge clk) !rst_n |-> !csr_stash_en);
+  a_stash_en_by_ctrl :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$stable(
+      csr_stash_en
+  ) |-> $past(
+      write_access && (word_addr == CtrlWord) && apb_pstrb[0]
+  ));
+
   a_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
-      {apb_pready, apb_pslverr, irq_err, csr_req_open}
+      {apb_pready, apb_pslverr, irq_err, csr_req_open, csr_stash_en}
   ));
 
   // A snoop response and snoop data found unexpected in one cycle

@@ -65,6 +65,11 @@ module mhn_req_in_chk
   a_alloc_free :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       req_trk_alloc.valid |-> trk_req_free[req_trk_alloc.trk]);
+  a_write_stash_io_only :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      req_trk_alloc.valid && op_is_stash_write(
+      req_trk_alloc.opcode
+  ) |-> req_trk_alloc.src_id >= node_id_t'(NUM_CORES));
 
   // Reservations
   a_reserved_covered :

@@ -104,7 +104,7 @@ module mhn_top_chk
   localparam logic [APB_ADDR_W-1:0] RegCtrl = 12'h008;
   localparam logic [APB_ADDR_W-1:0] RegStatus = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] RegIrqEnable = 12'h014;
-  localparam logic [APB_DATA_W-1:0] IdValue = 32'h4D48_4E10;
+  localparam logic [APB_DATA_W-1:0] IdValue = 32'h4D48_4E11;
 
   typedef logic [LINE_PA_W-1:0] line_pa_t;
 
@@ -229,7 +229,7 @@ module mhn_top_chk
 
   function automatic logic offset_mapped(logic [APB_ADDR_W-1:0] offset);
     return (offset <= 12'h020) || ((offset >= 12'h030) && (offset <= 12'h054)) ||
-        ((offset >= 12'h060) && (offset <= 12'h074)) || ((offset >= 12'h080) && (offset <= 12'h09C));
+        ((offset >= 12'h060) && (offset <= 12'h074)) || ((offset >= 12'h080) && (offset <= 12'h0A8));
   endfunction
 
   // ==========================================================================
@@ -617,8 +617,15 @@ module mhn_top_chk
   a_snp_opcode :
   assert property (@(posedge clk) disable iff (!active)
       snp_out_valid |-> snp_out_flit.opcode inside {SNP_ONCE, SNP_UNIQUE, SNP_INVALIDATE,
-                                                     SNP_SHARED_FWD, SNP_UNIQUE_FWD})
+                                                     SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_STASH})
   else $error("snp out: opcode is not a snoop");
+
+  a_snp_stash_fields :
+  assert property (@(posedge clk) disable iff (!active)
+      snp_out_valid && snp_out_flit.opcode == SNP_STASH |->
+      snp_out_flit.txn_id < txn_id_t'(NUM_TRK) && snp_out_flit.fwd_nid == '0 &&
+      snp_out_flit.fwd_txn_id == '0)
+  else $error("snp out: SnpStash without a tracker index, or with forwarding fields set");
 
   a_snp_txn_range :
   assert property (@(posedge clk) disable iff (!active)
@@ -763,15 +770,20 @@ module mhn_top_chk
   assert property (@(posedge clk) disable iff (!active)
       dat_out_valid |-> (dat_out_flit.dbid < dbid_t'(NUM_TRK) || dbid_is_ack(
       dat_out_flit.dbid
-  )) && !dat_out_flit.pass_dirty && dat_out_flit.err != 2'b01 &&
-      dat_out_flit.resp inside {ST_I, ST_SC, ST_UC})
-  else $error("dat out: dbid, pass_dirty, err or granted state out of range");
+  )) && dat_out_flit.err != 2'b01 && dat_out_flit.resp inside {ST_I, ST_SC, ST_UC, ST_UD})
+  else $error("dat out: dbid, err or granted state out of range");
+
+  // Only the CompData UD of an accepted WriteUniqueFullStash passes dirty
+  a_dat_pass_dirty :
+  assert property (@(posedge clk) disable iff (!active)
+      dat_out_valid |-> dat_out_flit.pass_dirty == (dat_out_flit.resp == ST_UD))
+  else $error("dat out: pass_dirty differs from resp UD");
 
   a_dat_cached_grant :
   assert property (@(posedge clk) disable iff (!active)
-      dat_out_valid && dat_out_flit.resp inside {ST_SC, ST_UC} |->
+      dat_out_valid && dat_out_flit.resp inside {ST_SC, ST_UC, ST_UD} |->
       dat_out_flit.be == '1 && dat_out_flit.tgt_id < node_id_t'(NUM_CORES))
-  else $error("dat out: CompData SC or UC without all byte enables or to a non-core");
+  else $error("dat out: CompData SC, UC or UD without all byte enables or to a non-core");
 
   a_dat_pair :
   assert property (@(posedge clk) disable iff (!active)
@@ -798,7 +810,7 @@ module mhn_top_chk
   a_apb_id :
   assert property (@(posedge clk) active && apb_read && apb_offset == RegId |->
       apb_prdata == IdValue)
-  else $error("apb: ID does not read 0x4D484E10");
+  else $error("apb: ID does not read 0x4D484E11");
 
   a_apb_straps :
   assert property (@(posedge clk) active && apb_read && apb_offset == RegStraps |->

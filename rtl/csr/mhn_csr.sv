@@ -29,6 +29,7 @@ module mhn_csr
     output logic                            csr_req_open,
     output logic         [   NUM_CORES-1:0] csr_offline_mask,
     output logic                            csr_dir_victim_enable,
+    output logic                            csr_stash_en,
     input  logic                            req_csr_accept,
     input  logic                            req_csr_retry,
     input  logic                            req_csr_err_valid,
@@ -51,6 +52,9 @@ module mhn_csr
     input  logic                            dir_csr_binv_ovf,
     input  logic                            dir_csr_binv_other,
     input  logic         [         TRK_W:0] trk_csr_active,
+    input  logic                            snp_csr_stash_offer,
+    input  logic                            snp_csr_stash_accept,
+    input  logic                            snp_csr_stash_decline,
 
     // Purge walker
     output logic     csr_dir_purge_valid,
@@ -73,7 +77,7 @@ module mhn_csr
   localparam int WordAddrWidth = APB_ADDR_W - 2;
   localparam int NumIrq = IRQ_PURGE_REFUSED_LSB + 1;
   localparam int NumReqErr = REQERR_SEEN_KINDS_W;
-  localparam int NumCounters = 5;
+  localparam int NumCounters = 8;
 
   // IRQ_STATUS bits
   localparam int IrqReqErr = IRQ_REQ_ERR_LSB;
@@ -89,10 +93,25 @@ module mhn_csr
   localparam int CntBinvOvf = 2;
   localparam int CntBinvOther = 3;
   localparam int CntVicHit = 4;
+  localparam int CntStashOffer = 5;
+  localparam int CntStashAccept = 6;
+  localparam int CntStashDecline = 7;
+
+  localparam reg_e CounterReg[NumCounters] = '{
+      REG_CNT_REQ,
+      REG_CNT_RETRY,
+      REG_CNT_BINV_OVF,
+      REG_CNT_BINV_OTHER,
+      REG_CNT_VIC_HIT,
+      REG_CNT_STASH_OFFER,
+      REG_CNT_STASH_ACCEPT,
+      REG_CNT_STASH_DECLINE
+  };
 
   // CTRL bits
   localparam int CtrlVicEn = CTRL_VIC_EN_LSB;
   localparam int CtrlPurgeStart = CTRL_PURGE_START_LSB;
+  localparam int CtrlStashEn = CTRL_STASH_EN_LSB;
 
   // Purge operations in the directory pipeline at once, with margin
   localparam int InFlightW = 3;
@@ -114,6 +133,7 @@ module mhn_csr
   logic         [   APB_DATA_W-1:0] write_bits;
 
   logic                             victim_enable;
+  logic                             stash_enable;
   logic                             scrub_done;
   logic         [       NumIrq-1:0] irq_status;
   logic         [       NumIrq-1:0] irq_enable;
@@ -190,6 +210,7 @@ module mhn_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       victim_enable <= 1'b1;
+      stash_enable  <= 1'b0;
       irq_enable    <= '0;
       offline_mask  <= '0;
       purge_target  <= '0;
@@ -198,6 +219,7 @@ module mhn_csr
         REG_CTRL: begin
           if (apb_pstrb[0]) begin
             victim_enable <= apb_pwdata[CtrlVicEn];
+            stash_enable  <= apb_pwdata[CtrlStashEn];
           end
         end
         REG_IRQ_ENABLE: begin
@@ -236,6 +258,7 @@ module mhn_csr
   assign csr_req_open = scrub_done;
   assign csr_offline_mask = offline_mask;
   assign csr_dir_victim_enable = victim_enable;
+  assign csr_stash_en = stash_enable;
 
   // ==========================================================================
   // Purge walker
@@ -419,21 +442,22 @@ module mhn_csr
   // ==========================================================================
 
   always_comb begin
-    counter_event               = '0;
-    counter_event[CntReq]       = req_csr_accept;
-    counter_event[CntRetry]     = req_csr_retry;
-    counter_event[CntBinvOvf]   = dir_csr_binv_ovf;
-    counter_event[CntBinvOther] = dir_csr_binv_other;
-    counter_event[CntVicHit]    = dir_csr_vic_hit;
+    counter_event                  = '0;
+    counter_event[CntReq]          = req_csr_accept;
+    counter_event[CntRetry]        = req_csr_retry;
+    counter_event[CntBinvOvf]      = dir_csr_binv_ovf;
+    counter_event[CntBinvOther]    = dir_csr_binv_other;
+    counter_event[CntVicHit]       = dir_csr_vic_hit;
+    counter_event[CntStashOffer]   = snp_csr_stash_offer;
+    counter_event[CntStashAccept]  = snp_csr_stash_accept;
+    counter_event[CntStashDecline] = snp_csr_stash_decline;
   end
 
   for (genvar slot = 0; slot < NumCounters; slot++) begin : gen_counter
-    localparam reg_e Address = reg_e'(int'(REG_CNT_REQ) + slot);
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         counter[slot] <= '0;
-      end else if (write_access && (word_addr == Address)) begin
+      end else if (write_access && (word_addr == CounterReg[slot])) begin
         counter[slot] <= '0;
       end else if (counter_event[slot]) begin
         counter[slot] <= counter[slot] + 1'b1;
@@ -462,31 +486,34 @@ module mhn_csr
   always_comb begin
     read_data = '0;
     unique case (word_addr)
-      REG_ID:             read_data = ID_RESET;
+      REG_ID:                read_data = ID_RESET;
       REG_STRAPS: begin
         read_data[SLICE_W-1:0] = strap_slice_idx;
         read_data[8+:NODE_W]   = strap_node_id;
       end
-      REG_CTRL:           read_data[CtrlVicEn] = victim_enable;
+      REG_CTRL: begin
+        read_data[CtrlVicEn]   = victim_enable;
+        read_data[CtrlStashEn] = stash_enable;
+      end
       REG_STATUS: begin
         read_data[STATUS_SCRUB_DONE_LSB] = scrub_done;
         read_data[STATUS_PURGE_BUSY_LSB] = (purge_state != PURGE_IDLE);
         read_data[STATUS_PURGE_DONE_LSB] = purge_done;
       end
-      REG_IRQ_STATUS:     read_data[NumIrq-1:0] = irq_status;
-      REG_IRQ_ENABLE:     read_data[NumIrq-1:0] = irq_enable;
-      REG_OFFLINE_LO:     read_data = offline_mask[31:0];
-      REG_OFFLINE_HI:     read_data = offline_mask[63:32];
-      REG_PURGE_TARGET:   read_data[CORE_W-1:0] = purge_target;
-      REG_REQERR_SEEN:    read_data[NumReqErr-1:0] = reqerr_seen;
+      REG_IRQ_STATUS:        read_data[NumIrq-1:0] = irq_status;
+      REG_IRQ_ENABLE:        read_data[NumIrq-1:0] = irq_enable;
+      REG_OFFLINE_LO:        read_data = offline_mask[31:0];
+      REG_OFFLINE_HI:        read_data = offline_mask[63:32];
+      REG_PURGE_TARGET:      read_data[CORE_W-1:0] = purge_target;
+      REG_REQERR_SEEN:       read_data[NumReqErr-1:0] = reqerr_seen;
       REG_REQERR_INFO: begin
         read_data[31]        = (reqerr_seen != '0);
         read_data[2:0]       = reqerr_log.kind;
         read_data[8+:NODE_W] = reqerr_log.src_id;
         read_data[16+:5]     = reqerr_log.opcode;
       end
-      REG_REQERR_ADDR_LO: read_data = reqerr_log.addr[31:0];
-      REG_REQERR_ADDR_HI: read_data[15:0] = reqerr_log.addr[PA_W-1:32];
+      REG_REQERR_ADDR_LO:    read_data = reqerr_log.addr[31:0];
+      REG_REQERR_ADDR_HI:    read_data[15:0] = reqerr_log.addr[PA_W-1:32];
       REG_UNEXP_INFO: begin
         read_data[31]        = irq_status[IrqUnexp];
         read_data[30]        = unexp_log.is_dat;
@@ -494,8 +521,8 @@ module mhn_csr
         read_data[16+:TXN_W] = unexp_log.txn_id;
         read_data[27:24]     = unexp_log.opcode;
       end
-      REG_UNEXP_COUNT:    read_data = unexp_count;
-      REG_WERR_ADDR_LO:   read_data = werr_addr[31:0];
+      REG_UNEXP_COUNT:       read_data = unexp_count;
+      REG_WERR_ADDR_LO:      read_data = werr_addr[31:0];
       REG_WERR_ADDR_HI: begin
         read_data[31]    = irq_status[IrqMemWerr];
         read_data[17:16] = werr_resp;
@@ -512,13 +539,16 @@ module mhn_csr
         read_data[RETIRE_SET_LSB+:SET_W] = dir_csr_retire[retire_index].set;
         read_data[RETIRE_WAY_LSB+:WAY_W] = dir_csr_retire[retire_index].way;
       end
-      REG_CNT_REQ:        read_data = counter[CntReq];
-      REG_CNT_RETRY:      read_data = counter[CntRetry];
-      REG_CNT_BINV_OVF:   read_data = counter[CntBinvOvf];
-      REG_CNT_BINV_OTHER: read_data = counter[CntBinvOther];
-      REG_CNT_VIC_HIT:    read_data = counter[CntVicHit];
-      REG_TRK_HWM:        read_data[TRK_W:0] = active_peak;
-      default:            read_data = '0;
+      REG_CNT_REQ:           read_data = counter[CntReq];
+      REG_CNT_RETRY:         read_data = counter[CntRetry];
+      REG_CNT_BINV_OVF:      read_data = counter[CntBinvOvf];
+      REG_CNT_BINV_OTHER:    read_data = counter[CntBinvOther];
+      REG_CNT_VIC_HIT:       read_data = counter[CntVicHit];
+      REG_CNT_STASH_OFFER:   read_data = counter[CntStashOffer];
+      REG_CNT_STASH_ACCEPT:  read_data = counter[CntStashAccept];
+      REG_CNT_STASH_DECLINE: read_data = counter[CntStashDecline];
+      REG_TRK_HWM:           read_data[TRK_W:0] = active_peak;
+      default:               read_data = '0;
     endcase
   end
 

@@ -192,10 +192,9 @@ module mhn_dat_send
   end
 
   always_comb begin
-    dat_out_flit            = '0;
-    dat_out_flit.src_id     = strap_node_id;
-    dat_out_flit.opcode     = DAT_COMP_DATA;
-    dat_out_flit.pass_dirty = 1'b0;
+    dat_out_flit        = '0;
+    dat_out_flit.src_id = strap_node_id;
+    dat_out_flit.opcode = DAT_COMP_DATA;
     if (out_sel_r) begin
       dat_out_flit.tgt_id  = r_hdr.tgt_id;
       dat_out_flit.txn_id  = r_hdr.txn_id;
@@ -215,6 +214,7 @@ module mhn_dat_send
       dat_out_flit.be      = beat_q.be;
       dat_out_flit.data    = send_data;
     end
+    dat_out_flit.pass_dirty = (dat_out_flit.resp == ST_UD);
   end
 
 endmodule

@@ -109,6 +109,8 @@ module mhn_req_in
   logic                           source_is_core;
   logic                           source_is_io;
   logic                           source_is_requester;
+  logic                           opcode_plain;
+  logic                           opcode_stash;
   logic                           opcode_defined;
   logic                           atomic_size_ok;
   logic                           atomic_aligned;
@@ -223,7 +225,9 @@ module mhn_req_in
   assign source_is_core      = (source < node_id_t'(NUM_CORES));
   assign source_is_requester = (source < node_id_t'(NUM_REQ));
   assign source_is_io        = source_is_requester && !source_is_core;
-  assign opcode_defined      = op_is_core(opcode) || op_is_io(opcode) || op_is_atomic(opcode);
+  assign opcode_plain        = op_is_core(opcode) || op_is_io(opcode) || op_is_atomic(opcode);
+  assign opcode_stash        = op_is_stash_write(opcode) || op_is_stash_once(opcode);
+  assign opcode_defined      = opcode_plain || opcode_stash;
 
   // Atomic operand size and natural alignment
   always_comb begin
@@ -250,8 +254,8 @@ module mhn_req_in
   always_comb begin
     check_fail = '0;
     check_fail[REQERR_OPCODE] = !opcode_defined;
-    check_fail[REQERR_CLASS] = !op_is_atomic(opcode) &&
-        ((source_is_core && op_is_io(opcode)) || (source_is_io && op_is_core(opcode)));
+    check_fail[REQERR_CLASS] = (source_is_core && op_is_io(opcode)) ||
+        (source_is_core && op_is_stash_write(opcode)) || (source_is_io && op_is_core(opcode));
     check_fail[REQERR_SOURCE] = !source_is_requester;
     check_fail[REQERR_ADDRESS] = (pa_slice(intake_flit.addr) != strap_slice_idx);
     check_fail[REQERR_ATOMIC] = op_is_atomic(opcode) && !(atomic_size_ok && atomic_aligned);
@@ -328,7 +332,8 @@ module mhn_req_in
   assign consume_counted = consume_fire &&
       !(cleanup_fire && source_is_core && (source[CORE_W-1:0] == cleanup_index));
 
-  // Allocation
+  // Allocation. A stash carries its target in size and amo_op, which pass
+  // through unchanged.
   always_comb begin
     req_trk_alloc        = '0;
     req_trk_alloc.valid  = accept_fire;

@@ -35,6 +35,7 @@ module tb_mhn_csr;
   logic                            csr_req_open;
   logic         [   NUM_CORES-1:0] csr_offline_mask;
   logic                            csr_dir_victim_enable;
+  logic                            csr_stash_en;
   logic                            req_csr_accept;
   logic                            req_csr_retry;
   logic                            req_csr_err_valid;
@@ -57,6 +58,9 @@ module tb_mhn_csr;
   logic                            dir_csr_binv_ovf;
   logic                            dir_csr_binv_other;
   logic         [         TRK_W:0] trk_csr_active;
+  logic                            snp_csr_stash_offer;
+  logic                            snp_csr_stash_accept;
+  logic                            snp_csr_stash_decline;
   logic                            csr_dir_purge_valid;
   set_idx_t                        csr_dir_purge_set;
   core_id_t                        csr_dir_purge_core;
@@ -86,6 +90,7 @@ module tb_mhn_csr;
       .csr_req_open            (csr_req_open),
       .csr_offline_mask        (csr_offline_mask),
       .csr_dir_victim_enable   (csr_dir_victim_enable),
+      .csr_stash_en            (csr_stash_en),
       .req_csr_accept          (req_csr_accept),
       .req_csr_retry           (req_csr_retry),
       .req_csr_err_valid       (req_csr_err_valid),
@@ -108,6 +113,9 @@ module tb_mhn_csr;
       .dir_csr_binv_ovf        (dir_csr_binv_ovf),
       .dir_csr_binv_other      (dir_csr_binv_other),
       .trk_csr_active          (trk_csr_active),
+      .snp_csr_stash_offer     (snp_csr_stash_offer),
+      .snp_csr_stash_accept    (snp_csr_stash_accept),
+      .snp_csr_stash_decline   (snp_csr_stash_decline),
       .csr_dir_purge_valid     (csr_dir_purge_valid),
       .csr_dir_purge_set       (csr_dir_purge_set),
       .csr_dir_purge_core      (csr_dir_purge_core),
@@ -156,9 +164,9 @@ module tb_mhn_csr;
   int               purge_ready_percent;
 
   function automatic void build_map();
-    info[12'h000] = '{"ID", ACC_RO, 32'h4D48_4E10, '1};
+    info[12'h000] = '{"ID", ACC_RO, 32'h4D48_4E11, '1};
     info[12'h004] = '{"STRAPS", ACC_RO, {17'd0, NodeId, 3'd0, SliceIndex}, 32'h0000_7F1F};
-    info[12'h008] = '{"CTRL", ACC_RW, 32'h1, 32'h1};
+    info[12'h008] = '{"CTRL", ACC_RW, 32'h1, 32'h5};
     info[12'h00C] = '{"STATUS", ACC_RO, 32'h0, 32'h7};
     info[12'h010] = '{"IRQ_STATUS", ACC_W1C, 32'h0, 32'h3F};
     info[12'h014] = '{"IRQ_ENABLE", ACC_RW, 32'h0, 32'h3F};
@@ -184,6 +192,9 @@ module tb_mhn_csr;
     for (int index = 0; index < NUM_RETIRE; index++) begin
       info[12'h080+4*index] = '{$sformatf("RETIRE%0d", index), ACC_RO, 32'h0, 32'h87FF_000F};
     end
+    info[12'h0A0] = '{"CNT_STASH_OFFER", ACC_CNT, 32'h0, '1};
+    info[12'h0A4] = '{"CNT_STASH_ACCEPT", ACC_CNT, 32'h0, '1};
+    info[12'h0A8] = '{"CNT_STASH_DECLINE", ACC_CNT, 32'h0, '1};
   endfunction
 
   function automatic void model_reset();
@@ -322,7 +333,8 @@ module tb_mhn_csr;
       error_count++;
     end
     if (csr_offline_mask !== {value[12'h01C], value[12'h018]} ||
-        csr_dir_victim_enable !== value[12'h008][0] || csr_req_open !== scrubbed ||
+        csr_dir_victim_enable !== value[12'h008][0] || csr_stash_en !== value[12'h008][2] ||
+        csr_req_open !== scrubbed ||
         (csr_dir_purge_valid && !purge_busy)) begin
       $error("%s: control outputs differ from the registers", what);
       error_count++;
@@ -448,6 +460,26 @@ module tb_mhn_csr;
     value[12'h068] += overflows;
     value[12'h06C] += others;
     value[12'h070] += vic_hits;
+  endtask
+
+  task automatic pulse_stash(int offers, int accepts, int declines);
+    int longest;
+    longest = offers;
+    if (accepts > longest) longest = accepts;
+    if (declines > longest) longest = declines;
+    for (int index = 0; index < longest; index++) begin
+      @(negedge clk);
+      snp_csr_stash_offer   = index < offers;
+      snp_csr_stash_accept  = index < accepts;
+      snp_csr_stash_decline = index < declines;
+    end
+    @(negedge clk);
+    snp_csr_stash_offer   = 1'b0;
+    snp_csr_stash_accept  = 1'b0;
+    snp_csr_stash_decline = 1'b0;
+    value[12'h0A0] += offers;
+    value[12'h0A4] += accepts;
+    value[12'h0A8] += declines;
   endtask
 
   // The retire table as the directory would hold it
@@ -693,8 +725,10 @@ module tb_mhn_csr;
     check_reg(12'h078, "unmapped");
     apb_write(12'h07C, '1);
     check_reg(12'h07C, "unmapped");
-    apb_write(12'h0A0, '1);
-    check_reg(12'h0A0, "unmapped");
+    apb_write(12'h0AC, '1);
+    check_reg(12'h0AC, "unmapped");
+    apb_write(12'h0FC, '1);
+    check_reg(12'h0FC, "unmapped");
     apb_write(12'hFFC, '1);
     check_reg(12'hFFC, "unmapped");
     // Byte strobes
@@ -704,12 +738,51 @@ module tb_mhn_csr;
     check_reg(12'h01C, "strobes");
     apb_write(12'h014, 32'h3F, 4'b0000);
     check_reg(12'h014, "no strobe");
-    // CTRL: victim enable, and PURGE_START reads 0
+    // CTRL: victim and stash enables, and PURGE_START reads 0
     apb_write(12'h008, 32'h0);
     check_reg(12'h008, "CTRL");
+    apb_write(12'h008, 32'h4);
+    check_all("CTRL.STASH_EN set");
+    apb_write(12'h008, 32'h0, 4'b1110);
+    check_all("CTRL without strobe 0");
+    apb_write(12'h008, 32'hFFFF_FFF9);
+    check_all("CTRL.STASH_EN cleared by ones elsewhere");
+    apb_write(12'h008, 32'h5);
+    check_all("CTRL with both enables");
     apb_write(12'h008, 32'h1);
     check_reg(12'h008, "CTRL");
     apb_read(12'h008, data);
+  endtask
+
+  // The enable follows CTRL from the cycle after the access phase
+  task automatic run_stash_enable_timing();
+    for (int round = 0; round < 2; round++) begin
+      logic [31:0] data;
+      data = round[0] ? 32'h1 : 32'h5;
+      @(negedge clk);
+      apb_psel = 1'b1;
+      apb_penable = 1'b0;
+      apb_pwrite = 1'b1;
+      apb_paddr = 12'h008;
+      apb_pwdata = data;
+      apb_pstrb = 4'h1;
+      @(negedge clk);
+      apb_penable = 1'b1;
+      if (csr_stash_en !== !data[2]) begin
+        $error("CTRL write: csr_stash_en %b changed before the access phase", csr_stash_en);
+        error_count++;
+      end
+      @(posedge clk);
+      model_write(12'h008, data, 4'h1);
+      @(negedge clk);
+      apb_psel    = 1'b0;
+      apb_penable = 1'b0;
+      if (csr_stash_en !== data[2]) begin
+        $error("CTRL write: csr_stash_en %b in the cycle after the access phase", csr_stash_en);
+        error_count++;
+      end
+    end
+    check_all("stash enable timing");
   endtask
 
   task automatic run_logs();
@@ -803,6 +876,53 @@ module tb_mhn_csr;
     value[12'h060] = 32'hFFFF_FFFE;
     pulse_counts(3, 0);
     check_all("counter wrap");
+
+    // Stash counters, each on its own and together
+    pulse_stash(7, 3, 4);
+    pulse_stash(0, 2, 0);
+    pulse_stash(1, 0, 5);
+    check_all("stash counters");
+    apb_write(12'h0A4, 32'h0, 4'b0000);
+    check_all("stash accept counter cleared without strobes");
+    apb_write(12'h0A8, 32'hFFFF_FFFF);
+    check_all("stash decline counter cleared");
+    run_counter_clear_race(12'h0A0);
+    run_counter_clear_race(12'h0A4);
+    run_counter_clear_race(12'h0A8);
+    force u_dut.counter[7] = 32'hFFFF_FFFF;
+    @(negedge clk);
+    release u_dut.counter[7];
+    value[12'h0A8] = 32'hFFFF_FFFF;
+    pulse_stash(0, 0, 2);
+    check_all("stash counter wrap");
+  endtask
+
+  // Every stash event fires in the access phase of a write to one counter.
+  // That counter ends at zero and the other two count the event.
+  task automatic run_counter_clear_race(logic [11:0] addr);
+    pulse_stash(2, 2, 2);
+    @(negedge clk);
+    apb_psel   = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr  = addr;
+    apb_pwdata = 32'h0;
+    apb_pstrb  = 4'hF;
+    @(negedge clk);
+    apb_penable           = 1'b1;
+    snp_csr_stash_offer   = 1'b1;
+    snp_csr_stash_accept  = 1'b1;
+    snp_csr_stash_decline = 1'b1;
+    @(negedge clk);
+    apb_psel              = 1'b0;
+    apb_penable           = 1'b0;
+    snp_csr_stash_offer   = 1'b0;
+    snp_csr_stash_accept  = 1'b0;
+    snp_csr_stash_decline = 1'b0;
+    value[12'h0A0] += 1;
+    value[12'h0A4] += 1;
+    value[12'h0A8] += 1;
+    value[int'(addr)] = 0;
+    check_all($sformatf("stash event in the cycle of a write to %h", addr));
   endtask
 
   task automatic run_purge_and_scrub();
@@ -890,7 +1010,7 @@ module tb_mhn_csr;
       end else if (pick < 45) begin
         logic [11:0] addr;
         addr = offsets[$urandom_range(offsets.size()-1)];
-        if (addr == 12'h008) apb_write(addr, $urandom & 32'h1, 4'($urandom));
+        if (addr == 12'h008) apb_write(addr, $urandom & 32'h5, 4'($urandom));
         else apb_write(addr, $urandom, 4'($urandom));
       end else if (pick < 60) begin
         pulse_reqerr(req_err_e'($urandom_range(6)), 7'($urandom), 5'($urandom), {$urandom, $urandom
@@ -901,9 +1021,11 @@ module tb_mhn_csr;
         pulse_werr({$urandom, $urandom}, 2'($urandom));
       end else if (pick < 84) begin
         pulse_ecc(11'($urandom), 4'($urandom));
-      end else if (pick < 88) begin
+      end else if (pick < 86) begin
         pulse_counts($urandom_range(4), $urandom_range(4), $urandom_range(3), $urandom_range(2),
                      $urandom_range(2));
+      end else if (pick < 88) begin
+        pulse_stash($urandom_range(4), $urandom_range(3), $urandom_range(3));
       end else if (pick < 90) begin
         retire_install($urandom_range(NUM_RETIRE - 1), 11'($urandom), 4'($urandom));
       end else if (pick < 92) begin
@@ -954,10 +1076,13 @@ module tb_mhn_csr;
     dir_csr_retire_ovf       = 1'b0;
     dir_csr_retire_valid     = '0;
     for (int index = 0; index < NUM_RETIRE; index++) dir_csr_retire[index] = '0;
-    trk_csr_active      = '0;
-    purge_ready_percent = 70;
-    purge_next_set      = 0;
-    purge_core          = '0;
+    snp_csr_stash_offer   = 1'b0;
+    snp_csr_stash_accept  = 1'b0;
+    snp_csr_stash_decline = 1'b0;
+    trk_csr_active        = '0;
+    purge_ready_percent   = 70;
+    purge_next_set        = 0;
+    purge_core            = '0;
     if (!$value$plusargs("regs_header=%s", header_path)) header_path = "sw/mhn_regs.h";
     build_map();
     read_header();
@@ -1004,6 +1129,7 @@ module tb_mhn_csr;
     check_header_resets();
     check_all("reset values");
     run_access_types();
+    run_stash_enable_timing();
     do_reset();
     run_logs();
     run_event_clear_race();

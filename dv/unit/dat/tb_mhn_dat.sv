@@ -755,7 +755,7 @@ module tb_mhn_dat;
         flit.opcode                                      = DAT_COMP_DATA;
         flit.dbid                                        = rdbid_table[trk][beat];
         flit.resp                                        = rhdr_table[trk].resp;
-        flit.pass_dirty                                  = 1'b0;
+        flit.pass_dirty                                  = (flit.resp == ST_UD);
         flit.err                                         = axi_err(burst.resp[beat]);
         flit.data_id                                     = beat[0];
         flit.be                                          = '1;
@@ -790,7 +790,9 @@ module tb_mhn_dat;
     send.tgt_id    = node_id_t'($urandom_range(71));
     send.txn_id    = txn;
     send.dbid      = DBID_W'(trk);
-    send.resp      = cstate_e'($urandom_range(2));
+    // UD is granted only by an accepted WriteUniqueFullStash, and it alone
+    // passes dirty
+    send.resp      = cstate_e'($urandom_range(3));
     send.err       = ($urandom_range(7) == 0) ? ERR_DERR : ERR_OK;
     send.free_line = free_line;
     for (int beat = 0; beat < 2; beat++) begin
@@ -801,7 +803,7 @@ module tb_mhn_dat;
       flit.opcode                         = DAT_COMP_DATA;
       flit.dbid                           = send.dbid;
       flit.resp                           = send.resp;
-      flit.pass_dirty                     = 1'b0;
+      flit.pass_dirty                     = (send.resp == ST_UD);
       flit.err                            = send.err;
       flit.data_id                        = beat[0];
       flit.be                             = model_strb(line, beat);
@@ -1157,7 +1159,7 @@ module tb_mhn_dat;
       rhdr_table[trk].line      = '0;
       rhdr_table[trk].tgt_id    = node_id_t'($urandom_range(71));
       rhdr_table[trk].txn_id    = txn;
-      rhdr_table[trk].resp      = cstate_e'($urandom_range(2));
+      rhdr_table[trk].resp      = cstate_e'($urandom_range(3));
       // Each beat takes its own answer, so the two may differ here
       for (int beat = 0; beat < 2; beat++) begin
         rdbid_table[trk][beat] = ($urandom_range(1) == 0) ? DBID_W'(trk) :

@@ -99,6 +99,7 @@ module tb_mhn_req_in;
   int                            retries;
   int                            errors;
   int                            grants;
+  int                            stashes;
 
   // Slice of an address, from the architecture's fold
   function automatic slice_idx_t slice_of(pa_t addr);
@@ -130,6 +131,21 @@ module tb_mhn_req_in;
     return op >= 5'h0a && op <= 5'h0d;
   endfunction
 
+  // WriteUniqueFullStash and WriteUniquePtlStash are I/O requests
+  function automatic bit is_write_stash_op(logic [4:0] op);
+    return op == 5'h10 || op == 5'h11;
+  endfunction
+
+  // StashOnceUnique and StashOnceShared come from either class
+  function automatic bit is_stash_once_op(logic [4:0] op);
+    return op == 5'h12 || op == 5'h13;
+  endfunction
+
+  function automatic bit is_defined_op(logic [4:0] op);
+    return is_core_op(op) || is_io_op(op) || is_atomic_op(op) || is_write_stash_op(op) ||
+        is_stash_once_op(op);
+  endfunction
+
   // Expected field-check result; -1 when every check passes
   function automatic int expected_error(req_flit_t flit, logic [NUM_CORES-1:0] offline);
     int src;
@@ -144,9 +160,11 @@ module tb_mhn_req_in;
     io   = src >= 64 && src < 72;
     size = flit.size;
     // Reporting priority of the specification
-    if (!(is_core_op(op) || is_io_op(op) || is_atomic_op(op))) return int'(REQERR_OPCODE);
+    if (!is_defined_op(op)) return int'(REQERR_OPCODE);
     if (!(core || io)) return int'(REQERR_SOURCE);
-    if ((core && is_io_op(op)) || (io && is_core_op(op))) return int'(REQERR_CLASS);
+    if ((core && (is_io_op(op) || is_write_stash_op(op))) || (io && is_core_op(op))) begin
+      return int'(REQERR_CLASS);
+    end
     if (core && offline[src]) return int'(REQERR_OFFLINE);
     if (slice_of(flit.addr) != SliceIndex) return int'(REQERR_ADDRESS);
     if (is_atomic_op(op)) begin
@@ -188,6 +206,13 @@ module tb_mhn_req_in;
     flit.credited = credited;
     send_queue.push_back(flit);
     if (src < NUM_REQ) outstanding[src]++;
+  endtask
+
+  // Stash request with its target core in bits 6:1
+  task automatic send_stash(node_id_t src, logic [4:0] op, pa_t addr, core_id_t target,
+                            logic credited = 1'b0);
+    send(src, op, addr, credited, target[5:3]);
+    send_queue[$].amo_op = amo_op_e'(target[2:0]);
   endtask
 
   // ==========================================================================
@@ -272,6 +297,14 @@ module tb_mhn_req_in;
                 req_trk_alloc.amo_op !== flit.amo_op) begin
               $error("allocation fields differ from the request");
               error_count++;
+            end
+            if (is_write_stash_op(flit.opcode) || is_stash_once_op(flit.opcode)) begin
+              stashes++;
+              if (req_stash_tgt(req_trk_alloc.size, req_trk_alloc.amo_op) !== flit[6:1]) begin
+                $error("stash target %0d of the allocation, request bits 6:1 hold %0d",
+                       req_stash_tgt(req_trk_alloc.size, req_trk_alloc.amo_op), flit[6:1]);
+                error_count++;
+              end
             end
             busy[req_trk_alloc.trk] = 1'b1;
           end
@@ -470,6 +503,23 @@ module tb_mhn_req_in;
     send(7'd65, 5'h0d, good | 48'h10, 1'b0, 3'd5);
     send(7'd65, 5'h0d, good | 48'h08, 1'b0, 3'd4);
     send(7'd4, 5'h0a, good | 48'h1, 1'b0, 3'd0);
+    // Stash requests. Write stashes come from I/O requesters only, StashOnce
+    // from either class, and the target bits are never checked, not even as
+    // an atomic size. 0x0f and 0x14 stay undefined.
+    send_stash(7'd64, 5'h10, good, 6'd0);
+    send_stash(7'd71, 5'h11, good | 48'h3f, 6'd63);
+    send_stash(7'd12, 5'h12, good | 48'h21, 6'd12);
+    send_stash(7'd12, 5'h13, good, 6'd47);
+    send_stash(7'd66, 5'h12, good | 48'h7, 6'd41);
+    send_stash(7'd69, 5'h13, good, 6'd56);
+    send_stash(7'd12, 5'h10, good, 6'd3);
+    send_stash(7'd63, 5'h11, good, 6'd63);
+    send_stash(7'd40, 5'h10, bad, 6'd5);
+    send_stash(7'd67, 5'h11, bad, 6'd5);
+    send_stash(7'd13, 5'h12, bad, 6'd63);
+    send_stash(7'd90, 5'h13, good, 6'd1);
+    send(7'd3, 5'h0f, good);
+    send(7'd66, 5'h14, good);
     // Credit without a grant, offline core
     send(7'd20, 5'h01, good, 1'b1);
     send(7'd68, 5'h07, good, 1'b1);
@@ -477,10 +527,13 @@ module tb_mhn_req_in;
     csr_offline_mask[30] = 1'b1;
     send(7'd30, 5'h01, good);
     send(7'd30, 5'h08, good);
+    send_stash(7'd30, 5'h12, good, 6'd30);
+    send_stash(7'd30, 5'h10, good, 6'd2);
     send(7'd31, 5'h03, good);
+    send_stash(7'd65, 5'h10, good, 6'd30, 1'b1);
     wait_quiet();
     csr_offline_mask[30] = 1'b0;
-    if (errors < 17) begin
+    if (errors < 27) begin
       $error("field checks: only %0d errors seen", errors);
       error_count++;
     end
@@ -714,6 +767,8 @@ module tb_mhn_req_in;
         pick = $urandom_range(99);
         if (pick < 3) op = 5'($urandom_range(10, 31));
         else if (pick < 5) op = 5'($urandom_range(7, 9)) - ((src < 64) ? 5'd0 : 5'd6);
+        else if (pick < 9) op = 5'($urandom_range(18, 19));
+        else if (pick < 12) op = 5'($urandom_range(16, 17));
         addr = owned_addr({$urandom, $urandom});
         if ($urandom_range(99) < 3) addr ^= 48'h40 << $urandom_range(4);
         send(node_id_t'(src), op, addr, 1'b0, 3'($urandom_range(4)));
@@ -762,6 +817,7 @@ module tb_mhn_req_in;
     retries          = 0;
     errors           = 0;
     grants           = 0;
+    stashes          = 0;
     for (int index = 0; index < NUM_TRK; index++) busy[index] = 1'b0;
     do_reset();
 
@@ -799,7 +855,12 @@ module tb_mhn_req_in;
     run_offline_meets_use();
     run_random();
 
-    $display("accepts %0d, retries %0d, errors %0d, grants %0d", accepts, retries, errors, grants);
+    $display("accepts %0d, retries %0d, errors %0d, grants %0d, stashes allocated %0d", accepts,
+             retries, errors, grants, stashes);
+    if (stashes == 0) begin
+      $error("no stash request was allocated");
+      error_count++;
+    end
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
