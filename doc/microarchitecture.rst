@@ -724,9 +724,12 @@ returns on ``axi_trk_b`` to the agent that entered the write. Otherwise a write 
 ===========
 
 ``csr_req_open`` rises when ``dir_csr_scrub_done`` is first seen after reset; REQ stays closed until
-then. ``csr_offline_mask`` goes to intake and to the snoop engine. The event ports
+then. ``csr_offline_mask`` goes to intake, the trackers and the snoop engine, and ``csr_stash_en``
+(CTRL.STASH_EN, registered) goes to the trackers and the snoop engine. The event ports
 (``*_csr_unexp``, ``req_csr_err``, ``axi_csr_werr``, ``dir_csr_ecc``, ``dir_csr_retire_ovf``) are
-pulses that the registers log and turn into interrupt status bits.
+pulses that the registers log and turn into interrupt status bits. The stash pulses
+``snp_csr_stash_offer``, ``snp_csr_stash_accept`` and ``snp_csr_stash_decline`` are counted in
+CNT_STASH_OFFER, CNT_STASH_ACCEPT and CNT_STASH_DECLINE and set no status bit.
 
 The offsets, reset values and fields come from ``mhn_csr_regs_pkg``, which ``scripts/gen_regs.py``
 writes from the same table as the C header.
@@ -882,66 +885,148 @@ the three counters. The directory sees only lookups, so it needs no new operatio
 
 Intake allocates a stash request like any request, and the stash target travels in the ``size`` and
 ``amo_op`` fields of ``req_trk_alloc`` (``req_stash_tgt`` in ``mhn_pkg``). A tracker keeps the
-target in the register that holds the operand of an atomic until it sends its offer.
+target in the register that holds the operand of an atomic. A write stash that goes ahead loses
+those fields when its lookup writes the state register, and reads t from then on from the pointer
+of the EX(t) that the lookup wrote. A purge of t clears only the format of that kept state, not the
+pointer, so the tracker still knows t, re-installs nothing and sends no offer. Once a stash is
+accepted, t is its requester ID. The stash logic of one tracker is in ``mhn_trk_stash`` and adds a
+3-bit stage register to each tracker. The offers of all trackers are picked round-robin into one
+output register in ``mhn_trk_offer``.
 
 A write stash decides at its lookup whether it goes ahead. In the cycle in which its lookup is
-accepted at the directory port the tracker reads ``csr_stash_en`` and bit t of
+accepted at the directory port, ``mhn_trk_lookup`` reads ``csr_stash_en`` and bit t of
 ``csr_offline_mask``. When both allow it, the lookup carries the stash opcode with ``src_id`` t, so
 that ``flow_decode`` writes EX(t) and snoops every holder, t included. Otherwise the lookup carries
-WriteUniqueFull or WriteUniquePtl with the requester's ID, and the tracker keeps that opcode, so
+WriteUniqueFull or WriteUniquePtl with the requester's ID, and the tracker rewrites its opcode, so
 that the request is the plain write from then on. A replayed lookup reads both again, and a write
-stash that has once been sent as a plain write stays one.
+stash that has once been sent as a plain write stays one. A lookup of a new request that is
+cancelled because the request was chained does not rewrite the opcode.
 
-A write stash that is declined, or whose offer was not sent, makes its second directory operation
-as a lookup with opcode Evict and ``src_id`` t. The tracker still holds its lock, which the lookup
-leaves out of its lock masks as for any lookup of its own client. ``flow_decode`` turns EX(t) into
-INV, a freed way is refilled as section 10.4 of the specification gives, and a line that a purge
-has already turned INV is a miss that writes nothing. The operation needs no room, so it is never
-answered PARK. It can be answered REPLAY and is then sent again like any lookup. The tracker
-completes once the DONE response of this operation has come and its memory write is entered.
+A write stash that goes ahead sends DBIDResp as the plain write. It sends Comp with OK once every
+snoop response is in and the write data is in its buffer line, and WriteUniquePtlStash also waits
+until its memory write is entered. The memory writes of a write stash never ask for a BRESP.
+WriteUniqueFullStash holds its write until the answer. The offer is requested in the cycle after
+the Comp entered the RSP out register. On an accept the tracker takes t as its requester and the
+TxnID u of the accept, and keeps the flow variant ``FV_FWD``, which no write lookup yields, as the
+mark of the accept. ``trk_flow_unpack`` then gives the read that serves t, as the table below lists.
 
-A StashOnce that heads its chain sends Comp I to its requester and then its offer, with no lookup.
-On an accept the tracker takes the read that the request becomes as its opcode, t as its requester
-and the TxnID of the accept as its TxnID, and requests its lookup with the priority of a woken
-tracker. A write stash that is accepted takes t and that TxnID in the same way after its Comp has
-left, so that its CompData, the forwarding fields and the CompAck table see a read by t.
+=========================== ======== ============== ==========================================
+Request accepted            Grant    Memory read    CompData to t
+=========================== ======== ============== ==========================================
+WriteUniqueFullStash        UD       none           from the buffer line of the write data
+WriteUniquePtlStash         UC       direct         streamed from memory
+=========================== ======== ============== ==========================================
+
+Both wait for CompAck and hand over to a CompAck entry as a read does. The entry stays EX(t).
+
+A write stash that is declined, or that a purge of t stopped before its offer, makes its second
+directory operation as a lookup with opcode Evict and ``src_id`` t, and WriteUniqueFullStash writes
+its line to memory in parallel. The Evict waits until a re-install that is already under way has
+finished, and a loss reported after the decline starts no re-install. The tracker still holds its
+lock, which the lookup leaves out of its lock masks as for any lookup of its own client, and the
+lock does not move at the answer. ``flow_decode`` turns EX(t) into INV, a freed way is refilled as
+section 10.4 of the specification gives, and a line that a purge has already turned INV is a miss
+that writes nothing. The Evict never needs room, so the tracker sends it again after any answer
+other than DONE. The tracker completes once that DONE has come and its memory write is entered.
+
+A StashOnce takes no lookup at allocation and never takes the fast lookup path. When it heads its
+chain it enters the phase ``PH_STASH``, in which it holds no lock, sends Comp I with OK to its
+requester and then asks for its offer. It does not wait for a back-invalidation of the line. A
+decline completes it in the cycle of the answer. An accept rewrites its opcode to ReadUnique or
+ReadShared, its requester to t and its TxnID to u, and moves it to ``PH_LOOKUP_WOKEN``, so that it
+looks up with the priority of a woken tracker. From then on it is that read, and forwarding snoops
+carry ``fwd_nid`` t and ``fwd_txn_id`` u.
+
+The RSP in decoder of the trackers leaves StashAccept and StashDecline to ``mhn_snp``. Offers take
+no snoop job slot, so the lookup budget against ``snp_trk_free_jobs`` is unchanged, and an Evict
+lookup counts against it like any lookup.
 
 9.2 Offers and answers
 ----------------------
 
-The table below lists the nets of the offers.
+The snoop engine sends the offers of the trackers on SNP out and routes their answers back. The
+offer register, the open bits and the answer stage are in ``mhn_snp_offer``, which ``mhn_snp``
+instantiates. The table below lists the nets of the offers.
 
 ========================= ========= ===============================================================
 Net                       Direction Meaning
 ========================= ========= ===============================================================
 ``trk_snp_offer_valid``   trk > snp Valid/ready with ``trk_snp_offer`` (tracker, target, line): one
 ``trk_snp_offer``                   offer. A tracker asks for it only after its Comp has entered
-``snp_trk_offer_ready``   snp > trk the RSP out register, and has at most one offer open.
+``snp_trk_offer_ready``   snp > trk the RSP out register, and has at most one offer open. Ready is
+                                    registered and low in reset.
 ``snp_trk_answer_valid``  snp > trk Pulse with ``snp_trk_answer`` (tracker, accept, TxnID u): the
-``snp_trk_answer``                  answer to the offer of that tracker, at most one a cycle.
+``snp_trk_answer``                  answer to the offer of that tracker, at most one a cycle. A
+                                    decline carries TxnID 0.
 ``csr_stash_en``          csr > trk CTRL.STASH_EN, registered.
                           csr > snp
-``csr_offline_mask``      csr > trk The offline mask, which the trackers read for a write stash.
-``snp_csr_stash_offer``   snp > csr Pulse: a SnpStash was sent on SNP out.
-``snp_csr_stash_accept``  snp > csr Pulse: an accept was passed to its tracker.
-``snp_csr_stash_decline`` snp > csr Pulse: a decline, or an answer counted as one, was passed
-                                    to its tracker.
+``csr_offline_mask``      csr > trk The offline mask, which the trackers read for a write stash and
+                          csr > snp ``mhn_snp`` reads for snoops and offers.
+``snp_csr_stash_offer``   snp > csr Pulse in the cycle after a SnpStash has left SNP out.
+``snp_csr_stash_accept``  snp > csr Pulse with an accept passed to its tracker.
+``snp_csr_stash_decline`` snp > csr Pulse with a decline, or an answer counted as one, passed to
+                                    its tracker.
 ========================= ========= ===============================================================
 
-``mhn_snp`` reads ``csr_stash_en`` and bit t of ``csr_offline_mask`` in the cycle in which it would
-load the offer for SNP out. When either forbids it, the offer is dropped without a flit, it is
-answered as declined in the same or the next cycle, and no counter counts it. Otherwise the
-SnpStash is loaded, sent to t alone with the tracker index as TxnID, and the tracker's offer is
-open from the cycle after the flit is sent.
+An offer is taken into a one-entry register, and ready is high while that register is empty, so
+the port takes at most one offer every second cycle. The held offer and the snoop jobs share the
+SNP out register. When both wait, the offer goes first after a job has moved and a job goes first
+after the offer has loaded, so neither is held back by the other for more than one flit. A job
+target found offline is passed over without using SNP out, also in a cycle in which the offer
+loads.
 
-``mhn_snp`` keeps one open bit per tracker. A StashAccept or StashDecline from RSP in whose
-``txn_id`` names a tracker with an open offer closes it and is passed on as the answer, the accept
-with the TxnID u from its ``dbid`` field. An answer with ``err`` other than OK, and a SnpResp or
-SnpRespFwded whose ``txn_id`` names a tracker with an open offer, are reported on
-``snp_csr_unexp`` and passed on as a decline. A StashAccept or StashDecline for a tracker or slot
-without an open offer is reported on ``snp_csr_unexp`` and dropped. Snoop data never answers an
-offer and is dropped as section 4 gives. The RSP in decoder of ``mhn_trk`` leaves StashAccept and StashDecline
-to ``mhn_snp`` and does not report them itself.
+``mhn_snp`` reads ``csr_stash_en`` and bit t of ``csr_offline_mask`` in the cycle in which it would
+load the held offer, which is a cycle in which the offer has the turn and the SNP out register is
+empty or being read. When both allow it, the SnpStash is loaded with the fields below and SNP out
+keeps its registered timing.
+
+================ ==================================================================================
+Field            Value
+================ ==================================================================================
+``tgt_id``       The target t
+``src_id``       The slice node ID
+``txn_id``       The tracker index n
+``opcode``       SnpStash (0x6)
+``addr``         The line address rebuilt with the slice index, as for other snoops
+``fwd_nid``      0
+``fwd_txn_id``   0
+================ ==================================================================================
+
+The offer is open from the cycle after the SnpStash has left SNP out (valid and ready), and
+``snp_csr_stash_offer`` pulses in that cycle. ``mhn_snp_offer`` keeps one open bit per tracker. A
+flit on RSP in whose ``txn_id`` is below ``NUM_TRK`` is checked against the open bit of that
+tracker as the table below gives. A TxnID of a back-invalidation slot, or one that names nothing,
+finds no open offer. A SnpResp or SnpRespFwded to a tracker without an open offer is counted
+against its snoop job as before.
+
+================================== ===== ======================== ========== =====================
+Flit on RSP in                     Open  Answer to the tracker    Pulse      ``snp_csr_unexp``
+================================== ===== ======================== ========== =====================
+StashAccept with ``err`` OK        yes   accept, TxnID ``dbid``   accept     no
+StashDecline with ``err`` OK       yes   decline                  decline    no
+StashAccept or StashDecline with   yes   decline                  decline    yes
+another ``err``
+SnpResp or SnpRespFwded            yes   decline                  decline    yes
+StashAccept or StashDecline        no    none                     none       yes
+SnpResp or SnpRespFwded            no    none                     none       as section 4 gives
+================================== ===== ======================== ========== =====================
+
+Every answer that closes an offer is registered, so it reaches the tracker and the counters in the
+cycle after its flit, and the open bit is clear from that cycle. Snoop data never answers an offer.
+Snoop data for a tracker with an open offer and no snoop outstanding is dropped and reported as
+section 4 gives, and the offer stays open. A snoop response to a tracker with an open offer is
+never counted against a snoop job. No such job can exist, because the offer follows the tracker's
+Comp and its lookup after an accept follows the answer, and the bound checker asserts this.
+
+When either bit forbids the offer, it is dropped without a flit and no counter pulses. Its
+decline is given in the cycle after the drop, unless an answer from RSP in takes that cycle. The
+dropped offer then stays in the offer register, so the port takes no new offer, and its decline
+is given in the first cycle with no answer from RSP in. Each answer that delays it closes an open
+offer and at most one offer can open meanwhile, so it waits at most ``NUM_TRK`` + 1 cycles.
+
+Reset clears the offer register, every open bit and the answer stage. A StashAccept or
+StashDecline that arrives after reset for an offer sent before it finds no open offer and is
+reported as unexpected.
 
 9.3 Data buffer
 ---------------

@@ -72,7 +72,15 @@ module mhn_trk_chk
     input logic                            wake_q,
     input logic            [ NUM_BINV-1:0] cleared_q,
     input logic            [  NUM_TRK-1:0] entry_lookup_prio,
-    input logic            [  NUM_TRK-1:0] lookup_accepted
+    input logic            [  NUM_TRK-1:0] lookup_accepted,
+    input logic                            trk_snp_offer_valid,
+    input trk_snp_offer_t                  trk_snp_offer,
+    input logic                            snp_trk_offer_ready,
+    input logic                            snp_trk_answer_valid,
+    input snp_trk_answer_t                 snp_trk_answer,
+    input logic            [  NUM_TRK-1:0] rsp_sent,
+    input rsp_op_e                         entry_rsp_opcode      [ NUM_TRK],
+    input core_id_t                        entry_stash_tgt       [ NUM_TRK]
 );
 
   localparam int WaitLimit = 20000;
@@ -82,13 +90,14 @@ module mhn_trk_chk
   logic [NUM_TRK-1:0] may_lock;
   logic [NUM_TRK-1:0] waiting;
   logic [NUM_TRK-1:0] start_line_locked;
+  logic [NUM_TRK-1:0] evict_out;
 
   always_comb begin
     for (int index = 0; index < NUM_TRK; index++) begin
       in_flow[index] = (entry_phase[index] == PH_FLOW);
       locked[index] = trk_dir_lock[index].loc.valid;
       may_lock[index] = !(entry_phase[index] inside {PH_IDLE, PH_CHAINED, PH_LOOKUP_NEW,
-                                                     PH_LOOKUP_WOKEN});
+                                                     PH_LOOKUP_WOKEN, PH_STASH});
       waiting[index] = entry_phase[index] inside {PH_PARK_OWNER, PH_PARK_RETRY, PH_WAIT_SLOT};
       start_line_locked[index] = locked[index] && (haz_trk_line[index] == dir_binv_start.line);
     end
@@ -131,7 +140,8 @@ module mhn_trk_chk
   a_dir_rsp_in_dir :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dir_trk_rsp_valid && !dir_trk_rsp.client_ack && (dir_trk_rsp.result != DIR_RES_CLEARED) |->
-      (entry_phase[dir_trk_rsp.trk] == PH_DIR) || (entry_reinstall[dir_trk_rsp.trk] == RI_DIR));
+      (entry_phase[dir_trk_rsp.trk] == PH_DIR) || (entry_reinstall[dir_trk_rsp.trk] == RI_DIR) ||
+      evict_out[dir_trk_rsp.trk]);
   // A REPLAY answer is never dropped: the tracker goes back to the port
   trk_idx_t replay_trk_q;
 
@@ -142,7 +152,8 @@ module mhn_trk_chk
   a_replay_resent :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dir_trk_rsp_valid && !dir_trk_rsp.client_ack && (dir_trk_rsp.result == DIR_RES_REPLAY) |=>
-      (entry_phase[replay_trk_q] == PH_LOOKUP_REPLAY) || (entry_reinstall[replay_trk_q] == RI_WANT));
+      (entry_phase[replay_trk_q] == PH_LOOKUP_REPLAY) || (entry_reinstall[replay_trk_q] == RI_WANT) ||
+      entry_lookup_prio[replay_trk_q]);
 
   a_cleared_to_owner :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -264,8 +275,17 @@ module mhn_trk_chk
       trk_dir_req_valid && dir_trk_req_ready && (trk_dir_req.op != DIR_OP_CLEAR) |->
       !client_parked[request_client] || client_event[request_client] || any_wake);
 
+  logic [NUM_TRK-1:0] stash_phase;
+
+  always_comb begin
+    for (int index = 0; index < NUM_TRK; index++) begin
+      stash_phase[index] = (entry_phase[index] == PH_STASH);
+    end
+  end
+
   a_release_in_flow :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (entry_release & ~in_flow) == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (entry_release & ~in_flow & ~stash_phase) == '0);
   a_lock_after_lookup :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (locked & ~may_lock) == '0);
 
@@ -578,6 +598,105 @@ module mhn_trk_chk
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         passed_by[index] <= NUM_TRK - 1);
   end
+
+  // ==========================================================================
+  // Stash offers
+  // ==========================================================================
+
+  // Comp sent to the requester, offer open at the snoop engine, and Evict of
+  // t in the directory, per tracker
+  logic [NUM_TRK-1:0] comp_out;
+  logic [NUM_TRK-1:0] offer_open;
+  logic               offer_fire;
+  logic               evict_lookup;
+  logic               evict_accept;
+  logic               evict_answer;
+
+  assign offer_fire = trk_snp_offer_valid && snp_trk_offer_ready;
+
+  // An Evict lookup made by a tracker that is not itself an Evict, and not
+  // by a new request on the fast path
+  assign evict_lookup = trk_dir_req_valid && (trk_dir_req.op == DIR_OP_LOOKUP) &&
+      !trk_dir_req.client_ack && (trk_dir_req.opcode == REQ_EVICT) &&
+      (entry_opcode[trk_dir_req.trk] != REQ_EVICT) &&
+      !(req_trk_alloc.valid && (req_trk_alloc.trk == trk_dir_req.trk));
+  assign evict_accept = evict_lookup && dir_trk_req_ready;
+  assign evict_answer = dir_trk_rsp_valid && !dir_trk_rsp.client_ack &&
+      (dir_trk_rsp.result != DIR_RES_CLEARED) && evict_out[dir_trk_rsp.trk];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_out   <= '0;
+      offer_open <= '0;
+      evict_out  <= '0;
+    end else begin
+      for (int index = 0; index < NUM_TRK; index++) begin
+        if (rsp_sent[index] && (entry_rsp_opcode[index] == RSP_COMP)) begin
+          comp_out[index] <= 1'b1;
+        end
+      end
+      if (req_trk_alloc.valid) begin
+        comp_out[req_trk_alloc.trk] <= 1'b0;
+      end
+      if (snp_trk_answer_valid) begin
+        offer_open[snp_trk_answer.trk] <= 1'b0;
+      end
+      if (offer_fire) begin
+        offer_open[trk_snp_offer.trk] <= 1'b1;
+      end
+      if (evict_answer) begin
+        evict_out[dir_trk_rsp.trk] <= 1'b0;
+      end
+      if (evict_accept) begin
+        evict_out[trk_dir_req.trk] <= 1'b1;
+      end
+    end
+  end
+
+  a_offer_hold :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_snp_offer_valid && !snp_trk_offer_ready |=> trk_snp_offer_valid && $stable(
+      trk_snp_offer
+  ));
+  a_offer_after_comp :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_snp_offer_valid |-> comp_out[trk_snp_offer.trk]);
+  a_offer_one_open :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      offer_fire |-> !offer_open[trk_snp_offer.trk]);
+  a_offer_stash :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_snp_offer_valid |-> !trk_req_free[trk_snp_offer.trk] &&
+      (trk_snp_offer.tgt == entry_stash_tgt[trk_snp_offer.trk]) &&
+      (trk_snp_offer.line == haz_trk_line[trk_snp_offer.trk]));
+  a_answer_open :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      snp_trk_answer_valid |-> offer_open[snp_trk_answer.trk]);
+
+  // The second operation of a write stash is an Evict of t, sent while the
+  // tracker holds its lock, and it is the only Evict a tracker makes for
+  // another request
+  a_evict_from_stash :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      evict_lookup |-> op_is_stash_write(entry_opcode[trk_dir_req.trk]) &&
+      in_flow[trk_dir_req.trk] && locked[trk_dir_req.trk] &&
+      (trk_dir_req.src_id == node_id_t'(entry_stash_tgt[trk_dir_req.trk])));
+  a_evict_one :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      evict_accept |-> !evict_out[trk_dir_req.trk]);
+
+  // A write stash goes ahead only as a lookup from t, and a StashOnce looks
+  // up only after its accept, as the read
+  a_stash_lookup_from_target :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dir_req_valid && (trk_dir_req.op == DIR_OP_LOOKUP) && !trk_dir_req.client_ack &&
+      op_is_stash_write(trk_dir_req.opcode) &&
+      !(req_trk_alloc.valid && (req_trk_alloc.trk == trk_dir_req.trk)) |->
+      (trk_dir_req.src_id == node_id_t'(entry_stash_tgt[trk_dir_req.trk])));
+  a_no_stash_once_lookup :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      trk_dir_req_valid && !trk_dir_req.client_ack && (trk_dir_req.op != DIR_OP_CLEAR) |->
+      !op_is_stash_once(trk_dir_req.opcode));
 
 endmodule
 

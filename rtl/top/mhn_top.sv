@@ -124,11 +124,11 @@ module mhn_top
   // ==========================================================================
 
   // Intake
-  logic           [NUM_TRK-1:0] trk_req_free;
-  req_trk_alloc_t               req_trk_alloc;
-  logic                         req_trk_rsp_valid;
-  req_rsp_t                     req_trk_rsp;
-  logic                         trk_req_rsp_ready;
+  logic            [  NUM_TRK-1:0] trk_req_free;
+  req_trk_alloc_t                  req_trk_alloc;
+  logic                            req_trk_rsp_valid;
+  req_rsp_t                        req_trk_rsp;
+  logic                            trk_req_rsp_ready;
 
   // Directory port
   logic                            trk_dir_req_valid;
@@ -137,13 +137,13 @@ module mhn_top
   logic                            trk_dir_kill;
   logic                            dir_trk_rsp_valid;
   dir_trk_rsp_t                    dir_trk_rsp;
-  trk_lock_t                       trk_dir_lock          [  NUM_LOCK];
+  trk_lock_t                       trk_dir_lock             [  NUM_LOCK];
 
   // Back-invalidation
   logic                            dir_binv_start_valid;
   dir_binv_start_t                 dir_binv_start;
   logic            [ NUM_BINV-1:0] binv_dir_busy;
-  binv_pin_t                       binv_dir_pin          [  NUM_BINV];
+  binv_pin_t                       binv_dir_pin             [  NUM_BINV];
 
   // Snoop engine
   logic                            trk_snp_job_valid;
@@ -152,6 +152,17 @@ module mhn_top
   logic            [  SNP_JOB_W:0] snp_trk_free_jobs;
   logic                            snp_trk_done_valid;
   snp_trk_done_t                   snp_trk_done;
+
+  // Stash offers and answers
+  logic                            csr_stash_en;
+  logic                            trk_snp_offer_valid;
+  trk_snp_offer_t                  trk_snp_offer;
+  logic                            snp_trk_offer_ready;
+  logic                            snp_trk_answer_valid;
+  snp_trk_answer_t                 snp_trk_answer;
+  logic                            snp_csr_stash_offer;
+  logic                            snp_csr_stash_accept;
+  logic                            snp_csr_stash_decline;
 
   // Data buffer
   logic                            trk_dat_alloc_valid;
@@ -225,13 +236,13 @@ module mhn_top
   logic                            dir_csr_purge_ready;
   logic                            dir_csr_purge_done;
   retire_mask_t                    dir_csr_retire_valid;
-  dir_ecc_log_t                    dir_csr_retire        [NUM_RETIRE];
+  dir_ecc_log_t                    dir_csr_retire           [NUM_RETIRE];
   logic                            dir_csr_retire_ovf;
   retire_mask_t                    csr_dir_retire_free;
   logic                            dir_trk_lost_valid;
   dir_ecc_log_t                    dir_trk_lost;
 
-  logic rsp_in_fire;
+  logic                            rsp_in_fire;
 
   assign rsp_in_fire = rsp_in_valid & rsp_in_ready;
 
@@ -301,6 +312,13 @@ module mhn_top
       .snp_trk_free_jobs     (snp_trk_free_jobs),
       .snp_trk_done_valid    (snp_trk_done_valid),
       .snp_trk_done          (snp_trk_done),
+      .csr_stash_en          (csr_stash_en),
+      .csr_offline_mask      (csr_offline_mask),
+      .trk_snp_offer_valid   (trk_snp_offer_valid),
+      .trk_snp_offer         (trk_snp_offer),
+      .snp_trk_offer_ready   (snp_trk_offer_ready),
+      .snp_trk_answer_valid  (snp_trk_answer_valid),
+      .snp_trk_answer        (snp_trk_answer),
       .trk_dat_alloc_valid   (trk_dat_alloc_valid),
       .trk_dat_alloc_agent   (trk_dat_alloc_agent),
       .trk_dat_alloc_operand (trk_dat_alloc_operand),
@@ -398,7 +416,16 @@ module mhn_top
       .snp_trk_evt_valid       (snp_trk_evt_valid),
       .snp_trk_done_valid      (snp_trk_done_valid),
       .snp_trk_done            (snp_trk_done),
+      .trk_snp_offer_valid     (trk_snp_offer_valid),
+      .trk_snp_offer           (trk_snp_offer),
+      .snp_trk_offer_ready     (snp_trk_offer_ready),
+      .snp_trk_answer_valid    (snp_trk_answer_valid),
+      .snp_trk_answer          (snp_trk_answer),
       .csr_offline_mask        (csr_offline_mask),
+      .csr_stash_en            (csr_stash_en),
+      .snp_csr_stash_offer     (snp_csr_stash_offer),
+      .snp_csr_stash_accept    (snp_csr_stash_accept),
+      .snp_csr_stash_decline   (snp_csr_stash_decline),
       .snp_csr_unexp_valid     (snp_csr_unexp_valid),
       .snp_csr_unexp           (snp_csr_unexp),
       .snp_csr_unexp_data_valid(snp_csr_unexp_data_valid),
@@ -531,6 +558,7 @@ module mhn_top
       .csr_req_open            (csr_req_open),
       .csr_offline_mask        (csr_offline_mask),
       .csr_dir_victim_enable   (csr_dir_victim_enable),
+      .csr_stash_en            (csr_stash_en),
       .req_csr_accept          (req_csr_accept),
       .req_csr_retry           (req_csr_retry),
       .req_csr_err_valid       (req_csr_err_valid),
@@ -553,6 +581,9 @@ module mhn_top
       .dir_csr_binv_ovf        (dir_csr_binv_ovf),
       .dir_csr_binv_other      (dir_csr_binv_other),
       .trk_csr_active          (trk_csr_active),
+      .snp_csr_stash_offer     (snp_csr_stash_offer),
+      .snp_csr_stash_accept    (snp_csr_stash_accept),
+      .snp_csr_stash_decline   (snp_csr_stash_decline),
       .csr_dir_purge_valid     (csr_dir_purge_valid),
       .csr_dir_purge_set       (csr_dir_purge_set),
       .csr_dir_purge_core      (csr_dir_purge_core),

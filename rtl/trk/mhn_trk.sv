@@ -66,6 +66,15 @@ module mhn_trk
     input  snp_trk_done_t               snp_trk_done,
     // verilator lint_on UNUSEDSIGNAL
 
+    // Stash offers
+    input  logic                           csr_stash_en,
+    input  logic           [NUM_CORES-1:0] csr_offline_mask,
+    output logic                           trk_snp_offer_valid,
+    output trk_snp_offer_t                 trk_snp_offer,
+    input  logic                           snp_trk_offer_ready,
+    input  logic                           snp_trk_answer_valid,
+    input  snp_trk_answer_t                snp_trk_answer,
+
     // Data buffer
     output logic                         trk_dat_alloc_valid,
     output agent_t                       trk_dat_alloc_agent,
@@ -219,6 +228,15 @@ module mhn_trk
   logic                          dir_has_snoop;
   logic                          fast_ar_accepted;
 
+  // Stash offers
+  req_op_e                       entry_lookup_opcode   [ NUM_TRK];
+  node_id_t                      entry_lookup_src_id   [ NUM_TRK];
+  core_id_t                      entry_stash_tgt       [ NUM_TRK];
+  logic           [ NUM_TRK-1:0] entry_offer_want;
+  logic           [ NUM_TRK-1:0] offer_taken;
+  logic           [ NUM_TRK-1:0] answer_here;
+  logic                          lookup_plain;
+
   // ==========================================================================
   // Hazard chains
   // ==========================================================================
@@ -293,17 +311,22 @@ module mhn_trk
       .alloc_trk            (req_trk_alloc.trk),
       .alloc_opcode         (req_trk_alloc.opcode),
       .alloc_src_id         (req_trk_alloc.src_id),
+      .alloc_stash_tgt      (req_stash_tgt(req_trk_alloc.size, req_trk_alloc.amo_op)),
       .alloc_line           (req_trk_alloc.line),
       .haz_trk_chained      (haz_trk_chained),
       .alloc_lookup_accepted(alloc_lookup_accepted),
       .entry_lookup_new     (entry_lookup_new),
       .entry_lookup_prio    (entry_lookup_prio),
-      .entry_opcode         (entry_opcode),
-      .entry_src_id         (entry_src_id),
+      .entry_opcode         (entry_lookup_opcode),
+      .entry_src_id         (entry_lookup_src_id),
+      .entry_stash_tgt      (entry_stash_tgt),
       .haz_trk_line         (haz_trk_line),
       .entry_dir_op         (entry_dir_op),
       .entry_state          (entry_state),
       .entry_lookup_accepted(lookup_accepted),
+      .csr_stash_en         (csr_stash_en),
+      .csr_offline_mask     (csr_offline_mask),
+      .lookup_plain         (lookup_plain),
       .ack_reinstall_valid  (reinstall_valid),
       .ack_reinstall_entry  (reinstall_entry),
       .ack_reinstall_line   (reinstall_line),
@@ -464,6 +487,7 @@ module mhn_trk
         .cleared_event        (cleared_q),
         .cleared_recent       (cleared_recent),
         .lookup_accepted      (lookup_accepted[index]),
+        .lookup_plain         (lookup_plain),
         .dir_rsp_valid        (dir_rsp_here[index]),
         .dir_result           (dir_trk_rsp.result),
         .dir_loc              (dir_trk_rsp.loc),
@@ -505,6 +529,11 @@ module mhn_trk
         .comp_ack             (comp_ack_here[index]),
         .handed_over          (handover_here[index]),
         .stream_claimed       (stream_claim_here[index]),
+        .offer_taken          (offer_taken[index]),
+        .answer_valid         (answer_here[index]),
+        .answer_accept        (snp_trk_answer.accept),
+        .answer_txn           (snp_trk_answer.txn),
+        .offer_want           (entry_offer_want[index]),
         .phase                (entry_phase[index]),
         .idle                 (entry_idle[index]),
         .release_now          (entry_release[index]),
@@ -543,7 +572,10 @@ module mhn_trk
         .owner_data           (entry_owner_data[index]),
         .to_buffer            (entry_to_buffer[index]),
         .want_bresp           (entry_want_bresp[index]),
-        .loc                  (entry_loc[index])
+        .loc                  (entry_loc[index]),
+        .lookup_opcode        (entry_lookup_opcode[index]),
+        .lookup_src_id        (entry_lookup_src_id[index]),
+        .stash_tgt            (entry_stash_tgt[index])
     );
 
     always_comb begin
@@ -764,6 +796,25 @@ module mhn_trk
       .rsp_out_valid    (rsp_out_valid),
       .rsp_out_ready    (rsp_out_ready),
       .rsp_out_flit     (rsp_out_flit)
+  );
+
+  // ==========================================================================
+  // Stash offers
+  // ==========================================================================
+
+  mhn_trk_offer u_offer (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .entry_offer_want    (entry_offer_want),
+      .entry_stash_tgt     (entry_stash_tgt),
+      .haz_trk_line        (haz_trk_line),
+      .offer_taken         (offer_taken),
+      .answer_here         (answer_here),
+      .trk_snp_offer_valid (trk_snp_offer_valid),
+      .trk_snp_offer       (trk_snp_offer),
+      .snp_trk_offer_ready (snp_trk_offer_ready),
+      .snp_trk_answer_valid(snp_trk_answer_valid),
+      .snp_trk_answer_trk  (snp_trk_answer.trk)
   );
 
   // ==========================================================================

@@ -28,6 +28,7 @@ module mhn_trk_entry
 
     // Directory
     input logic          lookup_accepted,
+    input logic          lookup_plain,
     input logic          dir_rsp_valid,
     input dir_res_e      dir_result,
     input loc_t          dir_loc,
@@ -82,6 +83,13 @@ module mhn_trk_entry
     input logic handed_over,
     input logic stream_claimed,
 
+    // Stash offer
+    input  logic    offer_taken,
+    input  logic    answer_valid,
+    input  logic    answer_accept,
+    input  txn_id_t answer_txn,
+    output logic    offer_want,
+
     // State
     output trk_phase_e     phase,
     output logic           idle,
@@ -125,7 +133,10 @@ module mhn_trk_entry
     output logic                     owner_data,
     output logic                     to_buffer,
     output logic                     want_bresp,
-    output loc_t                     loc
+    output loc_t                     loc,
+    output req_op_e                  lookup_opcode,
+    output node_id_t                 lookup_src_id,
+    output core_id_t                 stash_tgt
 );
 
   // ==========================================================================
@@ -211,6 +222,50 @@ module mhn_trk_entry
   assign data_expected = flow_q.data_from_req || to_buffer;
 
   // ==========================================================================
+  // Stash
+  // ==========================================================================
+
+  logic stash_accept;
+  logic once_decline;
+  logic evict_want;
+  logic evict_answer;
+  logic stash_write;
+  logic stash_write_hold;
+  logic stash_finish_hold;
+  logic stash_no_reinstall;
+  logic stash_comp_done;
+
+  assign stash_comp_done = (phase_q == PH_STASH) ? prog_q.rsp1_done : prog_q.comp2_done;
+
+  mhn_trk_stash u_stash (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_valid    (alloc_valid),
+      .finish         (release_now || handed_over),
+      .phase          (phase_q),
+      .opcode         (opcode_q),
+      .state          (state_q),
+      .comp_done      (stash_comp_done),
+      .reinstall_idle (reinstall_idle),
+      .offer_taken    (offer_taken),
+      .answer_valid   (answer_valid),
+      .answer_accept  (answer_accept),
+      .offer_want     (offer_want),
+      .tgt            (stash_tgt),
+      .accept_now     (stash_accept),
+      .once_decline   (once_decline),
+      .lookup_accepted(lookup_accepted),
+      .dir_rsp_valid  (dir_rsp_valid),
+      .dir_result     (dir_result),
+      .evict_want     (evict_want),
+      .evict_answer   (evict_answer),
+      .write_live     (stash_write),
+      .write_hold     (stash_write_hold),
+      .finish_hold    (stash_finish_hold),
+      .no_reinstall   (stash_no_reinstall)
+  );
+
+  // ==========================================================================
   // Requests
   // ==========================================================================
 
@@ -237,7 +292,7 @@ module mhn_trk_entry
   assign amo_load = (opcode_q != REQ_ATOMIC_STORE);
 
   assign aw_want = in_flow && prog_q.buf_held && snoop_finished && prog_q.data_in &&
-      prog_q.dirty && !prog_q.aw_done && (!atomic_q || amo_q.amo_done);
+      prog_q.dirty && !prog_q.aw_done && (!atomic_q || amo_q.amo_done) && !stash_write_hold;
 
   // A line that is both written and sent goes to AXI first, so that the send
   // can always give the line up. The CompData of an atomic is its operand
@@ -267,9 +322,17 @@ module mhn_trk_entry
     end
   end
 
-  assign comp2_want = in_flow && prog_q.rsp1_done && !prog_q.comp2_done && prog_q.bresp_got &&
-      !(atomic_q && amo_load);
-  assign rsp_want = rsp1_want || comp2_want;
+  // The Comp of a write stash goes once the write is safe, not at its BRESP.
+  // A StashOnce sends its Comp I before any lookup.
+  logic stash_comp_ready;
+  logic once_comp_want;
+
+  assign stash_comp_ready = snoop_finished && prog_q.data_in &&
+      ((opcode_q == REQ_WRITE_UNIQUE_FULL_STASH) || prog_q.aw_done);
+  assign comp2_want = in_flow && prog_q.rsp1_done && !prog_q.comp2_done &&
+      (stash_write ? stash_comp_ready : prog_q.bresp_got) && !(atomic_q && amo_load);
+  assign once_comp_want = (phase_q == PH_STASH) && !prog_q.rsp1_done;
+  assign rsp_want = rsp1_want || comp2_want || once_comp_want;
 
   always_comb begin
     rsp_opcode = RSP_COMP;
@@ -292,7 +355,8 @@ module mhn_trk_entry
 
   assign flow_finished = in_flow && reinstall_idle && prog_q.rsp1_done && prog_q.comp2_done &&
       snoop_finished && !prog_q.buf_need && !prog_q.buf_held && !prog_q.ar_need &&
-      !amo_q.operand_need && !amo_q.operand_held && (!flow_q.wait_comp_ack || prog_q.comp_ack);
+      !amo_q.operand_need && !amo_q.operand_held && (!flow_q.wait_comp_ack || prog_q.comp_ack) &&
+      !stash_finish_hold;
 
   // A finished flow with a main-array lock hides the lock and keeps the line
   // for LOST_WATCH cycles, and for as long as lost pulses follow, because a
@@ -307,8 +371,8 @@ module mhn_trk_entry
   logic [LOST_WATCH_W-1:0] watch_count;
 
   assign watch_needed = loc_q.valid && !loc_q.in_vic;
-  assign release_now = flow_finished &&
-      (!watch_needed || (watch_q && (watch_count == '0) && !lost_valid));
+  assign release_now = (flow_finished &&
+      (!watch_needed || (watch_q && (watch_count == '0) && !lost_valid))) || once_decline;
   assign watching = flow_finished && !release_now && watch_needed;
 
   // One register holds the woken flag in bit 0 from the sending of a lookup
@@ -360,7 +424,7 @@ module mhn_trk_entry
   // Completion and a moved lock both free a location that a parked tracker
   // may be waiting for
   assign lock_dropped = loc_q.valid && !watch_q &&
-      (flow_finished || (dir_done && (dir_loc != loc_q)));
+      (flow_finished || (dir_done && !evict_answer && (dir_loc != loc_q)));
 
   // ==========================================================================
   // Phase
@@ -373,6 +437,8 @@ module mhn_trk_entry
         if (alloc_valid) begin
           if (alloc_chained) begin
             phase_next = PH_CHAINED;
+          end else if (op_is_stash_once(alloc_opcode)) begin
+            phase_next = PH_STASH;
           end else if (alloc_lookup_accepted) begin
             phase_next = PH_DIR;
           end else begin
@@ -382,7 +448,16 @@ module mhn_trk_entry
       end
       PH_CHAINED: begin
         if (haz_woken) begin
+          phase_next = op_is_stash_once(opcode_q) ? PH_STASH : PH_LOOKUP_WOKEN;
+        end
+      end
+      // A StashOnce holds nothing until its target accepts, and then looks
+      // up with the priority of a woken tracker
+      PH_STASH: begin
+        if (stash_accept) begin
           phase_next = PH_LOOKUP_WOKEN;
+        end else if (once_decline) begin
+          phase_next = PH_IDLE;
         end
       end
       PH_LOOKUP_NEW, PH_LOOKUP_WOKEN, PH_LOOKUP_REPLAY: begin
@@ -437,7 +512,7 @@ module mhn_trk_entry
   // A lock on a way that the directory found uncorrectable has lost its
   // entry. The state that the lookup wrote is placed again before the tracker
   // completes, and the answers are handled as for a lookup.
-  assign lost_hit = lost_valid && in_flow && loc_q.valid && !loc_q.in_vic &&
+  assign lost_hit = lost_valid && in_flow && !stash_no_reinstall && loc_q.valid && !loc_q.in_vic &&
       (WAY_W'(loc_q.index) == lost.way) && (own_set == lost.set);
   assign reinstall_idle = (reinstall_q == RI_IDLE) && !lost_hit;
 
@@ -521,7 +596,11 @@ module mhn_trk_entry
       prog_next            = '0;
       amo_next             = '0;
       prog_next.comp2_done = 1'b1;
-      prog_next.err        = ERR_NDERR;
+      prog_next.err        = op_is_stash_once(alloc_opcode) ? ERR_OK : ERR_NDERR;
+    end
+
+    if ((phase_q == PH_STASH) && rsp_sent) begin
+      prog_next.rsp1_done = 1'b1;
     end
 
     // Lookup done
@@ -663,6 +742,19 @@ module mhn_trk_entry
       if (comp_ack) begin
         prog_next.comp_ack = 1'b1;
       end
+
+      // An accepted write stash becomes the read by its target: the full
+      // line goes from the buffer without a memory write, and the partial
+      // line is read again from memory
+      if (stash_write && stash_accept) begin
+        prog_next.dirty = 1'b0;
+        if (opcode_q == REQ_WRITE_UNIQUE_PTL_STASH) begin
+          prog_next.ar_need   = 1'b1;
+          prog_next.data_in   = 1'b0;
+          prog_next.snp_data  = 1'b0;
+          prog_next.snp_fwded = 1'b0;
+        end
+      end
     end
 
     // Release clears the lock in the next cycle, and so does a hand-over,
@@ -698,11 +790,21 @@ module mhn_trk_entry
       end else if (lookup_done) begin
         state_q <= dir_next;
       end else if (in_flow && purge_valid && (purge_set == own_set)) begin
-        // A re-install must not list a core that a purge of the set removed
-        state_q <= shr_remove(state_q, purge_core);
+        // A re-install must not list a core that a purge of the set removed.
+        // A write stash before its accept keeps t in the pointer, because
+        // its offer and its Evict still name t.
+        if (stash_write && (flow_var_q != FV_STASH_ACCEPTED)) begin
+          if ((state_q.fmt == FMT_EX) && (shr_ptr(state_q.sharers, 0) == purge_core)) begin
+            state_q.fmt <= FMT_INV;
+          end
+        end else begin
+          state_q <= shr_remove(state_q, purge_core);
+        end
       end
       if (lookup_done) begin
         flow_var_q <= dir_flow_var;
+      end else if (stash_write && stash_accept) begin
+        flow_var_q <= FV_STASH_ACCEPTED;
       end
       prog_q <= prog_next;
       loc_q  <= loc_next;
@@ -720,11 +822,25 @@ module mhn_trk_entry
   assign reinstall_sent = (reinstall_q == RI_WANT) && lookup_accepted && !alloc_valid;
 
   // Request fields
+  // A write stash whose lookup found stashing off is the plain write from
+  // then on. An accept makes the tracker act for the target.
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      opcode_q <= alloc_opcode;
+      opcode_q <= (alloc_lookup_accepted && !alloc_chained && lookup_plain) ?
+          op_stash_plain(alloc_opcode) : alloc_opcode;
       src_id_q <= alloc_src_id;
       txn_id_q <= alloc_txn_id;
+    end else begin
+      if (lookup_sent && lookup_plain) begin
+        opcode_q <= op_stash_plain(opcode_q);
+      end
+      if (stash_accept) begin
+        src_id_q <= node_id_t'(stash_tgt);
+        txn_id_q <= answer_txn;
+        if (phase_q == PH_STASH) begin
+          opcode_q <= op_stash_plain(opcode_q);
+        end
+      end
     end
   end
 
@@ -736,10 +852,10 @@ module mhn_trk_entry
   assign idle = (phase_q == PH_IDLE);
   assign lookup_new = (phase_q == PH_LOOKUP_NEW);
   assign lookup_prio   = (phase_q == PH_LOOKUP_WOKEN) || (phase_q == PH_LOOKUP_REPLAY) ||
-      ((reinstall_q == RI_WANT) && !streaming_q);
+      ((reinstall_q == RI_WANT) && !streaming_q) || evict_want;
   assign dir_op = (reinstall_q == RI_WANT) ? DIR_OP_REINSTALL : DIR_OP_LOOKUP;
   assign reinstall = reinstall_q;
-  assign state = state_q;
+  assign state = (stash_write && (state_q.fmt == FMT_INV)) ? '0 : state_q;
 
   assign opcode = opcode_q;
   assign src_id = src_id_q;
@@ -751,7 +867,11 @@ module mhn_trk_entry
   assign operand_line = amo_q.operand_line;
   assign amo = trk_amo_t'(state_q[$bits(trk_amo_t)-1:0]);
   assign owner_data = flow_q.snp_owner_data;
-  assign want_bresp = (flow_q.first_rsp == RSP1_DBID);
+  assign want_bresp = (flow_q.first_rsp == RSP1_DBID) && !stash_write;
   assign loc = '{valid: loc_q.valid && !watch_q, in_vic: loc_q.in_vic, index: loc_q.index};
+
+  // The second operation of a declined write stash is an Evict of t
+  assign lookup_opcode = evict_want ? REQ_EVICT : opcode_q;
+  assign lookup_src_id = evict_want ? node_id_t'(stash_tgt) : src_id_q;
 
 endmodule

@@ -15,6 +15,7 @@ module mhn_trk_lookup
     input  trk_idx_t alloc_trk,
     input  req_op_e  alloc_opcode,
     input  node_id_t alloc_src_id,
+    input  core_id_t alloc_stash_tgt,
     input  line_t    alloc_line,
     input  logic     haz_trk_chained,
     output logic     alloc_lookup_accepted,
@@ -24,10 +25,16 @@ module mhn_trk_lookup
     input  logic     [NUM_TRK-1:0] entry_lookup_prio,
     input  req_op_e                entry_opcode         [NUM_TRK],
     input  node_id_t               entry_src_id         [NUM_TRK],
+    input  core_id_t               entry_stash_tgt      [NUM_TRK],
     input  line_t                  haz_trk_line         [NUM_TRK],
     input  dir_op_e                entry_dir_op         [NUM_TRK],
     input  state_t                 entry_state          [NUM_TRK],
     output logic     [NUM_TRK-1:0] entry_lookup_accepted,
+
+    // Stash enable, read at the acceptance of a write stash
+    input  logic                 csr_stash_en,
+    input  logic [NUM_CORES-1:0] csr_offline_mask,
+    output logic                 lookup_plain,
 
     // Re-install of a CompAck entry
     input  logic     ack_reinstall_valid,
@@ -112,8 +119,10 @@ module mhn_trk_lookup
       .grant_index(queued_index)
   );
 
-  // The new request takes the port only when no tracker is waiting for it
-  assign fast_valid = alloc_valid && !queued_pending && !ack_first;
+  // The new request takes the port only when no tracker is waiting for it. A
+  // StashOnce makes no lookup before its answer.
+  assign fast_valid = alloc_valid && !queued_pending && !ack_first &&
+      !op_is_stash_once(alloc_opcode);
 
   // A clear makes no snoop job, so the budget does not hold it
   assign lookup_valid = budget_ok && (ack_first || queued_valid || fast_valid);
@@ -126,6 +135,32 @@ module mhn_trk_lookup
 
   assign alloc_lookup_accepted = fast_accept;
   assign entry_lookup_accepted = (lookup_accept && queued_any) ? queued_grant : '0;
+
+  // A write stash goes ahead as a lookup from t when stashing is on and t is
+  // online, and is otherwise sent, and from then on kept, as the plain write
+  core_id_t lookup_tgt;
+  dir_op_e  lookup_op;
+  logic     stash_go;
+  logic     stash_lookup;
+  req_op_e  lookup_opcode;
+  node_id_t lookup_src_id;
+
+  assign lookup_tgt   = queued_any ? entry_stash_tgt[queued_index] : alloc_stash_tgt;
+  assign lookup_op    = queued_any ? entry_dir_op[queued_index] : DIR_OP_LOOKUP;
+  assign stash_go     = csr_stash_en && !csr_offline_mask[lookup_tgt];
+  assign stash_lookup = !clear_valid && !ack_first && (lookup_op == DIR_OP_LOOKUP) &&
+      op_is_stash_write(queued_any ? entry_opcode[queued_index] : alloc_opcode);
+  assign lookup_plain = stash_lookup && !stash_go;
+
+  always_comb begin
+    lookup_opcode = queued_any ? entry_opcode[queued_index] : alloc_opcode;
+    lookup_src_id = queued_any ? entry_src_id[queued_index] : alloc_src_id;
+    if (stash_lookup && stash_go) begin
+      lookup_src_id = node_id_t'(lookup_tgt);
+    end else if (stash_lookup) begin
+      lookup_opcode = op_stash_plain(lookup_opcode);
+    end
+  end
 
   always_comb begin
     trk_dir_req    = '0;
@@ -141,14 +176,14 @@ module mhn_trk_lookup
     end else if (queued_any) begin
       trk_dir_req.op     = entry_dir_op[queued_index];
       trk_dir_req.trk    = queued_index;
-      trk_dir_req.opcode = entry_opcode[queued_index];
-      trk_dir_req.src_id = entry_src_id[queued_index];
+      trk_dir_req.opcode = lookup_opcode;
+      trk_dir_req.src_id = lookup_src_id;
       trk_dir_req.line   = haz_trk_line[queued_index];
       trk_dir_req.state  = entry_state[queued_index];
     end else begin
       trk_dir_req.trk    = alloc_trk;
-      trk_dir_req.opcode = alloc_opcode;
-      trk_dir_req.src_id = alloc_src_id;
+      trk_dir_req.opcode = lookup_opcode;
+      trk_dir_req.src_id = lookup_src_id;
       trk_dir_req.line   = alloc_line;
     end
   end

@@ -22,7 +22,8 @@ package mhn_trk_pkg;
     PH_DIR           = 4'h6,
     PH_FLOW          = 4'h7,
     PH_PARK_OWNER    = 4'h8,
-    PH_WAIT_SLOT     = 4'h9
+    PH_WAIT_SLOT     = 4'h9,
+    PH_STASH         = 4'hA
   } trk_phase_e;
 
   // Re-install of a lost entry, beside the flow
@@ -102,6 +103,8 @@ package mhn_trk_pkg;
     FV_SHARED = 2'h2,
     FV_OWNER  = 2'h3
   } trk_flow_var_e;
+
+  localparam trk_flow_var_e FV_STASH_ACCEPTED = FV_FWD;
 
   // Snoop job waiting for the snoop engine
   typedef struct packed {
@@ -231,6 +234,27 @@ package mhn_trk_pkg;
         flow.first_rsp      = RSP1_DBID;
         flow.data_from_req  = 1'b1;
         flow.snp_owner_data = (variant == FV_OWNER);
+      end
+
+      // A write stash is the write until it is accepted, and then the read by
+      // its target. The lookup never yields FV_FWD for a write, so that
+      // variant marks the accept.
+      REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH: begin
+        if (variant == FV_STASH_ACCEPTED) begin
+          flow.wait_comp_ack = 1'b1;
+          flow.first_rsp     = RSP1_COMP_DATA;
+          if (opcode == REQ_WRITE_UNIQUE_FULL_STASH) begin
+            flow.grant    = ST_UD;
+            flow.mem_read = MRD_BUFFERED;
+          end else begin
+            flow.grant    = ST_UC;
+            flow.mem_read = MRD_DIRECT;
+          end
+        end else begin
+          flow.first_rsp      = RSP1_DBID;
+          flow.data_from_req  = 1'b1;
+          flow.snp_owner_data = (variant == FV_OWNER);
+        end
       end
 
       REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: begin

@@ -39,14 +39,16 @@ module mhn_trk_rsp_in
   logic       unexp_valid_q;
   unexp_log_t unexp_q;
 
-  // CompAck finds its tracker by DBID; snoop responses belong to mhn_snp
+  // CompAck finds its tracker by DBID. Snoop responses and stash answers
+  // belong to mhn_snp.
   assign rsp_in_fire = rsp_in_valid && rsp_in_ready_q;
   assign ack_in = rsp_in_fire && (rsp_in_flit.opcode == RSP_COMP_ACK);
   assign ack_in_range = (rsp_in_flit.dbid >> TRK_W) == '0;
   assign ack_index = rsp_in_flit.dbid[TRK_W-1:0];
   assign ack_expected = ack_in_range && entry_expects_ack[ack_index];
   assign snoop_response = (rsp_in_flit.opcode == RSP_SNP_RESP) ||
-      (rsp_in_flit.opcode == RSP_SNP_RESP_FWDED);
+      (rsp_in_flit.opcode == RSP_SNP_RESP_FWDED) || (rsp_in_flit.opcode == RSP_STASH_ACCEPT) ||
+      (rsp_in_flit.opcode == RSP_STASH_DECLINE);
   assign unexp_now = (ack_in && !ack_expected && !dbid_is_ack(
       rsp_in_flit.dbid
   )) || (rsp_in_fire && (rsp_in_flit.opcode != RSP_COMP_ACK) && !snoop_response);
