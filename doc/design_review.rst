@@ -269,3 +269,42 @@ L4   At zero load an atomic whose messages are    low      The specification giv
      later than with the flip-flop store, and
      its CompData takes one more read.
 ==== ============================================ ======== =========================================== ===================================
+
+=====================================================================================================
+7 Review of home-side stashing
+=====================================================================================================
+
+Home-side stashing (Malkoha-HN Slice Architecture, section 16.2) was reviewed from the requirements,
+the changed plan and the specification of release 1.0, before its specification and RTL were
+written. The cases worked were a stash meeting a request of its target on one line, the enable bit
+and the offline mask changing around the offer, a core taken offline with offers on the mesh, and a
+write stash that allocates in a full set. Its findings are listed in the table below.
+
+==== ============================================ ======== =========================================== ===================================
+ID   Failing case                                 Severity Fix                                         Covered by
+==== ============================================ ======== =========================================== ===================================
+S1   Core 5 holds X in SC with SH2(5,9). A        high     A declined or unsent write stash clears     ``top_stash_decline_cleanunique``
+     WriteUniqueFullStash for core 5 heads the             its entry with a second directory           with the scoreboard checking what
+     chain, and a CleanUnique from core 5 waits            operation under its lock before it          core 5 writes back, and the
+     behind it. The stash writes EX(5) and                 releases the line (specification 14.3)      message model with a write stash
+     invalidates cores 5 and 9, core 5 declines,                                                       and a CleanUnique of the target
+     and the data goes to memory. The CleanUnique                                                      (``msg_stash_write``)
+     finds EX(5) and is granted UC without data,
+     so core 5 writes over invalid bytes.
+S2   A write stash to core 5 sends its Comp, then high     A requester rule: a core to be taken        ``top_stash_offline_fence``, with
+     the offer. Software flushes core 5, which             offline declines every offer, completes     the requester model keeping the
+     accepts the late offer and gets the line in           its accepted stashes and only then flushes  rule and the scoreboard and
+     UD. Core 5 is marked offline and purged, and          (specification 14.5, rule 15)               invariant checkers on
+     the I/O data is left only in an offline core
+     that no directory lists.
+S3   StashOnceShared for core 5 sends its offer.  high     CTRL.STASH_EN and the offline mask are      ``top_stash_accept_after_disable``,
+     Software clears the enable bit or marks core          read at the write stash's lookup and at     both with the enable bit cleared
+     5 offline, core 5 accepts, and the tracker,           the offer, and an accept is always served   and with the target marked offline
+     seeing stashing off, sends nothing. Core 5            (specification 14.6)                        between offer and answer
+     waits for CompData for ever.
+S4   A write stash misses in a full set with a    low      None beyond S1, which frees the entry at    ``top_stash_random`` and
+     full victim directory. Its EX(t) allocation           once. A write stash allocates like the      ``top_stash_random_pnr``, which
+     back-invalidates a line Y, and t declines,            read that it stands for                     report offers, accepts, declines
+     so Y was removed for a core that holds                                                            and back-invalidations
+     nothing.
+==== ============================================ ======== =========================================== ===================================

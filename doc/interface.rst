@@ -1852,7 +1852,8 @@ below.
 =============================================== ===================================================
 Request and outcome                             The tracker completes when
 =============================================== ===================================================
-StashOnce, no offer sent                        its Comp has entered the RSP out register
+StashOnce, no offer sent                        its offer has come to SNP out after its Comp and
+                                                has been dropped there (section 14.6)
 StashOnce, StashDecline                         the answer is received
 StashOnce, StashAccept                          as the ReadShared or ReadUnique it becomes
 Write stash that does not go ahead              as WriteUniqueFull or WriteUniquePtl
@@ -1895,8 +1896,8 @@ the same way.
 --------------------------------
 
 CTRL.STASH_EN and the OFFLINE bit of t are read at two points. The lookup of a write stash reads
-them to choose between EX(t) and INV, and a tracker reads them again when it is about to send its
-offer, to decide whether the offer is sent. A write stash sends its offer only when both reads
+them to choose between EX(t) and INV, and they are read again in the cycle in which the offer
+would be loaded for SNP out, to decide whether the offer is sent. A write stash sends its offer only when both reads
 allow it, so one that wrote INV sends no offer even if STASH_EN is set by then. A write to CTRL,
 OFFLINE_LO or OFFLINE_HI is seen by every read made from the cycle after its access phase, and a
 read in the cycle of the access phase may see either value.
