@@ -50,14 +50,28 @@ class mhn_core_req;
   cstate_e           wb_resp;
   bit                wb_dirty;
 
+  // Stashing: the target named by a StashOnce, and the transaction that an
+  // accepted offer opens at its target under the TxnID of the accept
+  int                stash_target;
+  bit                accepted_stash;
+
   function new();
-    err       = ERR_OK;
-    data_resp = ST_I;
-    granted   = ST_I;
-    wb_resp   = ST_I;
-    dbid      = -1;
+    err          = ERR_OK;
+    data_resp    = ST_I;
+    granted      = ST_I;
+    wb_resp      = ST_I;
+    dbid         = -1;
+    stash_target = -1;
   endfunction
 endclass
+
+// Answer to an offer, decided on arrival and sent now or on release
+typedef struct {
+  int slice;
+  int txn;
+  bit accept;
+  int dbid;
+} stash_answer_t;
 
 class mhn_req_item;
   rand int unsigned line_index;
@@ -136,6 +150,19 @@ class mhn_core;
   longint unsigned latency_sum       [   req_op_e];
   int unsigned     latency_count     [   req_op_e];
 
+  // Stash target
+  stash_policy_e   stash_policy      = STASH_BY_RATE;
+  bit              stash_hold;
+  bit              stash_quiesced;
+  stash_answer_t   stash_held        [          $];
+  int              stash_offers;
+  int              stash_accepts;
+  int              stash_declines;
+  int              slice_offers      [  TB_SLICES];
+  int              slice_accepts     [  TB_SLICES];
+  int              slice_declines    [  TB_SLICES];
+  int              offer_count       [line_addr_t];
+
   function new(int id, mhn_cfg cfg, mhn_xbar xbar, mhn_scoreboard sb);
     this.id   = id;
     this.cfg  = cfg;
@@ -163,10 +190,28 @@ class mhn_core;
     acks_held.delete();
     snoop_hold.delete();
     snoops_held.delete();
+    stash_hold     = 1'b0;
+    stash_quiesced = 1'b0;
+    stash_held.delete();
+    stash_offers   = 0;
+    stash_accepts  = 0;
+    stash_declines = 0;
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      slice_offers[slice]   = 0;
+      slice_accepts[slice]  = 0;
+      slice_declines[slice] = 0;
+    end
+    offer_count.delete();
   endfunction
 
-  // A core taken offline forgets the requests that wait for a credit
+  // A core taken offline forgets the requests that wait for a credit. It
+  // must have declined offers and finished its accepted stashes before its
+  // cache was flushed (rule 15), so one still open here is a test fault.
   function void go_offline();
+    if (stash_open()) begin
+      mhn_log::error($sformatf("core %0d taken offline with an accepted stash open", id));
+    end
+    stash_quiesce();
     offline = 1'b1;
     directed.delete();
     for (int slice = 0; slice < TB_SLICES; slice++) begin
@@ -187,7 +232,7 @@ class mhn_core;
   // A held snoop counts as open traffic, so the watchdog sees a hold that a
   // test never releases
   function int outstanding();
-    return by_txn.size() + snoops_held.size();
+    return by_txn.size() + snoops_held.size() + stash_held.size();
   endfunction
 
   function bit idle();
@@ -305,6 +350,10 @@ class mhn_core;
       flit.size      = 3'(request.amo.size);
       flit.amo_op    = request.amo.amo_op;
     end
+    if (request.stash_target >= 0) begin
+      flit.size   = 3'(request.stash_target >> 3);
+      flit.amo_op = amo_op_e'(request.stash_target & 7);
+    end
     xbar.send_req(flit);
     mhn_log::debug($sformatf(
                    "core %0d %s txn %0d %s%s",
@@ -341,7 +390,9 @@ class mhn_core;
     request.done       = 1'b1;
     request.done_cycle = mhn_log::cycle;
     by_txn.delete(request.txn);
-    if (latency_count.exists(request.opcode)) begin
+    if (request.accepted_stash) begin
+      // Not a request of this core, so it stays out of the latency figures
+    end else if (latency_count.exists(request.opcode)) begin
       latency_sum[request.opcode] += request.done_cycle - request.issue_cycle;
       latency_count[request.opcode]++;
     end else begin
@@ -457,6 +508,14 @@ class mhn_core;
     end
     line = pool[item.line_index];
     if (by_line.exists(line)) return;
+
+    // A StashOnce from any state, naming any active core
+    if (cfg.stash_pct > 0 && cfg.chance(cfg.stash_pct)) begin
+      void'(issue_stash($urandom_range(1, 0) ? REQ_STASH_ONCE_UNIQUE : REQ_STASH_ONCE_SHARED, line,
+                        $urandom_range(active_cores() - 1, 0)));
+      requests_left--;
+      return;
+    end
 
     // An atomic from any state; the slice snoops the core's own copy
     if (cfg.atomic_pct > 0 && cfg.chance(cfg.atomic_pct)) begin
@@ -621,6 +680,13 @@ class mhn_core;
         end
         case (request.opcode)
           REQ_EVICT: finish(request);
+          REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED: begin
+            if (flit.resp != ST_I) begin
+              mhn_log::error($sformatf("core %0d: Comp %s for %s txn %0d", id, flit.resp.name(),
+                                       request.opcode.name(), request.txn));
+            end
+            finish(request);
+          end
           REQ_ATOMIC_STORE: begin
             if (int'(flit.dbid) != request.dbid) begin
               mhn_log::error($sformatf("core %0d: Comp of AtomicStore txn %0d DBID %0d, expected %0d",
@@ -722,6 +788,10 @@ class mhn_core;
     if (!(request.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})) begin
       mhn_log::error($sformatf(
                      "core %0d: CompData for %s txn %0d", id, request.opcode.name(), request.txn));
+      return;
+    end
+    if (request.accepted_stash) begin
+      on_stash_data(request, flit);
       return;
     end
     if (request.beats[flit.data_id]) begin
@@ -936,6 +1006,10 @@ class mhn_core;
     line_data_t   data;
     bit           dirty;
     line = flit.addr;
+    if (flit.opcode == SNP_STASH) begin
+      on_offer(flit);
+      return;
+    end
     if (snoop_hold.exists(line)) begin
       snoops_held[line].push_back(flit);
       return;
@@ -1059,6 +1133,217 @@ class mhn_core;
     if (by_line.exists(line) && by_line[line].opcode == REQ_CLEAN_UNIQUE) begin
       by_line[line].lost_copy = 1'b1;
     end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Stashing
+  // --------------------------------------------------------------------------
+
+  function int active_cores();
+    if (cfg.cores_active < 1) return 1;
+    if (cfg.cores_active > NUM_CORES) return NUM_CORES;
+    return cfg.cores_active;
+  endfunction
+
+  // StashOnce for a line in any state (rule 16). While another request of
+  // the core is open for the line it waits in the directed queue (rule 6).
+  function mhn_core_req issue_stash(req_op_e opcode, line_addr_t line, int target);
+    mhn_core_req request;
+    if (!op_is_stash_once(opcode)) begin
+      mhn_log::error($sformatf("core %0d: issue_stash with %s", id, opcode.name()));
+    end
+    request              = new();
+    request.opcode       = opcode;
+    request.line         = line;
+    request.stash_target = target;
+    if (by_line.exists(line) || directed.size() != 0) begin
+      directed.push_back(request);
+      return request;
+    end
+    return issue_request(request);
+  endfunction
+
+  // Rule 15: from here on every offer is declined
+  function void stash_quiesce();
+    stash_quiesced = 1'b1;
+    xbar.rule_check.on_stash_quiesce(id);
+  endfunction
+
+  // A core brought back online may accept again
+  function void stash_resume();
+    stash_quiesced = 1'b0;
+    xbar.rule_check.on_stash_resume(id);
+  endfunction
+
+  // An accept reserves its TxnID at once, so a held accept counts as open
+  function bit stash_open();
+    foreach (by_txn[txn]) if (by_txn[txn].accepted_stash) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function int offers_seen(line_addr_t line);
+    return offer_count.exists(line) ? offer_count[line] : 0;
+  endfunction
+
+  // Rule 12: a copy in any state, a request of the line still open (retried,
+  // Evict or WriteBackFull, own StashOnce before its Comp, accepted stash),
+  // or a full cache
+  function bit must_decline(line_addr_t line);
+    return offline || stash_quiesced || lines.exists(line) || by_line.exists(line) ||
+        lines.size() + fills >= cfg.cache_lines || by_txn.size() >= 255;
+  endfunction
+
+  function bit wants_stash();
+    case (stash_policy)
+      STASH_ACCEPT:  return 1'b1;
+      STASH_DECLINE: return 1'b0;
+      default:       return cfg.chance(cfg.stash_accept_pct);
+    endcase
+  endfunction
+
+  // The accept opens a transaction under a fresh TxnID u, which holds the
+  // line and a place in the cache until its CompAck (rule 13)
+  function void on_offer(snp_flit_t flit);
+    line_addr_t    line;
+    stash_answer_t answer;
+    line          = flit.addr;
+    answer.slice  = mhn_xbar::slice_of_node(flit.src_id);
+    answer.txn    = flit.txn_id;
+    answer.dbid   = 0;
+    answer.accept = !must_decline(line) && wants_stash();
+    if (answer.slice < 0 || answer.slice >= TB_SLICES) begin
+      mhn_log::error($sformatf("core %0d: SnpStash from node %0d", id, flit.src_id));
+      return;
+    end
+    stash_offers++;
+    slice_offers[answer.slice]++;
+    offer_count[line] = offers_seen(line) + 1;
+    if (answer.accept) begin
+      mhn_core_req request;
+      request                = new();
+      request.opcode         = REQ_READ_UNIQUE;
+      request.line           = line;
+      request.slice          = answer.slice;
+      request.txn            = alloc_txn();
+      request.issue_cycle    = mhn_log::cycle;
+      request.accepted_stash = 1'b1;
+      by_txn[request.txn]    = request;
+      by_line[line]          = request;
+      fills++;
+      answer.dbid = request.txn;
+      stash_accepts++;
+      slice_accepts[answer.slice]++;
+    end else begin
+      stash_declines++;
+      slice_declines[answer.slice]++;
+    end
+    mhn_log::debug($sformatf("core %0d %s offer of %s from slice %0d txn %0d%s", id,
+                             answer.accept ? "accepts" : "declines", mhn_addr::str(line),
+                             answer.slice, answer.txn,
+                             answer.accept ? $sformatf(" as txn %0d", answer.dbid) : ""));
+    if (stash_hold) stash_held.push_back(answer);
+    else send_stash_answer(answer);
+  endfunction
+
+  function void send_stash_answer(stash_answer_t answer);
+    send_rsp(HOME_NODE_BASE + answer.slice, answer.txn,
+             answer.accept ? RSP_STASH_ACCEPT : RSP_STASH_DECLINE, ST_I, 1'b0, answer.dbid);
+  endfunction
+
+  function void stash_release();
+    stash_answer_t waiting[$];
+    waiting = stash_held;
+    stash_held.delete();
+    foreach (waiting[index]) send_stash_answer(waiting[index]);
+  endfunction
+
+  // Held answers are dropped unsent and their accepts given up, for tests
+  // that answer the offer with send_stash_answer_raw instead
+  function void stash_discard();
+    foreach (stash_held[index]) begin
+      if (stash_held[index].accept && by_txn.exists(stash_held[index].dbid)) begin
+        mhn_core_req request;
+        request = by_txn[stash_held[index].dbid];
+        by_txn.delete(request.txn);
+        if (by_line.exists(request.line) && by_line[request.line] == request) begin
+          by_line.delete(request.line);
+        end
+        fills--;
+      end
+    end
+    stash_held.delete();
+  endfunction
+
+  // An answer flit of any content, past the core's own bookkeeping. The
+  // requester checker still sees it, so a test that breaks a rule with it sets
+  // rule_check.allowed_violations.
+  function void send_stash_answer_raw(int slice, int txn, rsp_op_e opcode, resp_err_e err,
+                                      int dbid);
+    rsp_flit_t flit;
+    flit        = '0;
+    flit.tgt_id = node_id_t'(HOME_NODE_BASE + slice);
+    flit.src_id = node_id_t'(id);
+    flit.txn_id = txn_id_t'(txn);
+    flit.opcode = opcode;
+    flit.dbid   = dbid_t'(dbid);
+    flit.resp   = ST_I;
+    flit.err    = err;
+    xbar.send_rsp(flit);
+  endfunction
+
+  // Rule 14: install in the state that CompData carries, then CompAck with
+  // its DBID. A poisoned line is dropped at once, which the directory allows.
+  function void on_stash_data(mhn_core_req request, dat_flit_t flit);
+    cache_state_e state;
+    if (request.beats[flit.data_id]) begin
+      mhn_log::error($sformatf("core %0d: beat %0d of stash txn %0d twice", id, flit.data_id,
+                               request.txn));
+      return;
+    end
+    if (request.beats != 0 && (flit.resp != request.data_resp || flit.dbid != request.dbid ||
+                               flit.src_id != request.data_source)) begin
+      mhn_log::error($sformatf(
+                     "core %0d: beats of stash txn %0d disagree on source, Resp or DBID", id,
+                     request.txn));
+    end
+    request.beats[flit.data_id]         = 1'b1;
+    request.data[flit.data_id*256+:256] = flit.data;
+    request.data_resp                   = flit.resp;
+    request.data_dirty                  = flit.pass_dirty;
+    request.data_source                 = flit.src_id;
+    request.dbid                        = flit.dbid;
+    if (flit.err != ERR_OK) request.err = flit.err;
+    if (request.beats != 2'b11) return;
+
+    request.got_data = 1'b1;
+    request.granted  = request.data_resp;
+    fills--;
+    mhn_log::debug($sformatf("core %0d stash CompData %s txn %0d %s from %0d err %s", id,
+                             request.data_resp.name(), request.txn, mhn_addr::str(request.line),
+                             request.data_source, request.err.name()));
+    if (request.err != ERR_OK) begin
+      error_responses++;
+      xbar.rule_check.on_silent_drop(id, request.line);
+      send_comp_ack(request);
+      return;
+    end
+    case (request.data_resp)
+      ST_SC: state = CS_S;
+      ST_UC: state = CS_E;
+      ST_UD: state = CS_M;
+      default: begin
+        state = CS_I;
+        mhn_log::error($sformatf("core %0d: stash CompData Resp %s txn %0d", id,
+                                 request.data_resp.name(), request.txn));
+      end
+    endcase
+    if (request.data_dirty != (request.data_resp == ST_UD)) begin
+      mhn_log::error($sformatf("core %0d: stash CompData txn %0d PassDirty %0b with Resp %s", id,
+                               request.txn, request.data_dirty, request.data_resp.name()));
+    end
+    sb.check_stash_read(id, request.line, request.data, request.data_source);
+    if (state != CS_I) set_state(request.line, state, request.data);
+    send_comp_ack(request);
   endfunction
 
 endclass

@@ -51,6 +51,9 @@ class mhn_env;
 
   // DAT out of a slice held not ready by a test
   bit                 dat_out_hold        [TB_SLICES];
+
+  // SNP out valid and not taken in the previous cycle
+  bit                 snp_waiting         [TB_SLICES];
   int                 binv_busy_max       [TB_SLICES];
 
   function new(virtual mhn_port_if vif0, virtual mhn_port_if vif1);
@@ -167,6 +170,18 @@ class mhn_env;
 
       if (mems[slice].sample_b()) progress();
 
+      // Register writes that the stash checks follow
+      if (vif.psel && vif.penable && vif.pready && vif.pwrite && !vif.pslverr) begin
+        model.on_reg_write(slice, int'(vif.paddr), vif.pwdata, vif.pstrb);
+      end
+
+      // Stash order at the slice outputs, Comp before offer in one cycle
+      if (vif.rsp_out_valid) rule_check.on_slice_rsp_out(slice, vif.rsp_out_flit);
+      if (vif.snp_valid) begin
+        rule_check.on_slice_snp(slice, vif.snp_flit, !snp_waiting[slice], vif.snp_ready);
+      end
+      snp_waiting[slice] = vif.snp_valid && !vif.snp_ready;
+
       // RSP in and DAT in are always open from the second cycle after reset
       if (mhn_log::cycle >= reset_release_cycle + 4 &&
           (vif.rsp_in_ready !== 1'b1 || vif.dat_in_ready !== 1'b1)) begin
@@ -222,6 +237,7 @@ class mhn_env;
         progress();
       end
       if (vif.dat_out_valid && vif.dat_out_ready) begin
+        rule_check.on_slice_dat_out(slice, vif.dat_out_flit);
         model.on_dat_out(slice, vif.dat_out_flit);
         apply_settled();
         if (vif.dat_out_flit.tgt_id < NUM_REQ && mhn_xbar::is_home(vif.dat_out_flit.src_id)) begin
@@ -231,6 +247,7 @@ class mhn_env;
         progress();
       end
       if (vif.rsp_in_valid && vif.rsp_in_ready) begin
+        rule_check.on_slice_rsp_in(slice, vif.rsp_in_flit);
         model.on_rsp_in(slice, vif.rsp_in_flit);
         rsp_busy[slice] = 1'b0;
         progress();
@@ -264,7 +281,7 @@ class mhn_env;
     if (!requester.by_txn.exists(txn)) return;
     request = requester.by_txn[txn];
     if (request.raw || !request.data_sent || request.final_seen) return;
-    if (!(request.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})) return;
+    if (!mhn_io::is_write(request.opcode)) return;
     request.final_seen = 1'b1;
     if (err == ERR_OK) begin
       sb.on_io_write(requester.id, request.line, request.wr_data, request.wr_be);
@@ -281,8 +298,7 @@ class mhn_env;
     while (model.settled_finals.size() != 0) begin
       mhn_model_req request;
       request = model.settled_finals.pop_front();
-      if (is_io_node(request.source) && request.opcode inside {REQ_WRITE_UNIQUE_FULL,
-                                                               REQ_WRITE_UNIQUE_PTL}) begin
+      if (is_io_node(request.source) && mhn_model::is_io_write(request.opcode)) begin
         io_write_final(request.source, request.txn, request.comp_err);
       end else begin
         atomic_final(request.source, request.txn, request.comp_err);
@@ -597,6 +613,9 @@ class mhn_env;
         mhn_log::fatal($sformatf("traffic did not drain in %0d cycles", cfg.quiesce_limit));
       end
     end
+
+    // Every stash has completed, so one with no offer seen sent none
+    model.settle_stashes();
   endtask
 
   task wait_done(mhn_core_req request, int limit = 20000);
@@ -662,6 +681,13 @@ class mhn_env;
     in_reset            = 1'b0;
     reset_release_cycle = mhn_log::cycle;
     last_progress       = mhn_log::cycle;
+
+    // +stash_en sets CTRL.STASH_EN with VIC_EN at both slices, once PREADY
+    // can rise
+    if (cfg.stash_enable) begin
+      repeat (4) @(negedge vifs[0].clk);
+      for (int slice = 0; slice < TB_SLICES; slice++) apbs[slice].write(12'h008, 32'h5);
+    end
   endtask
 
   function void clear();
@@ -679,6 +705,7 @@ class mhn_env;
       dat_busy[slice]      = 1'b0;
       req_open_seen[slice] = 1'b0;
       req_taken[slice]     = 1'b0;
+      snp_waiting[slice]   = 1'b0;
     end
     drive_reset();
   endfunction
@@ -704,6 +731,7 @@ class mhn_env;
   // Quiescent checks of caches, memory and both directories, over every set
   // that a request reached since the start, resets included
   task check_quiet();
+    model.settle_stashes();
     pool_sets = pool_sets.unique();
     sb.check_values(mems);
     if (cfg.check_directory) begin
@@ -716,6 +744,109 @@ class mhn_env;
         sb.check_directory(slice, sets);
       end
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stashing
+  // --------------------------------------------------------------------------
+
+  // Offers and answers as the cores saw them, by slice
+  function void report_stash();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      int offers;
+      int accepts;
+      int declines;
+      offers   = 0;
+      accepts  = 0;
+      declines = 0;
+      foreach (cores[core]) begin
+        offers += cores[core].slice_offers[slice];
+        accepts += cores[core].slice_accepts[slice];
+        declines += cores[core].slice_declines[slice];
+      end
+      $display("[stash] slice %0d offers %0d accepts %0d declines %0d", slice, offers, accepts,
+               declines);
+    end
+  endfunction
+
+  // The same at the slice ports, with the answers that counted as declines
+  // and the stashes that sent no offer
+  function void report_stash_ports();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      mhn_log::info($sformatf(
+                    "slice %0d stash ports: offers %0d accepts %0d declines %0d (error answers %0d) unsent %0d",
+                    slice, model.stash_offers[slice], model.stash_accepts[slice],
+                    model.stash_declines[slice], model.stash_error_answers[slice],
+                    model.stash_unsent[slice]));
+    end
+    mhn_log::info($sformatf("stash fills checked %0d, answers checked %0d", sb.stash_reads_checked,
+                            rule_check.stash_answers));
+    foreach (model.flow_seen[combination]) begin
+      if (combination.substr(0, 4) == "STASH" || combination.substr(0, 8) == "REQ_STASH" ||
+          combination.substr(0, 26) == "REQ_WRITE_UNIQUE_FULL_STASH" ||
+          combination.substr(0, 25) == "REQ_WRITE_UNIQUE_PTL_STASH") begin
+        mhn_log::info($sformatf("stash flow %s x%0d", combination, model.flow_seen[combination]));
+      end
+    end
+  endfunction
+
+  // Takes a core offline as section 11.1 and rule 15 give: it declines every
+  // offer from here on, finishes its open work and accepted stashes, writes
+  // back dirty lines, drops clean ones, and only then is marked offline at
+  // both slices. The purge is left to the caller.
+  task take_offline(int core, int limit = 20000);
+    mhn_core     target;
+    line_addr_t  held        [         $];
+    int unsigned start;
+    bit          core_running[NUM_CORES];
+    bit          io_running  [   NUM_IO];
+    target = cores[core];
+    target.stash_quiesce();
+    target.random_on = 1'b0;
+    start            = mhn_log::cycle;
+    while (target.outstanding() != 0 || target.directed.size() != 0) begin
+      @(posedge vifs[0].clk);
+      if (mhn_log::cycle - start > limit) begin
+        report_stuck();
+        mhn_log::fatal($sformatf("core %0d did not drain in %0d cycles before going offline", core,
+                                 limit));
+      end
+    end
+    foreach (target.lines[line]) held.push_back(line);
+    foreach (held[index]) begin
+      if (!target.lines.exists(held[index])) continue;
+      if (target.lines[held[index]].state == CS_M) begin
+        mhn_core_req handle;
+        handle = target.queue_request(REQ_WRITE_BACK_FULL, held[index]);
+        wait_done(handle, limit);
+      end else begin
+        target.silent_drop(held[index]);
+      end
+    end
+    target.go_offline();
+    rule_check.offline[core] = 1'b1;
+
+    // Random traffic pauses while the bit is written, because the model
+    // cannot tell which snoops in flight saw it
+    foreach (cores[index]) begin
+      core_running[index]    = cores[index].random_on;
+      cores[index].random_on = 1'b0;
+    end
+    foreach (ios[index]) begin
+      io_running[index]    = ios[index].random_on;
+      ios[index].random_on = 1'b0;
+    end
+    wait_quiet();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      bit [11:0] addr;
+      bit [31:0] mask;
+      addr = core < 32 ? 12'h018 : 12'h01c;
+      apbs[slice].read(addr, mask);
+      apbs[slice].write(addr, mask | (32'h1 << (core % 32)));
+      model.set_offline(slice, core, 1'b1);
+    end
+    foreach (cores[index]) cores[index].random_on = core_running[index] && index != core;
+    foreach (ios[index]) ios[index].random_on = io_running[index];
   endtask
 
   function void io_final_check();
@@ -739,6 +870,10 @@ class mhn_env;
     model.final_check();
     rule_check.final_check();
     io_final_check();
+    if (cfg.stash_pct > 0 || cfg.stash_enable) begin
+      report_stash();
+      report_stash_ports();
+    end
     mhn_log::info($sformatf(
                   "summary: %s | requests %0d/%0d retries %0d/%0d snoops %0d/%0d reads checked %0d (ReadOnce %0d) I/O writes %0d atomics %0d final responses overtaken %0d directory lines compared %0d errors %0d",
                   summary,

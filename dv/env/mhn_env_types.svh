@@ -29,6 +29,17 @@ typedef enum int {
   CS_M
 } cache_state_e;
 
+// How a core answers a stash offer that rule 12 lets it accept
+typedef enum int {
+  STASH_BY_RATE,
+  STASH_ACCEPT,
+  STASH_DECLINE
+} stash_policy_e;
+
+function automatic bit is_stash_op(req_op_e opcode);
+  return op_is_stash_write(opcode) || op_is_stash_once(opcode);
+endfunction
+
 // ----------------------------------------------------------------------------
 // Address map
 // ----------------------------------------------------------------------------
@@ -150,6 +161,11 @@ class mhn_cfg;
   int io_outstanding     = 4;
   int atomic_pct         = 0;
 
+  // Stashing: share of the random requests, and accept rate of the targets
+  int stash_pct          = 0;
+  int stash_accept_pct   = 100;
+  bit stash_enable       = 1'b0;
+
   // Open-loop traffic on uniformly random lines
   bit open_loop          = 1'b0;
   int issue_per_10k      = 147;
@@ -183,6 +199,9 @@ class mhn_cfg;
     void'($value$plusargs("io_share=%d", io_share_pct));
     void'($value$plusargs("io_outstanding=%d", io_outstanding));
     void'($value$plusargs("atomic_pct=%d", atomic_pct));
+    void'($value$plusargs("stash_pct=%d", stash_pct));
+    void'($value$plusargs("stash_accept=%d", stash_accept_pct));
+    if ($test$plusargs("stash_en")) stash_enable = 1'b1;
     void'($value$plusargs("issue10k=%d", issue_per_10k));
     if ($test$plusargs("balance")) balance_slices = 1'b1;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));

@@ -38,11 +38,15 @@ class mhn_io_req;
   amo_value_t         old_value;
   bit          [63:0] data_be;
 
+  // Stash target core of a stash request
+  int                 stash_target;
+
   function new();
-    err       = ERR_OK;
-    dbid      = -1;
-    data_dbid = -1;
-    data_resp = ST_I;
+    err          = ERR_OK;
+    dbid         = -1;
+    data_dbid    = -1;
+    data_resp    = ST_I;
+    stash_target = -1;
   endfunction
 endclass
 
@@ -113,10 +117,15 @@ class mhn_io;
     return -1;
   endfunction
 
-  // Write data of a new request; WriteUniquePtl gets random byte enables
+  static function bit is_write(req_op_e opcode);
+    return opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL_STASH,
+                          REQ_WRITE_UNIQUE_PTL_STASH};
+  endfunction
+
+  // Write data of a new request; partial writes get random byte enables
   function void fill_write(mhn_io_req request);
     request.wr_data = sb.new_value(id, request.line);
-    if (request.opcode == REQ_WRITE_UNIQUE_FULL) begin
+    if (request.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_FULL_STASH}) begin
       request.wr_be = '1;
     end else begin
       request.wr_be = {$urandom(), $urandom()};
@@ -136,8 +145,19 @@ class mhn_io;
     request        = new();
     request.opcode = opcode;
     request.line   = line;
-    if (opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL}) fill_write(request);
+    if (is_write(opcode)) fill_write(request);
     return request;
+  endfunction
+
+  // Any of the four stash requests, sent at once
+  function mhn_io_req issue_stash(req_op_e opcode, line_addr_t line, int target);
+    mhn_io_req request;
+    if (!is_stash_op(opcode)) begin
+      mhn_log::error($sformatf("io %0d: issue_stash with %s", id, opcode.name()));
+    end
+    request              = make_request(opcode, line);
+    request.stash_target = target;
+    return issue_request(request);
   endfunction
 
   function mhn_io_req issue_request(mhn_io_req request);
@@ -165,6 +185,10 @@ class mhn_io;
       flit.addr[5:0] = 6'(request.amo.offset);
       flit.size      = 3'(request.amo.size);
       flit.amo_op    = request.amo.amo_op;
+    end
+    if (request.stash_target >= 0) begin
+      flit.size   = 3'(request.stash_target >> 3);
+      flit.amo_op = amo_op_e'(request.stash_target & 7);
     end
     xbar.send_req(flit);
     mhn_log::debug($sformatf(
@@ -252,6 +276,17 @@ class mhn_io;
         requests_left--;
         return;
       end
+      if (cfg.stash_pct > 0 && cfg.chance(cfg.stash_pct)) begin
+        req_op_e stash_ops[4];
+        int      cores;
+        stash_ops = '{REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH,
+                      REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
+        cores = cfg.cores_active < 1 ? 1 : (cfg.cores_active > NUM_CORES ? NUM_CORES :
+                                                                          cfg.cores_active);
+        void'(issue_stash(stash_ops[$urandom_range(3, 0)], line, $urandom_range(cores - 1, 0)));
+        requests_left--;
+        return;
+      end
       if (pick < 40) opcode = REQ_READ_ONCE;
       else if (pick < 70) opcode = REQ_WRITE_UNIQUE_FULL;
       else opcode = REQ_WRITE_UNIQUE_PTL;
@@ -333,8 +368,8 @@ class mhn_io;
       end
 
       RSP_DBID: begin
-        if (!(request.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL} ||
-              request.atomic) || request.raw || request.dbid >= 0) begin
+        if (!(is_write(request.opcode) || request.atomic) || request.raw ||
+            request.dbid >= 0) begin
           mhn_log::error($sformatf(
                          "io %0d: DBIDResp for %s txn %0d%s",
                          id,
@@ -356,8 +391,16 @@ class mhn_io;
           finish(request);
           return;
         end
-        if (!(request.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
-                                     REQ_ATOMIC_STORE})) begin
+        if (op_is_stash_once(request.opcode)) begin
+          if (flit.resp != ST_I || flit.err != ERR_OK) begin
+            mhn_log::error($sformatf("io %0d: Comp %s err %s for %s txn %0d", id,
+                                     flit.resp.name(), flit.err.name(), request.opcode.name(),
+                                     request.txn));
+          end
+          finish(request);
+          return;
+        end
+        if (!(is_write(request.opcode) || request.opcode == REQ_ATOMIC_STORE)) begin
           mhn_log::error($sformatf(
                          "io %0d: Comp for %s txn %0d", id, request.opcode.name(), request.txn));
           finish(request);

@@ -216,8 +216,25 @@ class mhn_model_req;
   int            amo_offset;
   int            amo_size;
 
+  // Stashing. A write stash is plain (0), went ahead (1) or either (2) as
+  // far as the ports and the register history tell. An accepted offer adds
+  // the read by the target (stash_of names the stash), and a write stash
+  // that went ahead and ends without accept adds its second directory
+  // operation (stash_clear).
+  int            stash_target;
+  int unsigned   seq;
+  int            stash_mode;
+  bit            offer_seen;
+  bit            answered;
+  bit            accepted;
+  mhn_model_req  stash_of;
+  bit            stash_fill;
+  bit            stash_clear;
+
   function new();
-    write_dbid = -1;
+    write_dbid   = -1;
+    stash_target = -1;
+    stash_mode   = 2;
   endfunction
 endclass
 
@@ -231,6 +248,9 @@ class mhn_model_line;
   int unsigned  binv_cycle;
   mhn_model_req holders     [$];
   int           binv_targets[$];
+
+  // Stash past its Comp whose offer has not been seen
+  mhn_model_req stash_pending;
 
   function new(line_addr_t line);
     this.line = line;
@@ -293,6 +313,22 @@ class mhn_model;
   // Requests settled early, for the testbench to apply their data
   mhn_model_req  settled_finals[$];
 
+  // CTRL.STASH_EN and the OFFLINE bits as the APB port wrote them, with the
+  // cycle of the last change
+  bit            reg_stash_en      [  TB_SLICES];
+  int unsigned   reg_stash_en_cycle[  TB_SLICES];
+  bit            reg_offline       [  TB_SLICES] [        NUM_CORES];
+  int unsigned   reg_offline_cycle [  TB_SLICES] [        NUM_CORES];
+
+  // Offers at the ports, by tracker, and their outcomes
+  mhn_model_req  offers_open       [  TB_SLICES] [SNP_TXN_BINV_BASE];
+  int unsigned   next_seq;
+  int unsigned   stash_offers      [  TB_SLICES];
+  int unsigned   stash_accepts     [  TB_SLICES];
+  int unsigned   stash_declines    [  TB_SLICES];
+  int unsigned   stash_error_answers[ TB_SLICES];
+  int unsigned   stash_unsent      [  TB_SLICES];
+
   function void clear();
     lines.delete();
     by_key.delete();
@@ -305,14 +341,24 @@ class mhn_model;
         credits_full_until[slice][source] = 0;
       end
       for (int core = 0; core < NUM_CORES; core++) begin
-        offline[slice][core]       = 1'b0;
-        offline_cycle[slice][core] = 0;
+        offline[slice][core]           = 1'b0;
+        offline_cycle[slice][core]     = 0;
+        reg_offline[slice][core]       = 1'b0;
+        reg_offline_cycle[slice][core] = mhn_log::cycle;
       end
       for (int trk = 0; trk < SNP_TXN_BINV_BASE; trk++) begin
         snoops_open[slice][trk]      = 0;
         snoop_data_flits[slice][trk] = 0;
         trk_holder[slice][trk]       = null;
+        offers_open[slice][trk]      = null;
       end
+      reg_stash_en[slice]        = 1'b0;
+      reg_stash_en_cycle[slice]  = mhn_log::cycle;
+      stash_offers[slice]        = 0;
+      stash_accepts[slice]       = 0;
+      stash_declines[slice]      = 0;
+      stash_error_answers[slice] = 0;
+      stash_unsent[slice]        = 0;
       for (int slot = 0; slot < NUM_BINV; slot++) begin
         binv_open[slice][slot]       = 0;
         binv_data_flits[slice][slot] = 0;
@@ -369,16 +415,20 @@ class mhn_model;
   function int field_error(int slice, req_flit_t flit);
     int opcode;
     opcode = int'(flit.opcode);
-    if (opcode < int'(REQ_READ_SHARED) || opcode > int'(REQ_ATOMIC_COMPARE)) return FIELD_OPCODE;
+    if ((opcode < int'(REQ_READ_SHARED) || opcode > int'(REQ_ATOMIC_COMPARE)) &&
+        (opcode < int'(REQ_WRITE_UNIQUE_FULL_STASH) || opcode > int'(REQ_STASH_ONCE_SHARED))) begin
+      return FIELD_OPCODE;
+    end
     if (flit.src_id >= NUM_REQ) return FIELD_SOURCE;
-    if (flit.src_id < NUM_CORES && opcode >= int'(REQ_READ_ONCE) &&
-        opcode <= int'(REQ_WRITE_UNIQUE_PTL)) begin
+    if (flit.src_id < NUM_CORES && ((opcode >= int'(REQ_READ_ONCE) &&
+                                     opcode <= int'(REQ_WRITE_UNIQUE_PTL)) ||
+                                    op_is_stash_write(flit.opcode))) begin
       return FIELD_CLASS;
     end
     if (flit.src_id >= NUM_CORES && opcode <= int'(REQ_WRITE_BACK_FULL)) return FIELD_CLASS;
     if (flit.src_id < NUM_CORES && offline[slice][flit.src_id]) return FIELD_OFFLINE;
     if (mhn_addr::slice_of(flit.addr) != slice) return FIELD_ADDRESS;
-    if (opcode >= int'(REQ_ATOMIC_STORE) && !atomic_legal(flit)) return FIELD_ATOMIC;
+    if (mhn_amo_ref::is_atomic(flit.opcode) && !atomic_legal(flit)) return FIELD_ATOMIC;
     if (flit.credited && granted[slice][flit.src_id] <= 0) return FIELD_CREDIT;
     return -1;
   endfunction
@@ -408,6 +458,8 @@ class mhn_model;
     request.amo_size   = int'(flit.size);
     request.arrival    = mhn_log::cycle;
     request.trk        = -1;
+    request.seq        = next_seq++;
+    if (is_stash_op(flit.opcode)) request.stash_target = int'(req_stash_tgt(flit.size, flit.amo_op));
     request.error_kind = field_error(slice, flit);
     key                = key_of(request.source, request.txn);
     if (by_key.exists(key) && by_key[key].status inside {MR_QUEUED, MR_ERROR_DUE}) begin
@@ -444,6 +496,14 @@ class mhn_model;
     request.grant  = ST_I;
     request.owner  = prior.owner();
     request.targets.delete();
+
+    // The CompData of an accepted write stash, from the EX(t) of its lookup
+    if (request.stash_fill) begin
+      request.first = FIRST_COMP_DATA;
+      request.grant = request.stash_of.opcode == REQ_WRITE_UNIQUE_FULL_STASH ? ST_UD : ST_UC;
+      request.next.set_ex(requester);
+      return;
+    end
 
     case (request.opcode)
       REQ_READ_SHARED: begin
@@ -535,6 +595,23 @@ class mhn_model;
         end
       end
 
+      // No directory operation before the answer
+      REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED: request.first = FIRST_COMP;
+
+      // The snoops of the plain write, t included; EX(t) when it went ahead
+      REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH: begin
+        request.first = FIRST_COMP;
+        if (request.stash_mode == 0) request.next.set_inv();
+        else request.next.set_ex(request.stash_target);
+        if (prior.fmt == FMT_EX && request.opcode == REQ_WRITE_UNIQUE_PTL_STASH) begin
+          request.snp_op = SNP_UNIQUE;
+          all_but(request, prior, -1);
+        end else if (prior.fmt != FMT_INV) begin
+          request.snp_op = SNP_INVALIDATE;
+          all_but(request, prior, -1);
+        end
+      end
+
       // Every copy goes, the requester's included
       REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: begin
         request.first = request.opcode == REQ_ATOMIC_STORE ? FIRST_COMP : FIRST_COMP_DATA;
@@ -616,6 +693,16 @@ class mhn_model;
     settle_ahead(request);
     record              = line_rec(request.line);
     once_taken          = 1'b0;
+
+    // A later request of the line shows that the stash ahead has completed
+    if (record.stash_pending != null && request.seq > record.stash_pending.seq &&
+        request.stash_of != record.stash_pending) begin
+      close_stash(record, record.stash_pending, 1'b0);
+    end
+    if (!request.offer_seen && (op_is_stash_once(request.opcode) ||
+                                (op_is_stash_write(request.opcode) && request.stash_mode != 0))) begin
+      record.stash_pending = request;
+    end
     request.status      = MR_SERVED;
     request.trk         = trk;
     request.seen_first  = seen;
@@ -646,6 +733,7 @@ class mhn_model;
   // ReadOnce owns one SnpOnce, and no other request owns a SnpOnce.
   static function bit owns_snoop(mhn_model_req request, int trk, snoop_seen_t snoop,
                                  bit once_taken);
+    if (op_is_stash_once(request.opcode)) return 1'b0;
     if (request.opcode == REQ_READ_ONCE)
       return snoop.trk == trk && snoop.opcode == SNP_ONCE && !once_taken;
     if (snoop.opcode == SNP_ONCE) return 1'b0;
@@ -693,7 +781,8 @@ class mhn_model;
     );
     finals_overtaken++;
     request.settled  = 1'b1;
-    request.comp_err = final_expectation(request.slice, request, name);
+    if (op_is_stash_write(request.opcode)) settle_stash(request, name);
+    else request.comp_err = final_expectation(request.slice, request, name);
     mhn_log::debug($sformatf("model: %s served before its final response left", name));
     release_line(request);
     resolve(request, request.write_dbid,
@@ -740,6 +829,23 @@ class mhn_model;
   function void check(mhn_model_line record, mhn_model_req request);
     int observed[$];
     int expected[$];
+    if (request.stash_clear) begin
+      // A purge may have cleared EX(t) already
+      if (record.state.fmt == FMT_EX && record.state.owner() == request.source) begin
+        record.state.set_inv();
+      end
+      request.checked = 1'b1;
+      mhn_log::debug($sformatf("model: %s for %0d on %s ends without accept -> %s",
+                               request.opcode.name(), request.source, mhn_addr::str(request.line),
+                               record.state.str()));
+      return;
+    end
+    if (request.stash_fill && !(record.state.fmt == FMT_EX &&
+                                record.state.owner() == request.source)) begin
+      mhn_log::error($sformatf("model: %s accepted by %0d finds %s on %s",
+                               request.stash_of.opcode.name(), request.source, record.state.str(),
+                               mhn_addr::str(request.line)));
+    end
     expect_flow(request, record.state);
     if (!flow_matches(request) && flip_moved(request.slice, record.state, request.arrival)) begin
       expect_flow(request, record.state);
@@ -748,12 +854,13 @@ class mhn_model;
       else offline_races++;
     end
     request.checked = 1'b1;
-    if (record.binv_slot >= 0) close_binv(record);
+    // A StashOnce neither waits for a back-invalidation nor ends one
+    if (record.binv_slot >= 0 && !op_is_stash_once(request.opcode)) close_binv(record);
     served++;
     begin
       string combination;
-      combination =
-          $sformatf("%s@%s", request.opcode.name(), format_class(request.prior, request.source));
+      combination = $sformatf("%s%s@%s", request.stash_of != null ? "STASH_" : "",
+                              request.opcode.name(), format_class(request.prior, request.source));
       if (flow_seen.exists(combination)) flow_seen[combination]++;
       else flow_seen[combination] = 1;
     end
@@ -887,10 +994,13 @@ class mhn_model;
       // The final response of an atomic is checked against memory on arrival
       if (mhn_amo_ref::is_atomic(request.opcode)) continue;
       expected_err = ERR_OK;
-      if (read_error.exists(request.line)) begin
+      if (request.stash_fill && request.stash_of.opcode == REQ_WRITE_UNIQUE_FULL_STASH) begin
+        // Sent from the data buffer, with no memory read
+      end else if (read_error.exists(request.line)) begin
         expected_err = read_error[request.line] == AXI_RESP_SLVERR ? ERR_DERR : ERR_NDERR;
       end
-      if (read_beat_error.exists(request.line)) begin
+      if (read_beat_error.exists(request.line) &&
+          !(request.stash_fill && request.stash_of.opcode == REQ_WRITE_UNIQUE_FULL_STASH)) begin
         expected_err = beat_error_expected(request, beat);
       end
       if (request.beat_err[beat] != expected_err) begin
@@ -943,6 +1053,10 @@ class mhn_model;
     end
     if (flit.tgt_id >= NUM_CORES) begin
       mhn_log::error($sformatf("model: snoop to node %0d", flit.tgt_id));
+      return;
+    end
+    if (flit.opcode == SNP_STASH) begin
+      on_offer(slice, flit);
       return;
     end
     if (offline[slice][flit.tgt_id]) begin
@@ -1332,7 +1446,8 @@ class mhn_model;
     end
     request = find(flit.tgt_id, flit.txn_id, "CompData");
     if (request == null) return;
-    if (flit.pass_dirty || flit.be != expected_be(request, flit.data_id)) begin
+    if ((flit.pass_dirty && !(request.stash_fill && flit.resp == ST_UD)) ||
+        flit.be != expected_be(request, flit.data_id)) begin
       mhn_log::error($sformatf(
                      "model: CompData to %0d txn %0d PassDirty %0b BE %h",
                      flit.tgt_id,
@@ -1371,7 +1486,8 @@ class mhn_model;
   endfunction
 
   static function bit is_io_write(req_op_e opcode);
-    return opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL};
+    return opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL_STASH,
+                          REQ_WRITE_UNIQUE_PTL_STASH};
   endfunction
 
   static function bit takes_data(req_op_e opcode);
@@ -1468,6 +1584,10 @@ class mhn_model;
       mhn_log::error(
           $sformatf(
           "model: Comp of %s DBID %0d, DBIDResp gave %0d", name, flit.dbid, request.write_dbid));
+    end
+    if (op_is_stash_write(request.opcode)) begin
+      check_stash_comp(slice, request, flit, name);
+      return;
     end
     if (!request.settled) request.comp_err = final_expectation(slice, request, name);
     if (flit.err != request.comp_err) begin
@@ -1590,6 +1710,18 @@ class mhn_model;
   endfunction
 
   function void on_rsp_in(int slice, rsp_flit_t flit);
+    if (flit.opcode inside {RSP_STASH_ACCEPT, RSP_STASH_DECLINE}) begin
+      on_answer(slice, flit);
+      return;
+    end
+    // A snoop response naming a tracker whose offer is open counts as a decline
+    if (flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED} &&
+        flit.txn_id < SNP_TXN_BINV_BASE && offers_open[slice][flit.txn_id] != null &&
+        snoops_open[slice][flit.txn_id] == 0) begin
+      stash_error_answers[slice]++;
+      answer_offer(slice, flit.txn_id, 1'b0, 0);
+      return;
+    end
     if (flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) begin
       snoop_answered(slice, flit.txn_id, flit.opcode.name());
     end
@@ -1707,6 +1839,14 @@ class mhn_model;
   // --------------------------------------------------------------------------
 
   function void final_check();
+    for (int slice = 0; slice < TB_SLICES; slice++) begin
+      for (int trk = 0; trk < SNP_TXN_BINV_BASE; trk++) begin
+        if (offers_open[slice][trk] != null) begin
+          mhn_log::error($sformatf("model: slice %0d offer of tracker %0d for %s never answered",
+                                   slice, trk, mhn_addr::str(offers_open[slice][trk].line)));
+        end
+      end
+    end
     foreach (by_key[key]) begin
       if (by_key[key].status inside {MR_QUEUED, MR_ERROR_DUE}) begin
         mhn_log::error($sformatf(
@@ -1783,6 +1923,269 @@ class mhn_model;
                          ));
         end
       end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Stashing
+  // --------------------------------------------------------------------------
+
+  // APB writes as the slice takes them. A write is seen from the cycle after
+  // its access phase, and a read in that cycle may see either value.
+  function void on_reg_write(int slice, int addr, bit [31:0] data, bit [3:0] strobe);
+    case (addr)
+      'h008: begin
+        if (strobe[0] && data[2] != reg_stash_en[slice]) begin
+          reg_stash_en[slice]       = data[2];
+          reg_stash_en_cycle[slice] = mhn_log::cycle;
+        end
+      end
+      'h018, 'h01c: begin
+        for (int bit_index = 0; bit_index < 32; bit_index++) begin
+          int core;
+          core = (addr == 'h01c ? 32 : 0) + bit_index;
+          if (strobe[bit_index/8] && data[bit_index] != reg_offline[slice][core]) begin
+            reg_offline[slice][core]       = data[bit_index];
+            reg_offline_cycle[slice][core] = mhn_log::cycle;
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // STASH_EN clear or t offline over the whole life of the stash
+  function bit stash_blocked(mhn_model_req stash);
+    return (!reg_stash_en[stash.slice] && reg_stash_en_cycle[stash.slice] <= stash.arrival) ||
+        (reg_offline[stash.slice][stash.stash_target] &&
+         reg_offline_cycle[stash.slice][stash.stash_target] <= stash.arrival);
+  endfunction
+
+  // STASH_EN set and t online over the whole life of the stash
+  function bit stash_free(mhn_model_req stash);
+    return reg_stash_en[stash.slice] && reg_stash_en_cycle[stash.slice] <= stash.arrival &&
+        !reg_offline[stash.slice][stash.stash_target] &&
+        reg_offline_cycle[stash.slice][stash.stash_target] <= stash.arrival;
+  endfunction
+
+  static function string stash_name(mhn_model_req stash);
+    return $sformatf("%s txn %0d from %0d for %0d on %s", stash.opcode.name(), stash.txn,
+                     stash.source, stash.stash_target, mhn_addr::str(stash.line));
+  endfunction
+
+  // A write stash that went ahead sends Comp OK before its memory write has
+  // a response. One that did not is the plain write, with its Comp after the
+  // BRESP and the write error in it. Comp OK with a register change during
+  // the stash fits both, and only an offer tells them apart.
+  function void check_stash_comp(int slice, mhn_model_req request, rsp_flit_t flit, string name);
+    int allowed;
+    if (request.settled) begin
+      if (flit.err != request.comp_err && !(request.stash_mode == 2 && mems[slice].last_bresp.exists(
+              request.line
+          ) && flit.err == map_resp(mems[slice].last_bresp[request.line]))) begin
+        mhn_log::error($sformatf("model: Comp of %s err %s, expected %s", name, flit.err.name(),
+                                 request.comp_err.name()));
+      end
+      return;
+    end
+    allowed = stash_blocked(request) ? 0 : (stash_free(request) ? 1 : 2);
+    if (flit.err != ERR_OK || allowed == 0) begin
+      if (allowed == 1) begin
+        mhn_log::error($sformatf(
+                       "model: Comp of %s err %s, but stashing was on and the target online over its whole life",
+                       name, flit.err.name()));
+      end
+      if (request.offer_seen) begin
+        mhn_log::error($sformatf("model: Comp of %s err %s after its offer", name,
+                                 flit.err.name()));
+      end
+      request.stash_mode = 0;
+      request.comp_err   = final_expectation(slice, request, name);
+      if (flit.err != request.comp_err) begin
+        mhn_log::error($sformatf("model: Comp of %s err %s, expected %s", name, flit.err.name(),
+                                 request.comp_err.name()));
+      end
+      return;
+    end
+    request.stash_mode = request.offer_seen ? 1 : allowed;
+    request.comp_err   = ERR_OK;
+  endfunction
+
+  // A write stash whose Comp still waits at the port when the next request
+  // of its line shows a response. One that went ahead may get there too,
+  // with its offer answered while its Comp was held.
+  function void settle_stash(mhn_model_req request, string name);
+    int allowed;
+    allowed = stash_blocked(request) ? 0 : (stash_free(request) ? 1 : 2);
+    if (request.offer_seen) allowed = 1;
+    request.stash_mode = allowed;
+    if (allowed == 0) request.comp_err = final_expectation(request.slice, request, name);
+    else request.comp_err = ERR_OK;
+  endfunction
+
+  // The stash past its Comp on the line, or one whose Comp waits at the RSP
+  // out port while its offer leaves; a write stash is known by its DBID
+  function mhn_model_req offered_stash(mhn_model_line record, snp_flit_t flit);
+    if (record.stash_pending != null && !record.stash_pending.offer_seen) return record.stash_pending;
+    foreach (record.queue[index]) begin
+      mhn_model_req candidate;
+      candidate = record.queue[index];
+      if (candidate.status == MR_QUEUED && is_stash_op(candidate.opcode) &&
+          !candidate.offer_seen && candidate.stash_target == int'(flit.tgt_id) &&
+          (!op_is_stash_write(candidate.opcode) || candidate.write_dbid == int'(flit.txn_id))) begin
+        return candidate;
+      end
+    end
+    return null;
+  endfunction
+
+  function void on_offer(int slice, snp_flit_t flit);
+    mhn_model_line record;
+    mhn_model_req  stash;
+    record = line_rec(flit.addr);
+    stash_offers[slice]++;
+    if (flit.txn_id >= SNP_TXN_BINV_BASE || flit.fwd_nid != 0 || flit.fwd_txn_id != 0) begin
+      mhn_log::error($sformatf("model: slice %0d SnpStash to %0d txn %0d FwdNID %0d FwdTxnID %0d",
+                               slice, flit.tgt_id, flit.txn_id, flit.fwd_nid, flit.fwd_txn_id));
+      return;
+    end
+    stash = offered_stash(record, flit);
+    if (stash == null) begin
+      mhn_log::error($sformatf("model: slice %0d SnpStash to %0d for %s with no stash waiting for it",
+                               slice, flit.tgt_id, mhn_addr::str(flit.addr)));
+      return;
+    end
+    if (int'(flit.tgt_id) != stash.stash_target) begin
+      mhn_log::error($sformatf("model: SnpStash of %s went to %0d", stash_name(stash),
+                               flit.tgt_id));
+    end
+    if (stash.status == MR_SERVED && stash.trk != int'(flit.txn_id)) begin
+      mhn_log::error($sformatf("model: SnpStash of %s names tracker %0d, its Comp named %0d",
+                               stash_name(stash), flit.txn_id, stash.trk));
+    end
+    if (stash_blocked(stash) || stash.stash_mode == 0) begin
+      mhn_log::error($sformatf("model: SnpStash of %s, which %s", stash_name(stash),
+                               stash.stash_mode == 0 ? "did not go ahead" :
+                                                       "stashing or the target's bit forbade"));
+    end
+    if (offers_open[slice][flit.txn_id] != null) begin
+      mhn_log::error($sformatf("model: slice %0d tracker %0d offers %s while its offer of %s is open",
+                               slice, flit.txn_id, mhn_addr::str(flit.addr),
+                               mhn_addr::str(offers_open[slice][flit.txn_id].line)));
+    end
+    stash.offer_seen = 1'b1;
+    if (record.stash_pending == stash) record.stash_pending = null;
+    offers_open[slice][flit.txn_id] = stash;
+    mhn_log::debug($sformatf("model: slice %0d offers %s at tracker %0d", slice, stash_name(stash),
+                             flit.txn_id));
+  endfunction
+
+  // An answer with an error, or a snoop response, counts as a decline
+  function void on_answer(int slice, rsp_flit_t flit);
+    if (flit.txn_id >= SNP_TXN_BINV_BASE || offers_open[slice][flit.txn_id] == null) begin
+      if (strays_expected) begin
+        strays[slice]++;
+        return;
+      end
+      mhn_log::error($sformatf("model: slice %0d got %s for tracker %0d, which has no offer open",
+                               slice, flit.opcode.name(), flit.txn_id));
+      return;
+    end
+    if (flit.err != ERR_OK) stash_error_answers[slice]++;
+    answer_offer(slice, flit.txn_id, flit.opcode == RSP_STASH_ACCEPT && flit.err == ERR_OK,
+                 int'(flit.dbid));
+  endfunction
+
+  function void answer_offer(int slice, int trk, bit accept, int txn);
+    mhn_model_req  stash;
+    mhn_model_line record;
+    stash                   = offers_open[slice][trk];
+    offers_open[slice][trk] = null;
+    record                  = line_rec(stash.line);
+    stash.answered          = 1'b1;
+    mhn_log::debug($sformatf("model: %s %s", stash_name(stash),
+                             accept ? $sformatf("accepted as txn %0d", txn) : "declined"));
+    if (accept) begin
+      stash_accepts[slice]++;
+      stash.accepted = 1'b1;
+      open_stash_read(stash, txn);
+    end else begin
+      stash_declines[slice]++;
+      close_stash(record, stash, 1'b1);
+    end
+  endfunction
+
+  // From the accept the stash is a read by t under TxnID u, served next in
+  // the line's order
+  function void open_stash_read(mhn_model_req stash, int txn);
+    mhn_model_req read;
+    int           key;
+    read            = new();
+    read.slice      = stash.slice;
+    read.source     = stash.stash_target;
+    read.txn        = txn;
+    read.opcode     = op_is_stash_once(stash.opcode) ? op_stash_plain(stash.opcode) :
+                                                       REQ_READ_UNIQUE;
+    read.line       = stash.line;
+    read.arrival    = mhn_log::cycle;
+    read.status     = MR_QUEUED;
+    read.trk        = -1;
+    read.error_kind = -1;
+    read.seq        = stash.seq;
+    read.stash_of   = stash;
+    read.stash_fill = op_is_stash_write(stash.opcode);
+    key             = key_of(read.source, txn);
+    if (by_key.exists(key) && by_key[key].status inside {MR_QUEUED, MR_ERROR_DUE}) begin
+      mhn_log::error($sformatf("model: core %0d accepted %s with TxnID %0d, which is open",
+                               read.source, stash_name(stash), txn));
+    end
+    if (by_key.exists(key)) release_line(by_key[key]);
+    by_key[key] = read;
+    insert_after(line_rec(stash.line), stash, read);
+  endfunction
+
+  // A stash ends without accept: declined, or its offer was not sent. A
+  // write stash that went ahead then clears EX(t) in its second operation.
+  function void close_stash(mhn_model_line record, mhn_model_req stash, bit declined);
+    if (record.stash_pending == stash) record.stash_pending = null;
+    if (!declined) begin
+      stash_unsent[stash.slice]++;
+      mhn_log::debug($sformatf("model: %s sent no offer", stash_name(stash)));
+    end
+    if (op_is_stash_write(stash.opcode) && stash.stash_mode != 0) begin
+      mhn_model_req clear_op;
+      clear_op             = new();
+      clear_op.slice       = stash.slice;
+      clear_op.source      = stash.stash_target;
+      clear_op.txn         = -1;
+      clear_op.opcode      = stash.opcode;
+      clear_op.line        = stash.line;
+      clear_op.arrival     = mhn_log::cycle;
+      clear_op.status      = MR_SERVED;
+      clear_op.seq         = stash.seq;
+      clear_op.stash_of    = stash;
+      clear_op.stash_clear = 1'b1;
+      insert_after(record, stash, clear_op);
+      advance(record);
+    end
+  endfunction
+
+  // Right behind the stash, or at the head once the stash has been checked
+  function void insert_after(mhn_model_line record, mhn_model_req stash, mhn_model_req item);
+    foreach (record.queue[index]) begin
+      if (record.queue[index] == stash) begin
+        record.queue.insert(index + 1, item);
+        return;
+      end
+    end
+    record.queue.push_front(item);
+  endfunction
+
+  // At a quiet point every stash has completed, so one whose offer was not
+  // seen sent none
+  function void settle_stashes();
+    foreach (lines[line]) begin
+      if (lines[line].stash_pending != null) close_stash(lines[line], lines[line].stash_pending, 1'b0);
     end
   endfunction
 

@@ -49,6 +49,7 @@ class mhn_scoreboard;
 
   int unsigned   reads_checked;
   int unsigned   once_checked;
+  int unsigned   stash_reads_checked;
   int unsigned   io_writes_seen;
   int unsigned   stores_seen;
   int unsigned   ownership_checks;
@@ -142,6 +143,17 @@ class mhn_scoreboard;
 
   function void check_read(int core, line_addr_t line, line_data_t data, int source,
                            req_op_e opcode);
+    check_value(core, line, data, source, opcode.name());
+  endfunction
+
+  // CompData of an accepted stash is the target's read of the line
+  function void check_stash_read(int core, line_addr_t line, line_data_t data, int source);
+    stash_reads_checked++;
+    check_value(core, line, data, source, "stash");
+  endfunction
+
+  function void check_value(int core, line_addr_t line, line_data_t data, int source,
+                            string what);
     line_data_t expected;
     reads_checked++;
     expected = latest(line);
@@ -151,7 +163,7 @@ class mhn_scoreboard;
       mhn_log::error($sformatf(
                      "stale data: core %0d %s of %s from node %0d, word %0d is %08h, last write %08h",
                      core,
-                     opcode.name(),
+                     what,
                      mhn_addr::str(
                          line
                      ),
