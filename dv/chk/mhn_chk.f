@@ -27,3 +27,4 @@ dv/chk/mhn_cov_dir.sv
 dv/chk/mhn_cov_amo.sv
 dv/chk/mhn_cov_dat.sv
 dv/chk/mhn_cov_rf_ram.sv
+dv/chk/mhn_cov_stash.sv

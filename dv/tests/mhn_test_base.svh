@@ -26,8 +26,11 @@ localparam bit [11:0] REG_CNT_BINV_OVF = 12'h068;
 localparam bit [11:0] REG_CNT_BINV_OTHER = 12'h06c;
 localparam bit [11:0] REG_CNT_VIC_HIT = 12'h070;
 localparam bit [11:0] REG_TRK_HWM = 12'h074;
+localparam bit [11:0] REG_CNT_STASH_OFFER = 12'h0a0;
+localparam bit [11:0] REG_CNT_STASH_ACCEPT = 12'h0a4;
+localparam bit [11:0] REG_CNT_STASH_DECLINE = 12'h0a8;
 
-localparam bit [31:0] ID_VALUE = 32'h4d48_4e10;
+localparam bit [31:0] ID_VALUE = 32'h4d48_4e11;
 
 // Interrupt status bits
 localparam int IRQ_REQ_ERR = 0;
@@ -182,9 +185,16 @@ class mhn_test;
     end
   endtask
 
-  // CTRL holds only VIC_EN and PURGE_START, which reads 0
+  // CTRL is written whole, with STASH_EN as the test last set it
+  bit stash_enabled[TB_SLICES];
+
   task set_victim_enable(int slice, bit enable);
-    write_reg(slice, REG_CTRL, {31'h0, enable});
+    write_reg(slice, REG_CTRL, {29'h0, stash_enabled[slice], 1'b0, enable});
+  endtask
+
+  task set_stash_enable(int slice, bit enable, bit victims = 1'b1);
+    stash_enabled[slice] = enable;
+    write_reg(slice, REG_CTRL, {29'h0, enable, 1'b0, victims});
   endtask
 
   // The counters of both causes together against the back-invalidations that

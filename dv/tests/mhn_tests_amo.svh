@@ -352,7 +352,7 @@ class test_reg_map extends mhn_test;
     map = '{
         '{REG_ID, "ID", ID_VALUE, 32'h0},
         '{REG_STRAPS, "STRAPS", straps, 32'h0},
-        '{REG_CTRL, "CTRL", 32'h1, 32'h1},
+        '{REG_CTRL, "CTRL", 32'h1, 32'h5},
         '{REG_STATUS, "STATUS", 32'h1, 32'h0},
         '{REG_IRQ_STATUS, "IRQ_STATUS", 32'h0, 32'h0},
         '{REG_IRQ_ENABLE, "IRQ_ENABLE", 32'h0, 32'h3f},
@@ -374,7 +374,10 @@ class test_reg_map extends mhn_test;
         '{REG_CNT_BINV_OVF, "CNT_BINV_OVF", 32'h0, 32'h0},
         '{REG_CNT_BINV_OTHER, "CNT_BINV_OTHER", 32'h0, 32'h0},
         '{REG_CNT_VIC_HIT, "CNT_VIC_HIT", 32'h0, 32'h0},
-        '{REG_TRK_HWM, "TRK_HWM", 32'h0, 32'h0}
+        '{REG_TRK_HWM, "TRK_HWM", 32'h0, 32'h0},
+        '{REG_CNT_STASH_OFFER, "CNT_STASH_OFFER", 32'h0, 32'h0},
+        '{REG_CNT_STASH_ACCEPT, "CNT_STASH_ACCEPT", 32'h0, 32'h0},
+        '{REG_CNT_STASH_DECLINE, "CNT_STASH_DECLINE", 32'h0, 32'h0}
     };
     for (int entry = 0; entry < 8; entry++) begin
       map.push_back('{REG_RETIRE0 + 12'(4 * entry), $sformatf("RETIRE%0d", entry), 32'h0, 32'h0});
@@ -430,7 +433,7 @@ class test_reg_map extends mhn_test;
   task run();
     string            header;
     reg_desc_t        map     [$];
-    bit        [11:0] unmapped[5] = '{12'h024, 12'h058, 12'h078, 12'h0a0, 12'hffc};
+    bit        [11:0] unmapped[5] = '{12'h024, 12'h058, 12'h078, 12'h0ac, 12'hffc};
     bit        [31:0] value;
     bit               slverr;
     int               checks;
@@ -461,7 +464,8 @@ class test_reg_map extends mhn_test;
         write_reg(slice, map[index].offset, '1);
         expected = map[index].writable != 0 ? map[index].writable : map[index].reset;
         // A write clears the counters, UNEXP_COUNT and TRK_HWM
-        if (map[index].offset inside {[REG_CNT_REQ : REG_CNT_VIC_HIT], REG_UNEXP_COUNT})
+        if (map[index].offset inside {[REG_CNT_REQ : REG_CNT_VIC_HIT], REG_UNEXP_COUNT,
+                                      [REG_CNT_STASH_OFFER : REG_CNT_STASH_DECLINE]})
           expected = 0;
         if (map[index].offset == REG_TRK_HWM) continue;
         expect_reg(slice, map[index].offset, '1, expected, {map[index].name, " after a write"});
@@ -477,9 +481,11 @@ class test_reg_map extends mhn_test;
         checks++;
       end
 
-      // PURGE_START reads 0 and VIC_EN holds
+      // PURGE_START reads 0, and VIC_EN and STASH_EN hold
       write_reg(slice, REG_CTRL, 32'h0);
       expect_reg(slice, REG_CTRL, '1, 32'h0, "CTRL with VIC_EN cleared");
+      write_reg(slice, REG_CTRL, 32'h4);
+      expect_reg(slice, REG_CTRL, '1, 32'h4, "CTRL with STASH_EN set");
       write_reg(slice, REG_CTRL, 32'h1);
       expect_reg(slice, REG_CTRL, '1, 32'h1, "CTRL with VIC_EN set");
 

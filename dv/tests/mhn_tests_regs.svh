@@ -45,9 +45,9 @@ class mhn_reg_test extends mhn_victim_test;
     bit [31:0] straps;
     straps = {17'h0, 7'(HOME_NODE_BASE + slice), 3'h0, 5'(slice)};
     map = '{
-        '{"ID", 12'h000, ACCESS_RO, 32'h4d48_4e10, 32'hffff_ffff, 32'h0},
+        '{"ID", 12'h000, ACCESS_RO, ID_VALUE, 32'hffff_ffff, 32'h0},
         '{"STRAPS", 12'h004, ACCESS_RO, straps, 32'h0000_7f1f, 32'h0},
-        '{"CTRL", 12'h008, ACCESS_RW, 32'h1, 32'h3, 32'h1},
+        '{"CTRL", 12'h008, ACCESS_RW, 32'h1, 32'h7, 32'h5},
         '{"STATUS", 12'h00c, ACCESS_RO, 32'h0, 32'h7, 32'h0},
         '{"IRQ_STATUS", 12'h010, ACCESS_W1C, 32'h0, IrqMask, 32'h0},
         '{"IRQ_ENABLE", 12'h014, ACCESS_RW, 32'h0, IrqMask, IrqMask},
@@ -69,7 +69,10 @@ class mhn_reg_test extends mhn_victim_test;
         '{"CNT_BINV_OVF", 12'h068, ACCESS_CNT, 32'h0, 32'hffff_ffff, 32'h0},
         '{"CNT_BINV_OTHER", 12'h06c, ACCESS_CNT, 32'h0, 32'hffff_ffff, 32'h0},
         '{"CNT_VIC_HIT", 12'h070, ACCESS_CNT, 32'h0, 32'hffff_ffff, 32'h0},
-        '{"TRK_HWM", 12'h074, ACCESS_CLR, 32'h0, 32'h7f, 32'h0}
+        '{"TRK_HWM", 12'h074, ACCESS_CLR, 32'h0, 32'h7f, 32'h0},
+        '{"CNT_STASH_OFFER", 12'h0a0, ACCESS_CNT, 32'h0, 32'hffff_ffff, 32'h0},
+        '{"CNT_STASH_ACCEPT", 12'h0a4, ACCESS_CNT, 32'h0, 32'hffff_ffff, 32'h0},
+        '{"CNT_STASH_DECLINE", 12'h0a8, ACCESS_CNT, 32'h0, 32'hffff_ffff, 32'h0}
     };
     for (int entry = 0; entry < RetireEntries; entry++) begin
       map.push_back('{$sformatf("RETIRE%0d", entry), REG_RETIRE0 + 12'(4 * entry), ACCESS_RO, 32'h0,
@@ -79,7 +82,7 @@ class mhn_reg_test extends mhn_victim_test;
 
   static function bit mapped(bit [11:0] offset);
     return offset <= 12'h020 || (offset >= 12'h030 && offset <= 12'h054) ||
-        (offset >= 12'h060 && offset <= 12'h074) || (offset >= 12'h080 && offset <= 12'h09c);
+        (offset >= 12'h060 && offset <= 12'h074) || (offset >= 12'h080 && offset <= 12'h0a8);
   endfunction
 
   // Sets of slice 0 that no request has reached and no earlier call gave
@@ -313,7 +316,7 @@ class test_reg_readback extends mhn_reg_test;
       bit [31:0] value;
       bit        slverr;
       env.apbs[slice].transfer(1'b0, REG_ID | 12'(low), '0, value, slverr);
-      if (value != 32'h4d48_4e10) begin
+      if (value != ID_VALUE) begin
         mhn_log::error($sformatf("slice %0d: ID at offset %0d reads %08h", slice, low, value));
       end
       env.apbs[slice].write(REG_PURGE_TARGET | 12'(low), 32'(low * 9));
@@ -1044,7 +1047,7 @@ class test_reg_first_cycle extends mhn_reg_test;
     env.reset();
     first_purge_start("first reset");
     env.reset();
-    first_read(REG_ID, 32'h4d48_4e10, "idle reset");
+    first_read(REG_ID, ID_VALUE, "idle reset");
     expect_reset_values(0, 32'h0, "during the scrub");
     env.wait_scrub();
   endtask
@@ -1252,7 +1255,7 @@ class test_reg_header_fields extends mhn_reg_test;
                        "header: fields of %s cover %08h, specification %08h", name, fields, defined
                        ));
       end
-      if (name == "CTRL" && fields != 32'h3) begin
+      if (name == "CTRL" && fields != 32'h7) begin
         mhn_log::error($sformatf("header: fields of CTRL cover %08h", fields));
       end
     end
@@ -1264,8 +1267,9 @@ class test_reg_header_fields extends mhn_reg_test;
     end
 
     // Named fields of the specification
-    if (masks["CTRL_VIC_EN"] != 32'h1 || masks["CTRL_PURGE_START"] != 32'h2) begin
-      mhn_log::error("header: CTRL fields are not VIC_EN at 0 and PURGE_START at 1");
+    if (masks["CTRL_VIC_EN"] != 32'h1 || masks["CTRL_PURGE_START"] != 32'h2 ||
+        masks["CTRL_STASH_EN"] != 32'h4) begin
+      mhn_log::error("header: CTRL fields are not VIC_EN at 0, PURGE_START at 1 and STASH_EN at 2");
     end
     if (masks["STATUS_SCRUB_DONE"] != 32'h1 || masks["STATUS_PURGE_BUSY"] != 32'h2 ||
         masks["STATUS_PURGE_DONE"] != 32'h4) begin
@@ -1358,7 +1362,8 @@ class test_reg_header_fields extends mhn_reg_test;
 
     // CTRL with the purge start left out
     write_reg(0, REG_CTRL, ~masks["CTRL_PURGE_START"]);
-    expect_reg(0, REG_CTRL, '1, masks["CTRL_VIC_EN"], "header: CTRL after ones but PURGE_START");
+    expect_reg(0, REG_CTRL, '1, masks["CTRL_VIC_EN"] | masks["CTRL_STASH_EN"],
+               "header: CTRL after ones but PURGE_START");
     write_reg(0, REG_CTRL, resets["CTRL"]);
   endtask
 
