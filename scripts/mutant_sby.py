@@ -67,8 +67,8 @@ UNITS = {
     },
     "snp": {
         "common": ["rtl/common/mhn_rr_arb.sv"],
-        "files": ["rtl/snp/mhn_snp.sv"],
-        "modules": ["snp"],
+        "files": ["rtl/snp/mhn_snp_offer.sv", "rtl/snp/mhn_snp.sv"],
+        "modules": ["snp", "snp_offer"],
     },
     "binv": {
         "common": ["rtl/common/mhn_rr_arb.sv"],

@@ -260,16 +260,80 @@ def write_table(path, rows):
     append_rows(path, rows)
 
 
+def line_map(path, since):
+    """New line of every old line that the diff since the revision keeps.
+
+    A line inside a changed hunk maps to the added line of the same text when
+    the hunk holds exactly one, and is otherwise left out.
+    """
+    known = subprocess.run(["git", "cat-file", "-e", f"{since}:{path}"], capture_output=True)
+    if known.returncode != 0:
+        return None, []
+    old_lines = subprocess.run(["git", "show", f"{since}:{path}"], check=True,
+                               capture_output=True, text=True).stdout.split("\n")
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], check=True,
+                          capture_output=True, text=True).stdout
+    hunks = []
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@.*\n((?:[-+\\].*\n?)*)",
+                             diff, re.MULTILINE):
+        old_start, old_count = int(match.group(1)), int(match.group(2) or 1)
+        new_start, new_count = int(match.group(3)), int(match.group(4) or 1)
+        added = [text[1:] for text in match.group(5).splitlines() if text.startswith("+")]
+        hunks.append((old_start, old_count, new_start, new_count, added))
+    mapping = {}
+    shift = 0
+    position = 0
+    for number in range(1, len(old_lines) + 1):
+        while position < len(hunks) and hunks[position][1] == 0 and hunks[position][0] < number:
+            shift += hunks[position][3]
+            position += 1
+        if position < len(hunks) and hunks[position][1] and hunks[position][0] <= number:
+            old_start, old_count, new_start, new_count, added = hunks[position]
+            same = [new_start + index for index, text in enumerate(added)
+                    if text == old_lines[number - 1]]
+            if len(same) == 1:
+                mapping[number] = same[0]
+            if number == old_start + old_count - 1:
+                shift += new_count - old_count
+                position += 1
+            continue
+        mapping[number] = number + shift
+    return mapping, old_lines
+
+
 def renumber(arguments):
-    """Follow rows whose line moved; drop rows whose line is gone."""
+    """Follow rows whose line moved; drop rows whose line is gone.
+
+    With --since, a row whose text is at its line in that revision follows
+    the line through the diff. Without it, or where the diff does not place
+    the line, the nearest line of the same text is taken and listed.
+    """
     rows = read_table(arguments.table)
+    maps = {}
     kept = []
     for row in rows:
         target = Path(row["file"])
         lines = target.read_text().split("\n") if target.is_file() else []
+        if arguments.since and target.is_file():
+            if row["file"] not in maps:
+                maps[row["file"]] = line_map(row["file"], arguments.since)
+            mapping, old_lines = maps[row["file"]]
+            if mapping is not None and row["line"] <= len(old_lines) and \
+                    old_lines[row["line"] - 1] == row["old"] and row["line"] in mapping:
+                number = mapping[row["line"]]
+                if number <= len(lines) and lines[number - 1] == row["old"]:
+                    if number != row["line"]:
+                        print(f"{row['id']} {row['file']}:{row['line']} moved to line {number} "
+                              f"(diff since {arguments.since})")
+                    row["line"] = number
+                    kept.append(row)
+                    continue
         if row["line"] <= len(lines) and lines[row["line"] - 1] == row["old"]:
             kept.append(row)
             continue
+        if arguments.since:
+            print(f"{row['id']} {row['file']}:{row['line']} is not placed by the diff since "
+                  f"{arguments.since}, check the line below")
         found = [number for number, text in enumerate(lines, 1) if text == row["old"]]
         if not found:
             print(f"{row['id']} {row['file']}:{row['line']} line is gone, row dropped")
@@ -482,6 +546,9 @@ def main():
 
     renumber_parser = commands.add_parser("renumber", help="follow moved lines, drop gone ones")
     renumber_parser.add_argument("--table", default="dv/mutants.tsv")
+    renumber_parser.add_argument("--since", metavar="REV",
+                                 help="follow each line through the diff since this git "
+                                      "revision, where the table's lines were last right")
 
     run_parser = commands.add_parser("run", help="apply rows to copies and run their tests")
     run_parser.add_argument("units", nargs="*", help="units whose rows run")

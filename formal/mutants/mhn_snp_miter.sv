@@ -12,17 +12,20 @@ module mhn_snp_miter
     input logic clk,
 
     // Free inputs, new in every cycle
-    input slice_idx_t                   strap_slice_idx,
-    input node_id_t                     strap_node_id,
-    input logic                         trk_snp_job_valid,
-    input trk_snp_job_t                 trk_snp_job,
-    input logic                         snp_out_ready,
-    input logic                         rsp_in_valid,
-    input rsp_flit_t                    rsp_in_flit,
-    input logic                         dat_trk_evt_valid,
-    input dat_trk_evt_t                 dat_trk_evt,
-    input node_id_t                     dat_snp_evt_src_id,
-    input logic         [NUM_CORES-1:0] csr_offline_mask
+    input slice_idx_t                     strap_slice_idx,
+    input node_id_t                       strap_node_id,
+    input logic                           trk_snp_job_valid,
+    input trk_snp_job_t                   trk_snp_job,
+    input logic                           snp_out_ready,
+    input logic                           rsp_in_valid,
+    input rsp_flit_t                      rsp_in_flit,
+    input logic                           dat_trk_evt_valid,
+    input dat_trk_evt_t                   dat_trk_evt,
+    input node_id_t                       dat_snp_evt_src_id,
+    input logic                           trk_snp_offer_valid,
+    input trk_snp_offer_t                 trk_snp_offer,
+    input logic           [NUM_CORES-1:0] csr_offline_mask,
+    input logic                           csr_stash_en
 );
 
   // ==========================================================================
@@ -52,6 +55,12 @@ module mhn_snp_miter
   logic                 NAME``_evt_valid;                                     \
   logic                 NAME``_done_valid;                                    \
   snp_trk_done_t        NAME``_done;                                          \
+  logic                 NAME``_offer_ready;                                   \
+  logic                 NAME``_answer_valid;                                  \
+  snp_trk_answer_t      NAME``_answer;                                        \
+  logic                 NAME``_stash_offer;                                   \
+  logic                 NAME``_stash_accept;                                  \
+  logic                 NAME``_stash_decline;                                 \
   logic                 NAME``_unexp_valid;                                   \
   unexp_log_t           NAME``_unexp;                                         \
   logic                 NAME``_unexp_data_valid;                              \
@@ -76,7 +85,16 @@ module mhn_snp_miter
       .snp_trk_evt_valid       (NAME``_evt_valid),                            \
       .snp_trk_done_valid      (NAME``_done_valid),                           \
       .snp_trk_done            (NAME``_done),                                 \
+      .trk_snp_offer_valid     (trk_snp_offer_valid),                         \
+      .trk_snp_offer           (trk_snp_offer),                               \
+      .snp_trk_offer_ready     (NAME``_offer_ready),                          \
+      .snp_trk_answer_valid    (NAME``_answer_valid),                         \
+      .snp_trk_answer          (NAME``_answer),                               \
       .csr_offline_mask        (csr_offline_mask),                            \
+      .csr_stash_en            (csr_stash_en),                                \
+      .snp_csr_stash_offer     (NAME``_stash_offer),                          \
+      .snp_csr_stash_accept    (NAME``_stash_accept),                         \
+      .snp_csr_stash_decline   (NAME``_stash_decline),                        \
       .snp_csr_unexp_valid     (NAME``_unexp_valid),                          \
       .snp_csr_unexp           (NAME``_unexp),                                \
       .snp_csr_unexp_data_valid(NAME``_unexp_data_valid),                     \
@@ -100,6 +118,11 @@ module mhn_snp_miter
       a_done_valid : assert (gold_done_valid == gate_done_valid);
       a_unexp_valid : assert (gold_unexp_valid == gate_unexp_valid);
       a_unexp_data_valid : assert (gold_unexp_data_valid == gate_unexp_data_valid);
+      a_offer_ready : assert (gold_offer_ready == gate_offer_ready);
+      a_answer_valid : assert (gold_answer_valid == gate_answer_valid);
+      a_stash_offer : assert (gold_stash_offer == gate_stash_offer);
+      a_stash_accept : assert (gold_stash_accept == gate_stash_accept);
+      a_stash_decline : assert (gold_stash_decline == gate_stash_decline);
       if (gold_out_valid) begin
         a_out_flit : assert (gold_out_flit == gate_out_flit);
       end
@@ -112,6 +135,9 @@ module mhn_snp_miter
       if (gold_unexp_data_valid) begin
         a_unexp_data : assert (gold_unexp_data == gate_unexp_data);
       end
+      if (gold_answer_valid) begin
+        a_answer : assert (gold_answer == gate_answer);
+      end
     end
   end
 
@@ -119,11 +145,18 @@ module mhn_snp_miter
   // Register pairs
   // ==========================================================================
 
-  // Every reset register is equal in every cycle. The two output flits have
-  // no reset and are compared above while their valid is high.
+  // Every reset register is equal in every cycle. The snoop flit, the done
+  // record and the offer answer have no reset and are compared above while
+  // their valid is high.
   always_comb begin
     if (rst_n) begin
       a_free_count : assert (u_gold.free_jobs == u_gate.free_jobs);
+      a_offer_first : assert (u_gold.offer_first == u_gate.offer_first);
+      a_out_is_offer : assert (u_gold.out_is_offer == u_gate.out_is_offer);
+      a_offer_state : assert (u_gold.u_offer.offer_state == u_gate.u_offer.offer_state);
+      a_offer_room : assert (u_gold.u_offer.offer_room == u_gate.u_offer.offer_room);
+      a_offer_held : assert (u_gold.u_offer.offer_held == u_gate.u_offer.offer_held);
+      a_offer_open : assert (u_gold.u_offer.offer_open == u_gate.u_offer.offer_open);
       a_emit_pointer : assert (u_gold.u_emit_arb.pointer == u_gate.u_emit_arb.pointer);
       a_done_pointer : assert (u_gold.u_done_arb.pointer == u_gate.u_done_arb.pointer);
       for (int slot = 0; slot < NUM_SNP_JOBS; slot++) begin
