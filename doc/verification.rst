@@ -40,16 +40,19 @@ The proofs are listed in the table below.
        the line. A back-invalidation snoops every holder of its line. A slot
        is started only while free, and an answer reaches only a tracker or
        slot that waits for one. At most three tracker grants pass a waiting
-       purge.
+       purge. A write stash to the ghost core keeps the entry EX(t) until
+       its offer is answered, and the second operation of a declined write
+       stash is answered DONE or REPLAY.
      - full (k-induction, depth 3, with the invariants of section 2.1)
      - ``mhn_dir_prop``, ``mhn_dir_chk``
    * - ``mhn_dir_move``
      - ``mhn_dir`` with ``mhn_vic``, the harness of ``mhn_dir_inv`` cut
-     - Reach of the five moves of the ghost line between the two directories
-       (section 2.1). A bounded run of every assertion of ``mhn_dir_inv`` to
-       29 cycles on the cut harness is kept outside CI.
-     - reach, every move within 28 cycles; bounded, 29 cycles
-       (``make formal-deep``)
+     - Reach of the five moves of the ghost line between the two directories,
+       and of the second operation of a write stash after a purge of its
+       target (section 2.1). A bounded run of every assertion of
+       ``mhn_dir_inv`` to 29 cycles on the cut harness is kept outside CI.
+     - reach, every move within 28 cycles and the stash cover within 18;
+       bounded, 29 cycles (``make formal-deep``)
      - none (cover statements)
    * - ``mhn_binv_own``
      - ``mhn_binv``
@@ -116,7 +119,9 @@ because the directory compares tags for equality only. The harness holds the
 following abstractions of the rest of the slice:
 
 * Two abstract trackers send lookups and replays. A new lookup carries any
-  opcode and requester of its class. The ghost core sends ReadShared and
+  opcode and requester of its class, or WriteUniqueFullStash or
+  WriteUniquePtlStash with a core as requester, as a write stash that goes
+  ahead is looked up with its target t. The ghost core sends ReadShared and
   ReadUnique only while it holds no copy. A new lookup whose line another
   tracker or a slot holds, or a slot starts in that cycle, is cancelled by
   ``trk_dir_kill`` in the next cycle, as a chained request is.
@@ -124,6 +129,16 @@ following abstractions of the rest of the slice:
   until it completes, at any later cycle. PARK, WAIT and REPLAY send it back
   to the port at any later cycle. PARK with ``binv_owner`` waits for the
   CLEARED answer that names it, whose location it then holds as its lock.
+* A write stash answered DONE keeps its lock until the answer to its offer,
+  which comes at any later cycle and is an accept or a decline at will. After
+  an accept the tracker completes at any later cycle, as a read does. After
+  a decline, which also stands for an offer that is not sent, the same
+  tracker sends its second operation, a lookup with opcode Evict and the
+  same line and requester, with its lock still held. It is sent again after
+  REPLAY like any lookup, and the tracker completes at any later cycle after
+  its DONE. A write stash that is sent again after PARK, WAIT or REPLAY may
+  go as its plain write from any I/O node, and a plain write never goes
+  back to the stash.
 * Two abstract back-invalidation slots take every start, show busy and their
   pin from the next cycle, and send their clear at any later cycle. They free
   at the CLEARED answer.
@@ -133,11 +148,15 @@ following abstractions of the rest of the slice:
   and 3 hold no lock, and no row error is injected.
 
 The ghost core holds the ghost line from a DONE answer that grants it a copy
-(``flow.grant`` other than I) until a DONE answer to another requester
-carries an invalidating snoop (SnpUnique, SnpInvalidate or SnpUniqueFwd), its
-own request ends with no copy, or a back-invalidation of the line sends its
-clear. The directory is read as the row array with the pending D4 write laid
-over it, and the victim entries, which commit at the end of D3.
+(``flow.grant`` other than I), or from the accept of a write stash to it,
+until a DONE answer to another requester carries an invalidating snoop
+(SnpUnique, SnpInvalidate or SnpUniqueFwd), its own request ends with no
+copy, or a back-invalidation of the line sends its clear. A write stash to
+the ghost core is its own request with no grant, so the ghost core holds
+nothing after its DONE, as after the snoops of the plain write. Only the
+accept gives it the line, and a write stash that sends its second operation
+has had none. The directory is read as the row array with the pending D4
+write laid over it, and the victim entries, which commit at the end of D3.
 
 The k-induction (task ``prove``) adds the strengthening invariants below as
 assertions of the harness (``MHN_FV_STRENGTHEN``), so each is proved with
@@ -158,7 +177,9 @@ model with the row array mapped to flip-flops.
   tracker or slot has two operations in the pipeline. Each carries the line,
   opcode and requester of its tracker, or the line, location and owner of
   its slot. No purge, waiting or in the pipeline, names the ghost core.
-  Every active tracker holds a request that the rules above allow.
+  Every active tracker holds a request that the rules above allow, a
+  tracker waiting for its offer answer holds a write stash, and one on its
+  second operation holds an Evict.
 * No two operations in D0 to D4 share a set, and D0 and D4 never share a
   bank. The row read in D1, the row of D2 and the row of D3 equal the stored
   row of their set. The decision inputs of D3 agree with that row, the slots
@@ -179,6 +200,15 @@ model with the row array mapped to flip-flops.
   slot. The ghost core holds no copy once the clear of its line is sent.
 * Every line in the directory, the trackers and the slots is one of the 16
   lines that the harness sends.
+* No two active trackers hold one line, except an arrival that
+  ``trk_dir_kill`` cancels in that cycle.
+* From the DONE of a write stash of the ghost line to the answer of its
+  second operation, the line is located at the lock of the tracker alone,
+  as EX of its target, or nowhere once a purge of the target has removed it
+  (never when the target is the ghost core). No slot holds the line, the
+  tracker is never parked on a slot, and the lock masks of every other
+  operation in D2 and D3 hold the lock, so that operation takes the locked
+  way or entry for no eviction, back-invalidation, refill or free entry.
 
 The invariants that name check bits, retired ways, the report queue, the
 fields of trackers and slots or the 16 lines hold only under the rules of
@@ -190,10 +220,15 @@ empty and the victim directory unused during the reset scrub (added with
 this proof), and no two victim entries share a line, no line is in its set
 and an entry at once, every draining entry is pinned and no set is read
 while an earlier operation on it is unwritten (already in
-``mhn_vic_chk`` and ``mhn_dir_chk``).
+``mhn_vic_chk`` and ``mhn_dir_chk``). The two invariants of the write
+stashes name the phases of the abstract trackers, so they stay in the
+harness, and no bound checker checks them.
 
-The reach task runs 12 cycles from reset and covers a DONE answer, a ghost
-holder and a purge. The moves of the ghost line between the two
+The reach task runs 15 cycles from reset and covers a DONE answer, a ghost
+holder and a purge at 8 and 9 cycles. It also covers the DONE of a write
+stash (8), an accept that gives the ghost core the line (9), a write stash
+to the ghost core while it holds the line (13), and the DONE of a second
+operation (14). The moves of the ghost line between the two
 directories lie deeper, and each cycle of the full harness is too costly
 for a reach run to get there within the time of ``make formal``. They are
 covered by ``mhn_dir_move``, which runs the same harness with
@@ -267,6 +302,16 @@ the table below.
 An unguided reach run of the cut harness found ``c_demoted`` at cycle 18
 as well, and was stopped at cycle 21 after six minutes, so 18 is the least
 depth of the demotion and the other depths are those of the guided traces.
+
+The task ``reach_stash`` of ``mhn_dir_move`` covers the second operation
+that finds its entry already removed by a purge of the target
+(``c_stash_purged``), which the reach task of ``mhn_dir_inv`` does not get
+to in its time. It runs the cut harness under a stash guide
+(``MHN_FV_STASH_GUIDE``): every new lookup is a WriteUniqueFullStash of the
+ghost line to the ghost core or to one other core, and every purge names
+that other core on the ghost set. The cover is reached at cycle 18, after
+the stash lookup, the purge and the second operation. The other covers of
+the harness are reached in the same run, within 14 cycles.
 
 Two further tasks run outside CI, in ``make formal-deep``. The task
 ``deep_moves`` of ``mhn_dir_inv`` reaches the first four moves on the full
@@ -345,10 +390,19 @@ of four moves on the full harness (``mhn_dir_inv`` deep_moves) and the
 bounded run of the cut harness (``mhn_dir_move`` deep_bounded).
 
 The results below are those of one ``make formal`` run (``FORMAL_JOBS=2``)
-on the eight-core machine while other work ran on it, which took 144 s of
-wall time for the 15 tasks. Continuous integration measures the step on two
-cores (section 9). There the k-induction took 340 s, more than half the 600 s
-limit of a task, so a machine of half that speed would fail the step.
+on the eight-core machine with the write stash operations in the harness,
+which took 130 s of wall time for the 16 tasks while simulations of other
+work held the load average between 12 and 31. The k-induction took 103 s
+of wall time and as much processor time. An earlier ``make formal`` run of
+the same harness under a load average between 40 and 67 took 228 s, and
+its k-induction 207 s of wall time and 124 s of processor time. On the
+same machine, under a load average between 3 and 14, the harness before
+the write stashes was proved in 85 s of wall time by ``make formal`` on
+``mhn_dir_inv`` alone. Continuous integration measures the step on two
+cores (section 9). There the k-induction took 340 s before the write
+stashes were added, more than half the 600 s limit of a task, so a machine
+of half that speed would fail the step. The step has not been measured
+there with the write stashes.
 
 .. list-table::
    :header-rows: 1
@@ -358,26 +412,32 @@ limit of a task, so a machine of half that speed would fail the step.
      - Wall time (s)
    * - ``mhn_dir_inv`` prove
      - PASS, full (k-induction, depth 3)
-     - 137
+     - 103
    * - ``mhn_dir_inv`` reach
-     - PASS, reached at 8 (DONE answer, purge) and 9 (ghost holder)
-     - 22
+     - PASS, reached at 8 (DONE answer, purge, write stash), 9 (ghost
+       holder, accept), 13 (write stash to the ghost core while it holds
+       the line) and 14 (second operation)
+     - 62
    * - ``mhn_dir_move`` reach
      - PASS, reached at 18 (demotion), 23 (swap, refill, back-
        invalidation completed) and 28 (purge across a promotion)
-     - 74
+     - 52
+   * - ``mhn_dir_move`` reach_stash
+     - PASS, reached at 18 (second operation after a purge of the
+       target), the other covers within 14
+     - 13
    * - ``mhn_binv_own`` prove
      - PASS, full
-     - 3
+     - 1
    * - ``mhn_binv_own`` reach
      - PASS, every cover within 8 cycles
-     - 3
+     - 1
    * - ``mhn_trk_alloc_own`` prove
      - PASS, full
-     - 5
+     - 6
    * - ``mhn_trk_alloc_own`` reach
      - PASS, reached at 7 and 8
-     - 7
+     - 8
    * - ``mhn_trk_ack_own`` prove
      - PASS, full
      - 1
@@ -392,13 +452,13 @@ limit of a task, so a machine of half that speed would fail the step.
      - 1
    * - ``mhn_haz_order`` prove
      - PASS, full
-     - 8
+     - 6
    * - ``mhn_haz_order`` reach
      - PASS, reached at 3
      - 2
    * - ``mhn_dat_lines_own`` prove
      - PASS, full
-     - 3
+     - 1
    * - ``mhn_dat_lines_own`` reach
      - PASS, reached at 6 and 11
      - 2
@@ -457,7 +517,43 @@ A bounded run of the strengthened harness under the rules of the
 ``deep_moves`` task (``MHN_FV_STRENGTHEN`` with ``MHN_FV_ONE_SET``, yices) found no failure of any
 assertion within 22 cycles of reset, which passes the four moves, when it
 was stopped after 19 minutes. It checks that the invariants themselves hold
-along the moves. It was run by hand and is not a task of the proof file.
+along the moves. It was run by hand and is not a task of the proof file,
+and it was made before the write stash operations and their invariants
+were added.
+
+The write stash operations were added to the harness in the same way, each
+run at depth 3 with bitwuzla in a copy of the proof file under ``build/``,
+while simulations of other work loaded the eight-core machine (load
+average between 3 and 26). The base case passed in every run. The runs are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Result
+     - Start state of the counterexample, and the invariant added
+   * - Write stash lookups, their resend as the plain write and the second
+       operation, with no accept that gives the ghost core the line
+     - counterexample on ``a_trackers_legal``, 50 s
+     - A tracker that waits for its offer answer but holds another opcode,
+       and then sends an Evict from an I/O node: the opcode of each stash
+       phase
+   * - The same
+     - proved, 61 s
+     - None
+   * - The accept to the ghost core, ``a_stash_target``,
+       ``a_second_answer`` and the stash invariant of section 2.1
+     - counterexample on ``a_stash_kept``, 85 s
+     - A second operation parked as the owner of a slot: a held write stash
+       is never parked
+   * - The same
+     - counterexample on ``a_stash_kept``, about 2 minutes
+     - Two trackers with lookups of the ghost line at once:
+       ``a_trackers_apart``
+   * - The same
+     - proved, 97 s
+     - None
 
 4 Bound checkers
 ================
@@ -508,6 +604,27 @@ The open points of the proofs are listed below.
   errors injected a row can be retired and a second pass can run), so they
   stay in the harness (section 2.1). The bound checker of ``mhn_dir``
   checks invariant 1 itself in every simulation.
+* Of home-side stashing the directory harness drives the lookup of a write
+  stash that goes ahead, its resend as the plain write, and the second
+  operation of a declined one. The accept and the decline are free choices
+  of the harness, not the answers of a modelled core, and only an accept
+  of a write stash to the ghost core gives the ghost core the line. A
+  StashOnce makes no directory operation before its accept, and its
+  lookup after the accept is a ReadShared or ReadUnique from t, which the
+  harness drives as a request of t. A purge of the target during a write
+  stash is driven only for cores other than the ghost core, because no
+  purge names the ghost core. The enable bit, the offline mask, the offer
+  and its order after the Comp are not inputs of the directory and are not
+  modelled. ``a_stash_target``, ``a_second_answer`` and the stash
+  invariant name the ghost line and ghost core, which are free constants,
+  so they hold for every line and core. The ghost core counts as
+  invalidated at the DONE of a write stash to it, as its own request that
+  ends with no copy. That the snoops of the write stash reach t is the
+  decision of ``flow_decode`` (SnpInvalidate or SnpUnique to every holder,
+  with t as requester), and this proof does not check it.
+* The ``deep_bounded`` task of ``make formal-deep`` drives the write stash
+  operations as well, and it was not run again after they were added.
+  The ``deep_moves`` task keeps to ReadShared, ReadUnique and Evict.
 * The moves of the ghost line are reached in ``make formal`` only on the
   cut harness of ``mhn_dir_move`` under its reach guide (section 2.1). Only
   the demotion was also reached without the guide, at the same cycle, so
@@ -566,11 +683,14 @@ high. The five harnesses are listed below.
        enter only after the reset scrub, a cancelled operation waits only
        while D3 is empty, a read in D0 never meets the D4 write of its bank,
        and a dropped victim entry is always a written one.
-   * - ``mhn_snp_miter.sv`` (``mhn_snp``)
+   * - ``mhn_snp_miter.sv`` (``mhn_snp`` with its offer block
+       ``mhn_snp_offer``)
      - Full build
      - Every input free
-     - Every reset register in every cycle. The snoop flit and the done
-       record have no reset and are compared as outputs while valid.
+     - Every reset register in every cycle, the held offer, its state, the
+       turn register and the open offer bits included. The snoop flit, the
+       done record and the offer answer have no reset and are compared as
+       outputs while valid.
    * - ``mhn_binv_miter.sv`` (``mhn_binv``)
      - Full build
      - Free, except that the directory starts only a slot whose busy output
@@ -724,6 +844,127 @@ store added or changed, three in control logic and three in data, and the
 table was committed before they first ran. No earlier row lost its line in
 that change. The line of M040 moved, and ``scripts/mutants.py renumber``
 followed it.
+
+Home-side stashing moved the lines of fourteen rows and removed none. The
+text of a row can occur on several lines of its file, and the nearest line of
+the same text was the wrong one for three rows: M003 (another reset branch of
+the registers), M020 (the first of the two priority loops of the credit
+grant) and M047 (the snoop-data branch of the same case). ``scripts/mutants.py
+renumber --since`` therefore follows each line through the diff since the
+given revision, and falls back to the nearest line of the same text only for
+a line that the diff does not place, which it lists for checking. Every moved
+row was checked against the diff of its file, and the lines around it are
+the same before and after the change. The moved rows are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Rows, line before and after
+   * - ``rtl/req_in/mhn_req_in.sv``
+     - M001 368 to 373, M009 425 to 430, M020 433 to 438, M022 477 to 482,
+       M031 319 to 323
+   * - ``rtl/csr/mhn_csr.sv``
+     - M003 357 to 380
+   * - ``rtl/trk/mhn_trk_rsp_in.sv``
+     - M005 64 to 66
+   * - ``rtl/trk/mhn_trk_entry.sv``
+     - M016 260 to 315, M017 599 to 678, M028 673 to 765, M047 589 to 668
+   * - ``rtl/snp/mhn_snp.sv``
+     - M021 399 to 452, M025 96 to 105, M030 503 to 556
+
+Rows M060 to M069 were drawn once by ``scripts/mutants.py draw --since`` over
+the lines that home-side stashing added or changed in the trackers, the snoop
+engine, the intake, the registers and the send path of the data buffer, five
+in control logic and five in data. The generated register package has no
+line that an operator of the list changes. The new rows are listed below
+with their tests and results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - M060
+     - ``mhn_snp.sv`` 359
+     - The SnpStash flit is never loaded, so an offer sends the previous flit
+       again
+     - ``snp_stash``
+     - Killed
+   * - M061
+     - ``mhn_trk_stash.sv`` 88
+     - A decline is taken only while no offer is open
+     - ``trk_stash``
+     - Killed
+   * - M062
+     - ``mhn_trk_entry.sv`` 359
+     - A flow finishes only while the stash holds it back
+     - ``trk_stash``
+     - Killed
+   * - M063
+     - ``mhn_trk_offer.sv`` 54
+     - In a cycle without a load every tracker sees its offer taken
+     - ``trk_stash``
+     - Killed
+   * - M064
+     - ``mhn_trk_entry.sv`` 427
+     - A location is freed for parked trackers only when the flow finishes
+       and the lock moves in the same cycle
+     - ``trk_flows``
+     - Survived ``trk_stash``, killed by ``trk_flows``
+   * - M065
+     - ``mhn_trk_lookup.sv`` 125
+     - Only a StashOnce takes the fast lookup path
+     - ``trk_stash``
+     - Killed
+   * - M066
+     - ``mhn_snp_offer.sv`` 188
+     - The answer to a dropped offer carries TxnID all ones
+     - ``snp_stash``
+     - Killed
+   * - M067
+     - ``mhn_snp.sv`` 312
+     - An offer keeps the turn on SNP out after it loads
+     - ``snp_stash``
+     - Survives
+   * - M068
+     - ``mhn_snp_offer.sv`` 110
+     - Offer ready resets high
+     - ``snp_stash``
+     - Killed
+   * - M069
+     - ``mhn_trk_offer.sv`` 82
+     - Every tracker but the one named sees an answer in every cycle
+     - ``trk_stash``
+     - Killed
+
+Row M064 survived ``trk_stash``, and its test column now names
+``trk_flows``, which kills it on a parked tracker that is never retried. Row
+M067 survives, and the table marks it so. A job snoop that waited behind one
+offer then waits behind the next as well when SNP out stalls in the cycle
+between them. The snoop bench checks the turn only in its sharing case, where
+SNP out is always ready. Its mixed case runs offers and jobs under
+backpressure but does not check the turn. The row is not equivalent, because
+the snoop harness fails a bounded run from reset on the turn register at
+cycle 4. It stays a known survivor until the bench checks that turn.
+
+The snoop harness was checked again after the offer block was added. Bounded
+runs of 10 cycles from reset (``scripts/mutant_sby.py M060 --like M025 --bmc
+--depth 10``) fail on rows M060, M066, M067 and M068, on the snoop flit, the
+offer answer, the turn register and offer ready, at cycles 1 to 4.
+
+The mutants step (``scripts/mutants.py run`` with the arguments of ``make
+mutants`` and a work folder of its own) ran every row of the table after
+home-side stashing, with four jobs on the shared eight-core machine while
+other builds ran. Every test named passed unmutated in the same run, and the
+step passed in 247 s of wall time with 44 rows killed, 12 equivalent, 1 known
+survivor (M067) and 2 waived of 59. ``make mutant-proofs`` passed all twelve
+rows in a separate run of 321 s of summed proof time, with the directory
+proofs taking 21 to 64 s each and the snoop proof 11 s. Neither figure was
+measured on a quiet machine.
 
 The miters were checked against faults that tests catch, and against the
 framing of each proof. With the directory harness of M015 the induction does

@@ -11,7 +11,7 @@ deep_moves one_set
 prove: mode prove
 prove: depth 3
 reach: mode cover
-reach: depth 12
+reach: depth 15
 deep_moves: mode cover
 deep_moves: depth 24
 

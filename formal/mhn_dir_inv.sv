@@ -21,6 +21,8 @@ module mhn_dir_inv
     input node_id_t                      new_src,
     input logic     [    LINE_KEY_W-1:0] new_key,
     input logic     [   HARNESS_TRK-1:0] complete,
+    input logic     [   HARNESS_TRK-1:0] stash_answer,
+    input logic     [   HARNESS_TRK-1:0] stash_accept,
     input logic                          victim_enable,
     input logic                          purge_offer,
     input set_idx_t                      purge_offer_set,
@@ -132,13 +134,17 @@ module mhn_dir_inv
   // Abstract trackers
   // ==========================================================================
 
-  // A tracker holds one line from its first lookup to its completion
+  // A tracker holds one line from its first lookup to its completion. A
+  // write stash answered DONE waits in STASH for the answer to its offer, and
+  // after a decline sends its second operation from EVICT.
   typedef enum logic [2:0] {
     TRK_IDLE  = 3'h0,
     TRK_SENT  = 3'h1,
     TRK_HOLD  = 3'h2,
     TRK_RETRY = 3'h3,
-    TRK_OWNER = 3'h4
+    TRK_OWNER = 3'h4,
+    TRK_STASH = 3'h5,
+    TRK_EVICT = 3'h6
   } trk_phase_e;
 
   typedef enum logic [1:0] {
@@ -154,6 +160,7 @@ module mhn_dir_inv
   req_op_e                           trk_opcode   [HARNESS_TRK];
   node_id_t                          trk_src      [HARNESS_TRK];
   loc_t                              trk_loc      [HARNESS_TRK];
+  logic            [HARNESS_TRK-1:0] trk_second;
 
   slot_phase_e                       slot_phase   [   NUM_BINV];
   dir_binv_start_t                   slot_start   [   NUM_BINV];
@@ -187,9 +194,19 @@ module mhn_dir_inv
     if (choice_is_slot) begin
       chosen_ready = (32'(choice) < NUM_AGENTS) && (slot_phase[chosen_slot] == SLOT_SNOOP);
     end else begin
-      chosen_ready = (trk_phase[chosen_trk] == TRK_IDLE) || (trk_phase[chosen_trk] == TRK_RETRY);
+      chosen_ready = (trk_phase[chosen_trk] == TRK_IDLE) ||
+          (trk_phase[chosen_trk] == TRK_RETRY) || (trk_phase[chosen_trk] == TRK_EVICT);
     end
   end
+
+  // A write stash that is sent again may go as its plain write from an I/O
+  // requester, because the tracker reads the enable bit and the offline mask
+  // at every send. The opposite change is never made.
+  logic downgrade;
+
+  assign downgrade = !choice_is_slot && (trk_phase[chosen_trk] == TRK_RETRY) &&
+      op_is_stash_write(trk_opcode[chosen_trk]) &&
+      (new_opcode == op_stash_plain(trk_opcode[chosen_trk]));
 
   assign trk_dir_req_valid = rst_n && present && chosen_ready;
 
@@ -209,6 +226,12 @@ module mhn_dir_inv
       trk_dir_req.opcode = new_opcode;
       trk_dir_req.src_id = new_src;
       trk_dir_req.line   = new_line;
+    end else if (downgrade) begin
+      trk_dir_req.op     = DIR_OP_LOOKUP;
+      trk_dir_req.trk    = chosen_trk;
+      trk_dir_req.opcode = new_opcode;
+      trk_dir_req.src_id = new_src;
+      trk_dir_req.line   = trk_line[chosen_trk];
     end else begin
       trk_dir_req.op     = DIR_OP_LOOKUP;
       trk_dir_req.trk    = chosen_trk;
@@ -260,7 +283,8 @@ module mhn_dir_inv
 
   assign trk_dir_kill = kill_q;
 
-  // Requests as the specification lets requesters send them
+  // Requests as the specification lets requesters send them. A write stash
+  // that goes ahead is looked up with its target core as the requester.
   always_comb begin
     if (trk_dir_req_valid && !choice_is_slot && (trk_phase[chosen_trk] == TRK_IDLE)) begin
       assume (32'(new_src) < NUM_REQ);
@@ -270,10 +294,15 @@ module mhn_dir_inv
           new_opcode
       ) && (32'(new_src) < NUM_CORES)) || (op_is_io(
           new_opcode
-      ) && (32'(new_src) >= NUM_CORES)));
+      ) && (32'(new_src) >= NUM_CORES)) || (op_is_stash_write(
+          new_opcode
+      ) && (32'(new_src) < NUM_CORES)));
       if ((new_src == node_id_t'(ghost_core)) && (new_line == ghost_line) && ghost_holds) begin
         assume ((new_opcode != REQ_READ_SHARED) && (new_opcode != REQ_READ_UNIQUE));
       end
+    end
+    if (trk_dir_req_valid && downgrade) begin
+      assume ((32'(new_src) >= NUM_CORES) && (32'(new_src) < NUM_REQ));
     end
   end
 
@@ -281,23 +310,40 @@ module mhn_dir_inv
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int trk = 0; trk < HARNESS_TRK; trk++) begin
-        trk_phase[trk] <= TRK_IDLE;
-        trk_loc[trk]   <= '0;
+        trk_phase[trk]  <= TRK_IDLE;
+        trk_loc[trk]    <= '0;
+        trk_second[trk] <= 1'b0;
       end
     end else begin
       for (int trk = 0; trk < HARNESS_TRK; trk++) begin
         if (trk_leaving[trk]) begin
-          trk_phase[trk] <= TRK_IDLE;
-          trk_loc[trk]   <= '0;
+          trk_phase[trk]  <= TRK_IDLE;
+          trk_loc[trk]    <= '0;
+          trk_second[trk] <= 1'b0;
+        end
+
+        // Offer answer: an accept leaves the entry to t, a decline or an
+        // offer not sent needs the Evict of t
+        if ((trk_phase[trk] == TRK_STASH) && stash_answer[trk]) begin
+          if (stash_accept[trk]) begin
+            trk_phase[trk] <= TRK_HOLD;
+          end else begin
+            trk_phase[trk]  <= TRK_EVICT;
+            trk_opcode[trk] <= REQ_EVICT;
+            trk_second[trk] <= 1'b1;
+          end
         end
       end
 
       if (port_accept && !choice_is_slot) begin
         trk_phase[chosen_trk] <= TRK_SENT;
-        if (trk_phase[chosen_trk] == TRK_IDLE) begin
-          trk_line[chosen_trk]   <= new_line;
+        if ((trk_phase[chosen_trk] == TRK_IDLE) || downgrade) begin
           trk_opcode[chosen_trk] <= new_opcode;
           trk_src[chosen_trk]    <= new_src;
+        end
+        if (trk_phase[chosen_trk] == TRK_IDLE) begin
+          trk_line[chosen_trk]   <= new_line;
+          trk_second[chosen_trk] <= 1'b0;
         end
       end
 
@@ -308,8 +354,9 @@ module mhn_dir_inv
       if (dir_trk_rsp_valid) begin
         unique case (dir_trk_rsp.result)
           DIR_RES_DONE: begin
-            trk_phase[dir_trk_rsp.trk] <= TRK_HOLD;
-            trk_loc[dir_trk_rsp.trk]   <= dir_trk_rsp.loc;
+            trk_phase[dir_trk_rsp.trk] <= op_is_stash_write(trk_opcode[dir_trk_rsp.trk]) ?
+                TRK_STASH : TRK_HOLD;
+            trk_loc[dir_trk_rsp.trk] <= dir_trk_rsp.loc;
           end
           DIR_RES_PARK: begin
             trk_phase[dir_trk_rsp.trk] <= dir_trk_rsp.binv_owner ? TRK_OWNER : TRK_RETRY;
@@ -410,19 +457,39 @@ module mhn_dir_inv
   // ==========================================================================
 
   // The ghost core holds the ghost line from a DONE answer that grants it a
-  // copy until an answer sends it an invalidating snoop, its own request ends
-  // with no copy, or a back-invalidation of the line asks for its clear.
-  logic  ghost_done;
-  flow_t ghost_flow;
+  // copy, or from the accept of a write stash to it, until an answer sends it
+  // an invalidating snoop, its own request ends with no copy, or a
+  // back-invalidation of the line asks for its clear. A write stash to the
+  // ghost core is its own request with no grant, which stands for the snoops
+  // of the plain write that reach t.
+  logic                    ghost_done;
+  flow_t                   ghost_flow;
+  logic  [HARNESS_TRK-1:0] stash_offered;
+  logic  [HARNESS_TRK-1:0] stash_held;
 
   assign ghost_done = dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE) &&
       (trk_line[dir_trk_rsp.trk] == ghost_line);
   assign ghost_flow = dir_trk_rsp.flow;
 
+  // Write stashes of the ghost line, from the DONE of the stash lookup to the
+  // answer of the second operation
+  always_comb begin
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      stash_offered[trk] = (trk_phase[trk] == TRK_STASH) && (trk_line[trk] == ghost_line) &&
+          (trk_src[trk] == node_id_t'(ghost_core));
+      stash_held[trk] = (trk_line[trk] == ghost_line) &&
+          ((trk_phase[trk] == TRK_STASH) || (trk_phase[trk] == TRK_EVICT) ||
+           (trk_second[trk] && (trk_phase[trk] != TRK_IDLE) && (trk_phase[trk] != TRK_HOLD)));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ghost_holds <= 1'b0;
     end else begin
+      if ((stash_offered & stash_answer & stash_accept) != '0) begin
+        ghost_holds <= 1'b1;
+      end
       if (ghost_done) begin
         if (trk_src[dir_trk_rsp.trk] == node_id_t'(ghost_core)) begin
           ghost_holds <= (ghost_flow.grant != ST_I);
@@ -550,6 +617,31 @@ module mhn_dir_inv
     end
     if (checking && dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_CLEARED)) begin
       a_cleared_slot : assert (slot_phase[dir_trk_rsp.slot] == SLOT_CLEARING);
+    end
+  end
+
+  // A write stash to the ghost core keeps EX(t) until its offer is answered,
+  // and a second operation never waits for a slot or parks
+  logic stash_target_kept;
+
+  always_comb begin
+    stash_target_kept = 1'b1;
+    if ((stash_offered != '0) &&
+        ((located_count != 1) || (located_state.fmt != FMT_EX) ||
+         (located_state.sharers[CORE_W-1:0] != ghost_core))) begin
+      stash_target_kept = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      a_stash_target : assert (stash_target_kept);
+    end
+    if (checking && dir_trk_rsp_valid && (dir_trk_rsp.result != DIR_RES_CLEARED) &&
+        (32'(dir_trk_rsp.trk) < HARNESS_TRK) && trk_second[dir_trk_rsp.trk] &&
+        (trk_line[dir_trk_rsp.trk] == ghost_line)) begin
+      a_second_answer :
+      assert ((dir_trk_rsp.result == DIR_RES_DONE) || (dir_trk_rsp.result == DIR_RES_REPLAY));
     end
   end
 
@@ -934,6 +1026,90 @@ module mhn_dir_inv
     end
   end
 
+  // No two trackers hold one line, apart from an arrival that is being
+  // cancelled as chained
+  logic trackers_apart;
+
+  always_comb begin
+    trackers_apart = 1'b1;
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      for (int other = trk + 1; other < HARNESS_TRK; other++) begin
+        if (trk_active[trk] && trk_active[other] && (trk_line[trk] == trk_line[other]) &&
+            !(kill_q && ((32'(kill_trk_q) == trk) || (32'(kill_trk_q) == other)))) begin
+          trackers_apart = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A write stash of the ghost line keeps its entry, EX of its target or
+  // purged, at its own lock. No other tracker or slot holds the line, and the
+  // lock masks of the other operations in D2 and D3 hold the lock.
+  logic stash_kept;
+
+  always_comb begin
+    mhn_dir_pkg::vic_match_t vic_d3;
+    loc_t                    lock;
+    logic                    own_d2;
+    logic                    own_d3;
+    vic_d3     = u_dir.vic_match_d3;
+    stash_kept = 1'b1;
+    for (int trk = 0; trk < HARNESS_TRK; trk++) begin
+      lock   = trk_loc[trk];
+      own_d2 = (u_dir.op_d2.op == DIR_OP_LOOKUP) && (32'(u_dir.op_d2.trk) == trk);
+      own_d3 = (u_dir.op_d3.op == DIR_OP_LOOKUP) && (32'(u_dir.op_d3.trk) == trk);
+      if (stash_held[trk]) begin
+        if (trk_second[trk] && (trk_phase[trk] != TRK_EVICT) && (trk_phase[trk] != TRK_SENT) &&
+            (trk_phase[trk] != TRK_RETRY)) begin
+          stash_kept = 1'b0;
+        end
+        if ((located_count != 0) &&
+            ((located_state.fmt != FMT_EX) ||
+             (located_state.sharers[CORE_W-1:0] != trk_src[trk][CORE_W-1:0]) || !lock.valid ||
+             (lock.in_vic && !in_entries[VIC_W'(lock.index)]) ||
+             (!lock.in_vic && !in_ways[WAY_W'(lock.index)]))) begin
+          stash_kept = 1'b0;
+        end
+        if ((trk_src[trk] == node_id_t'(ghost_core)) && (located_count != 1)) begin
+          stash_kept = 1'b0;
+        end
+        for (int other = 0; other < HARNESS_TRK; other++) begin
+          if ((other != trk) && trk_active[other] && (trk_line[other] == ghost_line) &&
+              !(kill_q && (32'(kill_trk_q) == other))) begin
+            stash_kept = 1'b0;
+          end
+        end
+        for (int slot = 0; slot < NUM_BINV; slot++) begin
+          if (slot_busy[slot] && (slot_start[slot].line == ghost_line)) begin
+            stash_kept = 1'b0;
+          end
+        end
+        if (lock.valid && lock.in_vic) begin
+          if (u_dir.valid_d2 && !own_d2 && !u_dir.locked_entries_d2[VIC_W'(lock.index)]) begin
+            stash_kept = 1'b0;
+          end
+          if (u_dir.valid_d3 && !own_d3 &&
+              ((vic_d3.target_valid && !vic_d3.target_taken &&
+                (vic_d3.target_index == VIC_W'(lock.index))) ||
+               (vic_d3.refill_valid && (vic_d3.refill_index == VIC_W'(lock.index))) ||
+               (vic_d3.free_valid && (vic_d3.free_index == VIC_W'(lock.index))))) begin
+            stash_kept = 1'b0;
+          end
+        end
+        if (lock.valid && !lock.in_vic) begin
+          if (u_dir.valid_d2 && !own_d2 && (u_dir.set_d2 == ghost_set) &&
+              !u_dir.locked_ways_d2[WAY_W'(lock.index)]) begin
+            stash_kept = 1'b0;
+          end
+          if (u_dir.valid_d3 && !own_d3 && (u_dir.set_d3 == ghost_set) &&
+              !u_dir.locked_ways_d3[WAY_W'(lock.index)]) begin
+            stash_kept = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Every operation in the pipeline carries the fields of its tracker or
   // slot, and no purge names the ghost core
   logic stages_match;
@@ -983,7 +1159,13 @@ module mhn_dir_inv
       if (trk_active[trk] && !((32'(trk_src[trk]) < NUM_REQ) &&
                                (op_is_atomic(trk_opcode[trk]) ||
                                 (op_is_core(trk_opcode[trk]) && (32'(trk_src[trk]) < NUM_CORES)) ||
-                                (op_is_io(trk_opcode[trk]) && (32'(trk_src[trk]) >= NUM_CORES))))) begin
+                                (op_is_io(trk_opcode[trk]) && (32'(trk_src[trk]) >= NUM_CORES)) ||
+                                (op_is_stash_write(trk_opcode[trk]) &&
+                                 (32'(trk_src[trk]) < NUM_CORES))))) begin
+        trackers_legal = 1'b0;
+      end
+      if (((trk_phase[trk] == TRK_STASH) && !op_is_stash_write(trk_opcode[trk])) ||
+          (trk_active[trk] && trk_second[trk] && (trk_opcode[trk] != REQ_EVICT))) begin
         trackers_legal = 1'b0;
       end
     end
@@ -1189,6 +1371,8 @@ module mhn_dir_inv
       a_rows_current : assert (rows_current);
       a_sets_apart : assert (sets_apart);
       a_stages_match : assert (stages_match);
+      a_stash_kept : assert (stash_kept);
+      a_trackers_apart : assert (trackers_apart);
       a_trackers_legal : assert (trackers_legal);
       a_entries_unique : assert (entries_unique);
       a_entries_apart : assert (entries_apart);
@@ -1212,6 +1396,26 @@ module mhn_dir_inv
       c_purge : cover (dir_csr_purge_done && (purge_grants == 0));
     end
   end
+
+  // The rules of the move runs send no write stash
+`ifndef MHN_FV_GUIDE
+`ifndef MHN_FV_ONE_SET
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      c_stash_done :
+      cover (dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE) &&
+             op_is_stash_write(trk_opcode[dir_trk_rsp.trk]));
+      c_stash_holder :
+      cover (ghost_done && ghost_holds && op_is_stash_write(trk_opcode[dir_trk_rsp.trk]) &&
+             (trk_src[dir_trk_rsp.trk] == node_id_t'(ghost_core)));
+      c_stash_accepted : cover ((stash_offered & stash_answer & stash_accept) != '0);
+      c_stash_evicted :
+      cover (dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE) &&
+             trk_second[dir_trk_rsp.trk]);
+    end
+  end
+`endif
+`endif
 
 `ifdef MHN_FV_ONE_SET
   // The reach run of the moves keeps to one set, two cores and three
@@ -1356,6 +1560,29 @@ module mhn_dir_inv
       assume (new_key == guide_key);
       assume (new_opcode == guide_opcode);
       assume (new_src == node_id_t'(guide_core));
+    end
+  end
+`endif
+
+`ifdef MHN_FV_STASH_GUIDE
+  // Stash guide: write stashes of the ghost line to the ghost core or one
+  // other core, and purges of that other core on the ghost set, which the
+  // second operation of a declined stash then finds done
+  always_comb begin
+    assume (!choice_is_slot);
+    assume (new_key == ghost_key);
+    assume (new_opcode == REQ_WRITE_UNIQUE_FULL_STASH);
+    assume ((new_src == node_id_t'(ghost_core)) ||
+            (new_src == node_id_t'(ghost_core ^ core_id_t'(1))));
+    assume (!purge_offer ||
+            ((purge_offer_set == ghost_set) && (purge_offer_core == (ghost_core ^ core_id_t'(1)))));
+  end
+
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      c_stash_purged :
+      cover (dir_trk_rsp_valid && (dir_trk_rsp.result == DIR_RES_DONE) &&
+             trk_second[dir_trk_rsp.trk] && (dir_trk_rsp.prior.fmt == FMT_INV));
     end
   end
 `endif
