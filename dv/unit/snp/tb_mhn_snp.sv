@@ -14,6 +14,9 @@ module tb_mhn_snp;
   localparam int DoneLatency = 12;
   localparam int RandomJobs = 1500;
   localparam int SlotBase = 1 << (AGENT_W - 1);
+  localparam int TurnFirstTracker = 32;
+  localparam int TurnOffers = 16;
+  localparam int TurnAgents = 8;
 
   // ==========================================================================
   // DUT
@@ -176,6 +179,22 @@ module tb_mhn_snp;
   rsp_flit_t                      inject_rsp;
   logic                           inject_dat_valid;
   dat_trk_evt_t                   inject_dat;
+  bit                             turn_check;
+  int                             stall_offset;
+  int                             stall_every;
+  bit                             stall_this;
+  bit                             stash_shown;
+  int                             since_stash;
+  int                             stashes_shown;
+  int                             offer_gap;
+  int                             offer_gap_left;
+  bit                             snp_out_shown;
+  int                             snp_out_load_cycle;
+  int                             job_load_cycles      [      $];
+  bit                             job_owed;
+  int                             turn_contests;
+  int                             offers_behind_job;
+  int                             max_jobs_ahead;
 
   // Line address rebuilt with the slice index, from the architecture's fold
   function automatic logic [41:0] line_address(line_t line);
@@ -363,17 +382,37 @@ module tb_mhn_snp;
         trk_snp_job       <= trk_snp_job_t'({$urandom, $urandom, $urandom, $urandom});
       end
     end
-    snp_out_ready <= ($urandom_range(99) < ready_percent);
+
+    // SNP out ready, random or one stall keyed to a new SnpStash
+    if (snp_out_valid && snp_out_flit.opcode == SNP_STASH && !(stash_shown && !snp_out_ready)) begin
+      stashes_shown++;
+      since_stash = 0;
+      stall_this  = (stall_every == 0) ? 1'($urandom_range(1)) : (stashes_shown % stall_every == 0);
+    end else begin
+      since_stash++;
+    end
+    stash_shown = snp_out_valid && snp_out_flit.opcode == SNP_STASH;
+    if (stall_offset >= 0) begin
+      snp_out_ready <= !(stall_this && since_stash == stall_offset);
+    end else begin
+      snp_out_ready <= ($urandom_range(99) < ready_percent);
+    end
 
     // An offer stays presented until it is taken
     if (!trk_snp_offer_valid || offer_taken) begin
+      bit present;
+      if (offer_taken) offer_gap_left = offer_gap;
       offer_taken = 1'b0;
-      if (offer_queue.size() != 0 && $urandom_range(99) < offer_valid_percent) begin
+      if (offer_queue.size() == 0) present = 1'b0;
+      else if (offer_gap >= 0) present = (offer_gap_left <= 0);
+      else present = ($urandom_range(99) < offer_valid_percent);
+      if (present) begin
         trk_snp_offer_valid <= 1'b1;
         trk_snp_offer       <= offer_queue[0];
       end else begin
         trk_snp_offer_valid <= 1'b0;
         trk_snp_offer       <= trk_snp_offer_t'($urandom);
+        if (offer_gap_left > 0) offer_gap_left--;
       end
     end
 
@@ -464,6 +503,65 @@ module tb_mhn_snp;
   // Monitor and checks
   // ==========================================================================
 
+  function automatic bit job_waiting();
+    foreach (jobs[agent]) begin
+      if (jobs[agent].first_snoop >= 0 && jobs[agent].sent < jobs[agent].to_send) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit offers_held();
+    foreach (offers[trk]) if (offers[trk].phase == OFFER_HELD) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit other_offer_held(int trk);
+    foreach (offers[other]) begin
+      if (other != trk && offers[other].phase == OFFER_HELD && offers[other].intake_cycle < cycle) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Turn of offers and jobs, checked at every flit that leaves SNP out. A
+  // job waits once its first snoop has left, because a job is expanded one
+  // target per cycle. A held offer competes from the cycle after its intake.
+  function automatic void check_turn();
+    int trk;
+    int ahead;
+    if (snp_out_flit.opcode != SNP_STASH) begin
+      job_owed = 1'b0;
+      job_load_cycles.push_back(snp_out_load_cycle);
+      return;
+    end
+
+    trk = snp_out_flit.txn_id;
+    if (job_owed) begin
+      $error("SnpStash of tracker %0d follows another SnpStash while a job waits", trk);
+      error_count++;
+    end
+
+    // Job snoops loaded while this offer was held
+    ahead = 0;
+    if (trk < NUM_TRK && offers[trk].phase == OFFER_HELD) begin
+      foreach (job_load_cycles[index]) begin
+        if (job_load_cycles[index] > offers[trk].intake_cycle) ahead++;
+      end
+    end
+    if (ahead > 1) begin
+      $error("SnpStash of tracker %0d waited behind %0d job snoops", trk, ahead);
+      error_count++;
+    end
+    if (ahead == 1) offers_behind_job++;
+    if (ahead > max_jobs_ahead) max_jobs_ahead = ahead;
+    job_load_cycles.delete();
+
+    // The flit after this one is a job snoop while a job waits
+    job_owed = job_waiting();
+    if (job_owed && cycle - snp_out_load_cycle > 1 && other_offer_held(trk)) turn_contests++;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       if (snp_trk_job_ready !== 1'b0 || snp_out_valid !== 1'b0 || snp_trk_done_valid !== 1'b0 ||
@@ -473,6 +571,7 @@ module tb_mhn_snp;
         $error("ready, valid or pulse high in reset");
         error_count++;
       end
+      snp_out_shown = 1'b0;
     end else begin
       cycle++;
       idle_cycles++;
@@ -608,6 +707,16 @@ module tb_mhn_snp;
         jobs[int'(trk_snp_job.agent)] = model;
         void'(job_queue.pop_front());
         occupied++;
+      end
+
+      // Load cycle of the flit on SNP out
+      if (snp_out_valid && !snp_out_shown) begin
+        snp_out_shown      = 1'b1;
+        snp_out_load_cycle = cycle - 1;
+      end
+      if (snp_out_valid && snp_out_ready) begin
+        if (turn_check) check_turn();
+        snp_out_shown = 1'b0;
       end
 
       // SnpStash on SNP out
@@ -1425,6 +1534,102 @@ module tb_mhn_snp;
     end
   endtask
 
+  function automatic trk_snp_job_t three_target_job(int agent);
+    int cores[3];
+    cores[0] = $urandom_range(63);
+    do cores[1] = $urandom_range(63); while (cores[1] == cores[0]);
+    do cores[2] = $urandom_range(63); while (cores[2] == cores[0] || cores[2] == cores[1]);
+    return make_job(agent, FMT_SH3, TGT_ALL, SNP_INVALIDATE, 70, cores[0], cores[1], cores[2], 0);
+  endfunction
+
+  // One run of back-to-back offers against waiting jobs. SNP out stalls for
+  // one cycle at stall_offset cycles after a SnpStash first shows there, on
+  // every stall_every-th SnpStash, or on a random half of them when it is 0.
+  task automatic run_turn_round(int offset, int every, int gap, bit coarse);
+    int guard;
+    int contests_before;
+    contests_before = turn_contests;
+    stall_offset    = offset;
+    stall_every     = every;
+    offer_gap       = gap;
+    offer_gap_left  = 0;
+    job_owed        = 1'b0;
+    job_load_cycles.delete();
+    turn_check = 1'b1;
+
+    if (coarse) begin
+      add_job(make_job(0, FMT_COARSE, TGT_ALL, SNP_INVALIDATE, 70, 0, 0, 0, 16'hFFFF));
+    end else begin
+      for (int agent = 0; agent < 2; agent++) add_job(three_target_job(agent));
+    end
+    guard = 0;
+    while (!job_waiting()) begin
+      @(posedge clk);
+      guard++;
+      if (guard > WatchdogLimit) $fatal(1, "no job snoop left SNP out");
+    end
+
+    for (int trk = TurnFirstTracker; trk < TurnFirstTracker + TurnOffers; trk++) begin
+      add_offer(trk, $urandom_range(63));
+    end
+
+    // Three-target jobs are queued until the last offer has left
+    guard = 0;
+    while (offer_queue.size() != 0 || offers_held()) begin
+      @(negedge clk);
+      guard++;
+      if (guard > WatchdogLimit) $fatal(1, "offers did not leave SNP out");
+      if (!coarse && job_queue.size() < 2) begin
+        int agent;
+        agent = $urandom_range(TurnAgents - 1);
+        if (!agent_in_use(agent)) add_job(three_target_job(agent));
+      end
+    end
+    wait_idle();
+    turn_check   = 1'b0;
+    stall_offset = -1;
+    stall_every  = 1;
+    offer_gap    = -1;
+
+    // A stalled SnpStash with the next offer held behind it must occur. With a
+    // gap of two cycles the next offer is taken only as the SnpStash leaves.
+    if (offset == 0 && gap < 2 && turn_contests == contests_before) begin
+      $error("turn round stall %0d every %0d gap %0d coarse %b: no offer met a job after a stall",
+             offset, every, gap, coarse);
+      error_count++;
+    end
+  endtask
+
+  // Offers back to back against waiting jobs, with one-cycle stalls on SNP out
+  task automatic run_stash_turn();
+    int sent_before;
+    int rounds;
+    stash_auto_answer    = 1'b1;
+    stash_accept_percent = 50;
+    csr_stash_en         = 1'b1;
+    csr_offline_mask     = '0;
+    ready_percent        = 100;
+    sent_before          = offers_sent;
+    rounds               = 0;
+    for (int offset = 0; offset < 3; offset++) begin
+      for (int every = 0; every < 4; every++) begin
+        if (offset > 0 && every != 1) continue;
+        for (int gap = 0; gap < 3; gap++) begin
+          run_turn_round(offset, every, gap, 1'b1);
+          run_turn_round(offset, every, gap, 1'b0);
+          rounds += 2;
+        end
+      end
+    end
+    $display("turn: %0d rounds, %0d contested turns after a stall, %0d offers behind a job snoop",
+             rounds, turn_contests, offers_behind_job);
+    if (offers_sent - sent_before != rounds * TurnOffers || max_jobs_ahead != 1) begin
+      $error("turn: %0d offers sent of %0d, at most %0d job snoops ahead of an offer",
+             offers_sent - sent_before, rounds * TurnOffers, max_jobs_ahead);
+      error_count++;
+    end
+  endtask
+
   task automatic run_stash_reset();
     stash_auto_answer = 1'b0;
     csr_stash_en      = 1'b1;
@@ -1472,6 +1677,7 @@ module tb_mhn_snp;
     run_stash_errors();
     run_stash_collision();
     run_stash_share();
+    run_stash_turn();
     run_stash_reset();
     run_stash_mixed();
     $display("offers sent %0d, dropped %0d, accepts %0d, declines %0d, collisions %0d",
@@ -1548,6 +1754,21 @@ module tb_mhn_snp;
     decline_pulses       = 0;
     answer_collisions    = 0;
     max_offer_wait       = 0;
+    turn_check           = 1'b0;
+    stall_offset         = -1;
+    stall_every          = 1;
+    stall_this           = 1'b0;
+    stash_shown          = 1'b0;
+    since_stash          = 0;
+    stashes_shown        = 0;
+    offer_gap            = -1;
+    offer_gap_left       = 0;
+    snp_out_shown        = 1'b0;
+    snp_out_load_cycle   = 0;
+    job_owed             = 1'b0;
+    turn_contests        = 0;
+    offers_behind_job    = 0;
+    max_jobs_ahead       = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "snoop";
     do_reset();
 
