@@ -205,14 +205,16 @@ CLEAR         The clear operation is accepted at the directory port
 CLEARING      The CLEARED response names the slot
 ============= =========================================================================================
 
-Slots share the paths of the trackers. Snoop jobs of slots bypass the tracker job queue, so a
-tracker job that waits at the queue head for its buffer line holds up no slot, and the two sources
-take turns at ``trk_snp_job`` while both have a job. Buffer lines go first to the tracker whose job
-is at the queue head, then to slots, then to the other trackers. A slot gives its line up ahead of
-the trackers, and slots and trackers take turns at ``trk_axi_aw``. The lookup budget of section 4
-counts the slot jobs not yet taken by ``mhn_snp`` beside the tracker jobs. A slot starts in the D3
-cycle of the lookup that parks, so its job takes over the place that the lookup held in the budget.
-Clear operations make no snoop job and are not held by the budget.
+Slots share the paths of the trackers. Both reach the snoop engine, the data buffer and memory
+through ``mhn_trk_port``, the block of ``mhn_trk`` that also holds the slots, RSP out, RSP in and
+the offer register. Snoop jobs of slots bypass the tracker job queue, so a tracker job that waits at
+the queue head for its buffer line holds up no slot, and the two sources take turns at
+``trk_snp_job`` while both have a job. Buffer lines go first to the tracker whose job is at the
+queue head, then to slots, then to the other trackers. A slot gives its line up ahead of the
+trackers, and slots and trackers take turns at ``trk_axi_aw``. The lookup budget of section 4 counts
+the slot jobs not yet taken by ``mhn_snp`` beside the tracker jobs. A slot starts in the D3 cycle of
+the lookup that parks, so its job takes over the place that the lookup held in the budget. Clear
+operations make no snoop job and are not held by the budget.
 
 The table below lists what a tracker does after each result other than DONE.
 
@@ -307,6 +309,10 @@ owner     The CLEARED response that names the tracker (to want, holding its loca
 retry     A wake event (to want)
 slot      The CLEARED response of the slot (to want)
 ========= ===================================================================================
+
+The re-install state of one tracker is kept in ``mhn_trk_reinstall`` and its phase in
+``mhn_trk_phase``. Both are inside ``mhn_trk_entry`` and follow the same directory answers and wake
+events.
 
 A CompAck entry follows the same rules. After PARK without ``binv_owner`` it waits for a wake event,
 after WAIT for the CLEARED response of the slot, and in both cases it sends again at once when the

@@ -869,7 +869,9 @@ the same before and after the change. The moved rows are listed below.
    * - ``rtl/trk/mhn_trk_rsp_in.sv``
      - M005 64 to 66
    * - ``rtl/trk/mhn_trk_entry.sv``
-     - M016 260 to 315, M017 599 to 678, M028 673 to 765, M047 589 to 668
+     - M016 260 to 313, M017 599 to 588, M028 673 to 675, M047 589 to 578,
+       M062 359 to 357 and M064 427 to 425 (the second move after the split of
+       the re-install and phase logic into modules of their own)
    * - ``rtl/snp/mhn_snp.sv``
      - M021 399 to 452, M025 96 to 105, M030 503 to 556
 
@@ -900,7 +902,7 @@ with their tests and results.
      - ``trk_stash``
      - Killed
    * - M062
-     - ``mhn_trk_entry.sv`` 359
+     - ``mhn_trk_entry.sv`` 357
      - A flow finishes only while the stash holds it back
      - ``trk_stash``
      - Killed
@@ -910,7 +912,7 @@ with their tests and results.
      - ``trk_stash``
      - Killed
    * - M064
-     - ``mhn_trk_entry.sv`` 427
+     - ``mhn_trk_entry.sv`` 425
      - A location is freed for parked trackers only when the flow finishes
        and the lock moves in the same cycle
      - ``trk_flows``
@@ -929,7 +931,7 @@ with their tests and results.
      - ``mhn_snp.sv`` 312
      - An offer keeps the turn on SNP out after it loads
      - ``snp_stash``
-     - Survives
+     - Killed, after the turn check was added
    * - M068
      - ``mhn_snp_offer.sv`` 110
      - Offer ready resets high
@@ -943,13 +945,14 @@ with their tests and results.
 
 Row M064 survived ``trk_stash``, and its test column now names
 ``trk_flows``, which kills it on a parked tracker that is never retried. Row
-M067 survives, and the table marks it so. A job snoop that waited behind one
-offer then waits behind the next as well when SNP out stalls in the cycle
-between them. The snoop bench checks the turn only in its sharing case, where
-SNP out is always ready. Its mixed case runs offers and jobs under
-backpressure but does not check the turn. The row is not equivalent, because
-the snoop harness fails a bounded run from reset on the turn register at
-cycle 4. It stays a known survivor until the bench checks that turn.
+M067 survived the first form of ``snp_stash``. With the fault a job snoop that
+waited behind one offer also waits behind the next when SNP out stalls in the
+cycle between them, and the bench then checked the turn only while SNP out was
+always ready. The stash test of the snoop bench now also feeds offers back to
+back beside a waiting job with one-cycle stalls after each SnpStash, checks
+from the flits at SNP out that a job snoop follows every SnpStash while a job
+waits, and kills the row. The six snoop rows M021, M030, M060, M066, M067 and
+M068 were run again against the new bench, and all six were killed.
 
 The snoop harness was checked again after the offer block was added. Bounded
 runs of 10 cycles from reset (``scripts/mutant_sby.py M060 --like M025 --bmc
@@ -960,8 +963,8 @@ The mutants step (``scripts/mutants.py run`` with the arguments of ``make
 mutants`` and a work folder of its own) ran every row of the table after
 home-side stashing, with four jobs on the shared eight-core machine while
 other builds ran. Every test named passed unmutated in the same run, and the
-step passed in 247 s of wall time with 44 rows killed, 12 equivalent, 1 known
-survivor (M067) and 2 waived of 59. ``make mutant-proofs`` passed all twelve
+step passed in 247 s of wall time with 44 rows killed, 12 equivalent, 1
+survivor (M067, killed since by the bench change above) and 2 waived of 59. ``make mutant-proofs`` passed all twelve
 rows in a separate run of 321 s of summed proof time, with the directory
 proofs taking 21 to 64 s each and the snoop proof 11 s. Neither figure was
 measured on a quiet machine.

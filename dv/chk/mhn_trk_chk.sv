@@ -702,5 +702,7 @@ endmodule
 
 bind mhn_trk mhn_trk_chk u_mhn_trk_chk (
     .*,
-    .lookups_out(u_lookup.lookups_out_q)
+    .lookups_out   (u_lookup.lookups_out_q),
+    .job_push_valid(u_port.job_push_valid),
+    .job_push_ready(u_port.job_push_ready)
 );

@@ -163,7 +163,6 @@ module mhn_trk
   logic           [ NUM_TRK-1:0] entry_rsp_want;
   rsp_op_e                       entry_rsp_opcode      [ NUM_TRK];
   resp_err_e                     entry_rsp_err         [ NUM_TRK];
-  rsp_flit_t                     entry_rsp_flit        [ NUM_TRK];
 
   // Tracker fields
   req_op_e                       entry_opcode          [ NUM_TRK];
@@ -577,167 +576,49 @@ module mhn_trk
         .lookup_src_id        (entry_lookup_src_id[index]),
         .stash_tgt            (entry_stash_tgt[index])
     );
-
-    always_comb begin
-      entry_rsp_flit[index]        = '0;
-      entry_rsp_flit[index].tgt_id = entry_src_id[index];
-      entry_rsp_flit[index].src_id = strap_node_id;
-      entry_rsp_flit[index].txn_id = entry_txn_id[index];
-      entry_rsp_flit[index].opcode = entry_rsp_opcode[index];
-      entry_rsp_flit[index].dbid   = entry_rsp_dbid[index];
-      entry_rsp_flit[index].resp   = entry_grant[index];
-      entry_rsp_flit[index].err    = entry_rsp_err[index];
-    end
   end
 
   // ==========================================================================
-  // Intake status
+  // Channels to the other units
   // ==========================================================================
 
-  logic [TRK_W:0] active_count;
-
-  assign trk_req_free = entry_idle;
-
-  always_comb begin
-    active_count = '0;
-    for (int index = 0; index < NUM_TRK; index++) begin
-      active_count = active_count + (TRK_W + 1)'(!entry_idle[index]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_csr_active <= '0;
-    end else begin
-      trk_csr_active <= active_count;
-    end
-  end
-
-  // ==========================================================================
-  // Snoop jobs
-  // ==========================================================================
-
-  trk_job_t job_push;
-  logic     job_push_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  // Never low at a push, which the bound checker asserts
-  logic     job_push_ready;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // The lookup budget keeps a slot free for every job that a lookup can make
-  assign job_push_valid   = dir_done && dir_has_snoop;
-  assign job_push.trk     = dir_trk_rsp.trk;
-  assign job_push.snp_op  = dir_trk_rsp.flow.snp_op;
-  assign job_push.snp_tgt = dir_trk_rsp.flow.snp_tgt;
-  assign job_push.prior   = dir_trk_rsp.prior;
-
-  // ==========================================================================
-  // Back-invalidation slots
-  // ==========================================================================
-
-  logic                        binv_job_valid;
-  trk_snp_job_t                binv_job;
-  logic                        binv_job_ready;
-  logic                        binv_buf_valid;
-  agent_t                      binv_buf_agent;
-  logic                        binv_buf_ready;
-  logic                        binv_free_valid;
-  logic         [DATBUF_W-1:0] binv_free_line;
-  logic                        binv_free_ready;
-  logic                        binv_aw_valid;
-  trk_axi_aw_t                 binv_aw;
-  logic                        binv_aw_ready;
-
-  mhn_binv u_binv (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .dir_binv_start_valid(dir_binv_start_valid),
-      .dir_binv_start      (dir_binv_start),
-      .binv_dir_busy       (binv_dir_busy),
-      .binv_dir_pin        (binv_dir_pin),
-      .cleared_valid       (dir_cleared),
-      .cleared_slot        (dir_trk_rsp.slot),
-      .clear_valid         (binv_clear_valid),
-      .clear_req           (binv_clear_req),
-      .clear_ready         (binv_clear_ready),
-      .haz_binv_line       (haz_binv_line),
-      .job_valid           (binv_job_valid),
-      .job                 (binv_job),
-      .job_ready           (binv_job_ready),
-      .jobs_held           (binv_jobs_held),
-      .snp_done_valid      (snp_trk_done_valid && agent_is_binv(snp_trk_done.agent)),
-      .snp_done_slot       (agent_binv(snp_trk_done.agent)),
-      .buf_valid           (binv_buf_valid),
-      .buf_agent           (binv_buf_agent),
-      .buf_ready           (binv_buf_ready),
-      .buf_line            (dat_trk_alloc_line),
-      .dat_evt_valid       (dat_trk_evt_valid && agent_is_binv(dat_trk_evt.agent)),
-      .dat_evt_slot        (agent_binv(dat_trk_evt.agent)),
-      .dat_evt_kind        (dat_trk_evt.kind),
-      .dat_evt_pass_dirty  (dat_trk_evt.pass_dirty),
-      .free_valid          (binv_free_valid),
-      .free_line           (binv_free_line),
-      .free_ready          (binv_free_ready),
-      .aw_valid            (binv_aw_valid),
-      .aw                  (binv_aw),
-      .aw_ready            (binv_aw_ready)
-  );
-
-  // ==========================================================================
-  // Snoop jobs to the engine
-  // ==========================================================================
-
-  mhn_trk_jobs u_jobs (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .job_push_valid   (job_push_valid),
-      .job_push         (job_push),
-      .entry_owner_data (entry_owner_data),
-      .entry_buf_held   (entry_buf_held),
-      .entry_src_id     (entry_src_id),
-      .entry_txn_id     (entry_txn_id),
-      .haz_trk_line     (haz_trk_line),
-      .binv_job_valid   (binv_job_valid),
-      .binv_job         (binv_job),
-      .binv_job_ready   (binv_job_ready),
-      .trk_snp_job_valid(trk_snp_job_valid),
-      .trk_snp_job      (trk_snp_job),
-      .snp_trk_job_ready(snp_trk_job_ready),
-      .job_push_ready   (job_push_ready),
-      .jobs_held        (jobs_held),
-      .job_head_here    (job_head_here),
-      .job_sent_here    (job_sent_here)
-  );
-
-  // ==========================================================================
-  // Buffer lines and memory
-  // ==========================================================================
-
-  mhn_trk_mem u_mem (
+  mhn_trk_port u_port (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .job_head_here        (job_head_here),
+      .strap_node_id        (strap_node_id),
+      .entry_idle           (entry_idle),
       .entry_buf_want       (entry_buf_want),
       .entry_send_want      (entry_send_want),
       .entry_free_want      (entry_free_want),
       .entry_ar_want        (entry_ar_want),
       .entry_aw_want        (entry_aw_want),
-      .entry_buf_line       (entry_buf_line),
       .entry_buf_operand    (entry_buf_operand),
-      .entry_send_line      (entry_send_line),
-      .entry_free_line      (entry_free_line),
       .entry_amo_want       (entry_amo_want),
-      .entry_opcode         (entry_opcode),
-      .entry_amo            (entry_amo),
-      .entry_operand_line   (entry_operand_line),
+      .entry_rsp_want       (entry_rsp_want),
+      .entry_offer_want     (entry_offer_want),
+      .entry_expects_ack    (entry_expects_ack),
+      .entry_rsp_opcode     (entry_rsp_opcode),
+      .entry_rsp_err        (entry_rsp_err),
+      .entry_rsp_dbid       (entry_rsp_dbid),
       .entry_send_dbid      (entry_send_dbid),
+      .entry_opcode         (entry_opcode),
       .entry_src_id         (entry_src_id),
       .entry_txn_id         (entry_txn_id),
       .entry_grant          (entry_grant),
       .entry_data_err       (entry_data_err),
+      .entry_buf_held       (entry_buf_held),
+      .entry_buf_line       (entry_buf_line),
+      .entry_operand_line   (entry_operand_line),
+      .entry_send_line      (entry_send_line),
+      .entry_free_line      (entry_free_line),
+      .entry_amo            (entry_amo),
+      .entry_owner_data     (entry_owner_data),
       .entry_to_buffer      (entry_to_buffer),
       .entry_want_bresp     (entry_want_bresp),
+      .entry_stash_tgt      (entry_stash_tgt),
       .haz_trk_line         (haz_trk_line),
+      .job_head_here        (job_head_here),
+      .job_sent_here        (job_sent_here),
       .buf_granted          (buf_granted),
       .send_accepted        (send_accepted),
       .free_sent            (free_sent),
@@ -745,27 +626,60 @@ module mhn_trk
       .aw_accepted          (aw_accepted),
       .fast_ar_accepted     (fast_ar_accepted),
       .amo_accepted         (amo_accepted),
+      .rsp_sent             (rsp_sent),
+      .offer_taken          (offer_taken),
+      .answer_here          (answer_here),
+      .comp_ack_here        (comp_ack_here),
       .dir_done             (dir_done),
+      .dir_cleared          (dir_cleared),
+      .dir_has_snoop        (dir_has_snoop),
       .dir_flow             (dir_flow),
-      .dir_trk              (dir_trk_rsp.trk),
-      .binv_buf_valid       (binv_buf_valid),
-      .binv_buf_agent       (binv_buf_agent),
-      .binv_buf_ready       (binv_buf_ready),
-      .binv_free_valid      (binv_free_valid),
-      .binv_free_line       (binv_free_line),
-      .binv_free_ready      (binv_free_ready),
-      .binv_aw_valid        (binv_aw_valid),
-      .binv_aw              (binv_aw),
-      .binv_aw_ready        (binv_aw_ready),
+      .dir_trk_rsp          (dir_trk_rsp),
+      .jobs_held            (jobs_held),
+      .binv_jobs_held       (binv_jobs_held),
+      .binv_clear_valid     (binv_clear_valid),
+      .binv_clear_req       (binv_clear_req),
+      .binv_clear_ready     (binv_clear_ready),
+      .dir_binv_start_valid (dir_binv_start_valid),
+      .dir_binv_start       (dir_binv_start),
+      .binv_dir_busy        (binv_dir_busy),
+      .binv_dir_pin         (binv_dir_pin),
+      .haz_binv_line        (haz_binv_line),
+      .trk_req_free         (trk_req_free),
+      .req_trk_rsp_valid    (req_trk_rsp_valid),
+      .req_trk_rsp          (req_trk_rsp),
+      .trk_req_rsp_ready    (trk_req_rsp_ready),
+      .rsp_out_valid        (rsp_out_valid),
+      .rsp_out_ready        (rsp_out_ready),
+      .rsp_out_flit         (rsp_out_flit),
+      .rsp_in_valid         (rsp_in_valid),
+      .rsp_in_ready         (rsp_in_ready),
+      .rsp_in_flit          (rsp_in_flit),
+      .ack_in               (ack_in),
+      .ack_unexp_valid      (ack_unexp_valid),
+      .ack_unexp            (ack_unexp),
+      .trk_snp_job_valid    (trk_snp_job_valid),
+      .trk_snp_job          (trk_snp_job),
+      .snp_trk_job_ready    (snp_trk_job_ready),
+      .snp_trk_done_valid   (snp_trk_done_valid),
+      .snp_trk_done         (snp_trk_done),
+      .snp_trk_answer       (snp_trk_answer),
+      .trk_snp_offer_valid  (trk_snp_offer_valid),
+      .trk_snp_offer        (trk_snp_offer),
+      .snp_trk_offer_ready  (snp_trk_offer_ready),
+      .snp_trk_answer_valid (snp_trk_answer_valid),
       .trk_dat_alloc_valid  (trk_dat_alloc_valid),
       .trk_dat_alloc_agent  (trk_dat_alloc_agent),
       .trk_dat_alloc_operand(trk_dat_alloc_operand),
       .dat_trk_alloc_ready  (dat_trk_alloc_ready),
+      .dat_trk_alloc_line   (dat_trk_alloc_line),
       .trk_dat_send_valid   (trk_dat_send_valid),
       .trk_dat_send         (trk_dat_send),
       .dat_trk_send_ready   (dat_trk_send_ready),
       .trk_dat_free_valid   (trk_dat_free_valid),
       .trk_dat_free_line    (trk_dat_free_line),
+      .dat_trk_evt_valid    (dat_trk_evt_valid),
+      .dat_trk_evt          (dat_trk_evt),
       .dat_trk_rid          (dat_trk_rid),
       .trk_dat_rhdr         (trk_dat_rhdr),
       .trk_dat_amo_valid    (trk_dat_amo_valid),
@@ -776,64 +690,10 @@ module mhn_trk
       .axi_trk_ar_ready     (axi_trk_ar_ready),
       .trk_axi_aw_valid     (trk_axi_aw_valid),
       .trk_axi_aw           (trk_axi_aw),
-      .axi_trk_aw_ready     (axi_trk_aw_ready)
-  );
-
-  // ==========================================================================
-  // RSP out
-  // ==========================================================================
-
-  mhn_trk_rsp u_rsp (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .strap_node_id    (strap_node_id),
-      .entry_rsp_want   (entry_rsp_want),
-      .entry_rsp_flit   (entry_rsp_flit),
-      .entry_rsp_sent   (rsp_sent),
-      .req_trk_rsp_valid(req_trk_rsp_valid),
-      .req_trk_rsp      (req_trk_rsp),
-      .trk_req_rsp_ready(trk_req_rsp_ready),
-      .rsp_out_valid    (rsp_out_valid),
-      .rsp_out_ready    (rsp_out_ready),
-      .rsp_out_flit     (rsp_out_flit)
-  );
-
-  // ==========================================================================
-  // Stash offers
-  // ==========================================================================
-
-  mhn_trk_offer u_offer (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .entry_offer_want    (entry_offer_want),
-      .entry_stash_tgt     (entry_stash_tgt),
-      .haz_trk_line        (haz_trk_line),
-      .offer_taken         (offer_taken),
-      .answer_here         (answer_here),
-      .trk_snp_offer_valid (trk_snp_offer_valid),
-      .trk_snp_offer       (trk_snp_offer),
-      .snp_trk_offer_ready (snp_trk_offer_ready),
-      .snp_trk_answer_valid(snp_trk_answer_valid),
-      .snp_trk_answer_trk  (snp_trk_answer.trk)
-  );
-
-  // ==========================================================================
-  // RSP in
-  // ==========================================================================
-
-  mhn_trk_rsp_in u_rsp_in (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .rsp_in_valid       (rsp_in_valid),
-      .rsp_in_ready       (rsp_in_ready),
-      .rsp_in_flit        (rsp_in_flit),
-      .entry_expects_ack  (entry_expects_ack),
-      .ack_in             (ack_in),
-      .comp_ack_here      (comp_ack_here),
-      .ack_unexp_valid    (ack_unexp_valid),
-      .ack_unexp          (ack_unexp),
-      .trk_csr_unexp_valid(trk_csr_unexp_valid),
-      .trk_csr_unexp      (trk_csr_unexp)
+      .axi_trk_aw_ready     (axi_trk_aw_ready),
+      .trk_csr_unexp_valid  (trk_csr_unexp_valid),
+      .trk_csr_unexp        (trk_csr_unexp),
+      .trk_csr_active       (trk_csr_active)
   );
 
 endmodule

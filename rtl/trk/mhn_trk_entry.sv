@@ -144,7 +144,6 @@ module mhn_trk_entry
   // ==========================================================================
 
   trk_phase_e     phase_q;
-  trk_phase_e     phase_next;
   trk_flow_var_e  flow_var_q;
   trk_flow_t      flow_q;
   trk_prog_t      prog_q;
@@ -164,12 +163,11 @@ module mhn_trk_entry
   txn_id_t        txn_id_q;
   state_t         state_q;
   trk_reinstall_e reinstall_q;
-  trk_reinstall_e reinstall_next;
-  logic           lost_hit;
   logic           lookup_done;
   logic           lookup_sent;
   logic           reinstall_sent;
   logic           reinstall_idle;
+  logic           streaming_q;
 
   logic           in_flow;
   logic           dir_done;
@@ -430,157 +428,69 @@ module mhn_trk_entry
   // Phase
   // ==========================================================================
 
-  always_comb begin
-    phase_next = phase_q;
-    unique case (phase_q)
-      PH_IDLE: begin
-        if (alloc_valid) begin
-          if (alloc_chained) begin
-            phase_next = PH_CHAINED;
-          end else if (op_is_stash_once(alloc_opcode)) begin
-            phase_next = PH_STASH;
-          end else if (alloc_lookup_accepted) begin
-            phase_next = PH_DIR;
-          end else begin
-            phase_next = PH_LOOKUP_NEW;
-          end
-        end
-      end
-      PH_CHAINED: begin
-        if (haz_woken) begin
-          phase_next = op_is_stash_once(opcode_q) ? PH_STASH : PH_LOOKUP_WOKEN;
-        end
-      end
-      // A StashOnce holds nothing until its target accepts, and then looks
-      // up with the priority of a woken tracker
-      PH_STASH: begin
-        if (stash_accept) begin
-          phase_next = PH_LOOKUP_WOKEN;
-        end else if (once_decline) begin
-          phase_next = PH_IDLE;
-        end
-      end
-      PH_LOOKUP_NEW, PH_LOOKUP_WOKEN, PH_LOOKUP_REPLAY: begin
-        if (lookup_accepted) begin
-          phase_next = PH_DIR;
-        end
-      end
-      // A wake event after the lookup was accepted, or a recent CLEARED of
-      // the named slot, may not have been seen by the decision
-      PH_DIR: begin
-        if (dir_done) begin
-          phase_next = PH_FLOW;
-        end else if (dir_park && dir_binv_owner) begin
-          phase_next = PH_PARK_OWNER;
-        end else if (dir_park) begin
-          phase_next = (woken || wake_event) ? PH_LOOKUP_REPLAY : PH_PARK_RETRY;
-        end else if (dir_wait) begin
-          phase_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? PH_LOOKUP_REPLAY :
-              PH_WAIT_SLOT;
-        end else if (dir_replay) begin
-          phase_next = PH_LOOKUP_REPLAY;
-        end
-      end
-      PH_PARK_OWNER: begin
-        if (dir_cleared) begin
-          phase_next = PH_LOOKUP_REPLAY;
-        end
-      end
-      PH_PARK_RETRY: begin
-        if (wake_event) begin
-          phase_next = PH_LOOKUP_REPLAY;
-        end
-      end
-      PH_WAIT_SLOT: begin
-        if (cleared_event[wait_slot]) begin
-          phase_next = PH_LOOKUP_REPLAY;
-        end
-      end
-      PH_FLOW: begin
-        if (release_now || handed_over) begin
-          phase_next = PH_IDLE;
-        end
-      end
-      default: phase_next = PH_IDLE;
-    endcase
-  end
+  mhn_trk_phase u_phase (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .alloc_valid          (alloc_valid),
+      .alloc_opcode         (alloc_opcode),
+      .alloc_chained        (alloc_chained),
+      .alloc_lookup_accepted(alloc_lookup_accepted),
+      .haz_woken            (haz_woken),
+      .opcode               (opcode_q),
+      .stash_accept         (stash_accept),
+      .once_decline         (once_decline),
+      .release_now          (release_now),
+      .handed_over          (handed_over),
+      .lookup_accepted      (lookup_accepted),
+      .dir_done             (dir_done),
+      .dir_park             (dir_park),
+      .dir_wait             (dir_wait),
+      .dir_cleared          (dir_cleared),
+      .dir_replay           (dir_replay),
+      .dir_binv_owner       (dir_binv_owner),
+      .dir_slot             (dir_slot),
+      .woken                (woken),
+      .wake_event           (wake_event),
+      .cleared_event        (cleared_event),
+      .cleared_recent       (cleared_recent),
+      .wait_slot            (wait_slot),
+      .phase                (phase_q)
+  );
 
   // ==========================================================================
   // Re-install
   // ==========================================================================
 
-  // A lock on a way that the directory found uncorrectable has lost its
-  // entry. The state that the lookup wrote is placed again before the tracker
-  // completes, and the answers are handled as for a lookup.
-  assign lost_hit = lost_valid && in_flow && !stash_no_reinstall && loc_q.valid && !loc_q.in_vic &&
-      (WAY_W'(loc_q.index) == lost.way) && (own_set == lost.set);
-  assign reinstall_idle = (reinstall_q == RI_IDLE) && !lost_hit;
-
-  always_comb begin
-    reinstall_next = reinstall_q;
-    unique case (reinstall_q)
-      RI_IDLE: begin
-        if (lost_hit) begin
-          reinstall_next = RI_WANT;
-        end
-      end
-      RI_WANT: begin
-        if (lookup_accepted) begin
-          reinstall_next = RI_DIR;
-        end
-      end
-      RI_DIR: begin
-        if (dir_done) begin
-          reinstall_next = RI_IDLE;
-        end else if (dir_park && dir_binv_owner) begin
-          reinstall_next = RI_OWNER;
-        end else if (dir_park) begin
-          reinstall_next = (woken || wake_event) ? RI_WANT : RI_RETRY;
-        end else if (dir_wait) begin
-          reinstall_next = (cleared_recent[dir_slot] || cleared_event[dir_slot]) ? RI_WANT :
-              RI_SLOT;
-        end else if (dir_replay) begin
-          reinstall_next = RI_WANT;
-        end
-      end
-      RI_OWNER: begin
-        if (dir_cleared) begin
-          reinstall_next = RI_WANT;
-        end
-      end
-      RI_RETRY: begin
-        if (wake_event) begin
-          reinstall_next = RI_WANT;
-        end
-      end
-      RI_SLOT: begin
-        if (cleared_event[wait_slot]) begin
-          reinstall_next = RI_WANT;
-        end
-      end
-      default: reinstall_next = RI_IDLE;
-    endcase
-    if (alloc_valid || handed_over) begin
-      reinstall_next = RI_IDLE;
-    end
-  end
-
-  // A loss between the two beats of a streamed CompData is not sent to the
-  // port. The debt goes to the CompAck entry at the last beat, which the
-  // tracker cannot hold back.
-  logic streaming_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      streaming_q <= 1'b0;
-    end else if (alloc_valid || handed_over) begin
-      streaming_q <= 1'b0;
-    end else if (stream_claimed) begin
-      streaming_q <= 1'b1;
-    end
-  end
-
-  assign reinstall_owed = (reinstall_q == RI_WANT);
+  mhn_trk_reinstall u_reinstall (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_valid       (alloc_valid),
+      .handed_over       (handed_over),
+      .stream_claimed    (stream_claimed),
+      .in_flow           (in_flow),
+      .stash_no_reinstall(stash_no_reinstall),
+      .loc               (loc_q),
+      .lost_valid        (lost_valid),
+      .lost              (lost),
+      .own_set           (own_set),
+      .lookup_accepted   (lookup_accepted),
+      .dir_done          (dir_done),
+      .dir_park          (dir_park),
+      .dir_wait          (dir_wait),
+      .dir_cleared       (dir_cleared),
+      .dir_replay        (dir_replay),
+      .dir_binv_owner    (dir_binv_owner),
+      .dir_slot          (dir_slot),
+      .woken             (woken),
+      .wake_event        (wake_event),
+      .cleared_event     (cleared_event),
+      .cleared_recent    (cleared_recent),
+      .wait_slot         (wait_slot),
+      .reinstall         (reinstall_q),
+      .reinstall_idle    (reinstall_idle),
+      .reinstall_owed    (reinstall_owed),
+      .streaming         (streaming_q)
+  );
 
   // ==========================================================================
   // Flow and progress
@@ -772,15 +682,11 @@ module mhn_trk_entry
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q     <= PH_IDLE;
-      reinstall_q <= RI_IDLE;
-      state_q     <= '0;
-      flow_var_q  <= FV_PLAIN;
-      prog_q      <= '0;
-      loc_q       <= '0;
+      state_q    <= '0;
+      flow_var_q <= FV_PLAIN;
+      prog_q     <= '0;
+      loc_q      <= '0;
     end else begin
-      phase_q     <= phase_next;
-      reinstall_q <= reinstall_next;
       // An atomic keeps its operand and progress where other flows keep the
       // state written
       if (alloc_valid) begin
