@@ -869,8 +869,8 @@ the same before and after the change. The moved rows are listed below.
    * - ``rtl/trk/mhn_trk_rsp_in.sv``
      - M005 64 to 66
    * - ``rtl/trk/mhn_trk_entry.sv``
-     - M016 260 to 313, M017 599 to 588, M028 673 to 675, M047 589 to 578,
-       M062 359 to 357 and M064 427 to 425 (the second move after the split of
+     - M016 260 to 320, M017 599 to 595, M028 673 to 682, M047 589 to 585,
+       M062 359 to 364 and M064 427 to 432 (the later moves after the split of
        the re-install and phase logic into modules of their own)
    * - ``rtl/snp/mhn_snp.sv``
      - M021 399 to 452, M025 96 to 105, M030 503 to 556
@@ -902,7 +902,7 @@ with their tests and results.
      - ``trk_stash``
      - Killed
    * - M062
-     - ``mhn_trk_entry.sv`` 357
+     - ``mhn_trk_entry.sv`` 364
      - A flow finishes only while the stash holds it back
      - ``trk_stash``
      - Killed
@@ -912,7 +912,7 @@ with their tests and results.
      - ``trk_stash``
      - Killed
    * - M064
-     - ``mhn_trk_entry.sv`` 425
+     - ``mhn_trk_entry.sv`` 432
      - A location is freed for parked trackers only when the flow finishes
        and the lock moves in the same cycle
      - ``trk_flows``

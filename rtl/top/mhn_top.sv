@@ -250,10 +250,23 @@ module mhn_top
   // Intake
   // ==========================================================================
 
+  // The address check takes a registered copy of the slice index, so that no
+  // path runs from the strap pin to req_in_ready. The strap is static out of
+  // reset and REQ opens only after the scrub, so the copy is always current.
+  slice_idx_t strap_slice_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      strap_slice_idx_q <= '0;
+    end else begin
+      strap_slice_idx_q <= strap_slice_idx;
+    end
+  end
+
   mhn_req_in u_req_in (
       .clk              (clk),
       .rst_n            (rst_n_sync),
-      .strap_slice_idx  (strap_slice_idx),
+      .strap_slice_idx  (strap_slice_idx_q),
       .strap_node_id    (strap_node_id),
       .req_in_valid     (req_in_valid),
       .req_in_ready     (req_in_ready),

@@ -235,6 +235,13 @@ module mhn_trk_entry
 
   assign stash_comp_done = (phase_q == PH_STASH) ? prog_q.rsp1_done : prog_q.comp2_done;
 
+  // A lost-entry hit is masked while the Evict is due, so the Evict waits on
+  // the registered re-install state alone, which keeps the lost-entry compare
+  // off the lookup priority.
+  logic reinstall_quiet;
+
+  assign reinstall_quiet = (reinstall_q == RI_IDLE);
+
   mhn_trk_stash u_stash (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -244,7 +251,7 @@ module mhn_trk_entry
       .opcode         (opcode_q),
       .state          (state_q),
       .comp_done      (stash_comp_done),
-      .reinstall_idle (reinstall_idle),
+      .reinstall_idle (reinstall_quiet),
       .offer_taken    (offer_taken),
       .answer_valid   (answer_valid),
       .answer_accept  (answer_accept),
