@@ -134,11 +134,10 @@ not counted. Flip-flops inside the RAM macros are not counted by either tool.
 3.2 Results
 -----------
 
-The table below gives the figures measured by ``make synth`` on the full configuration with the
+The table below gives the figures measured by ``make synth`` on the full configuration with
+home-side stashing, on a clean copy of commit ``267a815``, the RTL of release 1.1. The slice has the
 banked directory (eight banks of 256 rows) and the line store of the data buffer in register-file
-macros. The same run on the slice with the line store in flip-flops counted 27,276 flip-flops by
-the register record and 27,975 by Yosys, with +40 ps by the layout estimate, so the register files
-free 3,212 and 3,207.
+macros. Section 3.4 gives the earlier runs on the stash RTL and what changed between them.
 
 .. list-table::
    :header-rows: 1
@@ -149,31 +148,31 @@ free 3,212 and 3,207.
      - State
    * - Flip-flops outside the macros, register record of synthesis
      - at most 28,000
-     - 24,064
+     - 24,552
      - met
    * - Flip-flops outside the macros, Yosys ``stat``
      - at most 28,000
-     - 24,768
+     - 25,577
      - met
    * - Flip-flops freed by the register-file line store, Yosys ``stat``
      - at least 2,500 (architecture, section 16.1)
-     - 3,207
+     - 3,207, measured before stashing and not repeated (section 3.5)
      - met
    * - Worst setup slack at the slow corner, layout estimate of synthesis
      - at least 0 ps
-     - +21 ps
+     - +51 ps
      - met
    * - Worst setup slack at the slow corner, ideal clocks, wires by fan-out
      - (reported only)
-     - -916 ps
+     - -1,215 ps
      - before any repair
    * - Cells
      - (reported only)
-     - 215,811
+     - 225,649
      -
 
-The flip-flops of each unit instance are given in the table below, with the architecture's budget
-for the units inside each instance and the Yosys count with the line store in flip-flops.
+The flip-flops of each unit instance are given in the table below, with the Yosys count of the
+last run before stashing and the architecture's budget for the units inside each instance.
 
 .. list-table::
    :header-rows: 1
@@ -181,11 +180,11 @@ for the units inside each instance and the Yosys count with the line store in fl
    * - Instance
      - Register record
      - Yosys
-     - Yosys, store in flip-flops
+     - Yosys before stashing
      - Budget
    * - ``u_trk`` (trackers, ``mhn_haz``, ``mhn_binv``, CompAck table)
-     - 10,843
-     - 11,484
+     - 11,092
+     - 12,053
      - 11,484
      - 9,900
    * - ``u_dir`` (pipeline, retire table, ``mhn_vic``)
@@ -196,7 +195,7 @@ for the units inside each instance and the Yosys count with the line store in fl
    * - ``u_dat`` (with ``mhn_amo``)
      - 2,622
      - 2,635
-     - 5,842
+     - 2,635
      - 5,100
    * - ``u_axi``
      - 1,408
@@ -204,8 +203,8 @@ for the units inside each instance and the Yosys count with the line store in fl
      - 1,408
      - 1,600
    * - ``u_snp``
-     - 911
-     - 955
+     - 1,048
+     - 1,093
      - 955
      - 1,000
    * - ``u_req_in``
@@ -214,8 +213,8 @@ for the units inside each instance and the Yosys count with the line store in fl
      - 605
      - 500
    * - ``u_csr``
-     - 464
-     - 470
+     - 561
+     - 567
      - 470
      - 800
    * - ``u_rst_sync``
@@ -223,18 +222,181 @@ for the units inside each instance and the Yosys count with the line store in fl
      - 2
      - 2
      -
+   * - Top level (registered slice index)
+     - 5
+     - 5
+     - 0
+     -
    * - Total
-     - 24,064
+     - 24,552
+     - 25,577
      - 24,768
-     - 27,975
      - 27,600
 
 The budgets are those of the architecture with the banked row array (``mhn_dir`` pipeline 3,100 and
 ``mhn_vic`` 4,100, the channel registers of 1,500 being spread over the units). The slice meets the
-target by 3,232 flip-flops (Yosys), while the trackers, the intake and, by 9, the directory are
-above their unit budgets. In ``u_trk`` Yosys counts 641 more than the register record, mostly
-because its FSM pass recodes the phase and re-install state of every tracker as one-hot (ten and
-six bits in place of four and three).
+target by 2,423 flip-flops (Yosys), while the trackers, the intake, the snoop engine and, by 9, the
+directory are above their unit budgets. In ``u_trk`` Yosys counts 961 more than the register
+record (641 before stashing), because its FSM pass recodes four registers of every tracker as
+one-hot. The phase takes eleven bits in place of four, the re-install state and the stash stage
+six each in place of three, and the flow variant four in place of two.
+
+3.3 Flip-flops of home-side stashing
+------------------------------------
+
+Stashing added 483 flip-flops by the register record and 804 by Yosys, in three units. The five
+of the registered slice index in the top level (section 3.4) are not counted here. The
+registers are listed in the table below. The only state added to each tracker is its 3-bit stash
+stage. The target, the requester and the TxnID of an accept are kept in registers that the tracker
+already had.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Registers added
+     - Register record
+     - Yosys
+   * - ``u_trk``
+     - Stash stage of each tracker (3 x 64), output register of the offers (valid, tracker,
+       target and line, 50) and the pointer of their round-robin pick (7)
+     - +249
+     - +569
+   * - ``u_snp``
+     - Held offer (49), an open bit per tracker (64), answer register (16), offer state, room,
+       turn and SNP out select (5), and the three counter pulses
+     - +137
+     - +138
+   * - ``u_csr``
+     - Offer, accept and decline counters (3 x 32) and ``CTRL.STASH_EN``
+     - +97
+     - +97
+   * - Total
+     -
+     - +483
+     - +804
+
+Of the 569 in ``u_trk`` by Yosys, 320 come from its one-hot recoding. The tracker, target and line
+of an offer are registered twice, 49 bits in the output register of the trackers and 49 in the
+held offer of the snoop engine.
+
+3.4 Timing
+----------
+
+The slack by ideal clocks is measured before timing repair and without a clock tree, so only the
+slack of the layout estimate is judged. The unrepaired figure is listed because it shows the
+longest logic. In the run of section 3.2 the latest path runs from the stash stage of a tracker
+(``u_stash.stage_q``) to a bit of the source of the lookup that D0 registers (``u_dir.op_d0``),
+with 51 ps to spare. It is the Evict request of a declined write stash, which picks the opcode and
+source of the granted lookup after the arbiter of the 64 trackers.
+
+Three earlier runs of ``make synth`` were made on the stash RTL. The first, on commit ``8720575``
+with the trackers in their earlier files, met the clock by 32 ps. Its latest paths are given in
+the table below, four between registers and the latest of each kind that touches a port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack
+   * - ``u_dir.u_retire.active_set``
+     - ``u_dir.op_d0`` (``src_id`` of the request)
+     - +32 ps
+   * - ``u_dir.op_d0``
+     - ``u_dir.u_vic.choice_d3``
+     - +42 ps
+   * - ``opcode_q`` of tracker 15
+     - ``phase_q`` of tracker 23
+     - +44 ps
+   * - ``opcode_q`` of tracker 15
+     - ``phase_q`` of tracker 36
+     - +51 ps
+   * - ``u_req_in.intake_flit``
+     - ``req_in_ready``
+     - +56 ps
+   * - ``dat_in_flit``
+     - ``u_dat.u_read.u_r_skid.main_data``
+     - +101 ps
+   * - ``apb_paddr``
+     - ``apb_prdata``
+     - +153 ps
+
+The first path passes through stash logic of the trackers at two points. The retire table sends the
+set and way of an entry that it found uncorrectable as the lost-entry pulse, and every tracker
+compares them with its lock in the same cycle (``lost_hit``). The Evict of a declined write stash
+is asked for only while no re-install is due, so ``lost_hit`` now reaches the lookup request of the
+tracker (``evict_want`` in ``lookup_prio``) and from there the lookup arbiter of the 64 trackers.
+Before stashing the lookup request was read from registers alone. After the grant, the lookup port
+selects the stash target of the granted tracker and then its bit of the offline mask
+(``stash_go``), which chooses ``src_id`` and the opcode of the request that D0 registers. The
+netlist keeps no names inside the path, so the route is inferred from the RTL, from the endpoint (a
+bit of ``src_id``) and from the shape of the path, a long chain of the arbiter followed by twelve
+levels of select logic after the buffers of the grant. The third and fourth paths run from the
+opcode of one tracker to the phase of another. The opcode now reaches the lookup request through
+``lost_hit``, because a write stash that is making its Evict takes no re-install, which is the
+likely route. The path that was latest before stashing, through the victim compare and the PLRU
+walk to ``u_vic.choice_d3``, now has 42 ps to spare (21 ps before).
+
+Two further syntheses on copies of the RTL, each with one stash term taken out, show how the
+latest paths move. They ran with the same libraries, constraints and layout estimate as ``make
+synth``, but not through a make target, and the changed lines are not a design change. The
+results are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Four latest paths between registers
+     - Path from ``strap_slice_idx`` to ``req_in_ready``
+   * - As committed (section 3.2)
+     - +32 to +51 ps, as listed above
+     - not among the four latest between ports (the last +184 ps)
+   * - ``stash_go`` from ``CTRL.STASH_EN`` alone
+     - +59 to +81 ps, the latest from the retire table to the state of a tracker, none to
+       ``op_d0``
+     - -28 ps
+   * - Evict request without ``lost_hit``
+     - +75 to +106 ps, the latest from ``op_d2`` to ``u_vic.second_refill_index_d3``, none from
+       the retire table
+     - +13 ps
+
+Without either term the latest path between registers gained 27 ps or 44 ps. The gains are of
+the same order as the movement of paths that the changed lines do not touch. The path from the
+straps through the intake to ``req_in_ready`` holds no stash logic, yet its estimate moved by over
+200 ps between these three netlists, and the third path of the committed run (+44 ps) was not
+among the four latest of the first copy. The cost of each term therefore cannot be told apart from
+the spread of the estimate, but both terms lie on the latest path, and a move of this size is
+larger than the 32 ps margin, which is listed in section 6.
+
+The second, on commit ``11adde4``, which splits the logic of the trackers into more modules,
+counted the same 24,547 and 25,572 flip-flops but missed the clock by 22 ps by the layout estimate.
+Its latest path ran from ``strap_slice_idx`` through the address check of the intake
+(``check_fail``, ``decision`` and ``intake_fire``) to ``req_in_ready``, a path between ports that
+holds no stash logic and gets 20 % of the period. Two changes of the RTL followed in commit
+``267a815``. The address check now takes a copy of the slice index registered in the top level,
+because the strap is static out of reset and REQ opens only after the scrub. The Evict request
+waits on the registered re-install state instead of ``reinstall_idle``, which held the lost-entry
+compare, because a lost entry is masked while the Evict is due and both forms agree. The third run
+is that of section 3.2.
+
+The bank select and read mux were timed on the netlist of the last run before stashing, with
+ideal clocks and wires estimated from the area, before repair. The read path from a macro output
+(218 ps clock-to-output in the 256 x 256 macro) through the bank mux to ``read_row_d2`` arrives at
+477 ps, with 2,064 ps to spare. The bank select from ``op_d1`` to ``read_row_d2`` has 1,287 ps to
+spare and the read enable from ``op_d0`` to the macros 1,038 ps. The D4 write address from
+``set_d4`` to the macro address pins misses by 218 ps before repair, because one unsized gate
+drives the 16 address loads of a bank. These four figures come from the timing report of synthesis
+on the netlist, not from a make target, and only the layout estimate above covers them after
+repair.
+
+3.5 Earlier changes
+-------------------
+
+The figures of this section were measured by ``make synth`` before stashing. The same run on the
+slice with the line store in flip-flops counted 27,276 flip-flops by the register record and
+27,975 by Yosys (5,842 in ``u_dat``), with +40 ps by the layout estimate, so the register files
+free 3,212 and 3,207.
 
 The line store took 4,096 data flip-flops out of ``u_dat``, which the six ``fakeregfile_32x46``
 macros now hold. The byte valids and full bits (528) stay in flip-flops, because every write's mask
@@ -279,22 +441,6 @@ which saved 1,088. The round-robin arbiters keep their last grant as a pointer i
 which saved 504, 477 of them in ``u_trk``. The atomic ALU writes its results straight into the
 buffer lines instead of into its own window registers, and each buffer line keeps one
 write-pending bit, which saved 511 in ``u_dat``.
-
-The slack by ideal clocks is measured before timing repair and without a clock tree, so only the
-slack of the layout estimate is judged. The unrepaired figure is listed because it shows the
-longest logic. The latest path of the layout estimate runs from the line of the operation in D1
-(``op_d1``) through the compare with every victim entry, which keeps the back-invalidation target
-off the line of an operation behind, and the walk of the 63-bit victim PLRU, to the registered
-target of D2 (``u_vic.choice_d3``), with 21 ps to spare.
-
-The bank select and read mux were timed on the netlist of the same run, with ideal clocks and
-wires estimated from the area, before repair. The read path from a macro output (218 ps
-clock-to-output in the 256 x 256 macro) through the bank mux to ``read_row_d2`` arrives at 477 ps,
-with 2,064 ps to spare. The bank select from ``op_d1`` to ``read_row_d2`` has 1,287 ps to spare and
-the read enable from ``op_d0`` to the macros 1,038 ps. The D4 write address from ``set_d4`` to the
-macro address pins misses by 218 ps before repair, because one unsized gate drives the 16 address
-loads of a bank. These four figures come from the timing report of synthesis on the netlist, not
-from a make target, and only the layout estimate above covers them after repair.
 
 4 Layout of the reduced build
 =============================
@@ -358,14 +504,14 @@ responses and the checks of the reference model run as on the RTL.
 4.2 Results
 -----------
 
-The table below gives the figures of one run of ``make pnr`` on the banked
-directory (two banks, each of 15 macros of 128 x 64) with the line store in
-six register files of 32 x 46, on a copy of the working tree with the RTL as
-committed. Slacks are taken after extraction of the routed design. The run
-was made from a build folder other than ``build``, so its gate-level step
-found no file list (the file lists of ``dv/gate`` name ``build/pnr``), and
-``make gate`` was run again on the same netlist from ``build``, where both
-tests passed.
+The table below gives the figures of one run of ``make pnr`` with home-side stashing, on the
+banked directory (two banks, each of 15 macros of 128 x 64) with the line store in six register
+files of 32 x 46. The run was made from the default build folder of a copy of the repository at
+commit ``881b372``, whose RTL, constraints and layout settings are those of commit ``8720575``
+(section 3.2). The copy keeps the run apart from later changes in the working tree, and its
+gate-level step finds the file lists of ``dv/gate``. The synthesis and layout of a run from
+another build folder on the working tree at ``8720575`` gave the same netlists, byte for byte.
+Slacks are taken after extraction of the routed design.
 
 .. list-table::
    :header-rows: 1
@@ -376,7 +522,7 @@ tests passed.
      - State
    * - Synthesized cells and registers
      - (reported only)
-     - 96,175 and 13,911
+     - 99,342 and 14,194
      -
    * - Every net routed
      - yes
@@ -388,19 +534,19 @@ tests passed.
      - met
    * - Setup slack, WC (SS, 0.63 V, 100 C)
      - at least 0 ps
-     - +274.30 ps
+     - +260.85 ps
      - met
    * - Hold slack, WC
      - at least 0 ps
-     - +53.80 ps
+     - +51.04 ps
      - met
    * - Setup slack, BC (FF, 0.77 V, 25 C)
      - at least 0 ps
-     - +384.89 ps
+     - +377.65 ps
      - met
    * - Hold slack, BC
      - at least 0 ps
-     - +18.91 ps
+     - +13.04 ps
      - met
    * - Equivalence of the routed netlist
      - proved
@@ -417,12 +563,16 @@ tests passed.
      - met
    * - Design area (cells and macros), die
      - (reported only)
-     - 25,700 um2 at 42 % utilization, 36 macros
+     - 26,165 um2 at 42 % utilization, 36 macros
      -
 
-The times of the run are listed in the table below. The machine had eight
-cores, with the router set to two and other work using the rest, so the wall
-times are only a guide.
+Against the run before stashing, synthesis gave 3,167 more cells and 283 more registers, the
+design area grew by 465 um2, and the setup slack at WC fell from +274.30 ps to +260.85 ps.
+``gate_traffic`` runs the test ``random``, which sends no stash request, so its figures are those
+of the run before stashing.
+
+The times of the run are listed in the table below. The machine had eight cores, with the router
+set to four and other work using the rest, so the wall times are only a guide.
 
 .. list-table::
    :header-rows: 1
@@ -430,14 +580,16 @@ times are only a guide.
    * - Step
      - Wall time
    * - Synthesis
-     - 103 s
-   * - Flow up to the final report, 2 cores
-     - 596 s
+     - 68 s
+   * - Flow up to the final report, 4 cores
+     - 397 s
    * - Equivalence check of the routed netlist
-     - 235 s
-   * - ``make gate`` (``gate_reset`` 2.0 s and ``gate_traffic`` 13.3 s of
-       processor time)
+     - 95 s
+   * - Gate-level tests (``gate_reset`` 1.6 s and ``gate_traffic`` 13.2 s of processor
+       time)
      - about 10 s
+   * - Whole ``make pnr``
+     - 574 s
 
 5 Equivalence check settings
 ============================
@@ -537,6 +689,13 @@ The open points of the implementation flows are listed in the table below.
    * - The minimum output delay is 0 % of the period on every output.
      - Hold at the receiving side is not budgeted beyond the clock
        uncertainty.
+   * - The full configuration meets the clock by 51 ps by the layout estimate, and its latest
+       path runs from the stash stage of a tracker through the lookup arbiter and the offline
+       select of the stash target to D0 (section 3.4).
+     - The estimate of a path that holds no stash logic moved by over 200 ps between netlists
+       of nearly the same RTL, so a small change in any unit can take the slack below zero. On
+       commit ``11adde4`` the path from ``strap_slice_idx`` to ``req_in_ready`` missed by 22 ps
+       before the slice index was registered.
    * - The file lists of ``dv/gate`` name ``build/pnr/gate/netlist.f``.
      - ``make pnr`` with another ``BUILD_DIR`` fails its gate-level step, and
        ``make gate`` must then be run from the default build folder.
