@@ -585,6 +585,52 @@ units in every testbench that holds them.
      - Reservation of unowned idle lines only, frees by owners only, one
        memory write per line at a time, and no leak of idle lines.
 
+Home-side stashing added the assertions below to the checkers of the units
+and of the top level. Each is bound in every testbench that holds its unit,
+the two top-level benches included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Stash checks
+   * - ``dv/chk/mhn_trk_chk.sv``
+     - ``mhn_trk``
+     - An offer is held until the snoop engine takes it, is made only after
+       the Comp of its requester has been sent, and names the target and
+       line of its tracker's stash. A tracker has at most one offer open,
+       and an answer comes only to an open offer. The second operation of a
+       write stash is an Evict of t, made while the tracker holds its lock,
+       and it is the only Evict that a tracker makes for another request. A
+       write stash goes ahead only by a lookup from t, and a StashOnce looks
+       up only after its accept.
+   * - ``dv/chk/mhn_snp_chk.sv``
+     - ``mhn_snp``
+     - An offer is held until it is taken, and a tracker has one offer at a
+       time. A SnpStash goes once to the target of its offer, and the offer
+       counter pulses in the cycle after each SnpStash is sent. An answer
+       comes only to an owed offer, an accept only after its SnpStash has
+       left, and the accept and decline pulses go with answers of sent
+       offers only. A tracker with an open offer has no snoop job.
+   * - ``dv/chk/mhn_top_chk.sv``
+     - ``mhn_top``
+     - A SnpStash carries a tracker index as TxnID and zero forwarding
+       fields. ``pass_dirty`` of DAT out is set when Resp is UD and only
+       then.
+   * - ``dv/chk/mhn_csr_chk.sv``
+     - ``mhn_csr``
+     - STASH_EN is clear in reset and changes only in the cycle after a CTRL
+       write with byte strobe 0.
+   * - ``dv/chk/mhn_req_in_chk.sv``
+     - ``mhn_req_in``
+     - A write stash is allocated only for an I/O requester.
+
+No assertion checks that every offer is answered. At the end of a
+top-level test the requester checker reports an offer that a core never
+answered, and the drain and the cycle watchdog of the testbench catch an
+accept that the slice never serves (section 10.1).
+
 5 Limits
 ========
 
@@ -1019,27 +1065,55 @@ be in only one of them.
 holds the following tests:
 
 * every unit test, at one seed;
-* every directed top-level test, in the full and in the layout build;
+* every directed top-level test in the full build, and many of them also in
+  the layout build (names ending in ``_pnr``);
 * every test that measures a target: the zero-load latency
   (``top_latency``, ``top_latency_pnr``), the throughput with paced and with
   random arrivals at one seed each (``top_throughput_455``,
   ``top_throughput_poisson_455``) and the overflow ratio (``top_ovf_ratio``);
 * one seed of each random test.
 
-``dv/regress.list`` holds the second seeds of the unit tests, the further
-seeds of the random top-level tests, the long victim directory churns
-(``top_vic_random_2``, ``top_vic_random_3``) and the throughput runs at
-other seeds and offered rates. ``make regress`` runs both lists, and
-``make test-times`` runs both and rewrites ``scripts/test_times.tsv``, the
-processor seconds of each test, by which the runner starts the longest
-tests first.
+Of its 297 tests, 82 run a unit bench, 144 the full top-level bench and 71
+the layout one. Home-side stashing added 21 of them: ``snp_stash``,
+``trk_stash`` and the 19 top-level tests ``top_stash_*`` of section 10.
 
-With the register-file line store both lists were run on the committed
-sources: ``make test`` passed 275 tests with ``top_ovf_ratio`` a known issue,
-and the 50 tests of ``dv/regress.list``, run by ``scripts/run_tests.py
---list dv/regress.list`` (the part of ``make regress`` that ``make test``
-does not run), all passed. ``scripts/test_times.tsv`` was not rewritten, so
-each new test is taken to be as long as the longest and starts first.
+``dv/regress.list`` holds 53 tests: further seeds of 21 unit tests, the
+more seeds of the random top-level tests, the long victim directory
+churns (``top_vic_random_2``, ``top_vic_random_3``), the long stash mixes
+(``top_stash_random_long``, ``top_stash_random_long_vic_off``,
+``top_stash_random_long_pnr``) and the throughput runs at other seeds and
+offered rates. ``make regress`` runs both lists, and ``make test-times``
+runs both and rewrites ``scripts/test_times.tsv``, the processor seconds of
+each test, by which the runner starts the longest tests first.
+
+With home-side stashing both lists were run on the committed sources, each
+in a clean copy on the eight-core machine while other work ran. The results
+are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Sources
+     - Result
+     - Wall time
+     - Processor time (s)
+   * - ``make test``
+     - commit 11adde4
+     - 296 passed, 0 failed, ``top_ovf_ratio`` a known issue
+     - 5 min 15 s
+     - about 2,260
+   * - ``make test-times`` (both lists)
+     - commit 267a815
+     - 349 passed, 0 failed, ``top_ovf_ratio`` a known issue
+     - 8 min 38 s
+     - about 3,600
+
+The later commit changes the RTL of the intake (a registered slice index for
+the address check) and of the trackers (the Evict request of a re-install
+taken from registered state). ``make test`` was not run alone on it, and its
+tests passed there as part of ``make test-times``. ``scripts/test_times.tsv``
+was rewritten from the ``make test-times`` run and committed.
 
 ``make test`` also writes the verdict of each test it ran to
 ``build/tests/results.tsv``, headed by a SHA-1 hash of ``rtl/``, ``dv/``,
@@ -1139,6 +1213,11 @@ points are listed in the table below.
    * - ``mhn_cov_rf_ram.c_read_with_write``
      - A read and a write of different rows in one cycle
 
+Home-side stashing adds the 22 port cover points of ``mhn_cov_stash``, bound
+to ``mhn_top`` in both top-level benches and listed in section 10.3, and the
+point ``mhn_cov_req.c_err_class_write_stash``, a write stash from a core that
+fails the class check.
+
 8.2 Scopes
 ----------
 
@@ -1161,16 +1240,21 @@ points are listed in the table below.
      - With the regression
 
 The CI scope is the part of the CI list named in ``dv/coverage_ci.txt``,
-chosen so that coverage fits the time of continuous integration. Its 26
-tests were picked from the coverage data of each test of an earlier, wider
+chosen so that coverage fits the time of continuous integration. It holds 33
+tests. The first 26 were picked from the coverage data of each test of an earlier, wider
 scope of 72 tests (the directed top-level tests of the full build under about
 12 processor seconds in the simulator, six tests of the layout build and the
 atomic ALU and intake benches), one at a time by the lines, branches and
 cover points that a test adds per processor second, until every line, branch
 and cover point that the 72 tests reached was reached. The main tests of the
 atomic ALU bench and of the request types were then added for margin, and
-``dat_buffer`` was added with the line store in register files. The tests are
-listed in the table below.
+``dat_buffer`` was added with the line store in register files. Seven
+top-level stash tests were added with home-side stashing, for every stash
+request with accept, decline and no offer, the error answers, the changes of
+STASH_EN and of the offline mask against open offers, the forwarded
+StashOnce and the class check of write stashes. They were named for these
+cases, not picked from coverage data. The tests are listed in the table
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1186,6 +1270,11 @@ listed in the table below.
        ``top_ecc_report_queue``, ``top_ecc_inflight``,
        ``top_ecc_retire_full``, ``top_purge_regs``,
        ``top_purge_victim_locked``
+   * - Top level, home-side stashing
+     - ``top_stash_requests``, ``top_stash_no_offer``,
+       ``top_stash_err_answer``, ``top_stash_accept_after_disable``,
+       ``top_stash_offline_fence``, ``top_stash_once_forward``,
+       ``top_stash_field_checks``
    * - Top level, layout build
      - ``top_vic_all_pinned_pnr``, ``top_vic_purge_draining_race``,
        ``top_purge_meets_promotion_pnr``, ``top_ecc_traffic_pnr``
@@ -1231,69 +1320,81 @@ simulator in ``make test``, so each CI test keeps its verdict from the
 simulator, and the coverage step adds the Verilator verdict of the tests it
 runs.
 
-One ``make coverage`` run of the CI scope, at three jobs on the shared machine
-and with g++ 12, because clang was not installed there, passed with 98.4 % of
-lines (1,332 of 1,353) and 96.9 % of branches (837 of 864). Every cover point
-was hit but the excluded one, and all 26 tests passed in Verilator. The run
-took 1,620 processor seconds (builds 1,318, runs 301) and 575 s of wall time.
-The run of 38 tests, which did not yet hold the three cover points of
-``mhn_cov_rf_ram``, reached the same lines and branches and the same other
-cover points. The two lines of ``rtl/dat`` that no test reaches are the
-``default`` arms of two ``unique case`` statements of the atomic unit (the run
-state and the operand size), which no encoded state or size takes. The lines
-and branches of each unit are listed in the table below.
+One ``make coverage`` run of the CI scope with home-side stashing, on the
+committed sources (commit 11adde4) in a clean copy on the eight-core machine
+while other work ran, passed with 98.3 % of lines (1,414 of 1,438) and
+95.8 % of branches (914 of 954). Every cover point was hit or excluded, the
+22 of ``mhn_cov_stash`` included, and all 33 tests passed in Verilator. The
+run took 950 processor seconds (builds 740, runs 209) and 267 s of wall
+time. It was not repeated on commit 267a815, which changed the intake and
+the trackers after it. The lines and branches of each unit are listed in the
+table below, in percent.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Lines
-     - Branches
+     - Lines (%)
+     - Branches (%)
    * - ``rtl/amo``
-     - 100/100 (100.0 %)
-     - 24/24 (100.0 %)
+     - 100.0
+     - 100.0
    * - ``rtl/axi``
-     - 21/21 (100.0 %)
-     - 28/30 (93.3 %)
+     - 100.0
+     - 93.3
    * - ``rtl/binv``
-     - 38/39 (97.4 %)
-     - 32/34 (94.1 %)
+     - 97.4
+     - 94.1
    * - ``rtl/common``
-     - 52/52 (100.0 %)
-     - 40/40 (100.0 %)
+     - 100.0
+     - 100.0
    * - ``rtl/csr``
-     - 126/127 (99.2 %)
-     - 45/48 (93.8 %)
+     - 99.3
+     - 93.8
    * - ``rtl/dat``
-     - 172/174 (98.9 %)
-     - 142/142 (100.0 %)
+     - 98.9
+     - 100.0
    * - ``rtl/dir``
-     - 259/259 (100.0 %)
-     - 113/114 (99.1 %)
+     - 100.0
+     - 99.1
    * - ``rtl/haz``
-     - 29/29 (100.0 %)
-     - 22/22 (100.0 %)
+     - 100.0
+     - 100.0
    * - ``rtl/req_in``
-     - 112/112 (100.0 %)
-     - 44/44 (100.0 %)
+     - 100.0
+     - 100.0
    * - ``rtl/snp``
-     - 103/105 (98.1 %)
-     - 59/62 (95.2 %)
+     - 97.2
+     - 91.5
    * - ``rtl/trk``
-     - 284/299 (95.0 %)
-     - 262/278 (94.2 %)
+     - 95.2
+     - 92.8
    * - ``rtl/vic``
-     - 36/36 (100.0 %)
-     - 26/26 (100.0 %)
+     - 100.0
+     - 100.0
    * - Total
-     - 1,332/1,353 (98.4 %)
-     - 837/864 (96.9 %)
+     - 98.3 (1,414 of 1,438)
+     - 95.8 (914 of 954)
+
+The run before stashing, of the 26 earlier tests with g++ 12 at three jobs,
+passed with 98.4 % of 1,353 lines and 96.9 % of 864 branches in 1,620
+processor seconds (builds 1,318, runs 301) and 575 s of wall time. Against
+it the branch figure fell most in ``rtl/snp`` (95.2 to 91.5 %) and
+``rtl/trk`` (94.2 to 92.8 %), the units that hold the offers and the stash
+flows. The lines and branches that the stash run missed in these units
+were not reviewed. In the run before stashing the two lines of ``rtl/dat``
+that no test reached were the ``default`` arms of two ``unique case``
+statements of the atomic unit (the run state and the operand size), which
+no encoded state or size takes. The run of 38 tests, which did not yet hold
+the three cover points of ``mhn_cov_rf_ram``, reached the same lines and
+branches and the same other cover points as that run.
 
 8.3 Whole regression
 --------------------
 
-One ``make coverage COVERAGE_SCOPE=regress`` run covered both lists as they
-stood before the top-level tests of the flows, errors and registers of the
+``make coverage COVERAGE_SCOPE=regress`` has not been run with home-side
+stashing, so no figure of the whole regression holds the stash RTL or the
+stash tests. The last run covered both lists as they stood before the top-level tests of the flows, errors and registers of the
 specification (``top_flows_*``, ``top_spec_*``) were added: 254 tests, of
 which the 53 of the two directory benches are excluded and ``top_ovf_ratio``
 is left out as a known issue. The other 201 passed in Verilator. The run also
@@ -1473,3 +1574,322 @@ work changed. A first run of the same changes, in which the mutant step
 also ran at niceness 10 after the proofs had ended, took 2,606 s and 3,618
 processor seconds (coverage 856 s and 1,057, mutants 514 s and 662).
 
+10 Home-side stashing tests
+===========================
+
+10.1 Environment
+----------------
+
+The stash flows are tested at the top level in the environment of the other
+top-level tests (``dv/env``), and in the benches of the trackers, the snoop
+engine, the intake, the registers and the data buffer.
+
+Each requester model answers every SnpStash it receives by the rules for
+stash targets (interface specification, section 14.5). A core declines when
+it holds the line in any state, has a request of the line open (a request
+refused with RetryAck and not yet resent, an Evict or WriteBackFull, its own
+StashOnce before the Comp, or an accepted stash), has no room for the line,
+or is being taken offline. Otherwise it accepts or declines by the policy
+that the test sets: always accept, always decline, or accept at the rate of
+``+stash_accept``. An accept opens a transaction under a new TxnID, which
+holds the line and a place in the cache until its CompAck. In random traffic
+the cores send StashOnceUnique and StashOnceShared, and the I/O requesters
+any of the four stash requests, at the rate of ``+stash_pct``, naming a
+random core.
+
+The reference model follows CTRL.STASH_EN and the offline mask from the APB
+writes that the slice takes, from the cycle after their access phase. It
+decides for each write stash whether it went ahead, and checks its Comp
+against that decision: Comp OK before the write response for one that went
+ahead, and after the BRESP with the write error in it for one that did not.
+It predicts the entry after each stash (EX(t) after an accept, INV after a
+declined write stash, unchanged after a declined StashOnce), checks the
+CompData of an accept as the read by t, and counts the offers, accepts,
+declines, error answers and unsent offers of each slice. The scoreboard
+checks the data of every stash CompData as a read of the line by t.
+
+The requester checker (``mhn_req_check``) follows the flits of the mesh
+alone and checks rules 12 to 16. Every delivered offer gets one answer with
+Resp I, err OK and no PassDirty, and a decline carries DBID 0. A core does
+not accept while it may hold the line, has a transaction of the line open,
+or is being taken offline, and the TxnID of an accept is not in use. The
+CompAck of an accepted stash returns the DBID of its CompData. On the slice
+side it checks that a SnpStash is not presented before the Comp of its stash
+has been presented, that one slice has at most one offer of a line open at a
+core, and that CompData under a TxnID that no request of the core holds
+follows an accept that the slice has taken, with PassDirty only on UD.
+
+The stash tests add a port monitor that logs every snoop, answer, CompData,
+Comp, CompAck, request and memory access of both slices. Each test compares
+CNT_STASH_OFFER, CNT_STASH_ACCEPT and CNT_STASH_DECLINE of each slice with
+the counts of this log. The cycle watchdog of the environment stops a test
+when no port of either slice transfers for 20,000 cycles, and the drain at
+the end of a test waits for every open transaction, so an offer that is
+never answered or an accept that is never served ends the test.
+
+10.2 Tests
+----------
+
+The top-level stash tests are in ``dv/tests/mhn_tests_stash.svh``. Each is
+listed in the table below with what it drives and what it checks beyond the
+checks of the environment. ``top_stash_requests``,
+``top_stash_decline_cleanunique``, ``top_stash_ack_table`` and
+``top_stash_random`` also run in the layout build (``_pnr``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``top_stash_requests``
+     - Each of the four requests, accepted and declined, from the I/O
+       requester and from a core, and StashOnce with and without a sharer of
+       the line
+     - One SnpStash to t with the tracker index as TxnID and zero forwarding
+       fields, the Comp of the requester no later than the offer, the answer,
+       both CompData flits with one DBID and the granted state (UD with
+       PassDirty, UC or SC), the CompAck with that DBID, the state at t, the
+       entry in the slice and in the model, the memory reads and writes (an
+       accepted WriteUniquePtlStash reads after the BRESP of its write), and
+       a later ReadShared of another core
+   * - ``top_stash_target_holder``
+     - Write stashes of both kinds to a target that holds the line in M, E
+       or S, accepted and declined, a StashOnceUnique to the owner, and a
+       write stash and a StashOnce after a silent drop by t
+     - One snoop of t before the offer (SnpInvalidate, or SnpUnique for a
+       WriteUniquePtlStash to an owner), memory and the data of t holding
+       the old line merged with the write, the state and entry after the
+       answer, and a later ReadUnique served by t or by memory. The owner
+       declines the StashOnce and keeps EX(t) with no memory read.
+   * - ``top_stash_decline_cleanunique``
+     - Cores 0 and 1 share the line. The SnpInvalidate of a
+       WriteUniqueFullStash for core 0 is held at core 0 until its
+       CleanUnique has been taken, and core 0 declines. A second case clears
+       STASH_EN before the offer instead.
+     - One offer declined (none in the second case), one memory write, the
+       CleanUnique granted CompData UC, core 0 in E, the entry EX(0), and a
+       later WriteBackFull of core 0 checked against the I/O data
+   * - ``top_stash_busy_target``
+     - A ReadShared of t behind a WriteUniqueFullStash for t whose write
+       data is held on the mesh, a StashOnceUnique behind an Evict of t
+       whose Comp is held, and a StashOnceUnique naming its own requester
+       with either the Comp or the offer held
+     - t declines while its request is open, the ReadShared completes after
+       the offer and gets UC from memory after the write, the decline
+       precedes the Comp of the Evict, and no CompData follows a decline.
+       The requester that gets its Comp first accepts and gets UC with the
+       entry EX(t).
+   * - ``top_stash_offline_fence``
+     - An accepted StashOnce whose CompData is held on the mesh, then three
+       offers held on the mesh. t begins to decline, completes its accept,
+       evicts and is marked offline in both slices. A purge of t with
+       STASH_EN set and a StashOnce to t follow.
+     - Three offers open at the offline mark, each declined after it, the
+       entries INV, the memory writes of the write stashes, no CompData
+       after the fence, and no offer to the purged core
+   * - ``top_stash_accept_after_disable``
+     - StashOnceUnique, WriteUniqueFullStash and StashOnceShared whose
+       accept t holds while STASH_EN is cleared or t is marked offline in
+       the slice only
+     - The accept is served: CompData in UC or UD, CompAck, t in E or M and
+       the entry EX(t)
+   * - ``top_stash_once_forward``
+     - StashOnce of both kinds to a line owned clean or dirty by another
+       core, from the I/O requester, from a core and from the owner itself
+     - One SnpSharedFwd or SnpUniqueFwd to the owner after the offer, with
+       the tracker index as TxnID, FwdNID t and FwdTxnID u, no CompData from
+       the slice, the CompAck with the tracker index, and the states and
+       entry after it
+   * - ``top_stash_no_offer``
+     - Each request with STASH_EN clear and with t offline, and write
+       stashes whose STASH_EN or offline bit changes between the lookup and
+       the offer, with the snoop of a sharer held to place the change
+     - No offer, the write stash served as the plain write with its Comp
+       after the BRESP, one memory write, the entry INV, no CompData, no
+       memory read for a StashOnce, and all three counters at zero
+   * - ``top_stash_ack_table``
+     - Accepted stashes of each kind while the CompAck table is full of
+       reads whose CompAck is held, and again after it drains
+     - The DBID of the CompData is the tracker index with the table full and
+       a table entry otherwise
+   * - ``top_stash_mem_err``
+     - Read errors (SLVERR, DECERR) for an accepted WriteUniquePtlStash and
+       StashOnce, and write errors for declined write stashes of both kinds
+     - DERR or NDERR in both CompData flits with the entry EX(t), and for a
+       write error Comp OK, IRQ_STATUS.MEM_WERR, WERR_ADDR_LO and
+       WERR_ADDR_HI with the address and BRESP, and the entry INV
+   * - ``top_stash_err_answer``
+     - Answers with an error, SnpResp and SnpRespFwded to an open offer,
+       answers with no offer open, and snoop data to an open offer, each
+       sent by another core
+     - UNEXP_COUNT, UNEXP_INFO and IRQ_STATUS.UNEXP, one decline counted,
+       no CompData, the later decline of t logged as unexpected and not
+       counted again, and the offer left open by snoop data
+   * - ``top_stash_field_checks``
+     - Write stashes from a core, the undefined codes 0x0e, 0x0f, 0x14 and
+       0x17, and StashOnce from the I/O requester for cores 0, 31 and 63
+     - Comp NDERR, REQERR_SEEN and REQERR_INFO, no offer and CNT_REQ
+       unchanged for the refused requests, and no error for the StashOnce
+   * - ``top_stash_regs``
+     - ID, CTRL writes with and without byte strobe 0, two accepts, two
+       declines, a stash not offered, one offer left open, counter writes
+       and a reset
+     - ID 0x4D484E11, CTRL with STASH_EN, exact counter values on both
+       slices, five stash requests in CNT_REQ, counters cleared by any write,
+       and CTRL back to 0x00000001 after reset
+   * - ``top_stash_reset_mid``
+     - A random mix with 40 % stash requests, reset twice while an offer is
+       open and a stash CompData is on the mesh
+     - ID, CTRL and the counters in the first cycle after reset, and the
+       counters against the port log after more traffic
+   * - ``top_stash_random``
+     - A random mix with 25 % stash requests and 70 % accepts, in the full
+       build with VIC_EN clear and in the layout build with victim entries
+     - The counters against the port log, offers equal to accepts plus
+       declines, and at least one accept and one decline
+   * - ``top_stash_random_long`` (``dv/regress.list``)
+     - The same mix with 30 % stash requests and 60 % accepts at three more
+       seeds, longer, on the full build with and without VIC_EN and on the
+       layout build
+     - As ``top_stash_random``
+
+The unit benches test the stash logic of their units as listed in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``snp_stash`` (``dv/unit/snp``)
+     - Offers with accept and decline, offers dropped by STASH_EN and by the
+       offline bit of the target, answers with errors and snoop responses,
+       snoop data to an open offer, answers to no open offer, a dropped
+       offer meeting a run of answers, offers beside a long fan-out, back
+       to back offers against waiting jobs with one-cycle stalls of SNP out,
+       reset with offers open, and mixed traffic with changing enables
+     - The SnpStash fields, the enable and offline bits read when the offer
+       is loaded and not at intake, the answer routed to its tracker, the
+       counter pulses, and the turn at SNP out: a job snoop follows every
+       SnpStash while a job waits, and a held offer waits behind at most one
+       job snoop
+   * - ``trk_stash`` (``dv/unit/trk/tb_mhn_trk_stash.sv``)
+     - Directed write stashes of both kinds, accepted and declined, write
+       stashes that do not go ahead, StashOnce accepted and declined, a
+       lookup that waits for the directory port, a REPLAY of a write stash
+       and of its Evict, and a StashOnce behind a write stash of its line
+       with the offer port held
+     - The lookup from t, Comp before the offer, the memory write of a
+       WriteUniquePtlStash before its Comp and none for an accepted
+       WriteUniqueFullStash, the CompData state and source, the Evict of t
+       and the memory write after a decline, the plain lookup and BRESP of
+       a write stash that does not go ahead, no lookup of a StashOnce before
+       its accept, and the entry after each flow
+   * - ``req_in_unit``
+     - The four stash opcodes from cores and I/O requesters with targets
+       from 0 to 63, from an offline core, and the undefined codes 0x0f and 0x14
+     - The class check of write stashes, no check of the target bits, and
+       the target of the allocation equal to bits 6:1 of the request
+   * - ``csr_unit``
+     - CTRL writes with STASH_EN and strobes, offer, accept and decline
+       pulses alone and together, counter writes in the cycle of a pulse,
+       and counter wrap
+     - STASH_EN from the cycle after the access phase, the three counters,
+       clearing by any write whatever its strobes, and the event lost only
+       by the counter written
+   * - ``dat_buffer`` and the other data buffer tests
+     - CompData in UD, from memory and from the buffer
+     - ``pass_dirty`` set with UD and clear otherwise
+
+10.3 Cover points
+-----------------
+
+The port cover points of ``dv/chk/mhn_cov_stash.sv``, bound to ``mhn_top``,
+are listed in the table below. The module follows the stash requests from
+REQ in to their Comp, and the offers and answers by tracker index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Condition
+   * - ``c_full_accept``, ``c_ptl_accept``, ``c_once_unique_accept``,
+       ``c_once_shared_accept``
+     - An accept without error to the offer of each request
+   * - ``c_full_decline``, ``c_ptl_decline``, ``c_once_unique_decline``,
+       ``c_once_shared_decline``
+     - A decline without error to the offer of each request
+   * - ``c_full_no_offer``, ``c_ptl_no_offer``, ``c_once_unique_no_offer``,
+       ``c_once_shared_no_offer``
+     - The Comp of each request while STASH_EN is clear or t is offline
+   * - ``c_accept_with_error``, ``c_decline_with_error``
+     - An answer to an open offer with err other than OK
+   * - ``c_snoop_response_to_offer``
+     - A SnpResp or SnpRespFwded to an open offer
+   * - ``c_answer_without_offer``
+     - An accept or decline with no offer open
+   * - ``c_snoop_data_to_offer``
+     - Snoop data to a tracker with an open offer
+   * - ``c_stash_en_change_with_offer_open``
+     - A CTRL write that changes STASH_EN while an offer is open
+   * - ``c_offline_between_offer_and_answer``
+     - A write that sets the offline bit of a core with an offer open
+   * - ``c_comp_data_ud_pass_dirty``
+     - CompData UD with PassDirty
+   * - ``c_forwarded_stash_once``
+     - A forwarding snoop on behalf of an accepting target, with its FwdNID
+       and FwdTxnID
+   * - ``c_two_offers_open``
+     - An offer sent while another is open
+
+10.4 Planted faults
+-------------------
+
+Two deliberate faults were planted by hand in copies of the RTL and run
+against the top-level stash tests. They are not rows of the mutant table and
+no make target runs them. Both were caught, as the table below gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Caught by
+     - How
+   * - The second directory operation of a declined write stash removed
+     - ``top_stash_decline_cleanunique``
+     - The reference model saw a dataless Comp to the CleanUnique
+   * - An accept dropped when STASH_EN was cleared or the target was
+       offline
+     - ``top_stash_accept_after_disable``
+     - The cycle watchdog, no transfer for 20,000 cycles
+
+10.5 Limits
+-----------
+
+The weaknesses of the stash tests are listed below.
+
+* An accepted WriteUniquePtlStash whose memory write fails is not tested.
+* That the Comp of a WriteUniquePtlStash follows the entry of its memory
+  write is not checked at the ports. Only ``trk_stash`` checks it, on the
+  tracker alone.
+* A target with a request refused by RetryAck and not yet resent, which must
+  decline by rule 12, is reached only in the random mixes.
+* ``mhn_cov_stash`` links an offer to the last stash request that named the
+  same target, and it takes STASH_EN and the offline mask from the APB
+  writes for its no-offer points rather than from the slice.
+* The requester checker keeps only the latest stash Comp of each line for
+  its check that the Comp precedes the offer. It infers from the flits
+  whether a core may hold a line, and it cannot check that a core has room.
+  Its slice-side checks were not shown to fire on a planted fault.
+* The open-loop traffic of the throughput tests sends no stash request.
+* ``trk_stash`` is directed only, and drives no purge, lost way or
+  back-invalidation during a stash.
+* No assertion checks that every offer gets an answer. Only the end-of-test
+  check of the requester checker, the drain and the cycle watchdog catch a
+  missing one.
+* The check of the snoop bench that an offer waits behind at most one job
+  snoop was not shown to fail on a fault.
+* The coverage of the whole regression was not measured with stashing
+  (section 8.3).
