@@ -496,6 +496,13 @@ The gate-level tests are listed in the table below. They are kept out of
        the RTL testbench (64 cores, 40 requests each, on 4 sets).
      - The scoreboard, the reference model and the protocol checks of the
        environment find no error, and every request completes.
+   * - ``gate_stash``
+     - Two netlists behind the testbench crossbar, the test ``stash_random``
+       of the RTL testbench with the plusargs of ``top_stash_random_pnr``
+       (a quarter of the requests stash requests, 70 % of the allowed offers
+       accepted).
+     - As for ``gate_traffic``, with the stash flows of the reference model
+       and the requester checks of the stash rules.
 
 ``gate_traffic`` does not compare the directory contents at its quiet points,
 because the netlist holds no directory row or victim entry by name. Data,
@@ -506,12 +513,10 @@ responses and the checks of the reference model run as on the RTL.
 
 The table below gives the figures of one run of ``make pnr`` with home-side stashing, on the
 banked directory (two banks, each of 15 macros of 128 x 64) with the line store in six register
-files of 32 x 46. The run was made from the default build folder of a copy of the repository at
-commit ``881b372``, whose RTL, constraints and layout settings are those of commit ``8720575``
-(section 3.2). The copy keeps the run apart from later changes in the working tree, and its
-gate-level step finds the file lists of ``dv/gate``. The synthesis and layout of a run from
-another build folder on the working tree at ``8720575`` gave the same netlists, byte for byte.
-Slacks are taken after extraction of the routed design.
+files of 32 x 46. The run was made from the default build folder of a clean copy of commit
+``e7e91be``, whose RTL is that of release 1.1 (commit ``267a815``, section 3.2). The copy keeps the
+run apart from changes in the working tree, and its gate-level step finds the file lists of
+``dv/gate``. Slacks are taken after extraction of the routed design.
 
 .. list-table::
    :header-rows: 1
@@ -522,7 +527,7 @@ Slacks are taken after extraction of the routed design.
      - State
    * - Synthesized cells and registers
      - (reported only)
-     - 99,342 and 14,194
+     - 99,984 and 14,199
      -
    * - Every net routed
      - yes
@@ -534,19 +539,19 @@ Slacks are taken after extraction of the routed design.
      - met
    * - Setup slack, WC (SS, 0.63 V, 100 C)
      - at least 0 ps
-     - +260.85 ps
+     - +330.58 ps
      - met
    * - Hold slack, WC
      - at least 0 ps
-     - +51.04 ps
+     - +53.01 ps
      - met
    * - Setup slack, BC (FF, 0.77 V, 25 C)
      - at least 0 ps
-     - +377.65 ps
+     - +418.43 ps
      - met
    * - Hold slack, BC
      - at least 0 ps
-     - +13.04 ps
+     - +17.14 ps
      - met
    * - Equivalence of the routed netlist
      - proved
@@ -561,15 +566,19 @@ Slacks are taken after extraction of the routed design.
      - no error
      - passed, 2,558 and 2,484 requests, 1,689 reads checked, 0 errors
      - met
+   * - ``gate_stash``: random traffic with stash requests on the netlist
+     - no error
+     - passed, 1,438 and 1,647 requests, 416 offers (247 accepted, 169
+       declined), 1,069 reads checked, 0 errors
+     - met
    * - Design area (cells and macros), die
      - (reported only)
-     - 26,165 um2 at 42 % utilization, 36 macros
+     - 26,133 um2 at 42 % utilization, 36 macros
      -
 
-Against the run before stashing, synthesis gave 3,167 more cells and 283 more registers, the
-design area grew by 465 um2, and the setup slack at WC fell from +274.30 ps to +260.85 ps.
-``gate_traffic`` runs the test ``random``, which sends no stash request, so its figures are those
-of the run before stashing.
+Against the run before stashing, synthesis gave 3,809 more cells and 288 more registers, and the
+setup slack at WC rose from +274.30 ps to +330.58 ps. ``gate_stash`` runs the test
+``stash_random`` with the plusargs of ``top_stash_random_pnr``.
 
 The times of the run are listed in the table below. The machine had eight cores, with the router
 set to four and other work using the rest, so the wall times are only a guide.
@@ -580,16 +589,16 @@ set to four and other work using the rest, so the wall times are only a guide.
    * - Step
      - Wall time
    * - Synthesis
-     - 68 s
+     - 52 s
    * - Flow up to the final report, 4 cores
-     - 397 s
+     - 188 s
    * - Equivalence check of the routed netlist
-     - 95 s
-   * - Gate-level tests (``gate_reset`` 1.6 s and ``gate_traffic`` 13.2 s of processor
-       time)
-     - about 10 s
+     - 98 s
+   * - Gate-level tests (``gate_reset``, ``gate_traffic`` and ``gate_stash``, 1.3, 12.4 and 8.1 s
+       of processor time)
+     - about 11 s
    * - Whole ``make pnr``
-     - 574 s
+     - 355 s
 
 5 Equivalence check settings
 ============================
