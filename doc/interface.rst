@@ -1660,8 +1660,8 @@ No snoop, response, data or AXI access leaves the slice until a request has been
 =====================================================================================================
 
 The slice is designed for 384 MHz on ASAP7 in every configuration. The targets below are fixed by
-the requirements, and the table gives the conditions under which each is measured. No result is
-recorded here yet. Results will be given with the make target that measured them.
+the requirements, and the table gives the conditions under which each is measured. The measured
+results are kept in the README, each with the make target that measured it.
 
 ============== ====================== ================================================================
 Target         Figure                 Conditions
@@ -2050,7 +2050,7 @@ of this specification.
 * The CompData of an accepted stash claims a CompAck entry as a read does.
 
 Each counterexample in the table below was found by running the model with one of these rules
-taken out. The top-level test named with it will drive its trace once the stash flows are built.
+taken out. The top-level test named with it drives its trace.
 
 ============================================= =========================================
 Counterexample                                Top-level test

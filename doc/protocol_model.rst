@@ -583,8 +583,9 @@ stash rules, without the configuration constants at the head of their
 guards, took 167 s in a ``make model`` run.
 
 Every variant reproduced its failure in the same run, as the table below
-shows. The directed tests of section 6 were not run for this revision,
-and those of 6.22 to 6.26 are not written yet.
+shows. The directed tests of section 6 were not run for this revision.
+Those of 6.22 to 6.26 were written with the RTL of the stash flows and
+pass in ``make test``.
 
 ============================ ========== ======= ============= ==============
 Variant                      Result     States  Processor (s) Wall-clock (s)
@@ -853,8 +854,8 @@ Counterexample                         Directed test
      bit is cleared
 ====================================== ==========================================
 
-The tests of 6.22 to 6.26 are planned with the RTL of the stash flows and
-are not written yet.
+The tests of 6.22 to 6.26 were written with the RTL of the stash flows
+and pass in ``make test``.
 
 6.1 CleanUnique on a COARSE entry (``no_coarse_cleanunique_rule``,
 msg_upgrade). Core 1 holds line A in S and sends CleanUnique, which is
@@ -1104,9 +1105,8 @@ data while core 0 holds I. Failed check: a core received Comp for
 CleanUnique without a copy. An earlier run of this variant, on a text of
 msg_stash_write without the toggle of the enable bit, reached the same
 failure through a decline of core 0, whose CleanUnique was outstanding,
-as in review finding S1. ``top_stash_decline_cleanunique`` will drive
-both forms and check with the scoreboard the data that core 0 writes
-back.
+as in review finding S1. ``top_stash_decline_cleanunique`` drives both
+forms and checks with the scoreboard the data that core 0 writes back.
 
 6.23 Write stash does not snoop its target (``stash_target_not_snooped``,
 msg_stash_write). Core 0 reads line 0 and holds it in E with EX(0). The
