@@ -387,7 +387,11 @@ undecided (UNKNOWN), timed-out or erroneous task, a line it cannot parse, or
 a missing tool. A task is stopped after 600 s. ``make formal-deep`` runs the
 ``deep_`` tasks outside CI, with a limit of two hours per task: the reach
 of four moves on the full harness (``mhn_dir_inv`` deep_moves) and the
-bounded run of the cut harness (``mhn_dir_move`` deep_bounded).
+bounded run of the cut harness (``mhn_dir_move`` deep_bounded). With the
+write stash operations in the harnesses, one ``make formal-deep`` run
+(``FORMAL_JOBS=2``, on four cores of the eight-core machine) passed both:
+deep_moves reached every cover within 24 cycles in 69 s, and deep_bounded
+held every assertion for 29 cycles from reset in 164 s.
 
 The results below are those of one ``make formal`` run (``FORMAL_JOBS=2``)
 on the eight-core machine with the write stash operations in the harness,
