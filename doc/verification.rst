@@ -1330,9 +1330,13 @@ while other work ran, passed with 98.3 % of lines (1,414 of 1,438) and
 95.8 % of branches (914 of 954). Every cover point was hit or excluded, the
 22 of ``mhn_cov_stash`` included, and all 33 tests passed in Verilator. The
 run took 950 processor seconds (builds 740, runs 209) and 267 s of wall
-time. It was not repeated on commit 267a815, which changed the intake and
-the trackers after it. The lines and branches of each unit are listed in the
-table below, in percent.
+time. The coverage step of the CI run of section 9, on the RTL of release
+1.1 (commit 267a815, which registered the slice index in the top level and
+changed one input of the trackers' Evict request), gave 98.3 % of lines
+(1,415 of 1,439) and 95.8 % of branches (916 of 956), with the one line and
+two branches of the top level added and every other unit as below. The lines
+and branches of each unit of the first run are listed in the table below, in
+percent.
 
 .. list-table::
    :header-rows: 1
@@ -1502,11 +1506,11 @@ steps run one after the other.
      - 900
 
 The run time was measured by ``bash .ci/run`` on a clean clone pinned to two
-cores (``taskset -c 0,1``) of an eight-core machine, while other work ran on
-the other six cores, so the wall times are somewhat longer than on a quiet
-machine of two cores. The run installed clang 19 itself. The formal step ran
-beside the coverage and mutant steps, so its wall time is part of theirs.
-The results are listed in the table below.
+cores (``taskset -c 0,1``) of an eight-core machine. Beside it only a
+``make formal-deep`` run of under three minutes held four other cores at its
+start. The run installed clang 19 itself. The formal step ran beside the
+coverage and mutant steps, so its wall time is part of theirs. The results of
+the run with home-side stashing are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1516,50 +1520,51 @@ The results are listed in the table below.
      - Processor (s)
      - Result
    * - Install
-     - 15
+     - 16
      - (not recorded)
      - clang 19 and its packages
    * - Lint
-     - 16
-     - 24
+     - 18
+     - 26
      - PASS
    * - Elaboration
      - 1
-     - 0
+     - 1
      - PASS
    * - Tests
-     - 895
-     - 1,583
-     - 275 passed, 0 failed, ``top_ovf_ratio`` a known issue
+     - 591
+     - 1,173
+     - 296 passed, 0 failed, ``top_ovf_ratio`` a known issue
    * - Coverage, CI scope
-     - 875
-     - 1,271 (builds 1,021, runs 248)
-     - PASS, 98.4 % of lines (1,332 of 1,353) and 96.9 % of branches (837
-       of 864) over the 26 tests of the CI scope, every cover point hit but
+     - 566
+     - 797 (builds 608, runs 188)
+     - PASS, 98.3 % of lines (1,415 of 1,439) and 95.8 % of branches (916
+       of 956) over the 33 tests of the CI scope, every cover point hit but
        the excluded one
    * - Formal proofs (beside coverage and mutants)
-     - 349
-     - 328
-     - PASS, 15 tasks, the k-induction of ``mhn_dir_inv`` in 340 s
+     - 249
+     - 249
+     - PASS, 16 tasks, the k-induction of ``mhn_dir_inv`` in 212 s
    * - Mutants
-     - 296
-     - 571
-     - PASS, 35 killed, 12 equivalent by proof, 2 waived of 49
+     - 190
+     - 374
+     - PASS, 45 killed, 12 equivalent by proof, 2 waived of 59
    * - Whole run
-     - 2,098
-     - 3,801
-     - 280 passed, 0 failed
+     - 1,382
+     - 2,641
+     - 301 passed, 0 failed
 
-A second run on a clean clone of the same RTL, tests and scripts, with only
-documents and the message model changed, took 2,375 s of wall time and 4,549
-processor seconds (tests 1,138 s, coverage 865 s, formal 302 s, mutants
-345 s) and ended 280 passed, 0 failed, so the test step's processor time
-varies by about half with the machine.
+The run took 23 minutes of wall time, within the 45 minutes required and the
+half hour aimed at. The machine was quieter than in the runs before
+stashing, which is most of the difference from them, because the processor
+seconds of the unchanged test step vary by about half with the load of the
+machine.
 
-The run of the table took 35 minutes of wall time, within the 45 minutes
-required and above the half hour aimed at. Its 3,801 processor seconds take
-about 32 minutes on two idle cores. It holds the register-file line store
-with its 12 new tests and the data buffer bench in the coverage scope.
+Before stashing, with the register-file line store, the same run took 2,098 s
+of wall time and 3,801 processor seconds (tests 895 s with 275 tests,
+coverage 875 s over 26 tests, formal 349 s with the k-induction in 340 s,
+mutants 296 s over 49 rows) while other work ran on the other six cores, and
+a second run of the same sources took 2,375 s and 4,549 processor seconds.
 
 An earlier run of the same steps on the slice with the line store in
 flip-flops took 2,287 s of wall time and 4,210 processor seconds (tests
