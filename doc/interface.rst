@@ -1653,7 +1653,7 @@ runs, the slice handles the items below:
   (section 9.4).
 * A purge start is refused (section 11).
 
-No snoop, response, data or AXI access leaves the slice until a request has been accepted.
+No snoop, response, data or AXI access leaves the slice until the first REQ handshake.
 
 =====================================================================================================
 13 Targets
