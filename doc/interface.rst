@@ -29,14 +29,14 @@ One RTL source is built in the configurations below. The product configuration i
 others are selected by the macros ``MHN_CFG_PNR`` and ``MHN_CFG_PROOF``. The message set, the flows
 and the registers are the same in every configuration.
 
-==================== ============ ========== ============== =========================================
-Use                  Sets x ways  Trackers   Victim entries Notes
-==================== ============ ========== ============== =========================================
-Product, make synth  2048 x 16    64         64             8 banks of 256 rows, 56 macros
-Layout (make pnr)    256 x 16     16         16             2 banks of 128 rows, 30 macros, 29-bit tag
-Formal proof         4 x 2        4          4              2 banks of 2 rows in flip-flops
-Protocol model       1 x 1        2          1              Three cores, one I/O requester, two lines
-==================== ============ ========== ============== =========================================
+==================== =========== ======== ============== =============== ==========================================
+Use                  Sets x ways Trackers Victim entries CompAck entries Notes
+==================== =========== ======== ============== =============== ==========================================
+Product, make synth  2048 x 16   64       64             16              8 banks of 256 rows, 56 macros
+Layout (make pnr)    256 x 16    16       16             8               2 banks of 128 rows, 30 macros, 29-bit tag
+Formal proof         4 x 2       4        4              2               2 banks of 2 rows in flip-flops
+Protocol model       1 x 1       2        1              1               Three cores, one I/O requester, two lines
+==================== =========== ======== ============== =============== ==========================================
 
 In the reduced configurations the tracker index, and with it the DBID and the ARID, ranges over the
 smaller tracker count. Snoop TxnIDs of back-invalidation slots stay at 64 to 71.
@@ -480,7 +480,8 @@ memory. UC or SC means the data is clean, and I means the data is not valid. The
 neither to memory.
 
 NonCopyBackWrData of WriteUniqueFull has ``be`` all ones in both flits. For WriteUniquePtl, ``be``
-marks the bytes to write and may be zero in either flit. For AtomicStore, AtomicLoad and
+marks the bytes to write and may be zero in either flit or in both (a write of no byte, handled as
+any WriteUniquePtl). For AtomicStore, AtomicLoad and
 AtomicSwap, the operand sits in the addressed bytes of the flit whose ``data_id`` is PA[5], with
 ``be`` set on exactly those bytes. For AtomicCompare, the compare value sits in the addressed bytes
 and the swap value at byte offset (PA[5:0] XOR ``2^size``) of the same beat, so ``be`` marks
@@ -615,7 +616,7 @@ Every accepted request makes one directory update when it reaches the head of it
 (section 8.1). The update decides the snoops, the data source and the new directory entry from the
 opcode, the requester and the entry found. The tables in this section give these decisions for
 every request. Sections 9 and 14 give the cases that end in an error and the flows that are not
-built yet.
+built yet. CompDBIDResp and DBIDResp are sent after the request's directory update.
 
 6.1 Notation
 ------------
@@ -846,9 +847,12 @@ AtomicLoad, AtomicSwap, AtomicCompare           its CompData has been handed to 
 
 A tracker of ReadShared, ReadUnique, CleanUnique or MakeUnique that has nothing left but the
 CompAck when it sends the response that the requester acknowledges (a Comp, or CompData from the
-data buffer) hands its line over to a CompAck entry and completes when that response is sent. The
+data buffer) hands its line over to a CompAck entry and completes when that response is sent. A
+response counts as sent when a Comp enters the RSP out register, when CompData is handed to the
+data buffer for sending, or, for CompData streamed from memory, when its last R beat is taken. The
 response then carries the entry's DBID, 128 + e for entry e of ``NUM_ACK`` (16 in the product
-configuration), a range that no tracker index or snoop TxnID uses. The entry keeps the line, its
+configuration, 8 in the layout configuration), a range that no tracker index or snoop TxnID
+uses. The entry keeps the line, its
 way lock and its place in the order of section 8.1 until the CompAck arrives, so a later request to
 the line waits for the CompAck exactly as it would behind the tracker. If no entry is free, the
 response carries the tracker index and the tracker completes as the table gives. Forwarded reads
@@ -874,8 +878,9 @@ has arrived (rules 6 and 8 of section 5.2), and the responses of one I/O request
 order (section 8.1).
 
 A snoop response therefore never arrives for a tracker that has been reused. The CompData flits of
-a ReadOnce or an atomic, and the final Comp of an I/O write or AtomicStore, can leave after the
-tracker has been reused, so their ``dbid`` may name a tracker that already serves another request.
+a ReadOnce or an atomic, the final Comp of an I/O write or AtomicStore, and the Comp of a stash
+request can leave after the tracker has been reused, so their ``dbid`` may name a tracker that
+already serves another request.
 These requests send no CompAck, so the requester never uses that value. A back-invalidation slot
 completes when every snoop response is in and the memory write of any dirty data is entered.
 
@@ -1140,9 +1145,9 @@ memory read reaches the requester as in the list below.
   beat. Data that waited in the data buffer (for example for snoop responses) carries the more
   severe error of the two beats (NDERR over DERR over OK) in both flits. The granted state, the
   entry and the CompAck are as without error, and the data of a flit with an error is not valid.
-* An atomic whose memory read fails is aborted. Memory is not written, the entry still becomes INV,
-  and the final response carries the read error (Comp for AtomicStore, CompData with the error in
-  both flits for the others).
+* An atomic whose memory read has an error in either beat is aborted. Memory is not written, the
+  entry still becomes INV, and the final response carries the more severe error of the two beats
+  (Comp for AtomicStore, CompData with the error in both flits for the others).
 
 9.3 Memory write errors
 -----------------------
@@ -1455,7 +1460,7 @@ sharers     17:0    Sharer field, as in the main directory
 Entries are numbered from 0. A draining entry stays visible to lookups until its back-invalidation
 completes, and a request that hits it waits for that completion (section 8.7). A line is never held
 in a way of its set and in a victim entry at the same time, and no two victim entries that are not
-free hold the same line.
+free hold the same line. After reset every victim entry is free and the victim PLRU is zero.
 
 10.6 Banks and pipeline
 -----------------------
@@ -1491,7 +1496,8 @@ operation per cycle as at any other rate, unless its set or bank is held by rule
 The registers are 32 bits wide at byte offsets on the 12-bit APB address. PADDR[1:0] and PPROT are
 ignored. Every access completes without wait states (PREADY is high in every access phase from the
 second cycle after reset, so a transfer whose setup phase is in the first cycle after reset takes no
-wait state) and PSLVERR is always low. A master must not start a transfer while ``rst_n`` is low.
+wait state) and PSLVERR is always low. An access phase before the second cycle after reset waits
+for PREADY. A master must not start a transfer while ``rst_n`` is low.
 Unmapped offsets read 0 and ignore writes, bits outside the listed fields of a register read 0 and
 ignore writes, and a write to a read-only register is ignored. A write to a RW, W1C or WO register
 acts only on the bytes whose PSTRB bit is set. Counters are 32 bits and wrap. Any write clears a
@@ -1538,7 +1544,10 @@ Offset Name            Access     Reset        Fields
                                                the victim directory was full
 0x06C  CNT_BINV_OTHER  counter    0            Back-invalidations of a way in place, while
                                                VIC_EN is 0
-0x070  CNT_VIC_HIT     counter    0            Lookups that hit a victim entry
+0x070  CNT_VIC_HIT     counter    0            Lookups that find the line in a valid victim
+                                               entry and update, move or free it (a lookup
+                                               that only starts a back-invalidation in place,
+                                               replays or waits is not counted)
 0x074  TRK_HWM         RO, write  0            [6:0] highest number of busy trackers seen
                        clears                  since reset or the last write
 0x080  RETIRE0 to      RO         0            Retire table entry i at offset 0x080 + 4i:
