@@ -10,21 +10,21 @@ module mhn_dat_lines_own
     input logic clk,
 
     // Free inputs, new in every cycle
-    input logic                    alloc_valid,
-    input agent_t                  alloc_agent,
-    input logic                    alloc_operand,
-    input logic                    free_valid,
-    input logic   [  DATBUF_W-1:0] free_line,
-    input logic                    send_push_offer,
-    input logic   [  DATBUF_W-1:0] send_push_line,
-    input logic                    send_push_free,
-    input logic                    send_pop_offer,
-    input logic   [  DATBUF_W-1:0] send_pop_line,
-    input logic                    wq_push_offer,
-    input logic   [  DATBUF_W-1:0] wq_push_line,
-    input logic                    wq_pop_offer,
-    input logic   [  DATBUF_W-1:0] wq_pop_line,
-    input logic   [NUM_DATBUF-1:0] event_pending_next
+    input logic                       alloc_valid,
+    input agent_t                     alloc_agent,
+    input buf_kind_t                  alloc_kind,
+    input logic                       free_valid,
+    input logic      [  DATBUF_W-1:0] free_line,
+    input logic                       send_push_offer,
+    input logic      [  DATBUF_W-1:0] send_push_line,
+    input logic                       send_push_free,
+    input logic                       send_pop_offer,
+    input logic      [  DATBUF_W-1:0] send_pop_line,
+    input logic                       wq_push_offer,
+    input logic      [  DATBUF_W-1:0] wq_push_line,
+    input logic                       wq_pop_offer,
+    input logic      [  DATBUF_W-1:0] wq_pop_line,
+    input logic      [NUM_DATBUF-1:0] event_pending_next
 );
 
   // ==========================================================================
@@ -55,10 +55,10 @@ module mhn_dat_lines_own
   line_idx_t                     alloc_line;
   logic                          alloc_fire;
   logic      [   NUM_DATBUF-1:0] line_owned;
-  agent_t                        line_owner   [NUM_DATBUF];
-  logic      [   NUM_DATBUF-1:0] line_operand;
-  logic      [ SEND_COUNT_W-1:0] line_sends   [NUM_DATBUF];
-  logic      [WRITE_COUNT_W-1:0] line_writes  [NUM_DATBUF];
+  agent_t                        line_owner  [NUM_DATBUF];
+  buf_kind_t [   NUM_DATBUF-1:0] line_kind;
+  logic      [ SEND_COUNT_W-1:0] line_sends  [NUM_DATBUF];
+  logic      [WRITE_COUNT_W-1:0] line_writes [NUM_DATBUF];
   logic      [   NUM_DATBUF-1:0] line_still;
   logic                          free_fire;
   logic                          send_push;
@@ -67,32 +67,32 @@ module mhn_dat_lines_own
   logic                          wq_pop;
 
   mhn_dat_lines u_lines (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .trk_dat_alloc_valid  (rst_n && alloc_valid),
-      .trk_dat_alloc_agent  (alloc_agent),
-      .trk_dat_alloc_operand(alloc_operand),
-      .dat_trk_alloc_ready  (alloc_ready),
-      .dat_trk_alloc_line   (alloc_line),
-      .trk_dat_free_valid   (free_fire),
-      .trk_dat_free_line    (free_line),
-      .send_push            (send_push),
-      .send_push_line       (send_push_line),
-      .send_push_free       (send_push_free),
-      .send_pop             (send_pop),
-      .send_pop_line        (send_pop_line),
-      .wq_push              (wq_push),
-      .wq_push_line         (wq_push_line),
-      .wq_pop               (wq_pop),
-      .wq_pop_line          (wq_pop_line),
-      .event_pending_next   (event_pending_next),
-      .alloc_fire           (alloc_fire),
-      .line_owned           (line_owned),
-      .line_owner           (line_owner),
-      .line_operand         (line_operand),
-      .line_sends           (line_sends),
-      .line_writes          (line_writes),
-      .line_still           (line_still)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .trk_dat_alloc_valid(rst_n && alloc_valid),
+      .trk_dat_alloc_agent(alloc_agent),
+      .trk_dat_alloc_kind (alloc_kind),
+      .dat_trk_alloc_ready(alloc_ready),
+      .dat_trk_alloc_line (alloc_line),
+      .trk_dat_free_valid (free_fire),
+      .trk_dat_free_line  (free_line),
+      .send_push          (send_push),
+      .send_push_line     (send_push_line),
+      .send_push_free     (send_push_free),
+      .send_pop           (send_pop),
+      .send_pop_line      (send_pop_line),
+      .wq_push            (wq_push),
+      .wq_push_line       (wq_push_line),
+      .wq_pop             (wq_pop),
+      .wq_pop_line        (wq_pop_line),
+      .event_pending_next (event_pending_next),
+      .alloc_fire         (alloc_fire),
+      .line_owned         (line_owned),
+      .line_owner         (line_owner),
+      .line_kind          (line_kind),
+      .line_sends         (line_sends),
+      .line_writes        (line_writes),
+      .line_still         (line_still)
   );
 
   // ==========================================================================
@@ -102,10 +102,11 @@ module mhn_dat_lines_own
   // A reservation belongs to its owner until the owner gives it up, directly
   // or with its last send. The owner sends a line at most three times at
   // once and enters at most one memory write per reservation.
-  logic [NUM_DATBUF-1:0] owned;
-  logic [NUM_DATBUF-1:0] wrote;
-  logic [           1:0] sends   [NUM_DATBUF];
-  logic [NUM_DATBUF-1:0] writing;
+  logic      [NUM_DATBUF-1:0] owned;
+  buf_kind_t [NUM_DATBUF-1:0] kind;
+  logic      [NUM_DATBUF-1:0] wrote;
+  logic      [           1:0] sends   [NUM_DATBUF];
+  logic      [NUM_DATBUF-1:0] writing;
 
   assign free_fire = rst_n && free_valid && owned[free_line] &&
       !(alloc_fire && (alloc_line == free_line));
@@ -120,6 +121,7 @@ module mhn_dat_lines_own
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owned   <= '0;
+      kind    <= '0;
       wrote   <= '0;
       writing <= '0;
       for (int line = 0; line < NUM_DATBUF; line++) begin
@@ -135,6 +137,7 @@ module mhn_dat_lines_own
         end
         if (alloc_fire && (alloc_line == line_idx_t'(line))) begin
           owned[line] <= 1'b1;
+          kind[line]  <= alloc_kind;
           wrote[line] <= 1'b0;
         end
         if (wq_push && (wq_push_line == line_idx_t'(line))) begin
@@ -170,11 +173,13 @@ module mhn_dat_lines_own
     end
   end
 
-  // The unit's own record agrees with the owners, so no line is lost
+  // The unit's own record agrees with the owners, so no line is lost, and an
+  // owned line keeps the kind it was reserved for
   always_ff @(posedge clk) begin
     if (rst_n) begin
       a_owned_match : assert (line_owned == owned);
       for (int line = 0; line < NUM_DATBUF; line++) begin
+        assert (!owned[line] || (line_kind[line] == kind[line]));
         assert (!writing[line] || wrote[line]);
         assert (line_sends[line] == sends[line]);
         assert ((line_writes[line] != '0) == writing[line]);

@@ -130,6 +130,13 @@ package mhn_if_pkg;
     txn_id_t  txn;
   } snp_trk_answer_t;
 
+  // What a buffer line is reserved to take from DAT in. Memory data needs no
+  // bit, because R beats find their line through the tracker.
+  typedef struct packed {
+    logic write;
+    logic snoop;
+  } buf_kind_t;
+
   // Data buffer event
   typedef enum logic [1:0] {
     DEV_WRITE_DATA = 2'h0,

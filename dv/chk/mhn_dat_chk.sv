@@ -30,7 +30,7 @@ module mhn_dat_chk
     input logic                                          m_axi_wlast,
     input logic                                          trk_dat_alloc_valid,
     input agent_t                                        trk_dat_alloc_agent,
-    input logic                                          trk_dat_alloc_operand,
+    input buf_kind_t                                     trk_dat_alloc_kind,
     input logic                                          dat_trk_alloc_ready,
     input logic          [   DATBUF_W-1:0]               dat_trk_alloc_line,
     input logic                                          trk_dat_send_valid,
@@ -67,7 +67,7 @@ module mhn_dat_chk
     input logic                                          amo_take,
     input logic                                          amo_write_valid,
     input logic                                          amo_write_ready,
-    input logic          [   NumLines-1:0]               line_operand,
+    input buf_kind_t     [   NumLines-1:0]               line_kind,
     input logic                                          in_accept,
     input logic                                          r_head_buffer,
     input logic                                          w_read_grant,
@@ -204,12 +204,14 @@ module mhn_dat_chk
       line_owner[r_line]
   ));
 
-  // An atomic runs on two owned lines of its tracker, the operand line marked
+  // An atomic runs on two owned lines of its tracker. The operand line takes
+  // write data alone and the old line no write data.
   a_amo_lines :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       trk_dat_amo_valid |->
       line_owned[trk_dat_amo.old_line] && line_owned[trk_dat_amo.operand_line] &&
-      line_operand[trk_dat_amo.operand_line] && !line_operand[trk_dat_amo.old_line] &&
+      line_kind[trk_dat_amo.operand_line].write && !line_kind[trk_dat_amo.operand_line].snoop &&
+      !line_kind[trk_dat_amo.old_line].write &&
       line_owner[trk_dat_amo.old_line] == agent_of_trk(
       trk_dat_amo.trk
   ) && line_owner[trk_dat_amo.operand_line] == agent_of_trk(
@@ -232,12 +234,17 @@ module mhn_dat_chk
       trk_dat_amo_valid |-> trk_dat_amo.size <= amo_size_t'(4) &&
       (trk_dat_amo.size != amo_size_t'(4) || trk_dat_amo.opcode == REQ_ATOMIC_COMPARE));
 
-  // Slots never reserve an operand line
-  a_slot_no_operand :
+  // Slots reserve lines for snoop data alone
+  a_slot_snoop_only :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       trk_dat_alloc_valid && dat_trk_alloc_ready && agent_is_binv(
       trk_dat_alloc_agent
-  ) |-> !trk_dat_alloc_operand);
+  ) |-> !trk_dat_alloc_kind.write && trk_dat_alloc_kind.snoop);
+
+  // DAT in data lands only in a line reserved for its kind
+  a_in_kind :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      in_accept |-> (in_kind[0] ? line_kind[in_line].snoop : line_kind[in_line].write));
 
   // ==========================================================================
   // Line store

@@ -16,7 +16,7 @@ module mhn_dat_lines_miter
     // Free inputs, new in every cycle
     input logic                  trk_dat_alloc_valid,
     input agent_t                trk_dat_alloc_agent,
-    input logic                  trk_dat_alloc_operand,
+    input buf_kind_t             trk_dat_alloc_kind,
     input logic                  trk_dat_free_valid,
     input logic [  DATBUF_W-1:0] trk_dat_free_line,
     input logic                  send_push,
@@ -59,7 +59,7 @@ module mhn_dat_lines_miter
   logic                         NAME``_alloc_fire;                            \
   logic [NUM_DATBUF-1:0]        NAME``_owned;                                 \
   agent_t                       NAME``_owner [NUM_DATBUF];                    \
-  logic [NUM_DATBUF-1:0]        NAME``_operand;                               \
+  buf_kind_t [NUM_DATBUF-1:0]   NAME``_kind;                                  \
   logic [SendCountWidth-1:0]    NAME``_sends [NUM_DATBUF];                    \
   logic [WriteCountWidth-1:0]   NAME``_writes [NUM_DATBUF];                   \
   logic [NUM_DATBUF-1:0]        NAME``_still;                                 \
@@ -68,7 +68,7 @@ module mhn_dat_lines_miter
       .rst_n                (rst_n),                                          \
       .trk_dat_alloc_valid  (trk_dat_alloc_valid),                            \
       .trk_dat_alloc_agent  (trk_dat_alloc_agent),                            \
-      .trk_dat_alloc_operand(trk_dat_alloc_operand),                          \
+      .trk_dat_alloc_kind   (trk_dat_alloc_kind),                             \
       .dat_trk_alloc_ready  (NAME``_alloc_ready),                             \
       .dat_trk_alloc_line   (NAME``_alloc_line),                              \
       .trk_dat_free_valid   (trk_dat_free_valid),                             \
@@ -86,7 +86,7 @@ module mhn_dat_lines_miter
       .alloc_fire           (NAME``_alloc_fire),                              \
       .line_owned           (NAME``_owned),                                   \
       .line_owner           (NAME``_owner),                                   \
-      .line_operand         (NAME``_operand),                                 \
+      .line_kind            (NAME``_kind),                                    \
       .line_sends           (NAME``_sends),                                   \
       .line_writes          (NAME``_writes),                                  \
       .line_still           (NAME``_still)                                    \
@@ -105,7 +105,7 @@ module mhn_dat_lines_miter
       a_alloc_line : assert (gold_alloc_line == gate_alloc_line);
       a_alloc_fire : assert (gold_alloc_fire == gate_alloc_fire);
       a_owned : assert (gold_owned == gate_owned);
-      a_operand : assert (gold_operand == gate_operand);
+      a_kind : assert (gold_kind == gate_kind);
       a_still : assert (gold_still == gate_still);
       for (int line = 0; line < NUM_DATBUF; line++) begin
         assert (gold_owner[line] == gate_owner[line]);

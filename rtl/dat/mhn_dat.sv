@@ -39,7 +39,7 @@ module mhn_dat
     // Trackers
     input  logic                         trk_dat_alloc_valid,
     input  agent_t                       trk_dat_alloc_agent,
-    input  logic                         trk_dat_alloc_operand,
+    input  buf_kind_t                    trk_dat_alloc_kind,
     output logic                         dat_trk_alloc_ready,
     output logic          [DATBUF_W-1:0] dat_trk_alloc_line,
     input  logic                         trk_dat_send_valid,
@@ -85,7 +85,7 @@ module mhn_dat
   logic                                          alloc_fire;
   logic          [ NUM_DATBUF-1:0]               line_owned;
   agent_t                                        line_owner         [NUM_DATBUF];
-  logic          [ NUM_DATBUF-1:0]               line_operand;
+  buf_kind_t     [ NUM_DATBUF-1:0]               line_kind;
   logic          [ NUM_DATBUF-1:0]               line_still;
   logic          [ NUM_DATBUF-1:0]               event_pending_next;
   logic          [ NUM_DATBUF-1:0][         1:0] seen_write;
@@ -176,32 +176,32 @@ module mhn_dat
       .SEND_COUNT_W (SendCountW),
       .WRITE_COUNT_W(WriteCountW)
   ) u_lines (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .trk_dat_alloc_valid  (trk_dat_alloc_valid),
-      .trk_dat_alloc_agent  (trk_dat_alloc_agent),
-      .trk_dat_alloc_operand(trk_dat_alloc_operand),
-      .dat_trk_alloc_ready  (dat_trk_alloc_ready),
-      .dat_trk_alloc_line   (dat_trk_alloc_line),
-      .trk_dat_free_valid   (trk_dat_free_valid),
-      .trk_dat_free_line    (trk_dat_free_line),
-      .send_push            (send_push),
-      .send_push_line       (trk_dat_send.line),
-      .send_push_free       (trk_dat_send.free_line),
-      .send_pop             (send_release),
-      .send_pop_line        (send_release_line),
-      .wq_push              (axi_dat_wq_valid),
-      .wq_push_line         (axi_dat_wq_line),
-      .wq_pop               (wq_release),
-      .wq_pop_line          (wq_release_line),
-      .event_pending_next   (event_pending_next),
-      .alloc_fire           (alloc_fire),
-      .line_owned           (line_owned),
-      .line_owner           (line_owner),
-      .line_operand         (line_operand),
-      .line_sends           (line_sends),
-      .line_writes          (line_writes),
-      .line_still           (line_still)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .trk_dat_alloc_valid(trk_dat_alloc_valid),
+      .trk_dat_alloc_agent(trk_dat_alloc_agent),
+      .trk_dat_alloc_kind (trk_dat_alloc_kind),
+      .dat_trk_alloc_ready(dat_trk_alloc_ready),
+      .dat_trk_alloc_line (dat_trk_alloc_line),
+      .trk_dat_free_valid (trk_dat_free_valid),
+      .trk_dat_free_line  (trk_dat_free_line),
+      .send_push          (send_push),
+      .send_push_line     (trk_dat_send.line),
+      .send_push_free     (trk_dat_send.free_line),
+      .send_pop           (send_release),
+      .send_pop_line      (send_release_line),
+      .wq_push            (axi_dat_wq_valid),
+      .wq_push_line       (axi_dat_wq_line),
+      .wq_pop             (wq_release),
+      .wq_pop_line        (wq_release_line),
+      .event_pending_next (event_pending_next),
+      .alloc_fire         (alloc_fire),
+      .line_owned         (line_owned),
+      .line_owner         (line_owner),
+      .line_kind          (line_kind),
+      .line_sends         (line_sends),
+      .line_writes        (line_writes),
+      .line_still         (line_still)
   );
 
   // ==========================================================================
@@ -216,7 +216,7 @@ module mhn_dat
       .dat_in_flit        (dat_in_flit),
       .line_owned         (line_owned),
       .line_owner         (line_owner),
-      .line_operand       (line_operand),
+      .line_kind          (line_kind),
       .line_still         (line_still),
       .seen_write         (seen_write),
       .seen_snoop         (seen_snoop),

@@ -19,12 +19,12 @@ module mhn_dat_intake
     // verilator lint_on UNUSEDSIGNAL
 
     // Line state
-    input logic   [NUM_DATBUF-1:0]      line_owned,
-    input agent_t                       line_owner  [NUM_DATBUF],
-    input logic   [NUM_DATBUF-1:0]      line_operand,
-    input logic   [NUM_DATBUF-1:0]      line_still,
-    input logic   [NUM_DATBUF-1:0][1:0] seen_write,
-    input logic   [NUM_DATBUF-1:0][1:0] seen_snoop,
+    input logic      [NUM_DATBUF-1:0]      line_owned,
+    input agent_t                          line_owner[NUM_DATBUF],
+    input buf_kind_t [NUM_DATBUF-1:0]      line_kind,
+    input logic      [NUM_DATBUF-1:0]      line_still,
+    input logic      [NUM_DATBUF-1:0][1:0] seen_write,
+    input logic      [NUM_DATBUF-1:0][1:0] seen_snoop,
 
     // Accepted beat
     output logic                in_accept,
@@ -46,7 +46,6 @@ module mhn_dat_intake
   agent_t                      write_agent;
   logic                        write_named;
   logic       [NUM_DATBUF-1:0] write_match;
-  logic       [NUM_DATBUF-1:0] write_pick;
   line_idx_t                   write_line;
   agent_t                      snoop_agent;
   logic                        snoop_named;
@@ -95,7 +94,9 @@ module mhn_dat_intake
 
   // Write data names its tracker by DBID and snoop data its agent by TxnID.
   // Both readings are matched at once and the opcode picks one at the end,
-  // which keeps the opcode off the compare path.
+  // which keeps the opcode off the compare path. A line takes only the kinds
+  // of data it was reserved for, so a flit of another kind is dropped here,
+  // before the line store is written.
   assign write_agent = agent_of_trk(trk_idx_t'(dat_in_flit.dbid));
   assign write_named = (dat_in_flit.dbid < dbid_t'(NUM_TRK));
   assign snoop_agent = snp_txn_agent(dat_in_flit.txn_id);
@@ -103,23 +104,19 @@ module mhn_dat_intake
 
   always_comb begin
     for (int line = 0; line < NUM_DATBUF; line++) begin
-      write_match[line] = line_owned[line] && line_still[line] && write_named &&
-          (write_agent == line_owner[line]);
-      snoop_match[line] = line_owned[line] && line_still[line] && snoop_named &&
-          (snoop_agent == line_owner[line]) && !line_operand[line];
+      write_match[line] = line_owned[line] && line_still[line] && line_kind[line].write &&
+          write_named && (write_agent == line_owner[line]);
+      snoop_match[line] = line_owned[line] && line_still[line] && line_kind[line].snoop &&
+          snoop_named && (snoop_agent == line_owner[line]);
     end
   end
 
-  // The operand of an atomic goes to its operand line, and the old line from
-  // the owner to the other one
-  assign write_pick = (|(write_match & line_operand)) ? (write_match & line_operand) : write_match;
-
-  // Otherwise an agent with two lines receives DAT in data in the lower one
+  // An agent owns at most one line of each kind, and the lowest match is taken
   always_comb begin
     write_line = '0;
     snoop_line = '0;
     for (int line = NUM_DATBUF - 1; line >= 0; line--) begin
-      if (write_pick[line]) begin
+      if (write_match[line]) begin
         write_line = line_idx_t'(line);
       end
       if (snoop_match[line]) begin

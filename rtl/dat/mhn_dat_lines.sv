@@ -14,13 +14,13 @@ module mhn_dat_lines
     input logic rst_n,
 
     // Trackers
-    input  logic                  trk_dat_alloc_valid,
-    input  agent_t                trk_dat_alloc_agent,
-    input  logic                  trk_dat_alloc_operand,
-    output logic                  dat_trk_alloc_ready,
-    output logic   [DATBUF_W-1:0] dat_trk_alloc_line,
-    input  logic                  trk_dat_free_valid,
-    input  logic   [DATBUF_W-1:0] trk_dat_free_line,
+    input  logic                     trk_dat_alloc_valid,
+    input  agent_t                   trk_dat_alloc_agent,
+    input  buf_kind_t                trk_dat_alloc_kind,
+    output logic                     dat_trk_alloc_ready,
+    output logic      [DATBUF_W-1:0] dat_trk_alloc_line,
+    input  logic                     trk_dat_free_valid,
+    input  logic      [DATBUF_W-1:0] trk_dat_free_line,
 
     // Pending uses of a line
     input logic                  send_push,
@@ -35,13 +35,13 @@ module mhn_dat_lines
     input logic [NUM_DATBUF-1:0] event_pending_next,
 
     // Line state
-    output logic                       alloc_fire,
-    output logic   [   NUM_DATBUF-1:0] line_owned,
-    output agent_t                     line_owner  [NUM_DATBUF],
-    output logic   [   NUM_DATBUF-1:0] line_operand,
-    output logic   [ SEND_COUNT_W-1:0] line_sends  [NUM_DATBUF],
-    output logic   [WRITE_COUNT_W-1:0] line_writes [NUM_DATBUF],
-    output logic   [   NUM_DATBUF-1:0] line_still
+    output logic                          alloc_fire,
+    output logic      [   NUM_DATBUF-1:0] line_owned,
+    output agent_t                        line_owner [NUM_DATBUF],
+    output buf_kind_t [   NUM_DATBUF-1:0] line_kind,
+    output logic      [ SEND_COUNT_W-1:0] line_sends [NUM_DATBUF],
+    output logic      [WRITE_COUNT_W-1:0] line_writes[NUM_DATBUF],
+    output logic      [   NUM_DATBUF-1:0] line_still
 );
 
   typedef logic [DATBUF_W-1:0] line_idx_t;
@@ -127,7 +127,7 @@ module mhn_dat_lines
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_owned    <= '0;
-      line_operand  <= '0;
+      line_kind     <= '0;
       write_pending <= '0;
       alloc_ready_q <= 1'b0;
       alloc_line_q  <= '0;
@@ -143,8 +143,8 @@ module mhn_dat_lines
       for (int line = 0; line < NUM_DATBUF; line++) begin
         line_sends[line] <= line_sends_next[line];
         if (alloc_fire && alloc_line_q == line_idx_t'(line)) begin
-          line_owner[line]   <= trk_dat_alloc_agent;
-          line_operand[line] <= trk_dat_alloc_operand;
+          line_owner[line] <= trk_dat_alloc_agent;
+          line_kind[line]  <= trk_dat_alloc_kind;
         end
       end
     end

@@ -167,7 +167,7 @@ module mhn_top
   // Data buffer
   logic                            trk_dat_alloc_valid;
   agent_t                          trk_dat_alloc_agent;
-  logic                            trk_dat_alloc_operand;
+  buf_kind_t                       trk_dat_alloc_kind;
   logic                            dat_trk_alloc_ready;
   logic            [ DATBUF_W-1:0] dat_trk_alloc_line;
   logic                            trk_dat_send_valid;
@@ -334,7 +334,7 @@ module mhn_top
       .snp_trk_answer        (snp_trk_answer),
       .trk_dat_alloc_valid   (trk_dat_alloc_valid),
       .trk_dat_alloc_agent   (trk_dat_alloc_agent),
-      .trk_dat_alloc_operand (trk_dat_alloc_operand),
+      .trk_dat_alloc_kind    (trk_dat_alloc_kind),
       .dat_trk_alloc_ready   (dat_trk_alloc_ready),
       .dat_trk_alloc_line    (dat_trk_alloc_line),
       .trk_dat_send_valid    (trk_dat_send_valid),
@@ -472,7 +472,7 @@ module mhn_top
       .m_axi_wlast           (m_axi_wlast),
       .trk_dat_alloc_valid   (trk_dat_alloc_valid),
       .trk_dat_alloc_agent   (trk_dat_alloc_agent),
-      .trk_dat_alloc_operand (trk_dat_alloc_operand),
+      .trk_dat_alloc_kind    (trk_dat_alloc_kind),
       .dat_trk_alloc_ready   (dat_trk_alloc_ready),
       .dat_trk_alloc_line    (dat_trk_alloc_line),
       .trk_dat_send_valid    (trk_dat_send_valid),

@@ -78,7 +78,7 @@ module mhn_trk
     // Data buffer
     output logic                         trk_dat_alloc_valid,
     output agent_t                       trk_dat_alloc_agent,
-    output logic                         trk_dat_alloc_operand,
+    output buf_kind_t                    trk_dat_alloc_kind,
     input  logic                         dat_trk_alloc_ready,
     input  logic          [DATBUF_W-1:0] dat_trk_alloc_line,
     output logic                         trk_dat_send_valid,
@@ -157,7 +157,7 @@ module mhn_trk
   logic           [ NUM_TRK-1:0] entry_aw_want;
   logic           [ NUM_TRK-1:0] entry_send_want;
   logic           [ NUM_TRK-1:0] entry_free_want;
-  logic           [ NUM_TRK-1:0] entry_buf_operand;
+  buf_kind_t                     entry_buf_kind        [ NUM_TRK];
   logic           [ NUM_TRK-1:0] entry_amo_want;
   logic           [ NUM_TRK-1:0] entry_amo_partial;
   logic           [ NUM_TRK-1:0] entry_rsp_want;
@@ -551,7 +551,7 @@ module mhn_trk
         .aw_want              (entry_aw_want[index]),
         .send_want            (entry_send_want[index]),
         .free_want            (entry_free_want[index]),
-        .buf_operand          (entry_buf_operand[index]),
+        .buf_kind             (entry_buf_kind[index]),
         .amo_want             (entry_amo_want[index]),
         .amo_partial          (entry_amo_partial[index]),
         .rsp_want             (entry_rsp_want[index]),
@@ -592,7 +592,7 @@ module mhn_trk
       .entry_free_want      (entry_free_want),
       .entry_ar_want        (entry_ar_want),
       .entry_aw_want        (entry_aw_want),
-      .entry_buf_operand    (entry_buf_operand),
+      .entry_buf_kind       (entry_buf_kind),
       .entry_amo_want       (entry_amo_want),
       .entry_rsp_want       (entry_rsp_want),
       .entry_offer_want     (entry_offer_want),
@@ -670,7 +670,7 @@ module mhn_trk
       .snp_trk_answer_valid (snp_trk_answer_valid),
       .trk_dat_alloc_valid  (trk_dat_alloc_valid),
       .trk_dat_alloc_agent  (trk_dat_alloc_agent),
-      .trk_dat_alloc_operand(trk_dat_alloc_operand),
+      .trk_dat_alloc_kind   (trk_dat_alloc_kind),
       .dat_trk_alloc_ready  (dat_trk_alloc_ready),
       .dat_trk_alloc_line   (dat_trk_alloc_line),
       .trk_dat_send_valid   (trk_dat_send_valid),

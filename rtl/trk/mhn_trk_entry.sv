@@ -111,7 +111,7 @@ module mhn_trk_entry
     output logic      aw_want,
     output logic      send_want,
     output logic      free_want,
-    output logic      buf_operand,
+    output buf_kind_t buf_kind,
     output logic      amo_want,
     output logic      amo_partial,
     output logic      rsp_want,
@@ -285,8 +285,12 @@ module mhn_trk_entry
       !(atomic_q && amo_partial_any);
   assign operand_buf_want = in_flow && amo_q.operand_need && prog_q.buf_held;
   assign buf_want = old_buf_want || operand_buf_want;
-  assign buf_operand = !prog_q.buf_need;
   assign amo_partial = in_flow && prog_q.buf_held && amo_q.operand_need;
+
+  // A line takes write data for a write and snoop data where the snoop allows
+  // it. The operand line of an atomic takes write data alone.
+  assign buf_kind.write = !prog_q.buf_need || (flow_q.data_from_req && !atomic_q);
+  assign buf_kind.snoop = prog_q.buf_need && flow_q.snp_owner_data;
 
   // The old line of an atomic is read from memory into the buffer only
   assign ar_want = in_flow && prog_q.ar_need && (!atomic_q || prog_q.buf_held);

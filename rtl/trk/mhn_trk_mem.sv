@@ -19,7 +19,7 @@ module mhn_trk_mem
     input logic      [ NUM_TRK-1:0] entry_ar_want,
     input logic      [ NUM_TRK-1:0] entry_aw_want,
     input logic      [DATBUF_W-1:0] entry_buf_line    [NUM_TRK],
-    input logic      [ NUM_TRK-1:0] entry_buf_operand,
+    input buf_kind_t                entry_buf_kind    [NUM_TRK],
     input logic      [DATBUF_W-1:0] entry_send_line   [NUM_TRK],
     input logic      [DATBUF_W-1:0] entry_free_line   [NUM_TRK],
     input logic      [ NUM_TRK-1:0] entry_amo_want,
@@ -63,7 +63,7 @@ module mhn_trk_mem
     // Data buffer
     output logic                         trk_dat_alloc_valid,
     output agent_t                       trk_dat_alloc_agent,
-    output logic                         trk_dat_alloc_operand,
+    output buf_kind_t                    trk_dat_alloc_kind,
     input  logic                         dat_trk_alloc_ready,
     output logic                         trk_dat_send_valid,
     output trk_dat_send_t                trk_dat_send,
@@ -117,15 +117,18 @@ module mhn_trk_mem
   logic head_wants_buf;
   logic take_binv_buf;
 
-  assign head_wants_buf        = |(job_head_here & entry_buf_want);
-  assign take_binv_buf         = binv_buf_valid && !head_wants_buf;
+  assign head_wants_buf = |(job_head_here & entry_buf_want);
+  assign take_binv_buf  = binv_buf_valid && !head_wants_buf;
 
-  assign trk_dat_alloc_valid   = take_binv_buf || buf_grant_valid;
-  assign trk_dat_alloc_agent   = take_binv_buf ? binv_buf_agent : agent_of_trk(buf_grant_index);
-  assign trk_dat_alloc_operand = !take_binv_buf && entry_buf_operand[buf_grant_index];
-  assign buf_fire              = !take_binv_buf && buf_grant_valid && dat_trk_alloc_ready;
-  assign buf_granted           = buf_fire ? buf_grant : '0;
-  assign binv_buf_ready        = take_binv_buf && dat_trk_alloc_ready;
+  // A slot reserves a line only for the owner's answer to its SnpUnique
+  localparam buf_kind_t SlotKind = '{write: 1'b0, snoop: 1'b1};
+
+  assign trk_dat_alloc_valid = take_binv_buf || buf_grant_valid;
+  assign trk_dat_alloc_agent = take_binv_buf ? binv_buf_agent : agent_of_trk(buf_grant_index);
+  assign trk_dat_alloc_kind  = take_binv_buf ? SlotKind : entry_buf_kind[buf_grant_index];
+  assign buf_fire            = !take_binv_buf && buf_grant_valid && dat_trk_alloc_ready;
+  assign buf_granted         = buf_fire ? buf_grant : '0;
+  assign binv_buf_ready      = take_binv_buf && dat_trk_alloc_ready;
 
   // ==========================================================================
   // CompData from a buffer line

@@ -59,6 +59,12 @@ module tb_mhn_dat;
   // Agent numbering: trackers from 0, back-invalidation slots from SlotBase
   localparam int SlotBase = 1 << (AGENT_W - 1);
 
+  // What a line is reserved for
+  localparam buf_kind_t KindMemory = '{write: 1'b0, snoop: 1'b0};
+  localparam buf_kind_t KindWrite = '{write: 1'b1, snoop: 1'b0};
+  localparam buf_kind_t KindSnoop = '{write: 1'b0, snoop: 1'b1};
+  localparam buf_kind_t KindBoth = '{write: 1'b1, snoop: 1'b1};
+
   typedef logic [DATA_W-1:0] beat_data_t;
 
   typedef struct {
@@ -114,7 +120,7 @@ module tb_mhn_dat;
   logic                           m_axi_wlast;
   logic                           trk_dat_alloc_valid;
   agent_t                         trk_dat_alloc_agent;
-  logic                           trk_dat_alloc_operand;
+  buf_kind_t                      trk_dat_alloc_kind;
   logic                           dat_trk_alloc_ready;
   logic          [  DATBUF_W-1:0] dat_trk_alloc_line;
   logic                           trk_dat_send_valid;
@@ -164,7 +170,7 @@ module tb_mhn_dat;
       .m_axi_wlast           (m_axi_wlast),
       .trk_dat_alloc_valid   (trk_dat_alloc_valid),
       .trk_dat_alloc_agent   (trk_dat_alloc_agent),
-      .trk_dat_alloc_operand (trk_dat_alloc_operand),
+      .trk_dat_alloc_kind    (trk_dat_alloc_kind),
       .dat_trk_alloc_ready   (dat_trk_alloc_ready),
       .dat_trk_alloc_line    (dat_trk_alloc_line),
       .trk_dat_send_valid    (trk_dat_send_valid),
@@ -248,7 +254,7 @@ module tb_mhn_dat;
   trk_dat_rhdr_t                rhdr_table         [ NUM_TRK];
   dbid_t                        rdbid_table        [ NUM_TRK] [2];
   agent_t                       alloc_requests     [       $];
-  bit                           alloc_operand      [       $];
+  buf_kind_t                    alloc_kind         [       $];
   int                           alloc_result       [int];
   trk_dat_send_t                send_queue         [       $];
   int                           send_done          [int];
@@ -635,9 +641,9 @@ module tb_mhn_dat;
     end
   endtask
 
-  task automatic alloc_line(agent_t agent, output int line, input bit operand = 1'b0);
+  task automatic alloc_line(agent_t agent, output int line, input buf_kind_t kind);
     alloc_requests.push_back(agent);
-    alloc_operand.push_back(operand);
+    alloc_kind.push_back(kind);
     while (!alloc_result.exists(int'(agent))) @(posedge clk);
     line = alloc_result[int'(agent)];
     alloc_result.delete(int'(agent));
@@ -887,7 +893,8 @@ module tb_mhn_dat;
 
   // Both lines reserved. One atomic at a time holds a part of its two lines,
   // to avoid a deadlock of atomics that each hold one line.
-  task automatic atomic_prepare(trk_idx_t trk, int kind, output atomic_job_t job);
+  task automatic atomic_prepare(trk_idx_t trk, int kind, output atomic_job_t job,
+                                input buf_kind_t old_kind = KindSnoop);
     job.amo           = atomic_of_class(trk, kind);
     job.txn           = '0;
     job.hold          = HoldNone;
@@ -897,11 +904,11 @@ module tb_mhn_dat;
     while (atomic_allocating) @(posedge clk);
     atomic_allocating = 1'b1;
     if ($urandom_range(1) == 0) begin
-      alloc_line(trk, job.operand_line, 1'b1);
-      alloc_line(trk, job.old_line);
+      alloc_line(trk, job.operand_line, KindWrite);
+      alloc_line(trk, job.old_line, old_kind);
     end else begin
-      alloc_line(trk, job.old_line);
-      alloc_line(trk, job.operand_line, 1'b1);
+      alloc_line(trk, job.old_line, old_kind);
+      alloc_line(trk, job.operand_line, KindWrite);
     end
     atomic_allocating    = 1'b0;
     job.amo.old_line     = DATBUF_W'(job.old_line);
@@ -1097,7 +1104,7 @@ module tb_mhn_dat;
     data       = '{random_data(), random_data()};
     pass_dirty = ($urandom_range(3) != 0);
     resp       = ST_I;
-    alloc_line(agent, line);
+    alloc_line(agent, line, KindSnoop);
     expect_event(agent, DEV_SNOOP_DATA, resp, pass_dirty, 1'b0, ERR_OK);
     send_in(DAT_SNP_RESP_DATA, agent, line, data, full_be, resp, pass_dirty);
     wait_event(agent, DEV_SNOOP_DATA);
@@ -1172,7 +1179,12 @@ module tb_mhn_dat;
       return;
     end
 
-    alloc_line(trk, line);
+    case (kind)
+      JobWriteBack, JobWritePartial, JobMergeMemory: alloc_line(trk, line, KindWrite);
+      JobMergeSnoop: alloc_line(trk, line, KindBoth);
+      JobSnoopSend: alloc_line(trk, line, KindSnoop);
+      default: alloc_line(trk, line, KindMemory);
+    endcase
 
     case (kind)
       JobWriteBack: begin
@@ -1269,13 +1281,13 @@ module tb_mhn_dat;
   // Reservation
   always @(posedge clk) begin
     if (!rst_n) begin
-      trk_dat_alloc_valid   <= 1'b0;
-      trk_dat_alloc_agent   <= '0;
-      trk_dat_alloc_operand <= 1'b0;
+      trk_dat_alloc_valid <= 1'b0;
+      trk_dat_alloc_agent <= '0;
+      trk_dat_alloc_kind  <= '0;
     end else begin
       if (trk_dat_alloc_valid && dat_trk_alloc_ready) begin
         void'(alloc_requests.pop_front());
-        void'(alloc_operand.pop_front());
+        void'(alloc_kind.pop_front());
         if (model_owned[dat_trk_alloc_line] || model_writes[dat_trk_alloc_line] != 0 ||
             model_sends[dat_trk_alloc_line] != 0) begin
           fail($sformatf("line %0d reserved while in use", dat_trk_alloc_line));
@@ -1285,9 +1297,9 @@ module tb_mhn_dat;
         alloc_result[int'(trk_dat_alloc_agent)] = int'(dat_trk_alloc_line);
       end
       if (alloc_requests.size() != 0 && $urandom_range(3) != 0) begin
-        trk_dat_alloc_valid   <= 1'b1;
-        trk_dat_alloc_agent   <= alloc_requests[0];
-        trk_dat_alloc_operand <= alloc_operand[0];
+        trk_dat_alloc_valid <= 1'b1;
+        trk_dat_alloc_agent <= alloc_requests[0];
+        trk_dat_alloc_kind  <= alloc_kind[0];
       end else begin
         trk_dat_alloc_valid <= 1'b0;
       end
@@ -1812,7 +1824,7 @@ module tb_mhn_dat;
     in_priority.delete();
     r_pool.delete();
     alloc_requests.delete();
-    alloc_operand.delete();
+    alloc_kind.delete();
     atomic_allocating = 1'b0;
     amo_queue.delete();
     alloc_result.delete();
@@ -1966,7 +1978,7 @@ module tb_mhn_dat;
     int lines[NumLines];
     for (int index = 0; index < NumLines; index++) begin
       trk_busy[index] = 1'b1;
-      alloc_line(trk_idx_t'(index), lines[index]);
+      alloc_line(trk_idx_t'(index), lines[index], KindMemory);
     end
     repeat (2) @(posedge clk);
     if (dat_trk_alloc_ready !== 1'b0) begin
@@ -2017,7 +2029,7 @@ module tb_mhn_dat;
     repeat (10) @(posedge clk);
 
     get_trk(trk);
-    alloc_line(trk, line);
+    alloc_line(trk, line, KindWrite);
     flit.opcode = DAT_COMP_DATA;
     flit.dbid   = DBID_W'(trk);
     flit.txn_id = TXN_W'(trk);
@@ -2071,8 +2083,8 @@ module tb_mhn_dat;
     full_be      = '{'1, '1};
     slot_data    = '{random_data(), random_data()};
     trk_data     = '{random_data(), random_data()};
-    alloc_line(slot, slot_line);
-    alloc_line(trk, trk_line);
+    alloc_line(slot, slot_line, KindSnoop);
+    alloc_line(trk, trk_line, KindSnoop);
     expect_event(slot, DEV_SNOOP_DATA, ST_I, 1'b1, 1'b0, ERR_OK);
     expect_event(trk, DEV_SNOOP_DATA, ST_SC, 1'b0, 1'b1, ERR_OK);
     send_in(DAT_SNP_RESP_DATA, slot, slot_line, slot_data, full_be, ST_I, 1'b1);
@@ -2389,14 +2401,14 @@ module tb_mhn_dat;
     full_be = '{'1, '1};
     for (int index = 0; index < reads; index++) begin
       get_trk(read_trk[index]);
-      alloc_line(read_trk[index], read_line[index]);
+      alloc_line(read_trk[index], read_line[index], KindMemory);
       buffer_read(read_trk[index], read_line[index]);
       send_memory(read_trk[index], read_line[index], 1'b1, read_err[index], 0);
       expect_event(read_trk[index], DEV_MEM_DATA, ST_I, 1'b0, 1'b0, read_err[index]);
     end
     for (int index = 0; index < writebacks; index++) begin
       get_trk(write_trk[index]);
-      alloc_line(write_trk[index], write_line_of[index]);
+      alloc_line(write_trk[index], write_line_of[index], KindWrite);
       data = '{random_data(), random_data()};
       resp = ($urandom_range(1) == 0) ? ST_UD : ST_I;
       expect_event(write_trk[index], DEV_WRITE_DATA, resp, 1'b0, 1'b0, ERR_OK);
@@ -2493,7 +2505,7 @@ module tb_mhn_dat;
     for (int round = 0; round < 4; round++) begin
       // Send and write of a line filled by snoop data
       get_trk(trk);
-      alloc_line(trk, line);
+      alloc_line(trk, line, KindSnoop);
       data = '{random_data(), random_data()};
       expect_event(trk, DEV_SNOOP_DATA, ST_I, 1'b1, 1'b0, ERR_OK);
       send_in(DAT_SNP_RESP_DATA, trk, line, data, full_be, ST_I, 1'b1);
@@ -2518,7 +2530,7 @@ module tb_mhn_dat;
       // Memory data into a buffer line
       wait_quiet(4);
       get_trk(trk);
-      alloc_line(trk, line);
+      alloc_line(trk, line, KindMemory);
       buffer_read(trk, line);
       send_memory(trk, line, 1'b1, err, 2, 1'b1);
       expect_event(trk, DEV_MEM_DATA, ST_I, 1'b0, 1'b0, ERR_OK);
@@ -2625,7 +2637,7 @@ module tb_mhn_dat;
     dat_flit_t             flits  [2];
 
     get_trk(trk);
-    alloc_line(trk, line);
+    alloc_line(trk, line, KindWrite);
     full_be = '{'1, '1};
     data    = '{random_data(), random_data()};
     resp    = ($urandom_range(1) == 0) ? ST_UD : ST_I;
@@ -2658,7 +2670,7 @@ module tb_mhn_dat;
     dat_flit_t             snoop_flits[2];
 
     get_trk(trk);
-    alloc_line(trk, line);
+    alloc_line(trk, line, KindBoth);
     full_be = '{'1, '1};
     for (int beat = 0; beat < 2; beat++) begin
       data[beat]  = random_data();
@@ -2710,7 +2722,7 @@ module tb_mhn_dat;
     dat_flit_t             write_flits[2];
 
     get_trk(trk);
-    alloc_line(trk, line);
+    alloc_line(trk, line, merge ? KindWrite : KindMemory);
     buffer_read(trk, line);
     if (merge) begin
       data = '{random_data(), random_data()};

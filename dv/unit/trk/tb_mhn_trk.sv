@@ -83,11 +83,11 @@ module tb_mhn_trk;
   logic                           trk_dir_kill;
   logic                           dir_trk_rsp_valid;
   dir_trk_rsp_t                   dir_trk_rsp;
-  trk_lock_t                      trk_dir_lock          [NUM_LOCK];
+  trk_lock_t                      trk_dir_lock         [NUM_LOCK];
   logic                           dir_binv_start_valid;
   dir_binv_start_t                dir_binv_start;
   logic            [NUM_BINV-1:0] binv_dir_busy;
-  binv_pin_t                      binv_dir_pin          [NUM_BINV];
+  binv_pin_t                      binv_dir_pin         [NUM_BINV];
   logic                           trk_snp_job_valid;
   trk_snp_job_t                   trk_snp_job;
   logic                           snp_trk_job_ready;
@@ -101,7 +101,7 @@ module tb_mhn_trk;
   set_idx_t                       purge_set;
   core_id_t                       purge_core;
   dir_ecc_log_t                   lost;
-  logic                           trk_dat_alloc_operand;
+  buf_kind_t                      trk_dat_alloc_kind;
   logic                           trk_dat_amo_valid;
   trk_dat_amo_t                   trk_dat_amo;
   logic                           amo_ready;
@@ -179,7 +179,7 @@ module tb_mhn_trk;
       .snp_trk_answer        ('0),
       .trk_dat_alloc_valid   (trk_dat_alloc_valid),
       .trk_dat_alloc_agent   (trk_dat_alloc_agent),
-      .trk_dat_alloc_operand (trk_dat_alloc_operand),
+      .trk_dat_alloc_kind    (trk_dat_alloc_kind),
       .dat_trk_alloc_ready   (dat_trk_alloc_ready),
       .dat_trk_alloc_line    (dat_trk_alloc_line),
       .trk_dat_send_valid    (trk_dat_send_valid),
@@ -2332,6 +2332,9 @@ module tb_mhn_trk;
         fail($sformatf("buffer line for slot %0d that needs none", slot));
         return;
       end
+      if (trk_dat_alloc_kind != buf_kind_t'{write: 1'b0, snoop: 1'b1}) begin
+        fail($sformatf("line of slot %0d reserved as %p", slot, trk_dat_alloc_kind));
+      end
       if (line_owner[line] != -1) fail($sformatf("line %0d given while not free", line));
       line_owner[line]    = NUM_TRK + slot;
       binv[slot].buf_held = 1'b1;
@@ -2344,11 +2347,14 @@ module tb_mhn_trk;
       check_atomic_alloc(index, line);
       return;
     end
-    if (trk_dat_alloc_operand) fail($sformatf("operand line for tracker %0d", index));
     if (!rec[index].busy || !rec[index].looked_up || !rec[index].needs_buf ||
         rec[index].buf_used) begin
       fail($sformatf("buffer line for tracker %0d that needs none", index));
       return;
+    end
+    if (trk_dat_alloc_kind.write != rec[index].flow.data_from_req ||
+        trk_dat_alloc_kind.snoop != rec[index].flow.snp_owner_data) begin
+      fail($sformatf("line of tracker %0d reserved as %p", index, trk_dat_alloc_kind));
     end
     if (line_owner[line] != -1) fail($sformatf("line %0d given while not free", line));
     if (rec[index].flow.snp_owner_data && rec[index].job_sent) begin
@@ -2370,7 +2376,12 @@ module tb_mhn_trk;
     line_owner[line] = index;
     if (!rec[index].looked_up)
       fail($sformatf("atomic tracker %0d reserved before its lookup", index));
-    if (!trk_dat_alloc_operand) begin
+    // The operand line alone takes write data, and the old line takes the
+    // owner's snoop data where the snoop allows it
+    if (!trk_dat_alloc_kind.write) begin
+      if (trk_dat_alloc_kind.snoop != rec[index].flow.snp_owner_data) begin
+        fail($sformatf("old line of atomic tracker %0d reserved as %p", index, trk_dat_alloc_kind));
+      end
       if (rec[index].old_used) fail($sformatf("second old line for atomic tracker %0d", index));
       if (rec[index].flow.snp_owner_data && rec[index].job_sent) begin
         fail($sformatf("atomic tracker %0d reserved its old line after its snoop", index));
@@ -2379,6 +2390,9 @@ module tb_mhn_trk;
       rec[index].old_used = 1'b1;
       rec[index].old_line = line;
     end else begin
+      if (trk_dat_alloc_kind.snoop) begin
+        fail($sformatf("operand line of atomic tracker %0d reserved for snoop data", index));
+      end
       if (!rec[index].old_used || rec[index].operand_used) begin
         fail($sformatf("operand line of atomic tracker %0d out of order", index));
       end
@@ -3362,7 +3376,7 @@ module tb_mhn_trk;
     if (trk_dat_free_valid && line_owner[trk_dat_free_line] == trace_trk)
       $display("T %0d free line %0d", cycle, trk_dat_free_line);
     if (trk_dat_alloc_valid && dat_trk_alloc_ready && agent_trk(trk_dat_alloc_agent) == trace_trk)
-      $display("T %0d alloc line %0d operand %b", cycle, dat_trk_alloc_line, trk_dat_alloc_operand);
+      $display("T %0d alloc line %0d kind %p", cycle, dat_trk_alloc_line, trk_dat_alloc_kind);
     if (rsp_out_valid && rsp_out_flit.txn_id == rec[trace_trk].txn)
       $display("T %0d rsp out %p", cycle, rsp_out_flit);
     if (trk_axi_aw_valid && axi_trk_aw_ready && agent_trk(trk_axi_aw.agent) == trace_trk)

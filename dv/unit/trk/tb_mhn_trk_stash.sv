@@ -50,7 +50,7 @@ module tb_mhn_trk_stash;
   snp_trk_done_t                  snp_trk_done;
   logic                           trk_dat_alloc_valid;
   agent_t                         trk_dat_alloc_agent;
-  logic                           trk_dat_alloc_operand;
+  buf_kind_t                      trk_dat_alloc_kind;
   logic            [DATBUF_W-1:0] dat_trk_alloc_line;
   logic                           trk_dat_send_valid;
   trk_dat_send_t                  trk_dat_send;
@@ -130,7 +130,7 @@ module tb_mhn_trk_stash;
       .snp_trk_answer        (snp_trk_answer),
       .trk_dat_alloc_valid   (trk_dat_alloc_valid),
       .trk_dat_alloc_agent   (trk_dat_alloc_agent),
-      .trk_dat_alloc_operand (trk_dat_alloc_operand),
+      .trk_dat_alloc_kind    (trk_dat_alloc_kind),
       .dat_trk_alloc_ready   (1'b1),
       .dat_trk_alloc_line    (dat_trk_alloc_line),
       .trk_dat_send_valid    (trk_dat_send_valid),
