@@ -2790,6 +2790,157 @@ module tb_mhn_dat;
   endtask
 
   // ==========================================================================
+  // Line kinds
+  // ==========================================================================
+
+  // Both flits of a message that no line of the agent is reserved for, in
+  // order ahead of the pool. The model is left alone, because both are dropped.
+  task automatic send_stray(dat_op_e opcode, agent_t agent);
+    dat_flit_t  flit;
+    unexp_log_t expected;
+    bit         snoop;
+    snoop = (opcode == DAT_SNP_RESP_DATA || opcode == DAT_SNP_RESP_DATA_FWDED);
+    for (int beat = 0; beat < 2; beat++) begin
+      flit = '0;
+      flit.tgt_id = NodeId;
+      flit.src_id = 7'd33;
+      flit.opcode = opcode;
+      flit.txn_id = snoop ? agent_txn(agent) : txn_id_t'(8'h5a);
+      flit.dbid = snoop ? '0 : DBID_W'(agent);
+      flit.resp = ST_I;
+      flit.pass_dirty = snoop;
+      flit.data_id = beat[0];
+      flit.be = '1;
+      flit.data = random_data();
+      expected = '{
+          is_dat: 1'b1,
+          src_id: flit.src_id,
+          txn_id: flit.txn_id,
+          opcode: {1'b0, flit.opcode}
+      };
+      unexp_expected.push_back(expected);
+      in_priority.push_back(flit);
+    end
+  endtask
+
+  // Every stray flit logged, and counted once
+  task automatic expect_dropped(int count_before, int dropped, string what);
+    int waited;
+    waited = 0;
+    while (unexp_expected.size() != 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    if (unexp_expected.size() != 0) begin
+      fail($sformatf("%s: %0d stray flits not logged", what, unexp_expected.size()));
+    end
+    if (unexp_count != count_before + dropped) begin
+      fail($sformatf(
+           "%s: %0d flits counted unexpected, %0d sent", what, unexp_count - count_before, dropped
+           ));
+    end
+  endtask
+
+  // Write and snoop data that name an agent whose line is not reserved for
+  // their kind are dropped, and the line then sends or writes only the data
+  // it was reserved for
+  task automatic test_line_kinds();
+    trk_idx_t               trk;
+    agent_t                 slot;
+    int                     line;
+    int                     count_start;
+    txn_id_t                txn;
+    resp_err_e              err;
+    beat_data_t             data        [2];
+    logic        [BE_W-1:0] be          [2];
+    logic        [BE_W-1:0] full_be     [2];
+    atomic_job_t            job;
+
+    full_be = '{'1, '1};
+    for (int round = 0; round < 4; round++) begin
+      // Line for memory read data
+      get_trk(trk);
+      alloc_line(trk, line, KindMemory);
+      count_start = unexp_count;
+      send_stray(DAT_NON_COPY_BACK_WR_DATA, trk);
+      send_stray(DAT_COPY_BACK_WR_DATA, trk);
+      send_stray(DAT_SNP_RESP_DATA, trk);
+      send_stray(DAT_SNP_RESP_DATA_FWDED, trk);
+      expect_dropped(count_start, 8, "memory line");
+      buffer_read(trk, line);
+      send_memory(trk, line, 1'b1, err, 2, 1'b1);
+      expect_event(trk, DEV_MEM_DATA, ST_I, 1'b0, 1'b0, err);
+      wait_event(trk, DEV_MEM_DATA);
+      get_txn(txn);
+      send_line(trk, line, 1'b1, txn);
+      model_owned[line] = 1'b0;
+      wait_out_done(txn);
+      txn_busy[txn] = 1'b0;
+      trk_busy[trk] = 1'b0;
+
+      // Line for write data
+      get_trk(trk);
+      alloc_line(trk, line, KindWrite);
+      count_start = unexp_count;
+      send_stray(DAT_SNP_RESP_DATA, trk);
+      expect_dropped(count_start, 2, "write line");
+      data = '{random_data(), random_data()};
+      be   = '{random_be(), random_be()};
+      expect_event(trk, DEV_WRITE_DATA, ST_I, 1'b0, 1'b0, ERR_OK);
+      send_in(DAT_NON_COPY_BACK_WR_DATA, trk, line, data, be, ST_I, 1'b0);
+      wait_event(trk, DEV_WRITE_DATA);
+      write_line(line);
+      free_line(line);
+      trk_busy[trk] = 1'b0;
+
+      // Line for snoop data
+      get_trk(trk);
+      alloc_line(trk, line, KindSnoop);
+      count_start = unexp_count;
+      send_stray(DAT_NON_COPY_BACK_WR_DATA, trk);
+      send_stray(DAT_COPY_BACK_WR_DATA, trk);
+      expect_dropped(count_start, 4, "snoop line");
+      data = '{random_data(), random_data()};
+      expect_event(trk, DEV_SNOOP_DATA, ST_I, 1'b0, 1'b0, ERR_OK);
+      send_in(DAT_SNP_RESP_DATA, trk, line, data, full_be, ST_I, 1'b0);
+      wait_event(trk, DEV_SNOOP_DATA);
+      get_txn(txn);
+      send_line(trk, line, 1'b1, txn);
+      model_owned[line] = 1'b0;
+      wait_out_done(txn);
+      txn_busy[txn] = 1'b0;
+      trk_busy[trk] = 1'b0;
+
+      // Slot line, which takes snoop data alone
+      get_slot(slot);
+      alloc_line(slot, line, KindSnoop);
+      data = '{random_data(), random_data()};
+      expect_event(slot, DEV_SNOOP_DATA, ST_I, 1'b1, 1'b0, ERR_OK);
+      send_in(DAT_SNP_RESP_DATA, slot, line, data, full_be, ST_I, 1'b1);
+      wait_event(slot, DEV_SNOOP_DATA);
+      write_line(line);
+      free_line(line);
+      slot_busy[int'(slot)-SlotBase] = 1'b0;
+
+      // Atomic whose old line is read from memory, as after SnpInvalidate
+      get_trk(trk);
+      atomic_prepare(trk, AtomicAny, job, KindMemory);
+      count_start = unexp_count;
+      send_stray(DAT_SNP_RESP_DATA, trk);
+      expect_dropped(count_start, 2, "atomic old line");
+      atomic_messages(job, HoldMemory, 1'b1);
+      release_held(job);
+      wait_event(trk, DEV_WRITE_DATA);
+      wait_event(trk, DEV_MEM_DATA);
+      atomic_run(job);
+      atomic_finish(job);
+      trk_busy[trk] = 1'b0;
+      drain($sformatf("line kinds %0d", round));
+    end
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -2861,6 +3012,7 @@ module tb_mhn_dat;
       "r_meets_in": test_r_meets_in();
       "distances":  test_distances();
       "contended":  test_contended();
+      "line_kinds": test_line_kinds();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     drain("end");
