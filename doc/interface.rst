@@ -1183,16 +1183,16 @@ slice does not check the source of a response, so a response from a core that wa
 while the named tracker has other snoops outstanding, is counted as one of them. That is a
 requester error that the slice cannot detect.
 
-A snoop response on RSP in is found unexpected in the cycle of its handshake. Any other RSP in
-flit, and a DAT in flit that matches no buffer line, is found one cycle after its handshake,
-because the trackers register the check. Snoop data that fills its buffer line but answers no
-outstanding snoop is found unexpected when the buffer reports the whole message, two or more
-cycles after the handshake of its second flit. Up to four unexpected flits can therefore be found
-in one cycle: one snoop response, one other RSP in flit, one snoop data message and one other DAT
-in flit. Each of them adds 1 to UNEXP_COUNT. If UNEXP_INFO is free, it logs the RSP in flit other
-than a snoop response, or else the snoop response, or else the snoop data, or else the other DAT
-in flit. For snoop data it holds the ``src_id`` of the flit that completed the
-message, the ``txn_id`` and the opcode.
+A snoop response on RSP in is found unexpected in the cycle of its handshake. Any other RSP in flit,
+and a DAT in flit that matches no buffer line reserved for its kind, is found one cycle after its
+handshake, because the trackers register the check. Snoop data that fills its buffer line but
+answers no outstanding snoop is found unexpected when the buffer reports the whole message, two or
+more cycles after the handshake of its second flit. Up to four unexpected flits can therefore be
+found in one cycle: one snoop response, one other RSP in flit, one snoop data message and one other
+DAT in flit. Each of them adds 1 to UNEXP_COUNT. If UNEXP_INFO is free, it logs the RSP in flit
+other than a snoop response, or else the snoop response, or else the snoop data, or else the other
+DAT in flit. For snoop data it holds the ``src_id`` of the flit that completed the message, the
+``txn_id`` and the opcode.
 
 Snoop data is written into its buffer line before it is found unexpected. Stray snoop data that
 reaches a line reserved for snoop data of the same tracker or slot therefore replaces the data in

@@ -469,8 +469,10 @@ The table below lists the nets between ``mhn_trk`` and ``mhn_dat``.
 ===================== ========= ==================================================================
 Net                   Direction Meaning
 ===================== ========= ==================================================================
-``trk_dat_alloc*``    trk > dat Reserves a buffer line for agent ``trk_dat_alloc_agent``. Ready is
-                                high while a line is free, ``dat_trk_alloc_line`` names it.
+``trk_dat_alloc*``    trk > dat Reserves a buffer line for agent ``trk_dat_alloc_agent``, to take
+                                the kinds of DAT in data that ``trk_dat_alloc_kind`` gives
+                                (``buf_kind_t``: write data, snoop data, both or neither). Ready
+                                is high while a line is free, ``dat_trk_alloc_line`` names it.
 ``dat_trk_evt``       dat > trk Pulse when a whole message (both beats) is in a reserved line:
                                 write data, snoop data, or memory read data. Also read by
                                 ``mhn_snp``. At most one a cycle.
@@ -496,9 +498,28 @@ skid buffer, not when the beat leaves on DAT out. The beat keeps its header and 
 buffer, so the tracker may be reused while DAT out holds it.
 
 DAT in flits find their line by agent: a line is owned by the agent that reserved it, and DAT in
-carries the tracker index as DBID (write data) or the agent's snoop TxnID (snoop data). R beats find
-their line by ARID, the tracker index. A DAT in flit that matches no reserved line is reported on
-``dat_csr_unexp`` one cycle after it is taken, and dropped.
+carries the tracker index as DBID (write data) or the agent's snoop TxnID (snoop data). Each line
+keeps, beside its owner, the kinds of data that it was reserved for (``trk_dat_alloc_kind``), and
+matches only flits of those kinds. R beats find their line by ARID, the tracker index, and need no
+kind. A DAT in flit that matches no line reserved for its kind is dropped before the line store is
+written, and reported on ``dat_csr_unexp`` one cycle after it is taken.
+
+The trackers and slots reserve lines with the kinds listed in the table below. ``snp_owner_data``
+is set for the snoops that may return data (SnpOnce, SnpSharedFwd and SnpUnique), and
+``data_from_req`` for the flows that take data from the requester.
+
+================================== ===================== ======================
+Line                               ``write``             ``snoop``
+================================== ===================== ======================
+Line of a tracker, not atomic      ``data_from_req``     ``snp_owner_data``
+Old line of an atomic              0                     ``snp_owner_data``
+Operand line of an atomic          1                     0
+Line of a back-invalidation slot   0                     1
+================================== ===================== ======================
+
+A line that only memory fills, such as that of a ReadUnique after SnpInvalidate, takes nothing from
+DAT in, and an agent owns at most one line of each kind. A line given up, or sent with
+``free_line`` set as at the hand-over to a CompAck entry, is no longer owned and matches nothing.
 
 A line is free once its tracker has given it up, its events are out and no send or memory write of
 it is pending. A send or memory write is pending from the cycle after its push until its last beat
@@ -589,16 +610,15 @@ flit was taken.
 5.1 Atomics in the data buffer
 ------------------------------
 
-An atomic holds two buffer lines: an operand line, reserved with ``trk_dat_alloc_operand`` high, and
-an old line, reserved with it low. Write data of the tracker goes to its operand line, and snoop
-data never does, so the operand and the old line cannot overwrite each other. The old line takes the
+An atomic holds two buffer lines: an operand line, reserved for write data alone, and an old line,
+reserved for snoop data when its snoop is SnpUnique and for nothing from DAT in otherwise (section
+5). The operand and the old line therefore cannot overwrite each other. The old line takes the
 owner's snoop data or the memory read, with ``trk_dat_rhdr`` naming it. The nets of the atomic run
 are listed in the table below.
 
 ========================== ========= ==============================================================
 Net                        Direction Meaning
 ========================== ========= ==============================================================
-``trk_dat_alloc_operand``  trk > dat With ``trk_dat_alloc*``: the line is an operand line.
 ``trk_dat_amo_valid``      trk > dat Request for a run of ``trk_dat_amo`` (tracker, old line,
                                      operand line, opcode, size, operation, PA[5:0]), taken in a
                                      cycle in which ``dat_trk_amo_ready`` is high. The trackers
