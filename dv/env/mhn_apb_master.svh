@@ -35,6 +35,15 @@ class mhn_apb_master;
                 output bit slverr);
     int waited;
     @(negedge vif.clk);
+    access(write, addr, wdata, rdata, slverr, waited);
+    if (waited != 0)
+      mhn_log::error($sformatf("apb %0d: %0d wait states at %h", slice, waited, addr));
+  endtask
+
+  // Setup phase from now, access phase from the falling edge after the next
+  // rising edge. Wait states are counted, not judged.
+  task access(bit write, bit [APB_ADDR_W-1:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+              output bit slverr, output int waited);
     vif.psel    = 1'b1;
     vif.penable = 1'b0;
     vif.pwrite  = write;
@@ -42,19 +51,21 @@ class mhn_apb_master;
     vif.pwdata  = write ? wdata : '0;
     vif.pstrb   = write ? 4'hf : 4'h0;
     vif.pprot   = protection(addr);
+    @(posedge vif.clk);
     @(negedge vif.clk);
     vif.penable = 1'b1;
     waited      = 0;
     forever begin
       @(posedge vif.clk);
-      if (vif.pready) break;
+      if ($isunknown(vif.pready)) begin
+        mhn_log::error($sformatf("apb %0d: PREADY unknown in an access phase at %h", slice, addr));
+      end
+      if (vif.pready === 1'b1) break;
       waited++;
       if (waited > wait_limit) begin
         mhn_log::fatal($sformatf("apb %0d: PREADY low for %0d cycles at %h", slice, waited, addr));
       end
     end
-    if (waited != 0)
-      mhn_log::error($sformatf("apb %0d: %0d wait states at %h", slice, waited, addr));
     rdata  = vif.prdata;
     slverr = vif.pslverr;
     @(negedge vif.clk);

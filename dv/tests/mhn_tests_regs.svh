@@ -1086,6 +1086,101 @@ class test_reg_first_cycle extends mhn_reg_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// Accesses that wait for PREADY after a release between clock edges
+// ----------------------------------------------------------------------------
+
+class test_reg_reset_wait extends mhn_reg_test;
+  localparam bit [31:0] PurgeTarget = 32'h2b;
+  localparam bit [31:0] IrqEnable = 32'h15;
+
+  function new(mhn_env env);
+    super.new(env);
+  endfunction
+
+  // The logic leaves reset at the second rising edge after the release, so
+  // the third and fourth close the first and second cycles after reset
+  task watch_ready(string what);
+    bit [3:0] ready;
+    for (int rise = 0; rise < 4; rise++) begin
+      @(posedge env.vifs[0].clk);
+      ready[rise] = env.vifs[0].pready;
+    end
+    if (ready !== 4'b1000) begin
+      mhn_log::error($sformatf(
+                     "%s: PREADY at the first four rising edges after the release is %b, expected 0001",
+                     what, {<<{ready}}));
+    end
+  endtask
+
+  // The reset task releases rst_n at a falling edge, the only point between
+  // rising edges at the time precision of the testbench. The setup phase is
+  // in the cycle after the first rising edge with rst_n high, so the access
+  // phase is the first cycle after reset.
+  task after_first_edge(bit write, bit [11:0] offset, bit [31:0] data, string what,
+                        output bit [31:0] rdata);
+    env.reset();
+    fork
+      watch_ready(what);
+      begin
+        @(posedge env.vifs[0].clk);
+        @(negedge env.vifs[0].clk);
+        timed_access(write, offset, data, 1, what, rdata);
+      end
+    join
+  endtask
+
+  // Setup phase in the cycle of the release, driven once rst_n is high
+  task in_release_cycle(bit write, bit [11:0] offset, bit [31:0] data, string what,
+                        output bit [31:0] rdata);
+    env.reset();
+    if (env.vifs[0].rst_n !== 1'b1) mhn_log::fatal("rst_n not released by the reset task");
+    fork
+      watch_ready(what);
+      timed_access(write, offset, data, 2, what, rdata);
+    join
+  endtask
+
+  task timed_access(bit write, bit [11:0] offset, bit [31:0] data, int waits, string what,
+                    output bit [31:0] rdata);
+    bit slverr;
+    int waited;
+    env.apbs[0].access(write, offset, data, rdata, slverr, waited);
+    if (waited != waits) begin
+      mhn_log::error($sformatf("%s: %0d wait states at %03h, expected %0d", what, waited, offset,
+                               waits));
+    end
+    if (slverr !== 1'b0) mhn_log::error($sformatf("%s: PSLVERR at %03h", what, offset));
+  endtask
+
+  task expect_id(bit [31:0] value, string what);
+    if (value !== ID_VALUE) begin
+      mhn_log::error($sformatf("%s: ID reads %08h, expected %08h", what, value, ID_VALUE));
+    end
+  endtask
+
+  task run();
+    bit [31:0] value;
+
+    // Reads of ID
+    after_first_edge(1'b0, REG_ID, '0, "read, setup after the first edge", value);
+    expect_id(value, "read, setup after the first edge");
+    in_release_cycle(1'b0, REG_ID, '0, "read, setup in the release cycle", value);
+    expect_id(value, "read, setup in the release cycle");
+
+    // Writes that wait the same way, read back
+    after_first_edge(1'b1, REG_PURGE_TARGET, PurgeTarget, "write, setup after the first edge",
+                     value);
+    expect_reg(0, REG_PURGE_TARGET, '1, PurgeTarget, "PURGE_TARGET written in the first cycle");
+    in_release_cycle(1'b1, REG_IRQ_ENABLE, IrqEnable, "write, setup in the release cycle", value);
+    expect_reg(0, REG_IRQ_ENABLE, '1, IrqEnable, "IRQ_ENABLE written before the first cycle");
+
+    env.wait_scrub();
+    checkpoint();
+    env.finish("accesses waiting for PREADY after four releases between clock edges");
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Every definition of the C header against the specification and the RTL
 // ----------------------------------------------------------------------------
 
@@ -1388,6 +1483,7 @@ function automatic mhn_test mhn_reg_test_create(string name, mhn_env env);
   test_reg_readback      readback_test;
   test_reg_first_cycle   first_cycle_test;
   test_reg_header_fields header_fields_test;
+  test_reg_reset_wait    reset_wait_test;
   case (name)
     "reg_readback": begin
       readback_test = new(env);
@@ -1400,6 +1496,10 @@ function automatic mhn_test mhn_reg_test_create(string name, mhn_env env);
     "reg_header_fields": begin
       header_fields_test = new(env);
       return header_fields_test;
+    end
+    "reg_reset_wait": begin
+      reset_wait_test = new(env);
+      return reset_wait_test;
     end
     default: return mhn_ack_test_create(name, env);
   endcase
