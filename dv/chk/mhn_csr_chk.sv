@@ -45,11 +45,22 @@ module mhn_csr_chk
 
   localparam logic [APB_ADDR_W-3:0] CtrlWord = 10'(12'h008 >> 2);
 
-  // APB: no wait state and never an error
+  // APB: PREADY from the second cycle after reset and never an error
+  //
+  // This reset leaves at the second rising edge with rst_n high at the port,
+  // so the first cycle after reset is the first one with it high. The reset
+  // is read as sampled in the antecedents, because disable iff sees it rise
+  // already at that edge.
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) apb_psel && apb_penable |-> apb_pready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      rst_n && $past(rst_n) && apb_psel && apb_penable |-> apb_pready);
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !apb_pready);
+  a_no_ready_first_cycle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && !$past(rst_n) |-> !apb_pready);
+  a_wait_ends :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      rst_n && !$past(rst_n) && apb_psel && apb_penable |=> apb_psel && apb_penable && apb_pready);
   a_no_error :
   assert property (@(posedge clk) !apb_pslverr);
   a_read_data_idle :
