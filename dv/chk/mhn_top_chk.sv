@@ -402,6 +402,11 @@ module mhn_top_chk
   else
     $error("ports: rsp_in_ready and dat_in_ready must be high from the second cycle after reset");
 
+  a_first_cycle_readies :
+  assert property (@(posedge clk) active && !settled |->
+      !apb_pready && !rsp_in_ready && !dat_in_ready && !m_axi_rready)
+  else $error("reset: PREADY, rsp_in_ready, dat_in_ready or RREADY high in the first cycle after reset");
+
   a_silent_before_request :
   assert property (@(posedge clk) active && !request_seen |-> quiet_outgoing)
   else $error("reset: no snoop, response, data or AXI access before the first REQ handshake");
@@ -802,6 +807,10 @@ module mhn_top_chk
   a_apb_pready :
   assert property (@(posedge clk) settled && apb_access |-> apb_pready)
   else $error("apb: PREADY low in an access phase");
+
+  a_apb_wait_ends :
+  assert property (@(posedge clk) active && !settled && apb_access |=> apb_access && apb_pready)
+  else $error("apb: an access phase of the first cycle after reset did not complete in the second");
 
   a_apb_read_known :
   assert property (@(posedge clk) active && apb_read |-> !$isunknown(apb_prdata))

@@ -111,6 +111,8 @@ module mhn_trk_chk
   assert property (@(posedge clk) !rst_n |-> !rsp_out_valid && !rsp_in_ready &&
       !trk_snp_job_valid && !trk_dat_alloc_valid && !trk_dat_send_valid && !trk_dat_free_valid &&
       !trk_axi_aw_valid && !trk_csr_unexp_valid);
+  a_rsp_in_ready_low_after_reset :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$past(rst_n) |-> !rsp_in_ready);
   a_rsp_in_ready :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(rst_n) |-> rsp_in_ready);
 

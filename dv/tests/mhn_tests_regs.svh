@@ -1098,17 +1098,24 @@ class test_reg_reset_wait extends mhn_reg_test;
   endfunction
 
   // The logic leaves reset at the second rising edge after the release, so
-  // the third and fourth close the first and second cycles after reset
-  task watch_ready(string what);
-    bit [3:0] ready;
+  // the third and fourth close the first and second cycles after reset. The
+  // readies of RSP in, DAT in and R rise with PREADY, as no traffic runs.
+  task watch_readies(string what);
+    bit [3:0] ready[4];
+    string    names[4] = '{"PREADY", "rsp_in_ready", "dat_in_ready", "RREADY"};
     for (int rise = 0; rise < 4; rise++) begin
       @(posedge env.vifs[0].clk);
-      ready[rise] = env.vifs[0].pready;
+      ready[0][rise] = env.vifs[0].pready;
+      ready[1][rise] = env.vifs[0].rsp_in_ready;
+      ready[2][rise] = env.vifs[0].dat_in_ready;
+      ready[3][rise] = env.vifs[0].rready;
     end
-    if (ready !== 4'b1000) begin
-      mhn_log::error($sformatf(
-                     "%s: PREADY at the first four rising edges after the release is %b, expected 0001",
-                     what, {<<{ready}}));
+    foreach (ready[output_index]) begin
+      if (ready[output_index] !== 4'b1000) begin
+        mhn_log::error($sformatf(
+                       "%s: %s at the first four rising edges after the release is %b, expected 0001",
+                       what, names[output_index], {<<{ready[output_index]}}));
+      end
     end
   endtask
 
@@ -1120,7 +1127,7 @@ class test_reg_reset_wait extends mhn_reg_test;
                         output bit [31:0] rdata);
     env.reset();
     fork
-      watch_ready(what);
+      watch_readies(what);
       begin
         @(posedge env.vifs[0].clk);
         @(negedge env.vifs[0].clk);
@@ -1135,7 +1142,7 @@ class test_reg_reset_wait extends mhn_reg_test;
     env.reset();
     if (env.vifs[0].rst_n !== 1'b1) mhn_log::fatal("rst_n not released by the reset task");
     fork
-      watch_ready(what);
+      watch_readies(what);
       timed_access(write, offset, data, 2, what, rdata);
     join
   endtask
