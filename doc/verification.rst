@@ -635,6 +635,50 @@ top-level test the requester checker reports an offer that a core never
 answered, and the drain and the cycle watchdog of the testbench catch an
 accept that the slice never serves (section 10.1).
 
+The assertions below hold the timing of the ports after reset, as section
+12 of the Malkoha-HN Interface Specification gives it. A unit's checker
+counts cycles from the unit's own reset, which the synchronizer releases at
+the second rising edge with ``rst_n`` high, so the first cycle with that
+reset high is the first cycle after reset. The top-level checker counts
+them from ``rst_n`` at the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Reset checks
+   * - ``dv/chk/mhn_csr_chk.sv``
+     - ``mhn_csr``
+     - PREADY is low in reset and in the first cycle after reset
+       (``a_no_ready_in_reset``, ``a_no_ready_first_cycle``), and high in
+       every access phase from the second (``a_ready_in_access``). An access
+       phase of the first cycle after reset therefore takes one wait state,
+       and it completes in the second cycle (``a_wait_ends``).
+   * - ``dv/chk/mhn_top_chk.sv``
+     - ``mhn_top``
+     - PREADY, ``rsp_in_ready``, ``dat_in_ready`` and RREADY are low in the
+       first cycle after reset (``a_first_cycle_readies``). PREADY is high
+       in every access phase from the second (``a_apb_pready``), where an
+       access phase of the first cycle completes (``a_apb_wait_ends``).
+   * - ``dv/chk/mhn_trk_chk.sv``
+     - ``mhn_trk``
+     - ``rsp_in_ready`` is low in the first cycle after reset and high from
+       the second.
+   * - ``dv/chk/mhn_dat_chk.sv``
+     - ``mhn_dat``
+     - ``dat_in_ready`` is low in the first cycle after reset and high from
+       the second, and RREADY is low in the first.
+   * - ``dv/chk/mhn_rst_sync_chk.sv``
+     - ``mhn_rst_sync``
+     - The output falls with ``rst_n`` and rises at exactly the last stage's
+       rising edge with ``rst_n`` high (``a_release_on_time``).
+
+The AXI checker (``dv/chk/mhn_axi_chk.sv``) also requires BREADY to be low
+in the first cycle after reset and high from the second. The specification
+lets BREADY be low at any time, so these two assertions check the design of
+the unit and not the specification.
+
 5 Limits
 ========
 
@@ -1077,7 +1121,7 @@ holds the following tests:
   ``top_throughput_poisson_455``) and the overflow ratio (``top_ovf_ratio``);
 * one seed of each random test.
 
-Of its 297 tests, 82 run a unit bench, 144 the full top-level bench and 71
+Of its 299 tests, 82 run a unit bench, 145 the full top-level bench and 72
 the layout one. Home-side stashing added 21 of them: ``snp_stash``,
 ``trk_stash`` and the 19 top-level tests ``top_stash_*`` of section 10.
 
@@ -1125,6 +1169,47 @@ was rewritten from the ``make test-times`` run and committed.
 as the baseline of a mutant's test (the test must pass on the unchanged RTL)
 while the hash still matches the sources, and runs the baseline itself
 otherwise.
+
+7.1 Tests of the first cycles after reset
+-----------------------------------------
+
+The top-level tests below drive accesses and flits around the release of
+``rst_n``. The reset task of the testbench releases ``rst_n`` at a falling
+edge of the clock. At the default time precision of the testbench the half
+period of the clock is one time step, so the falling edge is the only
+point between rising edges where the release can be placed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``top_reg_first_cycle``, ``top_reg_first_cycle_idle``
+     - Resets in mid-traffic with registers away from their reset values
+       (idle resets from a random start state with ``+idle``), then a read
+       and a purge start with the setup phase in the first cycle after
+       reset
+     - No wait state, CTRL or ID at its reset value, the purge start
+       refused, and every register at its reset value during the scrub
+   * - ``top_spec_reset_async``, ``top_spec_reset_async_pnr``
+     - Reset asserted between clock edges in traffic, and stray RSP and DAT
+       flits offered from the release on
+     - Every output low before the next rising edge, RSP in, DAT in and R
+       not ready before and in the first cycle after reset, RSP in and DAT
+       in ready in the second, the strays dropped as unexpected, and the
+       registers at reset during the scrub
+   * - ``top_reg_reset_wait``, ``top_reg_reset_wait_pnr``
+     - Four resets. A read of ID and a write of PURGE_TARGET each have
+       their setup phase in the cycle after the first rising edge with
+       ``rst_n`` high, so their access phase is the first cycle after reset.
+       A read of ID and a write of IRQ_ENABLE each have their setup phase in
+       the cycle of the release, driven once ``rst_n`` is high.
+     - PREADY, ``rsp_in_ready``, ``dat_in_ready`` and RREADY low at the
+       first three rising edges after the release and high at the fourth,
+       one wait state for an access phase in the first cycle after reset and
+       two for a setup phase in the release cycle, ID 0x4D484E11, PSLVERR
+       low, and the written values read back
 
 8 Coverage
 ==========
