@@ -1101,20 +1101,20 @@ class test_reg_reset_wait extends mhn_reg_test;
   // the third and fourth close the first and second cycles after reset. The
   // readies of RSP in, DAT in and R rise with PREADY, as no traffic runs.
   task watch_readies(string what);
-    bit [3:0] ready[4];
-    string    names[4] = '{"PREADY", "rsp_in_ready", "dat_in_ready", "RREADY"};
+    logic [3:0] ready[4];
+    string      names[4] = '{"PREADY", "rsp_in_ready", "dat_in_ready", "RREADY"};
     for (int rise = 0; rise < 4; rise++) begin
       @(posedge env.vifs[0].clk);
-      ready[0][rise] = env.vifs[0].pready;
-      ready[1][rise] = env.vifs[0].rsp_in_ready;
-      ready[2][rise] = env.vifs[0].dat_in_ready;
-      ready[3][rise] = env.vifs[0].rready;
+      ready[0] = {ready[0][2:0], env.vifs[0].pready};
+      ready[1] = {ready[1][2:0], env.vifs[0].rsp_in_ready};
+      ready[2] = {ready[2][2:0], env.vifs[0].dat_in_ready};
+      ready[3] = {ready[3][2:0], env.vifs[0].rready};
     end
     foreach (ready[output_index]) begin
-      if (ready[output_index] !== 4'b1000) begin
+      if (ready[output_index] !== 4'b0001) begin
         mhn_log::error($sformatf(
                        "%s: %s at the first four rising edges after the release is %b, expected 0001",
-                       what, names[output_index], {<<{ready[output_index]}}));
+                       what, names[output_index], ready[output_index]));
       end
     end
   endtask
