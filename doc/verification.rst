@@ -1107,7 +1107,31 @@ an edge on the reset without a reset branch.
 Every test is one line of a test list: name, file list, top module, seed,
 plusargs and an optional ``xfail`` mark for a test that measures a missed
 target. The tests are split over two lists of that format, and a name may
-be in only one of them.
+be in only one of them. The mark names the one error message that the test
+prints for its miss, as ``xfail="overflow ratio above the target"``, and a
+mark without a message is refused. The runner gives a marked test one of
+the verdicts in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Run
+     - Counted as
+   * - ``XFAIL``
+     - The simulator exits with an error, and the only error lines of the
+       log are the marked message and the testbench's closing count of
+       errors, which equals the number of marked lines
+     - A known issue, listed in the runner's summary
+   * - ``FAIL``
+     - Any other failure: an error or assertion beside the marked message,
+       a failure without it, a time-out, a crash or a run that ends before
+       the closing count
+     - A failed test
+   * - ``XPASS``
+     - The run passes
+     - An unexpected pass, printed with the test and counted in the
+       runner's summary, without failing the run
 
 ``dv/tests.list`` is run by ``make test`` and by continuous integration. It
 holds the following tests:
@@ -1240,7 +1264,10 @@ reset driven low at time zero may have no edge, and from a random start the
 asynchronously reset flops would keep their random values until the first
 clock. The random start states are run by ``make test``. A test's seed is
 passed to Verilator plus one, because seed 0 lets it draw its own. The tests
-marked ``xfail`` are left out.
+marked ``xfail`` are left out (``--skip-xfail``). Without that option a
+marked test runs with ``+verilator+error+limit+100``, because Verilator
+otherwise stops at the first ``$error``, and gets its verdict as in section
+7.
 
 ``make coverage`` fails in each of the following cases:
 

@@ -16,7 +16,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run_tests import available_cores, build_key, expected_seconds, log_verdict, read_lists, \
-    read_times, run_hook  # noqa: E402
+    read_times, run_hook, unexpected_error  # noqa: E402
 
 VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                      "-Wno-ENUMVALUE", "-O1", "--coverage-line", "--coverage-user"]
@@ -257,6 +257,10 @@ def run_test(test, build, log_dir, data_dir, timeout):
     # run by make test.
     command = [str(build.folder / f"V{build.top}"), f"+verilator+seed+{int(test.seed) + 1}",
                "+verilator+rand+reset+0", f"+verilator+coverage+file+{data}"] + test.plusargs
+    # Verilator stops at the first $error. A known failure must run on to the
+    # testbench's closing count, so that its other checks are seen.
+    if test.xfail:
+        command.append("+verilator+error+limit+100")
     status, elapsed, processor = run_hook(command, log, timeout)
     reason = ""
     if status is None:
@@ -475,14 +479,21 @@ def main():
                 processor["run"] += spent
                 if data is not None:
                     data_files.append(data)
-                if item.xfail:
-                    state = "XPASS" if not reason else "XFAIL"
-                    known.append(f"{state} {item.name}")
+                if item.xfail and not reason:
+                    state = "XPASS"
+                elif item.xfail and reason.startswith("exit "):
+                    unexpected = unexpected_error(log_dir / f"{item.name}.log", item.xfail)
+                    state = "XFAIL" if unexpected is None else "FAIL"
+                    if unexpected:
+                        reason = f"{reason}, {unexpected}"
                 elif reason:
                     state = "FAIL"
-                    failed.append(item.name)
                 else:
                     state = "PASS"
+                if state == "FAIL":
+                    failed.append(item.name)
+                elif state != "PASS":
+                    known.append(f"{state} {item.name}")
                 detail = f"  ({reason})" if reason else ""
                 print(f"{state:6} {item.name}  {elapsed:.1f} s, cpu {spent:.1f} s{detail}",
                       flush=True)

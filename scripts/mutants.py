@@ -15,7 +15,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 from mutant_sby import PROOFS
-from run_tests import available_cores, expected_seconds, read_results, read_times
+from run_tests import available_cores, expected_seconds, read_list, read_results, read_times
 
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "unit", "test", "reason"]
 
@@ -353,14 +353,8 @@ def renumber(arguments):
 
 
 def read_tests(path):
-    tests = {}
-    for raw in Path(path).read_text().splitlines():
-        words = raw.split("#", 1)[0].split()
-        if len(words) >= 4:
-            if words[-1] == "xfail":
-                words = words[:-1]
-            tests[words[0]] = words[1:]
-    return tests
+    listed, _ = read_list(path)
+    return {test.name: [test.filelist, test.top, test.seed] + test.plusargs for test in listed}
 
 
 def prepare_copy(folder, row=None):

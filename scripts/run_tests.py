@@ -27,6 +27,11 @@ TIMES_HEADER = """\
 # ----------------------------------------------------------------------------
 
 
+# A known failure is marked at the end of its line with the one error message
+# that it may end on, as xfail="TEXT"
+XFAIL_MARK = re.compile(r'\s+xfail(="([^"]*)")?$')
+
+
 class Test:
     def __init__(self, name, filelist, top, seed, plusargs, xfail, line_number):
         self.name = name
@@ -46,10 +51,16 @@ def read_list(path):
         line = raw.split("#", 1)[0].strip()
         if not line:
             continue
+        xfail = None
+        mark = XFAIL_MARK.search(line)
+        if mark:
+            if not mark.group(2):
+                problems.append(f"{path}:{line_number}: xfail must name the error message it "
+                                f"expects, as xfail=\"TEXT\"")
+                continue
+            xfail = mark.group(2)
+            line = line[:mark.start()]
         words = line.split()
-        xfail = words[-1] == "xfail"
-        if xfail:
-            words = words[:-1]
         if len(words) < 4 or not re.fullmatch(r"\d+", words[3]):
             problems.append(f"{path}:{line_number}: cannot parse '{raw.strip()}'")
             continue
@@ -168,6 +179,51 @@ def log_verdict(log_path):
     return None
 
 
+ERROR_WORDS = ("ERROR", "FATAL", "%Error", "%Fatal")
+
+# The testbench's closing count of its errors, from either simulator, and the
+# stop that Verilator prints after it
+ERROR_COUNT = re.compile(r"(FATAL|%Fatal): \S+: (Assertion failed in \S+: )?(\d+) errors$")
+VERILATOR_STOP = re.compile(r"%Error: \S+: Verilog \$stop$")
+
+
+def unexpected_error(log_path, mark):
+    """None when a failed run's only errors are the marked message and the closing count.
+
+    Otherwise the reason, so that any other failure of a known-failing test
+    fails the run: another error or assertion, a crash, or a run that ended
+    before the testbench counted its errors.
+    """
+    try:
+        lines = Path(log_path).read_text(errors="replace").splitlines()
+    except OSError:
+        return "no log"
+    marked = 0
+    counted = None
+    after_count = False
+    for line in lines:
+        if not any(word in line for word in ERROR_WORDS):
+            continue
+        count = ERROR_COUNT.search(line)
+        if mark in line and counted is None:
+            marked += 1
+            after_count = False
+        elif count and counted is None:
+            counted = int(count.group(3))
+            after_count = True
+        elif after_count and VERILATOR_STOP.search(line):
+            after_count = False
+        else:
+            return f"error besides the known issue: {line.strip()[:160]}"
+    if not marked:
+        return f"failed without the known message '{mark}'"
+    if counted is None:
+        return "ended before the testbench counted its errors"
+    if counted != marked:
+        return f"{counted} errors counted, {marked} of them the known issue"
+    return None
+
+
 def run_hook(command, output_path, timeout, environment=None, cwd=None):
     """Run a hook in its own process group.
 
@@ -194,6 +250,22 @@ def run_hook(command, output_path, timeout, environment=None, cwd=None):
 
 
 def run_one(test, hook, log_dir, timeout, cache):
+    """Runs one test and gives its verdict (PASS, FAIL, XFAIL or XPASS) with a reason."""
+    success, reason, elapsed, processor, log_path = simulate_one(test, hook, log_dir, timeout,
+                                                                 cache)
+    if test.xfail is None:
+        return ("PASS" if success else "FAIL"), reason, elapsed, processor, log_path
+    if success:
+        return "XPASS", "", elapsed, processor, log_path
+    if reason.startswith("exit "):
+        unexpected = unexpected_error(log_path, test.xfail)
+        if unexpected is None:
+            return "XFAIL", reason, elapsed, processor, log_path
+        reason = f"{reason}, {unexpected}"
+    return "FAIL", reason, elapsed, processor, log_path
+
+
+def simulate_one(test, hook, log_dir, timeout, cache):
     log_path = log_dir / f"{test.name}.log"
     output_path = log_dir / f"{test.name}.out"
     for stale in (log_path, output_path):
@@ -350,6 +422,7 @@ def main():
     passed = 0
     failed = len(problems)
     known = []
+    unexpected_passes = []
     measured = {}
     verdicts = {}
     print_lock = threading.Lock()
@@ -361,31 +434,32 @@ def main():
             if test is None:
                 return
             try:
-                success, reason, elapsed, processor, log_path = run_one(
+                status, reason, elapsed, processor, log_path = run_one(
                     test, arguments.hook, log_dir, arguments.timeout,
                     schedule.cache.get(test.name))
             except Exception as error:
-                success, reason, elapsed, processor, log_path = \
-                    False, f"runner error: {error}", 0.0, None, log_dir / f"{test.name}.log"
+                status, reason, elapsed, processor, log_path = \
+                    "FAIL", f"runner error: {error}", 0.0, None, log_dir / f"{test.name}.log"
             spent = schedule.done(test)
             if spent is not None:
                 shutil.rmtree(spent, ignore_errors=True)
             with print_lock:
                 if processor:
                     measured[test.name] = processor
-                verdicts[test.name] = "PASS" if success else "FAIL"
-                if test.xfail:
-                    status = "XPASS" if success else "XFAIL"
-                    known.append(f"{status} {test.name}")
-                elif success:
-                    status = "PASS"
+                verdicts[test.name] = "PASS" if status in ("PASS", "XPASS") else "FAIL"
+                if status == "PASS":
                     passed += 1
-                else:
-                    status = "FAIL"
+                elif status == "FAIL":
                     failed += 1
+                elif status == "XFAIL":
+                    known.append(test.name)
+                else:
+                    unexpected_passes.append(test.name)
                 detail = f"  ({reason}, log {log_path})" if reason else ""
                 if status == "XFAIL":
-                    detail = f"  known issue ({reason})"
+                    detail = f"  known issue ({test.xfail}, log {log_path})"
+                elif status == "XPASS":
+                    detail = f"  passed, but listed as a known issue ({test.xfail})"
                 cpu = f", cpu {processor:.1f} s" if processor is not None else ""
                 print(f"{status:6} {test.name}  {elapsed:.1f} s{cpu}{detail}", flush=True)
 
@@ -408,6 +482,9 @@ def main():
         shutil.rmtree(cache_root, ignore_errors=True)
     if known:
         print(f"known issues: {len(known)} ({', '.join(sorted(known))})")
+    if unexpected_passes:
+        print(f"unexpected passes: {len(unexpected_passes)} "
+              f"({', '.join(sorted(unexpected_passes))}), check their xfail marks")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

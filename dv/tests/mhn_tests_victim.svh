@@ -1106,11 +1106,11 @@ class test_ovf_ratio extends mhn_test;
       ratio = real'(count[1]) / real'(count[0]);
       if (ratio > Target) begin
         mhn_log::error($sformatf(
-                       "overflow ratio %0.3f (%0d / %0d), target at most %0.2f",
+                       "overflow ratio above the target of %0.2f, %0.3f (%0d / %0d)",
+                       Target,
                        ratio,
                        count[1],
-                       count[0],
-                       Target
+                       count[0]
                        ));
       end
     end
