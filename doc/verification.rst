@@ -914,9 +914,12 @@ proved. The other four harnesses run on the full build.
 other, and ``make mutants`` runs the proof of each row after its test, so such a row is
 counted as equivalent only when its proof passed in that run. A proof that
 fails, is undecided within 600 s or cannot start (a missing tool, a row whose
-line is gone) fails the step. A row marked equivalent without a miter would
-be listed by ``make mutants`` as ``ARGUED``, an open point that does not fail
-the step. No row is in that state.
+line is gone) fails the step. Every row must end killed, proved equivalent
+in the run or waived. A row that survives its test with no waiver fails the
+step, listed as ``SURVIVED``, or as ``ARGUED`` when its reason claims
+equivalence but it has no miter. At most two rows are waived
+(``MAX_WAIVED`` in ``scripts/mutants.py``), each with its reason in the
+table, and a third waiver fails the step.
 
 ``make mutant-proofs`` passed all eleven rows in 374 s of wall time and 369
 s of processor time on the shared eight-core machine. The directory proofs
@@ -1062,6 +1065,13 @@ survivor (M067, killed since by the bench change above) and 2 waived of 59. ``ma
 rows in a separate run of 321 s of summed proof time, with the directory
 proofs taking 21 to 64 s each and the snoop proof 11 s. Neither figure was
 measured on a quiet machine.
+
+That run accepted M067, whose reason then began with ``survives:``, and the
+step no longer accepts such a row. ``make mutants`` with ``JOBS=2`` under the
+present rule ran every row again, with the baselines of its tests, and
+passed in 332 s of wall time and 478 processor seconds with 45 rows killed,
+12 equivalent by proofs of 2 to 49 s and 2 waived of 59. Other work loaded
+the shared machine heavily during the run.
 
 The miters were checked against faults that tests catch, and against the
 framing of each proof. With the directory harness of M015 the induction does

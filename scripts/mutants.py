@@ -27,10 +27,10 @@ TABLE_HEADER = """\
 # gone. Tabs in the text columns are written as \\t. The reason column holds
 # "-", or for a row that no test can catch the proof that it is equivalent
 # ("equivalent: ...") or the reason it is waived ("waived: ..."). At most two
-# rows are waived. A row that survives with neither a test nor a finished proof
-# says so ("survives: ...") and is listed as a known issue. A row with a miter
-# in scripts/mutant_sby.py counts as equivalent only when that proof passes in
-# the same run.
+# rows are waived. An equivalent row counts only when its miter in
+# scripts/mutant_sby.py passes in the same run. Any other row that its test
+# does not kill fails make mutants, until it gets a test that kills it or a
+# miter proof, or is waived.
 """
 
 MAX_WAIVED = 2
@@ -429,8 +429,6 @@ def run_row(row, tests, hook, root, timeout, proof_timeout):
         return row, "ARGUED", "no proof in this run: " + row["reason"][12:100]
     if row["reason"].startswith("waived:"):
         return row, "WAIVED", row["reason"][:100]
-    if row["reason"].startswith("survives:"):
-        return row, "KNOWN-SURVIVOR", row["reason"][:100]
     return row, "SURVIVED", f"see {log}"
 
 
@@ -506,20 +504,24 @@ def run(arguments):
                    f"{row['test']}  {detail}"
             print(line)
             summary.write(f"{row['id']}\t{verdict}\t{detail}\n")
-    # A known survivor, and an equivalence whose proof did not run here, are
-    # open points listed with their reasons. They do not fail the step, and
-    # they are never counted as killed or equivalent.
+    # Only a kill, a miter proof that passed here or a waiver counts. An
+    # equivalence argued without a miter fails the step like any survivor.
     killed = counts.get("KILLED", 0)
-    accepted = killed + counts.get("EQUIVALENT", 0) + counts.get("WAIVED", 0) + \
-        counts.get("KNOWN-SURVIVOR", 0) + counts.get("ARGUED", 0)
+    accepted = ("KILLED", "EQUIVALENT", "WAIVED")
     others = ", ".join(f"{count} {verdict.lower()}" for verdict, count in sorted(counts.items())
                        if verdict != "KILLED")
     print(f"mutants: {killed} killed of {len(results)}" + (f", {others}" if others else ""))
+    status = 0
+    open_rows = [row["id"] for row, verdict, _ in results if verdict not in accepted]
+    if open_rows:
+        print(f"mutants: {len(open_rows)} rows neither killed, proved equivalent nor waived "
+              f"({' '.join(open_rows)})")
+        status = 1
     waived = sum(1 for row in rows if row["reason"].startswith("waived:"))
     if waived > MAX_WAIVED:
         print(f"mutants: {waived} rows waived in {arguments.table}, at most {MAX_WAIVED} allowed")
-        return 1
-    return 0 if accepted == len(results) else 1
+        status = 1
+    return status
 
 
 # ----------------------------------------------------------------------------
