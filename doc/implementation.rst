@@ -717,7 +717,10 @@ victim directory enabled be at most one fifth of those with it disabled, in
 the overflow test of the specification (section 13). ``top_ovf_ratio`` runs
 that test, and ``dv/chk/mhn_vic_perf.sv`` is bound to the directory of each
 slice to show where victim entries are placed, refilled and lost. The
-monitor reports only in the overflow tests.
+monitor reports only in the overflow tests. The lines of the test are drawn
+from a placement seed (``+placement``, 0 by default), which the simulator
+seed does not change, so the same footprint can be measured on several
+draws.
 
 7.1 Expected excess
 -------------------
@@ -736,7 +739,7 @@ measured.
 
 The table below gives the monitor's figures for slice 0 with the victim
 directory enabled, on the banked directory pipeline. All three runs are
-``top_ovf_ratio`` with seed 1, measured with ``make test
+``top_ovf_ratio`` with seed 1 on placement 0, measured with ``make test
 TESTS=top_ovf_ratio``, the second and third after adding the plusarg
 ``+churn=400`` or ``+churn=1000`` to the test's line of
 ``dv/tests.list``. The means are taken over the fill and the churn, and
@@ -794,15 +797,98 @@ was banked, gave ratios of 0.269 (46 and 171), 0.344 (224 and 652) and
 0.250 (393 and 1,571), with no loss of either kind except one freed way,
 in the longest run, whose set's only entry was already draining.
 
-7.3 Result
+7.3 Placements
+--------------
+
+The table below gives the churn of 100 per core on eleven placements of
+the lines, with seed 1. Placement 0 is ``top_ovf_ratio`` of the CI list,
+and placements 1 to 10 are ``top_ovf_ratio_p1`` to ``top_ovf_ratio_p10`` of
+the regression list. All eleven were measured in one ``make regress`` run
+limited to these tests. The fill column counts the back-invalidations of
+the fill with the directory enabled, and the last column the cycles of that
+run with all 64 victim entries of slice 0 in use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Placement
+     - Back-invalidations in the churn, enabled and disabled
+     - Ratio
+     - Back-invalidations in the fill, enabled
+     - Cycles with all entries in use
+   * - 0
+     - 35 and 170
+     - 0.206
+     - 7
+     - 9.0 %
+   * - 1
+     - 44 and 181
+     - 0.243
+     - 21
+     - 10.3 %
+   * - 2
+     - 62 and 195
+     - 0.318
+     - 15
+     - 12.8 %
+   * - 3
+     - 48 and 186
+     - 0.258
+     - 0
+     - 9.0 %
+   * - 4
+     - 54 and 211
+     - 0.256
+     - 7
+     - 10.0 %
+   * - 5
+     - 12 and 135
+     - 0.089
+     - 0
+     - 2.5 %
+   * - 6
+     - 42 and 169
+     - 0.249
+     - 30
+     - 12.3 %
+   * - 7
+     - 49 and 188
+     - 0.261
+     - 11
+     - 8.8 %
+   * - 8
+     - 62 and 182
+     - 0.341
+     - 2
+     - 12.2 %
+   * - 9
+     - 71 and 221
+     - 0.321
+     - 22
+     - 16.6 %
+   * - 10
+     - 78 and 221
+     - 0.353
+     - 43
+     - 13.0 %
+
+The median ratio is 0.258 (placement 3), the lowest 0.089 (placement 5)
+and the highest 0.353 (placement 10). Only placement 5 meets the target.
+In every placement the monitor found no freed way left unrefilled while
+its set had a victim entry, no miss that filled a free way past an entry
+of its set, and no entry back-invalidated while its set had room. The
+runs of churn 400 and 1,000 of section 7.2 were made on placement 0 only.
+
+7.4 Result
 ----------
 
-The target is missed, and the loss is in capacity, not in placement. The
-victim directory is full or nearly full through the churn, and the
-expected excess of the test's placement (76.9 lines) is above its 64
-entries. The ratio does not settle with the churn length in these runs
-(0.206, 0.338 and 0.251 for churns of 100, 400 and 1,000 per core), and a
-change of pipeline timing alone moved the shortest run from 0.269 to
-0.206, which shows how much one address stream and its timing move it.
-It stays above 0.2 in every run. The size stays 64, as required, and no
-further placement rule is in the RTL.
+The target is missed, and the loss is in capacity, not in placement of
+the entries. The victim directory is full or nearly full through the
+churn, and the expected excess of the test's footprint (76.9 lines) is
+above its 64 entries. Over eleven placements the ratio runs from 0.089 to
+0.353 with a median of 0.258, and one placement meets the target. The
+ratio does not settle with the churn length on placement 0 (0.206, 0.338
+and 0.251 for churns of 100, 400 and 1,000 per core), and a change of
+pipeline timing alone moved its shortest run from 0.269 to 0.206. The
+size stays 64, as required, and no further placement rule is in the
+RTL.

@@ -1159,9 +1159,11 @@ Of its 299 tests, 82 run a unit bench, 145 the full top-level bench and 72
 the layout one. Home-side stashing added 21 of them: ``snp_stash``,
 ``trk_stash`` and the 19 top-level tests ``top_stash_*`` of section 10.
 
-``dv/regress.list`` holds 53 tests: further seeds of 21 unit tests, the
+``dv/regress.list`` holds 63 tests: further seeds of 21 unit tests, the
 more seeds of the random top-level tests, the long victim directory
-churns (``top_vic_random_2``, ``top_vic_random_3``), the long stash mixes
+churns (``top_vic_random_2``, ``top_vic_random_3``), the overflow test on
+placements 1 to 10 of its lines (``top_ovf_ratio_p1`` to
+``top_ovf_ratio_p10``, marked as ``top_ovf_ratio``), the long stash mixes
 (``top_stash_random_long``, ``top_stash_random_long_vic_off``,
 ``top_stash_random_long_pnr``) and the throughput runs at other seeds and
 offered rates. ``make regress`` runs both lists, and ``make test-times``
@@ -1196,6 +1198,24 @@ the address check) and of the trackers (the Evict request of a re-install
 taken from registered state). ``make test`` was not run alone on it, and its
 tests passed there as part of ``make test-times``. ``scripts/test_times.tsv``
 was rewritten from the ``make test-times`` run and committed.
+
+The overflow test on eleven placements was run with ``make regress JOBS=3
+TESTS="top_ovf_ratio top_ovf_ratio_p1 ... top_ovf_ratio_p10"``: 0 passed,
+0 failed, ten known issues and one unexpected pass (``top_ovf_ratio_p5``,
+ratio 0.089), each run 33 to 54 s of wall time. Its figures are given in
+section 7.3 of the implementation document. ``make test-times`` on the ten
+new tests then recorded their times (31 to 36 processor seconds, 131 for
+the one that compiled the bench) and gave the same counts in every
+placement.
+
+The xfail marks were checked with ``make test TESTS=top_ovf_ratio`` in two
+copies of the tree, each with a planted fault, which were not committed.
+With the test's check of CNT_BINV_OTHER under VIC_EN inverted, the run
+printed that error beside the ratio message and ended FAIL. With the fault
+of mutant row M050 in the directory, bound assertions of ``mhn_vic_chk``
+failed and the run ended FAIL. Make test exited with an error in both
+cases, where the runner before the change reported every failure of a
+marked test as a known issue.
 
 ``make test`` also writes the verdict of each test it ran to
 ``build/tests/results.tsv``, headed by a SHA-1 hash of ``rtl/``, ``dv/``,

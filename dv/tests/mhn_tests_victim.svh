@@ -966,6 +966,7 @@ class test_ovf_ratio extends mhn_test;
   localparam real Target = 0.2;
 
   int churn_per_core;
+  int placement;
 
   function new(mhn_env env);
     super.new(env);
@@ -975,14 +976,17 @@ class test_ovf_ratio extends mhn_test;
     env.cfg.mem_latency_min  = 10;
     env.cfg.mem_latency_max  = 20;
     churn_per_core           = 100;
+    placement                = 0;
     void'($value$plusargs("churn=%d", churn_per_core));
+    void'($value$plusargs("placement=%d", placement));
   endfunction
 
-  // The address stream depends only on the core and the step, so both runs
-  // see the same lines in the same order at every core
-  static function line_addr_t stream_line(int core, int step);
+  // The address stream depends only on the placement, the core and the step,
+  // not on the simulator seed, so both runs see the same lines in the same
+  // order at every core. Placement 0 is the stream of the CI list.
+  function line_addr_t stream_line(int core, int step);
     bit [63:0] mixed;
-    mixed = {32'(core), 32'(step)} + 64'h9e37_79b9_7f4a_7c15;
+    mixed = {16'(placement), 16'(core), 32'(step)} + 64'h9e37_79b9_7f4a_7c15;
     mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
     mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
     mixed = mixed ^ (mixed >> 31);
@@ -1115,8 +1119,9 @@ class test_ovf_ratio extends mhn_test;
       end
     end
     env.finish($sformatf(
-               "overflow: %0d lines per core on 64 cores, churn %0d per core; back-invalidations in churn on %0d, off %0d, ratio %0.3f (target %0.2f); slot high-water on %0d, off %0d; cycles fill %0d/%0d churn %0d/%0d; occupancy %0.3f/%0.3f",
+               "overflow: %0d lines per core on 64 cores, placement %0d, churn %0d per core; back-invalidations in churn on %0d, off %0d, ratio %0.3f (target %0.2f); slot high-water on %0d, off %0d; cycles fill %0d/%0d churn %0d/%0d; occupancy %0.3f/%0.3f",
                LinesPerCore,
+               placement,
                churn_per_core,
                count[1],
                count[0],
