@@ -1684,7 +1684,8 @@ Throughput     at least 0.45          Requests accepted per cycle with no RetryA
 Overflow       at most 1/5            CNT_BINV_OVF plus CNT_BINV_OTHER in the run with VIC_EN 1,
                                       divided by the same sum in the run with VIC_EN 0, on the same
                                       footprint test at 60% mean set occupancy with steady churn
-                                      (about 19,660 lines tracked on average). Measured by make test.
+                                      (about 19,660 lines tracked on average). Measured by make test,
+                                      and on further placements of the lines by make regress.
 Area           at most 28,000         Flip-flops outside the SRAM macros in the product
                flip-flops             configuration, by make synth.
 ============== ====================== ================================================================
@@ -1705,9 +1706,12 @@ The throughput test runs under the conditions below:
 The overflow test runs under the conditions below:
 
 * 64 cores each read a fixed stream of 307 lines of the slice, 19,648 lines in all (60% of the
-  32,768 ways), spread uniformly over the sets.
-* Steady churn follows, in which each core reads a new line of its stream and evicts its oldest
-  line, 100 times.
+  32,768 ways). Each line is drawn uniformly at random from the lines of the slice, so the number
+  of lines per set varies around the mean.
+* Steady churn follows, in which each core sends a ReadShared of the next line of its stream and
+  then an Evict of its oldest line if it still holds it, 100 times.
+* A core sends its next ReadShared only while fewer than two of its requests are outstanding, and
+  the Evict of a churn step follows it without waiting.
 * The same streams run once with VIC_EN 1 and once, after a reset, with VIC_EN 0.
 * The counts of the ratio are taken over the churn, and the test also reports the counts of the
   fill, the highest number of busy back-invalidation slots and the occupancy at the end.
