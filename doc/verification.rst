@@ -1152,8 +1152,14 @@ holds the following tests:
 * every test that measures a target: the zero-load latency
   (``top_latency``, ``top_latency_pnr``), the throughput with paced and with
   random arrivals at one seed each (``top_throughput_455``,
-  ``top_throughput_poisson_455``) and the overflow ratio (``top_ovf_ratio``);
+  ``top_throughput_poisson_455``) and the overflow ratio on placement 0 of
+  its lines (``top_ovf_ratio``);
 * one seed of each random test.
+
+The overflow ratio misses its target of 0.2. Over placement 0 and the ten
+placements of the regression list it has a median of 0.258 (48 against
+186) and runs from 0.089 (12 against 135) to 0.353 (78 against 221), with
+0.206 (35 against 170) on placement 0, by make test and make regress.
 
 Of its 299 tests, 82 run a unit bench, 145 the full top-level bench and 72
 the layout one. Home-side stashing added 21 of them: ``snp_stash``,
