@@ -878,6 +878,9 @@ In every placement the monitor found no freed way left unrefilled while
 its set had a victim entry, no miss that filled a free way past an entry
 of its set, and no entry back-invalidated while its set had room. The
 runs of churn 400 and 1,000 of section 7.2 were made on placement 0 only.
+Placement 0 in the coverage build of Verilator, whose random mesh and
+memory latencies differ from those of the simulator of the test lists,
+gave 0.231 (39 against 169).
 
 7.4 Result
 ----------

@@ -1303,7 +1303,11 @@ passed to Verilator plus one, because seed 0 lets it draw its own. The tests
 marked ``xfail`` are left out (``--skip-xfail``). Without that option a
 marked test runs with ``+verilator+error+limit+100``, because Verilator
 otherwise stops at the first ``$error``, and gets its verdict as in section
-7.
+7. Such a run writes no coverage data, because the closing ``$fatal`` stops
+Verilator before it writes. ``make coverage COVERAGE_SCOPE=test
+COVERAGE_OPTIONS= TESTS=top_ovf_ratio`` ran the test that way to its
+closing count and reported it as XFAIL, and the step then failed for want of
+coverage data (726 s of wall time, the build included).
 
 ``make coverage`` fails in each of the following cases:
 
