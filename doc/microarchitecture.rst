@@ -451,15 +451,20 @@ skips every core in ``csr_offline_mask``. Active jobs are served round-robin. A 
 index, and for SnpSharedFwd and SnpUniqueFwd ``fwd_nid`` and ``fwd_txn_id`` = requester and its TxnID.
 
 ``mhn_snp`` counts responses per agent: SnpResp and SnpRespFwded from RSP in, and
-``dat_trk_evt`` events of kind ``DEV_SNOOP_DATA``. Once the fan-out of a job is finished and every
-snoop sent has its response, ``snp_trk_done`` pulses once with the merged result. A job that reaches
-no target completes with no response. Completions that fall in one cycle are queued. A snoop
-response for an agent with no outstanding snoop is reported on ``snp_csr_unexp`` and dropped.
-Snoop data for such an agent is reported on ``snp_csr_unexp_data`` in the same cycle as its event,
-with the source that ``mhn_dat`` gives on ``dat_snp_evt_src_id``, so that a response and snoop data
-found together are both counted. The trackers take their ``dat_trk_evt`` valid from
-``snp_trk_evt_valid``, which is the buffer's valid less such snoop data, so a stray message reaches
-no tracker or slot.
+``dat_trk_evt`` events of kind ``DEV_SNOOP_DATA``. Snoop data counts only for a job of SnpOnce,
+SnpSharedFwd or SnpUnique. Each slot holds a flag, set at intake from the snoop of its job, that
+tells whether the snoop allows data, so the match reads a register and does not decode the opcode.
+Once the fan-out of a job is finished and every snoop sent has its response, ``snp_trk_done``
+pulses once with the merged result. A job that reaches no target completes with no response.
+Completions that fall in one cycle are queued.
+
+A snoop response for an agent with no outstanding snoop is reported on ``snp_csr_unexp`` and
+dropped. Snoop data for an agent with no outstanding snoop that allows data is reported on
+``snp_csr_unexp_data`` in the same cycle as its event, with the source that ``mhn_dat`` gives on
+``dat_snp_evt_src_id``, so that a response and snoop data found together are both counted. This
+includes data in answer to SnpInvalidate or SnpUniqueFwd, whose job still waits for the SnpResp
+of each target. The trackers take their ``dat_trk_evt`` valid from ``snp_trk_evt_valid``, which is
+the buffer's valid less such snoop data, so a stray message reaches no tracker or slot.
 
 5 Trackers to data buffer
 =========================

@@ -970,7 +970,9 @@ the same before and after the change. The moved rows are listed below.
        M062 359 to 364 and M064 427 to 432 (the later moves after the split of
        the re-install and phase logic into modules of their own)
    * - ``rtl/snp/mhn_snp.sv``
-     - M021 399 to 452, M025 96 to 105, M030 503 to 556
+     - M021 399 to 457, M025 96 to 106, M030 503 to 561, M060 359 to 361
+       and M067 312 to 314 (the later moves after the job slots took a flag
+       for snoops that allow data)
 
 Rows M060 to M069 were drawn once by ``scripts/mutants.py draw --since`` over
 the lines that home-side stashing added or changed in the trackers, the snoop
@@ -988,7 +990,7 @@ with their tests and results.
      - Test
      - Result
    * - M060
-     - ``mhn_snp.sv`` 359
+     - ``mhn_snp.sv`` 361
      - The SnpStash flit is never loaded, so an offer sends the previous flit
        again
      - ``snp_stash``
@@ -1025,7 +1027,7 @@ with their tests and results.
      - ``snp_stash``
      - Killed
    * - M067
-     - ``mhn_snp.sv`` 312
+     - ``mhn_snp.sv`` 314
      - An offer keeps the turn on SNP out after it loads
      - ``snp_stash``
      - Killed, after the turn check was added

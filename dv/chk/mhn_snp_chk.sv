@@ -23,10 +23,15 @@ module mhn_snp_chk
     input logic            [NUM_SNP_JOBS-1:0] slot_request,
     input logic                               emit_fire,
     input logic                               emit_offline,
-    input logic            [ COUNT_WIDTH-1:0] slot_count           [NUM_SNP_JOBS],
+    input logic            [ COUNT_WIDTH-1:0] slot_count              [NUM_SNP_JOBS],
     input logic            [NUM_SNP_JOBS-1:0] rsp_hit,
     input logic            [NUM_SNP_JOBS-1:0] dat_hit,
     input logic                               job_fire,
+    input logic            [   SNP_JOB_W-1:0] alloc_slot,
+    input logic                               dat_trk_evt_valid,
+    input dat_trk_evt_t                       dat_trk_evt,
+    input logic                               snp_trk_evt_valid,
+    input logic                               snp_csr_unexp_data_valid,
     input logic                               trk_snp_offer_valid,
     input trk_snp_offer_t                     trk_snp_offer,
     input logic                               snp_trk_offer_ready,
@@ -91,6 +96,27 @@ module mhn_snp_chk
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         slot_count[slot] <= COUNT_WIDTH'(NUM_CORES));
   end
+
+  // Snoop of each slot, taken at intake
+  snp_op_e slot_op[NUM_SNP_JOBS];
+
+  always_ff @(posedge clk) begin
+    if (job_fire) begin
+      slot_op[alloc_slot] <= trk_snp_job.snp_op;
+    end
+  end
+
+  // Snoop data answers SnpOnce, SnpSharedFwd and SnpUnique alone. Data that
+  // answers no snoop reaches no tracker and is reported.
+  for (genvar slot = 0; slot < NUM_SNP_JOBS; slot++) begin : gen_data
+    a_data_allowed :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        dat_hit[slot] |-> slot_op[slot] inside {SNP_ONCE, SNP_SHARED_FWD, SNP_UNIQUE});
+  end
+  a_stray_data_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dat_trk_evt_valid && (dat_trk_evt.kind == DEV_SNOOP_DATA) && (dat_hit == '0) |->
+      !snp_trk_evt_valid && snp_csr_unexp_data_valid);
 
   a_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(

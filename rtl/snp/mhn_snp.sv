@@ -72,6 +72,7 @@ module mhn_snp
   typedef struct packed {
     agent_t       agent;
     snp_op_e      snp_op;
+    logic         allows_data;
     logic         coarse;
     logic         owner_job;
     logic         skip_requester;
@@ -232,6 +233,7 @@ module mhn_snp
     job_new                = '0;
     job_new.agent          = trk_snp_job.agent;
     job_new.snp_op         = trk_snp_job.snp_op;
+    job_new.allows_data    = trk_snp_job.snp_op inside {SNP_ONCE, SNP_SHARED_FWD, SNP_UNIQUE};
     job_new.owner_job      = (trk_snp_job.snp_tgt == TGT_OWNER);
     job_new.skip_requester = (trk_snp_job.snp_tgt == TGT_ALL_BUT_R);
     job_new.req_id         = trk_snp_job.req_id;
@@ -389,14 +391,15 @@ module mhn_snp
   assign rsp_in_range = snp_txn_known(rsp_in_flit.txn_id);
   assign dat_is_snoop = dat_trk_evt_valid && (dat_trk_evt.kind == DEV_SNOOP_DATA);
 
-  // A response counts only against a slot with a snoop outstanding. When a
-  // response and snoop data for one slot meet, the data needs a second one.
+  // A response counts only against a slot with a snoop outstanding, and
+  // snoop data only against a slot whose snoop allows data. When a response
+  // and snoop data for one slot meet, the data needs a second snoop.
   // A snoop response to a tracker with an open offer answers the offer.
   always_comb begin
     for (int slot = 0; slot < NUM_SNP_JOBS; slot++) begin
       rsp_hit[slot] = rsp_is_snoop && rsp_in_range && !rsp_offer_open && slot_active[slot] &&
           (slot_job[slot].agent == snp_txn_agent(rsp_in_flit.txn_id)) && (slot_count[slot] != '0);
-      dat_hit[slot] = dat_is_snoop && slot_active[slot] &&
+      dat_hit[slot] = dat_is_snoop && slot_active[slot] && slot_job[slot].allows_data &&
           (slot_job[slot].agent == dat_trk_evt.agent) &&
           (slot_count[slot] > count_t'(rsp_hit[slot]));
     end
@@ -406,7 +409,9 @@ module mhn_snp
   assign dat_unexpected = dat_is_snoop && (dat_hit == '0);
 
   // Snoop data that answers no outstanding snoop is held back from the
-  // trackers as well, so that a stray message changes no transaction
+  // trackers as well, so that a stray message changes no transaction. Data
+  // for a SnpInvalidate or SnpUniqueFwd job is such a message, and the job
+  // still waits for its SnpResp.
   assign snp_trk_evt_valid = dat_trk_evt_valid && !dat_unexpected;
 
   // Reports of a response and of snoop data

@@ -224,6 +224,10 @@ module tb_mhn_snp;
     return -1;
   endfunction
 
+  function automatic bit allows_data(snp_op_e op);
+    return op inside {SNP_ONCE, SNP_SHARED_FWD, SNP_UNIQUE};
+  endfunction
+
   function automatic int random_agent();
     if ($urandom_range(99) < 15) return slot_agent($urandom_range(NUM_BINV - 1));
     return $urandom_range(NUM_TRK - 1);
@@ -452,13 +456,13 @@ module tb_mhn_snp;
     end
   end
 
-  // A core's answer to a snoop
+  // A core's answer to a snoop. Data answers only the snoops that allow it.
   task automatic schedule_answer(snp_flit_t flit);
     response_t answer;
     bit        forward;
     forward       = flit.opcode inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD};
     answer.due    = cycle + 1 + $urandom_range(respond_delay);
-    answer.is_dat = ($urandom_range(99) < answer_dat_percent);
+    answer.is_dat = allows_data(flit.opcode) && ($urandom_range(99) < answer_dat_percent);
     answer.rsp    = '0;
     answer.evt    = '0;
     if (answer.is_dat) begin
@@ -833,7 +837,11 @@ module tb_mhn_snp;
       if (dat_trk_evt_valid && dat_trk_evt.kind == DEV_SNOOP_DATA) begin
         int agent;
         agent = dat_trk_evt.agent;
-        if (jobs.exists(agent) && jobs[agent].answered < jobs[agent].sent) begin
+        if (jobs.exists(
+                agent
+            ) && jobs[agent].answered < jobs[agent].sent && allows_data(
+                jobs[agent].job.snp_op
+            )) begin
           jobs[agent].answered++;
           jobs[agent].any_data = 1'b1;
           if (dat_trk_evt.fwded) jobs[agent].any_fwded = 1'b1;
