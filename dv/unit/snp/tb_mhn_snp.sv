@@ -174,6 +174,11 @@ module tb_mhn_snp;
   bit                             unexpected_rsp_now;
   bit                             unexpected_dat_now;
   int                             answer_dat_percent;
+  int                             stray_data_percent;
+  bit                             answer_hold;
+  snp_flit_t                      held_snoops          [      $];
+  int                             stray_data_sent;
+  int                             unexpected_data_seen;
   logic            [NUM_BINV-1:0] binv_txn_seen;
   logic                           inject_rsp_valid;
   rsp_flit_t                      inject_rsp;
@@ -457,14 +462,34 @@ module tb_mhn_snp;
   end
 
   // A core's answer to a snoop. Data answers only the snoops that allow it.
+  // A snoop that allows none may get stray data ahead of its SnpResp.
   task automatic schedule_answer(snp_flit_t flit);
     response_t answer;
     bit        forward;
+    if (answer_hold) begin
+      held_snoops.push_back(flit);
+      return;
+    end
     forward       = flit.opcode inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD};
     answer.due    = cycle + 1 + $urandom_range(respond_delay);
     answer.is_dat = allows_data(flit.opcode) && ($urandom_range(99) < answer_dat_percent);
     answer.rsp    = '0;
     answer.evt    = '0;
+    if (!allows_data(flit.opcode) && $urandom_range(99) < stray_data_percent) begin
+      response_t stray;
+      stray.due            = answer.due;
+      stray.is_dat         = 1'b1;
+      stray.rsp            = '0;
+      stray.evt            = '0;
+      stray.evt.agent      = agent_t'(txn_agent(flit.txn_id));
+      stray.evt.kind       = DEV_SNOOP_DATA;
+      stray.evt.resp       = cstate_e'($urandom_range(4));
+      stray.evt.pass_dirty = $urandom_range(1);
+      stray.evt.fwded      = forward && $urandom_range(1);
+      responses.push_back(stray);
+      stray_data_sent++;
+      answer.due = stray.due + 1 + $urandom_range(respond_delay);
+    end
     if (answer.is_dat) begin
       answer.evt.agent      = agent_t'(txn_agent(flit.txn_id));
       answer.evt.kind       = DEV_SNOOP_DATA;
@@ -876,12 +901,14 @@ module tb_mhn_snp;
         error_count++;
       end else if (unexpected_dat_now) begin
         unexpected_seen++;
+        unexpected_data_seen++;
         if (unexpected_rsp_now) unexpected_together++;
         if (snp_csr_unexp_data.is_dat !== 1'b1 ||
             snp_csr_unexp_data.src_id !== dat_snp_evt_src_id ||
             snp_csr_unexp_data.txn_id !== txn_id_t'(agent_txn(
                 dat_trk_evt.agent
-            ))) begin
+            )) || snp_csr_unexp_data.opcode !==
+                (dat_trk_evt.fwded ? 4'(DAT_SNP_RESP_DATA_FWDED) : 4'(DAT_SNP_RESP_DATA))) begin
           $error("unexpected DAT report %p", snp_csr_unexp_data);
           error_count++;
         end
@@ -964,6 +991,7 @@ module tb_mhn_snp;
     jobs.delete();
     job_queue.delete();
     responses.delete();
+    held_snoops.delete();
     offer_queue.delete();
     foreach (offers[trk]) offers[trk].phase = OFFER_IDLE;
     offer_taken     = 1'b0;
@@ -1255,10 +1283,10 @@ module tb_mhn_snp;
   // Random traffic
   // ==========================================================================
 
-  task automatic run_random();
+  task automatic run_random(int count);
     int added;
     added = 0;
-    while (added < RandomJobs) begin
+    while (added < count) begin
       @(negedge clk);
       if (cycle % 500 == 0) begin
         ready_percent      = $urandom_range(30, 100);
@@ -1286,6 +1314,211 @@ module tb_mhn_snp;
       end
     end
     wait_idle();
+  endtask
+
+  // ==========================================================================
+  // Data answers
+  // ==========================================================================
+
+  task automatic wait_sent(int agent);
+    int guard;
+    guard = 0;
+    while (!jobs.exists(
+        agent
+    ) || jobs[agent].sent < jobs[agent].to_send) begin
+      @(posedge clk);
+      guard++;
+      if (guard > WatchdogLimit) $fatal(1, "snoops of agent %0d never all sent", agent);
+    end
+  endtask
+
+  function automatic rsp_flit_t snoop_resp_flit(snp_flit_t flit);
+    rsp_flit_t resp;
+    resp        = '0;
+    resp.tgt_id = NodeId;
+    resp.src_id = flit.tgt_id;
+    resp.txn_id = flit.txn_id;
+    resp.opcode = (flit.opcode == SNP_UNIQUE_FWD) ? RSP_SNP_RESP_FWDED : RSP_SNP_RESP;
+    resp.resp   = ST_I;
+    return resp;
+  endfunction
+
+  // Both flits of a SnpRespData, as the buffer reports them
+  task automatic send_dat(snp_flit_t flit);
+    response_t answer;
+    answer.due            = cycle;
+    answer.is_dat         = 1'b1;
+    answer.rsp            = '0;
+    answer.evt            = '0;
+    answer.evt.agent      = agent_t'(txn_agent(flit.txn_id));
+    answer.evt.kind       = DEV_SNOOP_DATA;
+    answer.evt.resp       = (flit.opcode == SNP_ONCE) ? ST_UD : ST_I;
+    answer.evt.pass_dirty = (flit.opcode != SNP_ONCE);
+    answer.evt.fwded      = flit.opcode inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD};
+    responses.push_back(answer);
+    if (!allows_data(flit.opcode)) stray_data_sent++;
+  endtask
+
+  // Answers up to count held snoops of an agent, oldest first, or all of
+  // them for -1. A snoop that allows no data stays held after data.
+  task automatic answer_held(int agent, bit data, int count);
+    int index;
+    index = 0;
+    while (index < held_snoops.size() && count != 0) begin
+      if (txn_agent(held_snoops[index].txn_id) != agent) begin
+        index++;
+        continue;
+      end
+      if (data) send_dat(held_snoops[index]);
+      else send_rsp(snoop_resp_flit(held_snoops[index]));
+      count--;
+      if (data && !allows_data(held_snoops[index].opcode)) index++;
+      else held_snoops.delete(index);
+    end
+  endtask
+
+  task automatic expect_waiting(int agent);
+    if (!jobs.exists(agent) || jobs[agent].complete_cycle >= 0) begin
+      $error("job of agent %0d finished before its SnpResp", agent);
+      error_count++;
+    end
+  endtask
+
+  // Stray data of the random phase may reach a later job of its agent that
+  // allows data, so there it need not all be reported
+  task automatic expect_stray(string name, int reports_before, int stray_before, bit exact);
+    int reports;
+    int sent;
+    reports = unexpected_data_seen - reports_before;
+    sent    = stray_data_sent - stray_before;
+    if (sent == 0 || reports > sent || (exact && reports != sent) || reports == 0) begin
+      $error("%s: %0d unexpected data reports for %0d stray data messages", name, reports, sent);
+      error_count++;
+    end
+  endtask
+
+  // SnpInvalidate of a tracker and of slots, and SnpUniqueFwd of an owner,
+  // get data first and their SnpResp twelve cycles later. The coarse job
+  // gets its data while its fan-out still runs.
+  task automatic run_data_refused();
+    int reports_before;
+    int stray_before;
+    int agents[4];
+    reports_before = unexpected_data_seen;
+    stray_before   = stray_data_sent;
+    agents         = '{3, slot_agent(1), 4, slot_agent(6)};
+    ready_percent  = 100;
+    add_job(make_job(agents[0], FMT_SH2, TGT_ALL, SNP_INVALIDATE, 70, 10, 11, 0, 0));
+    add_job(make_job(agents[1], FMT_SH3, TGT_ALL, SNP_INVALIDATE, 0, 20, 21, 22, 0));
+    add_job(make_job(agents[2], FMT_EX, TGT_OWNER, SNP_UNIQUE_FWD, 70, 30, 0, 0, 0));
+    for (int index = 0; index < 3; index++) wait_sent(agents[index]);
+    ready_percent = 20;
+    add_job(make_job(agents[3], FMT_COARSE, TGT_ALL, SNP_INVALIDATE, 0, 0, 0, 0, 16'h0101));
+    while (!jobs.exists(agents[3]) || jobs[agents[3]].sent < 2) @(posedge clk);
+    foreach (agents[index]) answer_held(agents[index], 1'b1, -1);
+    wait_idle_rsp();
+    if (jobs[agents[3]].sent == jobs[agents[3]].to_send) begin
+      $error("coarse fan-out over before its data came");
+      error_count++;
+    end
+    ready_percent = 100;
+    wait_sent(agents[3]);
+    answer_held(agents[3], 1'b1, -1);
+    wait_idle_rsp();
+    repeat (12) @(posedge clk);
+    foreach (agents[index]) expect_waiting(agents[index]);
+    foreach (agents[index]) answer_held(agents[index], 1'b0, -1);
+    wait_idle();
+    expect_stray("data before SnpResp", reports_before, stray_before, 1'b1);
+  endtask
+
+  // Data with one target left, and a response and data in one cycle
+  task automatic run_data_refused_meeting();
+    int        reports_before;
+    int        stray_before;
+    int        agents         [2];
+    snp_flit_t snoop;
+    reports_before = unexpected_data_seen;
+    stray_before   = stray_data_sent;
+    agents         = '{5, slot_agent(3)};
+    add_job(make_job(agents[0], FMT_SH2, TGT_ALL, SNP_INVALIDATE, 70, 12, 13, 0, 0));
+    add_job(make_job(agents[1], FMT_SH2, TGT_ALL, SNP_INVALIDATE, 0, 14, 15, 0, 0));
+    foreach (agents[index]) wait_sent(agents[index]);
+    foreach (agents[index]) answer_held(agents[index], 1'b0, 1);
+    wait_idle_rsp();
+    foreach (agents[index]) answer_held(agents[index], 1'b1, 1);
+    wait_idle_rsp();
+    repeat (12) @(posedge clk);
+    foreach (agents[index]) expect_waiting(agents[index]);
+    foreach (agents[index]) answer_held(agents[index], 1'b0, -1);
+    wait_idle();
+
+    // Three, two and one snoops outstanding when the pair arrives
+    add_job(make_job(6, FMT_SH3, TGT_ALL, SNP_INVALIDATE, 70, 16, 17, 18, 0));
+    wait_sent(6);
+    snoop = held_snoops[0];
+    for (int round = 0; round < 3; round++) begin
+      answer_held(6, 1'b0, 1);
+      send_dat(snoop);
+      wait_idle_rsp();
+      if (round < 2) expect_waiting(6);
+    end
+    wait_idle();
+    expect_stray("data beside SnpResp", reports_before, stray_before, 1'b1);
+  endtask
+
+  // Snoops that allow data are answered by it, also beside a response
+  task automatic run_data_taken();
+    int reports_before;
+    int agents[4];
+    reports_before = unexpected_data_seen;
+    agents         = '{7, 8, 9, slot_agent(4)};
+    add_job(make_job(agents[0], FMT_EX, TGT_OWNER, SNP_ONCE, 66, 40, 0, 0, 0));
+    add_job(make_job(agents[1], FMT_EX, TGT_OWNER, SNP_SHARED_FWD, 70, 41, 0, 0, 0));
+    add_job(make_job(agents[2], FMT_SH3, TGT_ALL, SNP_UNIQUE, 70, 42, 43, 44, 0));
+    add_job(make_job(agents[3], FMT_EX, TGT_OWNER, SNP_UNIQUE, 0, 45, 0, 0, 0));
+    foreach (agents[index]) wait_sent(agents[index]);
+    foreach (agents[index]) answer_held(agents[index], 1'b1, -1);
+    wait_idle();
+
+    add_job(make_job(10, FMT_SH2, TGT_ALL, SNP_UNIQUE, 70, 46, 47, 0, 0));
+    add_job(make_job(slot_agent(0), FMT_COARSE, TGT_ALL, SNP_UNIQUE, 0, 0, 0, 0, 16'h0010));
+    wait_sent(10);
+    wait_sent(slot_agent(0));
+    answer_held(10, 1'b0, 1);
+    answer_held(10, 1'b1, 1);
+    answer_held(slot_agent(0), 1'b1, 2);
+    answer_held(slot_agent(0), 1'b0, -1);
+    wait_idle();
+    if (unexpected_data_seen != reports_before) begin
+      $error("data to snoops that allow it: %0d unexpected data reports",
+             unexpected_data_seen - reports_before);
+      error_count++;
+    end
+  endtask
+
+  task automatic run_data_answer();
+    int reports_before;
+    int stray_before;
+    answer_hold = 1'b1;
+    run_data_refused();
+    run_data_refused_meeting();
+    run_data_taken();
+    answer_hold = 1'b0;
+    if (held_snoops.size() != 0) begin
+      $error("%0d snoops left unanswered", held_snoops.size());
+      error_count++;
+    end
+
+    // Random jobs with stray data ahead of many SnpResp
+    reports_before     = unexpected_data_seen;
+    stray_before       = stray_data_sent;
+    stray_data_percent = 40;
+    run_random(RandomJobs / 2);
+    stray_data_percent = 0;
+    expect_stray("random stray data", reports_before, stray_before, 1'b0);
+    $display("stray snoop data: %0d sent, %0d reported unexpected", stray_data_sent,
+             unexpected_data_seen);
   endtask
 
   // ==========================================================================
@@ -1717,7 +1950,7 @@ module tb_mhn_snp;
     add_job(make_job(5, FMT_SH1, TGT_ALL, SNP_INVALIDATE, 1, 2, 0, 0, 0));
     wait_idle();
 
-    run_random();
+    run_random(RandomJobs);
   endtask
 
   // ==========================================================================
@@ -1733,6 +1966,10 @@ module tb_mhn_snp;
     ready_percent        = 100;
     respond_delay        = 6;
     answer_dat_percent   = 30;
+    stray_data_percent   = 0;
+    answer_hold          = 1'b0;
+    stray_data_sent      = 0;
+    unexpected_data_seen = 0;
     snoops_seen          = 0;
     dones_seen           = 0;
     unexpected_sent      = 0;
@@ -1786,6 +2023,8 @@ module tb_mhn_snp;
 
     if (test_name == "stash") begin
       run_stash();
+    end else if (test_name == "data_answer") begin
+      run_data_answer();
     end else begin
       run_snoop();
     end
