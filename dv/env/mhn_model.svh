@@ -159,6 +159,7 @@ typedef struct {
   int      trk;
   snp_op_e opcode;
   int      target;
+  int      seq;
 } snoop_seen_t;
 
 class mhn_model_req;
@@ -190,6 +191,7 @@ class mhn_model_req;
   int            seen_target;
   cstate_e       comp_resp;
   snoop_seen_t   snoops         [$];
+  int            fwd_seq;
   cstate_e       beat_resp      [$];
   resp_err_e     beat_err       [$];
   int            beat_id        [$];
@@ -271,16 +273,23 @@ class mhn_model;
   int unsigned   offline_cycle     [  TB_SLICES] [        NUM_CORES];
   mhn_axi_mem    mems              [  TB_SLICES];
 
-  // Snoops of each tracker that have no response at the slice yet
+  // Snoops of each tracker that have no response at the slice yet, and the
+  // snoops and answers of each tracker since reset
   int            snoops_open       [  TB_SLICES] [SNP_TXN_BINV_BASE];
   line_addr_t    snoop_line        [  TB_SLICES] [SNP_TXN_BINV_BASE];
-  int            snoop_data_flits  [  TB_SLICES] [SNP_TXN_BINV_BASE];
+  int            snoop_count       [  TB_SLICES] [SNP_TXN_BINV_BASE];
+  int            answer_count      [  TB_SLICES] [SNP_TXN_BINV_BASE];
+
+  // Open snoops that the slice takes data for (SnpOnce, SnpSharedFwd and
+  // SnpUnique), by snoop TxnID of a tracker or slot, and the data flits of
+  // each message by slice, source and TxnID
+  int            data_snoops_open  [  TB_SLICES] [SNP_TXN_BINV_BASE + NUM_BINV];
+  bit [1:0]      snoop_data_beats[int];
 
   // Back-invalidation slots: snoops without a response, their line, and the
   // number of back-invalidations seen at the ports
   int            binv_open         [  TB_SLICES] [         NUM_BINV];
   line_addr_t    binv_line         [  TB_SLICES] [         NUM_BINV];
-  int            binv_data_flits   [  TB_SLICES] [         NUM_BINV];
   mhn_model_req  trk_holder        [  TB_SLICES] [SNP_TXN_BINV_BASE];
   int unsigned   binv_starts       [  TB_SLICES];
   line_addr_t    last_binv_line    [  TB_SLICES];
@@ -333,6 +342,7 @@ class mhn_model;
     lines.delete();
     by_key.delete();
     settled_finals.delete();
+    snoop_data_beats.delete();
     for (int slice = 0; slice < TB_SLICES; slice++) begin
       for (int source = 0; source < NUM_REQ; source++) begin
         owed[slice][source]               = 0;
@@ -348,7 +358,8 @@ class mhn_model;
       end
       for (int trk = 0; trk < SNP_TXN_BINV_BASE; trk++) begin
         snoops_open[slice][trk]      = 0;
-        snoop_data_flits[slice][trk] = 0;
+        snoop_count[slice][trk]      = 0;
+        answer_count[slice][trk]     = 0;
         trk_holder[slice][trk]       = null;
         offers_open[slice][trk]      = null;
       end
@@ -361,8 +372,9 @@ class mhn_model;
       stash_unsent[slice]        = 0;
       for (int slot = 0; slot < NUM_BINV; slot++) begin
         binv_open[slice][slot]       = 0;
-        binv_data_flits[slice][slot] = 0;
       end
+      foreach (data_snoops_open[slice][txn]) data_snoops_open[slice][txn] = 0;
+      strays[slice] = 0;
       binv_starts[slice] = 0;
       binv_history[slice].delete();
       binv_start_cycle[slice].delete();
@@ -1085,7 +1097,9 @@ class mhn_model;
                      ));
     end
     snoops_open[slice][flit.txn_id]++;
+    snoop_count[slice][flit.txn_id]++;
     snoop_line[slice][flit.txn_id] = line;
+    if (takes_snoop_data(flit.opcode)) data_snoops_open[slice][flit.txn_id]++;
     if (flit.opcode == SNP_SHARED_FWD || flit.opcode == SNP_UNIQUE_FWD) begin
       mhn_model_req request;
       request = find(flit.fwd_nid, flit.fwd_txn_id, flit.opcode.name());
@@ -1100,6 +1114,7 @@ class mhn_model;
                        ));
         return;
       end
+      request.fwd_seq = snoop_count[slice][flit.txn_id];
       resolve(request, flit.txn_id, FIRST_FWD, flit.opcode, flit.tgt_id);
       return;
     end
@@ -1108,6 +1123,7 @@ class mhn_model;
       seen.trk    = flit.txn_id;
       seen.opcode = flit.opcode;
       seen.target = flit.tgt_id;
+      seen.seq    = snoop_count[slice][flit.txn_id];
       record.snoops.push_back(seen);
     end
   endfunction
@@ -1141,6 +1157,7 @@ class mhn_model;
     end
     binv_open[slice][slot]++;
     binv_line[slice][slot] = record.line;
+    if (takes_snoop_data(flit.opcode)) data_snoops_open[slice][flit.txn_id]++;
     if (record.binv_slot != int'(flit.txn_id)) begin
       if (record.binv_slot >= 0) close_binv(record);
       if (record.holders.size() != 0) begin
@@ -1483,6 +1500,38 @@ class mhn_model;
     end
     if (request.status == MR_QUEUED) resolve(request, flit.dbid, FIRST_COMP_DATA, SNP_NONE, -1);
     else if (request.checked) check_home_data(request);
+    if (request.beat_resp.size() == 1 && !request.stash_fill &&
+        request.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE}) begin
+      check_snoops_answered(slice, request);
+    end
+  endfunction
+
+  // A read's CompData from the slice follows the last answer to the snoops of
+  // its tracker, the forwarding snoop of a read whose owner answered without
+  // data included. A tracker that handed its CompAck over is free once its
+  // CompData is queued and may snoop for the next request before the flit
+  // leaves, so the answers are counted up to the read's own last snoop.
+  function void check_snoops_answered(int slice, mhn_model_req request);
+    snoop_seen_t own[$];
+    own = request.snoops;
+    if (request.seen_first == FIRST_FWD) begin
+      snoop_seen_t forward;
+      forward.trk = request.trk;
+      forward.seq = request.fwd_seq;
+      own.push_back(forward);
+    end
+    foreach (own[index]) begin
+      int trk;
+      trk = own[index].trk;
+      if (trk < 0 || trk >= SNP_TXN_BINV_BASE || answer_count[slice][trk] >= own[index].seq) begin
+        continue;
+      end
+      mhn_log::error($sformatf(
+                     "model: CompData for %s txn %0d from %0d on %s left with %0d snoops of tracker %0d unanswered",
+                     request.opcode.name(), request.txn, request.source,
+                     mhn_addr::str(request.line), own[index].seq - answer_count[slice][trk], trk));
+      break;
+    end
   endfunction
 
   static function bit is_io_write(req_op_e opcode);
@@ -1668,40 +1717,60 @@ class mhn_model;
   // --------------------------------------------------------------------------
 
   // A test that sends snoop answers for no open snoop sets strays_expected,
-  // and the slice must drop them as unexpected flits
+  // and the slice must drop them as unexpected flits. Snoop data counts as
+  // an answer only for a snoop that takes data. Data for any other snoop is
+  // dropped, and that snoop stays open.
   bit          strays_expected;
   int unsigned strays           [TB_SLICES];
 
-  function void snoop_answered(int slice, int txn, string what);
+  static function bit takes_snoop_data(snp_op_e opcode);
+    return opcode inside {SNP_ONCE, SNP_SHARED_FWD, SNP_UNIQUE};
+  endfunction
+
+  function void stray_answer(int slice, string text);
+    if (strays_expected) begin
+      strays[slice]++;
+      return;
+    end
+    mhn_log::error(text);
+  endfunction
+
+  function void snoop_answered(int slice, int txn, string what, bit with_data = 1'b0);
+    int open_left;
+    if (with_data && txn < SNP_TXN_BINV_BASE + NUM_BINV) begin
+      if (data_snoops_open[slice][txn] <= 0) begin
+        stray_answer(slice, $sformatf(
+                     "model: slice %0d got %s for snoop TxnID %0d, which has no snoop open that takes data",
+                     slice, what, txn));
+        return;
+      end
+      data_snoops_open[slice][txn]--;
+    end
     if (txn >= SNP_TXN_BINV_BASE) begin
       int slot;
       slot = txn - SNP_TXN_BINV_BASE;
       if (slot >= NUM_BINV || binv_open[slice][slot] <= 0) begin
-        if (strays_expected) begin
-          strays[slice]++;
-          return;
-        end
-        mhn_log::error(
-            $sformatf(
-            "model: slice %0d got %s for snoop TxnID %0d, which has no snoop open", slice, what, txn
-            ));
+        stray_answer(slice, $sformatf(
+                     "model: slice %0d got %s for snoop TxnID %0d, which has no snoop open",
+                     slice, what, txn));
         return;
       end
       binv_open[slice][slot]--;
+      open_left = binv_open[slice][slot];
+      if (data_snoops_open[slice][txn] > open_left) data_snoops_open[slice][txn] = open_left;
       return;
     end
     snoop_responses++;
     if (snoops_open[slice][txn] <= 0) begin
-      if (strays_expected) begin
-        strays[slice]++;
-        return;
-      end
-      mhn_log::error(
-          $sformatf(
-          "model: slice %0d got %s for tracker %0d, which has no snoop open", slice, what, txn));
+      stray_answer(slice, $sformatf(
+                   "model: slice %0d got %s for tracker %0d, which has no snoop open", slice,
+                   what, txn));
       return;
     end
     snoops_open[slice][txn]--;
+    answer_count[slice][txn]++;
+    open_left = snoops_open[slice][txn];
+    if (data_snoops_open[slice][txn] > open_left) data_snoops_open[slice][txn] = open_left;
     if (snoops_open[slice][txn] == 0 && trk_holder[slice][txn] != null &&
         trk_holder[slice][txn].acked) begin
       release_line(trk_holder[slice][txn]);
@@ -1739,6 +1808,7 @@ class mhn_model;
 
   // A data response counts when both of its flits are in
   function void on_dat_in(int slice, dat_flit_t flit);
+    int key;
     if (flit.opcode == DAT_COPY_BACK_WR_DATA && by_key.exists(
             key_of(flit.src_id, flit.txn_id)
         )) begin
@@ -1748,22 +1818,12 @@ class mhn_model;
       if (request.wb_flits == 2) release_line(request);
     end
     if (!(flit.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED})) return;
-    if (flit.txn_id >= SNP_TXN_BINV_BASE) begin
-      int slot;
-      slot = int'(flit.txn_id) - SNP_TXN_BINV_BASE;
-      if (slot >= NUM_BINV) begin
-        snoop_answered(slice, flit.txn_id, flit.opcode.name());
-        return;
-      end
-      binv_data_flits[slice][slot]++;
-      if (binv_data_flits[slice][slot] % 2 == 0)
-        snoop_answered(slice, flit.txn_id, flit.opcode.name());
-      return;
-    end
-    snoop_data_flits[slice][flit.txn_id]++;
-    if (snoop_data_flits[slice][flit.txn_id] % 2 == 0) begin
-      snoop_answered(slice, flit.txn_id, flit.opcode.name());
-    end
+    key = (slice * 256 + int'(flit.src_id)) * 256 + int'(flit.txn_id);
+    if (!snoop_data_beats.exists(key)) snoop_data_beats[key] = 2'b00;
+    snoop_data_beats[key][flit.data_id] = 1'b1;
+    if (snoop_data_beats[key] != 2'b11) return;
+    snoop_data_beats.delete(key);
+    snoop_answered(slice, flit.txn_id, flit.opcode.name(), 1'b1);
   endfunction
 
   // --------------------------------------------------------------------------

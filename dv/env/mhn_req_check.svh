@@ -44,6 +44,7 @@ class mhn_req_check;
   line_addr_t  offer_line[bit [23:0]];
   bit          holds[bit [47:0]];
   line_addr_t  snoop_line_of[bit [23:0]];
+  snp_op_e     snoop_op_of[bit [23:0]];
   bit          quiesced           [NUM_CORES];
 
   // Slice side of stashing
@@ -76,6 +77,7 @@ class mhn_req_check;
     offer_line.delete();
     holds.delete();
     snoop_line_of.delete();
+    snoop_op_of.delete();
     foreach (quiesced[core]) quiesced[core] = 1'b0;
     last_stash_comp.delete();
     offer_open_at.delete();
@@ -289,6 +291,7 @@ class mhn_req_check;
       return;
     end
     snoop_line_of[key] = flit.addr;
+    snoop_op_of[key]   = flit.opcode;
     if (snoops_open.exists(key)) snoops_open[key]++;
     else snoops_open[key] = 1;
   endfunction
@@ -315,6 +318,21 @@ class mhn_req_check;
     snoops_open[key]--;
     if (snoops_open[key] == 0) snoops_open.delete(key);
     snoops_answered++;
+  endfunction
+
+  // Rule 2 with the answers of section 7: SnpRespData only for SnpOnce and
+  // SnpUnique, SnpRespDataFwded only for SnpSharedFwd
+  function void data_answer_check(dat_flit_t flit);
+    bit [23:0] key;
+    bit        allowed;
+    key = snoop_key(flit.src_id, flit.tgt_id, flit.txn_id);
+    if (!snoop_op_of.exists(key)) return;
+    if (flit.opcode == DAT_SNP_RESP_DATA_FWDED) allowed = snoop_op_of[key] == SNP_SHARED_FWD;
+    else allowed = snoop_op_of[key] inside {SNP_ONCE, SNP_UNIQUE};
+    if (!allowed) begin
+      violation($sformatf("core %0d answered %s txn %0d of node %0d with %s", flit.src_id,
+                          snoop_op_of[key].name(), flit.txn_id, flit.tgt_id, flit.opcode.name()));
+    end
   endfunction
 
   function void on_rsp_sent(rsp_flit_t flit);
@@ -369,6 +387,7 @@ class mhn_req_check;
     if (flit.src_id >= NUM_CORES || !mhn_xbar_home(flit.tgt_id)) return;
     if (flit.opcode == DAT_SNP_RESP_DATA || flit.opcode == DAT_SNP_RESP_DATA_FWDED) begin
       if (flit.data_id == 1'b0) begin
+        data_answer_check(flit);
         snoop_answered(flit.src_id, flit.tgt_id, flit.txn_id, flit.opcode.name());
         snoop_left_invalid(flit.src_id, flit.tgt_id, flit.txn_id, flit.resp);
       end
