@@ -1163,7 +1163,7 @@ placements of the regression list it has a median of 0.258 (48 against
 186) and runs from 0.089 (12 against 135) to 0.353 (78 against 221), with
 0.206 (35 against 170) on placement 0, by make test and make regress.
 
-Of its 299 tests, 82 run a unit bench, 145 the full top-level bench and 72
+Of its 307 tests, 84 run a unit bench, 148 the full top-level bench and 75
 the layout one. Home-side stashing added 21 of them: ``snp_stash``,
 ``trk_stash`` and the 19 top-level tests ``top_stash_*`` of section 10.
 
@@ -1272,6 +1272,79 @@ point between rising edges where the release can be placed.
        one wait state for an access phase in the first cycle after reset and
        two for a setup phase in the release cycle, ID 0x4D484E11, PSLVERR
        low, and the written values read back
+
+7.2 Stray data at a read's buffer line
+--------------------------------------
+
+A data flit that matches no buffer line reserved for its kind is dropped as
+unexpected and changes no transaction (interface specification, sections 7.1
+and 9.4). The tests of ``dv/tests/mhn_tests_stray.svh`` send such flits to a
+ReadUnique that waits in its buffer line. Cores 10 and 11 read a line of
+slice 0 with ReadShared, so the entry is SH2(10, 11), and hold the
+SnpInvalidate of core 12's ReadUnique unanswered. The tracker n of the read
+is taken from the TxnID of the held snoops and checked against the ARID. A
+ReadUnique of core 22 to another line, whose snoops are held as well, takes
+a tracker first. It held tracker 0 and n was 1 in every run, so n differed
+from the DBID field of the stray snoop data, which is 0. The stray flits
+enter through the injection port of the testbench mesh, which passes the
+requester checker by, so they are the only flits of the run that the checker
+does not see. Sent by a core, the same flits break rule 4 or rule 2 of
+section 5.2 of the interface specification, and the checker reports a data
+answer to SnpInvalidate or SnpUniqueFwd as well. Each test runs in the full
+build at seed 1 and in the layout build at seed 2. The tests are listed in
+the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``top_stray_write_data``, ``top_stray_write_data_pnr``
+     - Two cycles after the last R beat of ARID n, both flits of
+       NonCopyBackWrData from node 40 with ``dbid`` n, random data and no
+       DBIDResp. The sharers answer SnpResp I 60 cycles after their snoops
+       arrived.
+     - UNEXP_COUNT 2, and UNEXP_INFO logs NonCopyBackWrData with TxnID 0x5A
+       from node 40
+   * - ``top_stray_snoop_data``, ``top_stray_snoop_data_pnr``
+     - As above, with both flits of SnpRespData (``resp`` I,
+       ``pass_dirty`` 1) from node 40 with ``txn_id`` n
+     - UNEXP_COUNT 2, UNEXP_INFO logs SnpRespData with TxnID n from node 40,
+       and the model counts one stray message
+   * - ``top_snoop_inv_data``, ``top_snoop_inv_data_pnr``
+     - Each sharer answers its SnpInvalidate with both flits of SnpRespData
+       (``resp`` I) as the snoop arrives, and with SnpResp I 12 cycles later
+     - UNEXP_COUNT 4, UNEXP_INFO logs the SnpRespData of the sharer that
+       answered first, and the model counts two stray messages
+
+Every test checks the read and the registers as follows:
+
+* The ReadUnique gets exactly one CompData of two flits, after both SnpResp
+  at the slice port, granting UC and carrying the line as the scoreboard
+  holds it. It completes with CompAck, the entry becomes EX(12), both
+  sharers hold I, and memory is not written.
+* UNEXP_COUNT counts one for each dropped flit, UNEXP_INFO logs the first
+  of them as a DAT flit, and IRQ_STATUS reads UNEXP alone.
+* Snoop data that is due is still taken. The reader stores the line (UD),
+  an I/O ReadOnce gets it through SnpOnce and SnpRespData, and an I/O
+  WriteUniquePtl merges its bytes, sent after DBIDResp, over the dirty
+  SnpRespData of a SnpUnique. Core 10 then reads the merged line, and the
+  three registers are unchanged.
+
+The reference model counts a snoop data message, both flits from one source
+with one TxnID, as an answer only while its tracker or slot has an open
+SnpOnce, SnpSharedFwd or SnpUnique. Other snoop data leaves the snoop open
+and counts as a stray, which a test must allow, and the test compares the
+model's stray count with the messages it sent. The model also checks that
+the first CompData flit of a ReadShared, ReadUnique or CleanUnique leaves
+after every snoop that its tracker sent for it has been answered.
+
+Legal snoop data and write data are also covered by ``top_io_flows``
+(ReadOnce of a clean and a dirty owner's line, WriteUniquePtl of a dirty
+owner's line, and every I/O write after its DBIDResp, full build only) and
+``top_amo_from_sharer`` (atomics of a core that owns the line dirty, which
+take its data through SnpUnique).
 
 8 Coverage
 ==========

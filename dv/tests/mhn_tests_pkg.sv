@@ -28,6 +28,7 @@ package mhn_tests_pkg;
   `include "mhn_tests_flows.svh"
   `include "mhn_tests_store.svh"
   `include "mhn_tests_stash.svh"
+  `include "mhn_tests_stray.svh"
 
   function automatic mhn_test mhn_test_create(string name, mhn_env env);
     test_ex_fwd              ex_fwd;
@@ -100,6 +101,8 @@ package mhn_tests_pkg;
     cover_test = mhn_store_test_create(name, env);
     if (cover_test != null) return cover_test;
     cover_test = mhn_stash_test_create(name, env);
+    if (cover_test != null) return cover_test;
+    cover_test = mhn_stray_test_create(name, env);
     if (cover_test != null) return cover_test;
     case (name)
       "ex_fwd": begin
