@@ -22,7 +22,6 @@ set_clock_uncertainty -hold  $clock_hold_margin  [get_clocks clk]
 
 # Shares of the period spent outside the slice. A maximum input delay is the
 # sender's clock-to-output and wire, so the slice gets the rest of the period.
-# A minimum input delay is the fastest the sender can change after the edge.
 # The mesh and memory sides get 40 % each way, which leaves 20 % for a path
 # that crosses the slice from an input to an output without a register.
 # m_axi_rready leaves a flop of the R skid buffer, so dat_out_ready has no
@@ -31,8 +30,12 @@ set mesh_input_max_share   0.40
 set mesh_output_max_share  0.40
 set apb_input_max_share    0.30
 set apb_output_max_share   0.30
-set input_min_share        0.10
 set output_min_share       0.00
+
+# A minimum input delay is the fastest the sender can change at the port. It is
+# taken as a flop whose clock has no insertion delay and no wire to the port.
+# DFFHQNx1 CLK to QN falls in 32.2 ps at the fast corner (5 ps slew, 0.72 fF)
+set sender_clock_to_output_min 32.0
 
 set mesh_inputs [get_ports {
   req_in_valid req_in_flit*
@@ -69,13 +72,17 @@ set reset_input [get_ports rst_n]
 # Input and output delays
 # ----------------------------------------------------------------------------
 
-set input_min [expr {$input_min_share * $clock_period}]
+set input_min  $sender_clock_to_output_min
 set output_min [expr {$output_min_share * $clock_period}]
 
 set_input_delay  -clock clk -max [expr {$mesh_input_max_share * $clock_period}] $mesh_inputs
 set_input_delay  -clock clk -min $input_min                                     $mesh_inputs
 set_input_delay  -clock clk -max [expr {$apb_input_max_share * $clock_period}]  $apb_inputs
 set_input_delay  -clock clk -min $input_min                                     $apb_inputs
+
+# rst_n is a false path below, so these delays time nothing. Its release is
+# taken by the reset synchronizer, and the clears behind it are timed for
+# recovery and removal in layout. The flop figure keeps both delays defined.
 set_input_delay  -clock clk -max [expr {$mesh_input_max_share * $clock_period}] $reset_input
 set_input_delay  -clock clk -min $input_min                                     $reset_input
 
