@@ -12,6 +12,13 @@ NUMBER = r"(-?\d+(?:\.\d+)?)"
 SIGNOFF_LINE = {
     "routed": re.compile(r"routed\s+(yes|no)"),
     "slack": re.compile(r"slack\s+(\S+)\s+(setup|hold)\s+" + NUMBER + r"\s+" + NUMBER),
+    "port": re.compile(r"port\s+(\S+)\s+(setup|hold)\s+(inputs|outputs)\s+" + NUMBER
+                       + r"\s+(\S+)\s+(\S+)"),
+    "no path": re.compile(r"port\s+(\S+)\s+(setup|hold)\s+(inputs|outputs)\s+none"),
+}
+PORT_GROUPS = {
+    "inputs": ("from inputs", "from an input"),
+    "outputs": ("to outputs", "to an output"),
 }
 
 # Lines of a router DRC report: one header per violation, then its details
@@ -34,6 +41,7 @@ def main():
     signoff = reports / "6_signoff.txt"
     routed = None
     slack = {}
+    ports = {}
     if not signoff.is_file():
         faults.append(f"no report {signoff}")
     else:
@@ -49,8 +57,12 @@ def main():
                 continue
             if kind == "routed":
                 routed = match.group(1)
-            else:
+            elif kind == "slack":
                 slack[(match.group(1), match.group(2))] = (float(match.group(3)), match.group(4))
+            elif kind == "port":
+                ports[match.group(1, 2, 3)] = (float(match.group(4)), match.group(5), match.group(6))
+            else:
+                ports[match.group(1, 2, 3)] = None
 
     if routed is None:
         faults.append("no routing state in the report")
@@ -67,6 +79,23 @@ def main():
             lines.append(f"{check + ' slack ' + corner + ' (ps)':32s} {worst:+.2f} (total {total})")
             if worst < 0:
                 faults.append(f"{check} slack at {corner} is {worst:+.2f} ps")
+
+    # Worst path from an input port and to an output port
+    for corner in args.corners.split():
+        for check in ("setup", "hold"):
+            for group, (label, words) in PORT_GROUPS.items():
+                key = (corner, check, group)
+                if key not in ports:
+                    faults.append(f"no {check} slack {words} at {corner}")
+                    continue
+                if ports[key] is None:
+                    faults.append(f"no timed {check} path {words} at {corner}")
+                    continue
+                worst, start, end = ports[key]
+                lines.append(f"{check + ' slack ' + label + ' ' + corner + ' (ps)':32s} {worst:+.2f}"
+                             f" ({start} to {end})")
+                if worst < 0:
+                    faults.append(f"{check} slack {words} at {corner} is {worst:+.2f} ps")
 
     # Router DRC
     drc = reports / "5_route_drc.rpt"

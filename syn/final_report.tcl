@@ -16,4 +16,29 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Worst path from an input port and to an output port
+set port_groups [list inputs -from [all_inputs -no_clocks] outputs -to [all_outputs]]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    foreach {group side ports} $port_groups {
+      set worst ""
+      foreach path [find_timing_paths $side $ports -path_delay $delay -corner $corner \
+                      -group_path_count 1 -endpoint_path_count 1 -sort_by_slack] {
+        set slack [get_property $path slack]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+          set start [get_full_name [get_property $path startpoint]]
+          set end [get_full_name [get_property $path endpoint]]
+        }
+      }
+      if {$worst eq ""} {
+        puts $channel [format "%-8s %-8s %-6s %-8s none" port $corner $check $group]
+      } else {
+        puts $channel [format "%-8s %-8s %-6s %-8s %12.2f %s %s" \
+                         port $corner $check $group $worst $start $end]
+      }
+    }
+  }
+}
+
 close $channel
