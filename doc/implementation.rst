@@ -52,10 +52,10 @@ ASAP7 libraries. The clock has a period of 2604 ps (384 MHz), with an
 uncertainty of 30 ps for setup and 10 ps for hold.
 
 Every port except the clock has a separate minimum and maximum delay, given
-as a share of the period in the table below. A maximum input delay is the
-time the sender spends before the slice boundary, and a maximum output delay
-is the time the receiver needs after it. A path that crosses the slice from an
-input to an output without a register therefore gets 20 % of the period.
+in the table below. A maximum input delay is the time the sender spends before
+the slice boundary, and a maximum output delay is the time the receiver needs
+after it. A path that crosses the slice from an input to an output without a
+register therefore gets 20 % of the period.
 
 .. list-table::
    :header-rows: 1
@@ -66,23 +66,39 @@ input to an output without a register therefore gets 20 % of the period.
      - Output max
      - Output min
    * - Mesh channels, AXI4 master, straps, ``irq_err``
-     - 40 %
-     - 10 %
-     - 40 %
-     - 0 %
+     - 40 % (1041.6 ps)
+     - 32 ps
+     - 40 % (1041.6 ps)
+     - 0 ps
    * - APB4 registers
-     - 30 %
-     - 10 %
-     - 30 %
-     - 0 %
+     - 30 % (781.2 ps)
+     - 32 ps
+     - 30 % (781.2 ps)
+     - 0 ps
    * - ``rst_n``
-     - 40 %
-     - 10 %
+     - 40 % (1041.6 ps)
+     - 32 ps
      - (input only)
      - (input only)
 
-Inputs are driven by a ``BUFx2_ASAP7_75t_R`` cell and outputs carry a load of
-2 fF.
+The minimum input delay is the earliest that a sending flop can change its
+output. It is the clock-to-output of ``DFFHQNx1_ASAP7_75t_R`` in the fast-corner
+(BC) library that the layout reads, clock to ``QN`` falling, at the smallest
+input slew and load of its table (5 ps and 0.72 fF), which is 32.2 ps and is
+rounded down to 32 ps. At a light load of 2.88 fF the same arc takes 42 ps. The
+sender's clock is taken to reach its flop with no insertion delay and no wire
+is counted between the blocks, so the figure is the sender's fastest change at
+the port. The slice's own clock reaches its flops through the propagated clock
+tree, and hold at every input is checked against that insertion delay in full.
+Not covered are a sender whose clock runs ahead of the slice's clock port,
+beyond the 10 ps hold uncertainty, and a faster sending cell (the LVT and SLVT
+flops of ASAP7, which neither build uses). ``rst_n`` carries the same figure,
+but it is a false path (section 2.2), so neither of its delays times a path.
+Its release is taken by the reset synchronizer, whose clears are timed for
+recovery and removal in layout.
+
+Inputs are driven by a ``BUFx2_ASAP7_75t_R`` cell, whose delay into the load of
+the port is added to both input delays, and outputs carry a load of 2 fF.
 
 2.2 Exceptions
 --------------
@@ -135,9 +151,9 @@ not counted. Flip-flops inside the RAM macros are not counted by either tool.
 -----------
 
 The table below gives the figures measured by ``make synth`` on the full configuration with
-home-side stashing, on a clean copy of commit ``267a815``, the RTL of release 1.1. The slice has the
-banked directory (eight banks of 256 rows) and the line store of the data buffer in register-file
-macros. Section 3.4 gives the earlier runs on the stash RTL and what changed between them.
+home-side stashing, on the RTL of commit ``439d1a3``. The slice has the banked directory (eight
+banks of 256 rows) and the line store of the data buffer in register-file macros. Section 3.4
+gives the earlier runs on the stash RTL and what changed between them.
 
 .. list-table::
    :header-rows: 1
@@ -148,11 +164,11 @@ macros. Section 3.4 gives the earlier runs on the stash RTL and what changed bet
      - State
    * - Flip-flops outside the macros, register record of synthesis
      - at most 28,000
-     - 24,552
+     - 24,568
      - met
    * - Flip-flops outside the macros, Yosys ``stat``
      - at most 28,000
-     - 25,577
+     - 25,593
      - met
    * - Flip-flops freed by the register-file line store, Yosys ``stat``
      - at least 2,500 (architecture, section 16.1)
@@ -160,15 +176,15 @@ macros. Section 3.4 gives the earlier runs on the stash RTL and what changed bet
      - met
    * - Worst setup slack at the slow corner, layout estimate of synthesis
      - at least 0 ps
-     - +51 ps
+     - +6 ps
      - met
    * - Worst setup slack at the slow corner, ideal clocks, wires by fan-out
      - (reported only)
-     - -1,215 ps
+     - -1,846 ps
      - before any repair
    * - Cells
      - (reported only)
-     - 225,649
+     - 223,743
      -
 
 The flip-flops of each unit instance are given in the table below, with the Yosys count of the
@@ -193,8 +209,8 @@ last run before stashing and the architecture's budget for the units inside each
      - 7,209
      - 7,200
    * - ``u_dat`` (with ``mhn_amo``)
-     - 2,622
-     - 2,635
+     - 2,630
+     - 2,643
      - 2,635
      - 5,100
    * - ``u_axi``
@@ -203,8 +219,8 @@ last run before stashing and the architecture's budget for the units inside each
      - 1,408
      - 1,600
    * - ``u_snp``
-     - 1,048
-     - 1,093
+     - 1,056
+     - 1,101
      - 955
      - 1,000
    * - ``u_req_in``
@@ -228,18 +244,22 @@ last run before stashing and the architecture's budget for the units inside each
      - 0
      -
    * - Total
-     - 24,552
-     - 25,577
+     - 24,568
+     - 25,593
      - 24,768
      - 27,600
 
 The budgets are those of the architecture with the banked row array (``mhn_dir`` pipeline 3,100 and
 ``mhn_vic`` 4,100, the channel registers of 1,500 being spread over the units). The slice meets the
-target by 2,423 flip-flops (Yosys), while the trackers, the intake, the snoop engine and, by 9, the
+target by 2,407 flip-flops (Yosys), while the trackers, the intake, the snoop engine and, by 9, the
 directory are above their unit budgets. In ``u_trk`` Yosys counts 961 more than the register
 record (641 before stashing), because its FSM pass recodes four registers of every tracker as
 one-hot. The phase takes eleven bits in place of four, the re-install state and the stash stage
 six each in place of three, and the flow variant four in place of two.
+
+Eight flip-flops of ``u_dat`` and eight of ``u_snp`` are not part of stashing (section 3.3). The
+data buffer keeps two bits per line for the kind of data that a line is reserved for, in place of
+one operand bit, and the snoop engine keeps one bit per job slot for a snoop that allows data.
 
 3.3 Flip-flops of home-side stashing
 ------------------------------------
@@ -285,10 +305,11 @@ held offer of the snoop engine.
 
 The slack by ideal clocks is measured before timing repair and without a clock tree, so only the
 slack of the layout estimate is judged. The unrepaired figure is listed because it shows the
-longest logic. In the run of section 3.2 the latest path runs from the stash stage of a tracker
-(``u_stash.stage_q``) to a bit of the source of the lookup that D0 registers (``u_dir.op_d0``),
-with 51 ps to spare. It is the Evict request of a declined write stash, which picks the opcode and
-source of the granted lookup after the arbiter of the 64 trackers.
+longest logic. In the run of section 3.2 the latest path runs from a bit of the D1 stage
+register of the directory (``u_dir.op_d1``) to the victim choice that D3 registers
+(``u_dir.u_vic.choice_d3``), with 6 ps to spare. The RTL of the directory is the same as in the
+third run below, which met the clock by 51 ps, so the slack of this path moved with the estimate,
+not with its logic.
 
 Three earlier runs of ``make synth`` were made on the stash RTL. The first, on commit ``8720575``
 with the trackers in their earlier files, met the clock by 32 ps. Its latest paths are given in
@@ -377,8 +398,11 @@ holds no stash logic and gets 20 % of the period. Two changes of the RTL followe
 ``267a815``. The address check now takes a copy of the slice index registered in the top level,
 because the strap is static out of reset and REQ opens only after the scrub. The Evict request
 waits on the registered re-install state instead of ``reinstall_idle``, which held the lost-entry
-compare, because a lost entry is masked while the Evict is due and both forms agree. The third run
-is that of section 3.2.
+compare, because a lost entry is masked while the Evict is due and both forms agree. The third
+run, on commit ``267a815``, met the clock by 51 ps. Its latest path ran from the stash stage of a
+tracker (``u_stash.stage_q``) to a bit of the source of the lookup that D0 registers
+(``u_dir.op_d0``). It is the Evict request of a declined write stash, which picks the opcode and
+source of the granted lookup after the arbiter of the 64 trackers.
 
 The bank select and read mux were timed on the netlist of the last run before stashing, with
 ideal clocks and wires estimated from the area, before repair. The read path from a macro output
@@ -455,7 +479,9 @@ BC, the ``fakeram7_128x64`` RAM macros of the directory and the
 ``fakeregfile_32x46`` register files of the data buffer with a halo of 2 um,
 four cores, and two hooks. ``syn/time_resets.tcl`` times the clear pins before clock tree
 synthesis (section 2.2), and ``syn/final_report.tcl`` writes whether every
-net is routed and the worst and total slack at each corner after extraction.
+net is routed, the worst and total slack at each corner after extraction, and
+the worst setup and hold path at each corner of those that start at an input
+port and of those that end at an output port.
 The simulation models of the macros are ``rtl/macros/fakeram7_128x64.sv`` and
 ``rtl/macros/fakeregfile_32x46.sv``.
 
@@ -470,7 +496,8 @@ run. The programs behind them are given in ``tools/README.rst``.
 3. ``syn/check_layout.py``, which reads the final report of step 2 and the
    router DRC report and writes ``build/pnr/summary.txt``. It fails on a
    missing report or section, a line that it cannot parse, an unrouted net, a
-   DRC violation, or negative setup or hold slack at either corner.
+   DRC violation, negative setup or hold slack at either corner, or a port
+   section with no timed path or with negative slack.
 4. The equivalence check of the routed netlist (``6_final.v``) against the
    RTL, with the settings of section 5.
 5. ``make gate``, which runs the tests of ``dv/gate/gate.list`` on the
@@ -513,10 +540,9 @@ responses and the checks of the reference model run as on the RTL.
 
 The table below gives the figures of one run of ``make pnr`` with home-side stashing, on the
 banked directory (two banks, each of 15 macros of 128 x 64) with the line store in six register
-files of 32 x 46. The run was made from the default build folder of a clean copy of commit
-``e7e91be``, whose RTL is that of release 1.1 (commit ``267a815``, section 3.2). The copy keeps the
-run apart from changes in the working tree, and its gate-level step finds the file lists of
-``dv/gate``. Slacks are taken after extraction of the routed design.
+files of 32 x 46. The run was made from the default build folder at commit ``4c0eddf``, whose RTL
+is that of commit ``439d1a3``, with the constraints of section 2. Slacks are taken after
+extraction of the routed design.
 
 .. list-table::
    :header-rows: 1
@@ -527,7 +553,7 @@ run apart from changes in the working tree, and its gate-level step finds the fi
      - State
    * - Synthesized cells and registers
      - (reported only)
-     - 99,984 and 14,199
+     - 99,670 and 14,215
      -
    * - Every net routed
      - yes
@@ -539,20 +565,25 @@ run apart from changes in the working tree, and its gate-level step finds the fi
      - met
    * - Setup slack, WC (SS, 0.63 V, 100 C)
      - at least 0 ps
-     - +330.58 ps
+     - +55.56 ps
      - met
    * - Hold slack, WC
      - at least 0 ps
-     - +53.01 ps
+     - +42.46 ps
      - met
-   * - Setup slack, BC (FF, 0.77 V, 25 C)
+   * - Setup slack, BC (FF, 0.77 V, 0 C)
      - at least 0 ps
-     - +418.43 ps
+     - +306.65 ps
      - met
    * - Hold slack, BC
      - at least 0 ps
-     - +17.14 ps
+     - +11.16 ps
      - met
+   * - Hold buffers inserted by timing repair, after clock tree synthesis and after global
+       routing
+     - (reported only)
+     - 8,430 and 844, of which 8,901 are left in the routed netlist
+     -
    * - Equivalence of the routed netlist
      - proved
      - proved, with the control rule off (section 5), the 36 macros compared
@@ -573,12 +604,68 @@ run apart from changes in the working tree, and its gate-level step finds the fi
      - met
    * - Design area (cells and macros), die
      - (reported only)
-     - 26,133 um2 at 42 % utilization, 36 macros
+     - 26,833 um2 at 43 % utilization, 36 macros
      -
 
-Against the run before stashing, synthesis gave 3,809 more cells and 288 more registers, and the
-setup slack at WC rose from +274.30 ps to +330.58 ps. ``gate_stash`` runs the test
-``stash_random`` with the plusargs of ``top_stash_random_pnr``.
+``gate_stash`` runs the test ``stash_random`` with the plusargs of ``top_stash_random_pnr``.
+
+The worst paths that start at an input port or end at an output port are given in the table
+below, one for each corner and check. Every row has a target of at least 0 ps, which the report
+check of ``make pnr`` enforces.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner and check
+     - Paths
+     - Startpoint
+     - Endpoint
+     - Slack
+   * - WC setup
+     - from inputs
+     - ``dat_in_flit[305]``
+     - ``wdata_in[5]`` of ``u_dat.u_store.u_array.gen_tile[2]``
+     - +86.62 ps
+   * - WC setup
+     - to outputs
+     - ``strap_node_id[4]``
+     - ``dat_out_flit[318]``
+     - +87.18 ps
+   * - WC hold
+     - from inputs
+     - ``strap_slice_idx[0]``
+     - ``u_axi.werr_addr_q[6]``
+     - +82.71 ps
+   * - WC hold
+     - to outputs
+     - ``apb_penable``
+     - ``apb_pready``
+     - +148.53 ps
+   * - BC setup
+     - from inputs and to outputs
+     - ``strap_node_id[4]``
+     - ``dat_out_flit[318]``
+     - +306.65 ps
+   * - BC hold
+     - from inputs
+     - ``dat_in_flit[92]``
+     - ``wdata_in[0]`` of ``u_dat.u_store.u_array.gen_tile[2]``
+     - +18.75 ps
+   * - BC hold
+     - to outputs
+     - ``apb_penable``
+     - ``apb_pready``
+     - +80.89 ps
+
+Before repair, 2,796 endpoints missed hold after clock tree synthesis, the worst by 228 ps. On the
+worst input paths of the table the clock reaches the capturing pin 158 ps (BC) and 260 ps (WC)
+after the clock port, and the write pins of the register files have a hold time of 50 ps. The
+repair therefore delays many paths from the inputs and into the register files, and its buffers
+also lie on the setup paths through them. The worst setup path at WC runs from the
+atomic unit (``u_dat.u_amo``) to ``wdata_in[17]`` of ``gen_tile[1]`` through 11 hold buffers.
+The straps reach ``dat_out_flit`` without a register, and the buffers that the repair put on the
+strap nets ahead of their register endpoints (nine on the path of the table) take about 340 ps
+at WC of the 20 % of the period that this path gets.
 
 The times of the run are listed in the table below. The machine had eight cores, with the router
 set to four and other work using the rest, so the wall times are only a guide.
@@ -589,16 +676,16 @@ set to four and other work using the rest, so the wall times are only a guide.
    * - Step
      - Wall time
    * - Synthesis
-     - 52 s
+     - 41 s
    * - Flow up to the final report, 4 cores
-     - 188 s
+     - 262 s
    * - Equivalence check of the routed netlist
-     - 98 s
-   * - Gate-level tests (``gate_reset``, ``gate_traffic`` and ``gate_stash``, 1.3, 12.4 and 8.1 s
+     - 81 s
+   * - Gate-level tests (``gate_reset``, ``gate_traffic`` and ``gate_stash``, 1.0, 8.9 and 6.0 s
        of processor time)
-     - about 11 s
+     - about 7 s
    * - Whole ``make pnr``
-     - 355 s
+     - 399 s
 
 5 Equivalence check settings
 ============================
@@ -695,16 +782,27 @@ The open points of the implementation flows are listed in the table below.
    * - The gate-level tests run on the synthesized netlist, not on the
        routed one.
      - The routed netlist is covered by the equivalence check alone.
-   * - The minimum output delay is 0 % of the period on every output.
+   * - Hold at the inputs is checked from a minimum input delay of 32 ps, a sending RVT flop
+       whose clock has no insertion delay (section 2.1). Every path from an input and to an
+       output meets hold at both corners in the reduced build, the worst from an input by
+       18.75 ps at BC (section 4.2).
+     - A sender whose clock runs ahead of the slice's clock port by more than the 10 ps hold
+       uncertainty plus that slack, or that sends from a faster flop, is not covered. Hold of
+       the full configuration is not checked, because only the reduced build is laid out.
+   * - The minimum output delay is 0 ps on every output.
      - Hold at the receiving side is not budgeted beyond the clock
        uncertainty.
-   * - The full configuration meets the clock by 51 ps by the layout estimate, and its latest
-       path runs from the stash stage of a tracker through the lookup arbiter and the offline
-       select of the stash target to D0 (section 3.4).
-     - The estimate of a path that holds no stash logic moved by over 200 ps between netlists
-       of nearly the same RTL, so a small change in any unit can take the slack below zero. On
-       commit ``11adde4`` the path from ``strap_slice_idx`` to ``req_in_ready`` missed by 22 ps
-       before the slice index was registered.
+   * - The hold buffers of the inputs and of the register-file write pins also lie on setup
+       paths (section 4.2).
+     - The worst setup path at WC (+55.56 ps) passes 11 hold buffers, and the worst path from
+       the straps through the slice to ``dat_out_flit`` passes nine. A longer path from an input
+       or into a register file, or more hold repair, can take setup below zero.
+   * - The full configuration meets the clock by 6 ps by the layout estimate, and its latest
+       path runs from ``u_dir.op_d1`` to ``u_dir.u_vic.choice_d3`` (section 3.4).
+     - The estimate of a path moves by over 200 ps between netlists of nearly the same RTL, so
+       a small change in any unit can take the slack below zero. On commit ``11adde4`` the
+       path from ``strap_slice_idx`` to ``req_in_ready`` missed by 22 ps before the slice index
+       was registered.
    * - The file lists of ``dv/gate`` name ``build/pnr/gate/netlist.f``.
      - ``make pnr`` with another ``BUILD_DIR`` fails its gate-level step, and
        ``make gate`` must then be run from the default build folder.
