@@ -1178,9 +1178,10 @@ offered rates. ``make regress`` runs both lists, and ``make test-times``
 runs both and rewrites ``scripts/test_times.tsv``, the processor seconds of
 each test, by which the runner starts the longest tests first.
 
-With home-side stashing both lists were run on the committed sources, each
-in a clean copy on the eight-core machine while other work ran. The results
-are listed in the table below.
+With home-side stashing both lists were run on the committed sources on the
+eight-core machine, the first two runs in clean copies while other work ran
+and the third in the working copy alone. The results are listed in the
+table below.
 
 .. list-table::
    :header-rows: 1
@@ -1200,6 +1201,13 @@ are listed in the table below.
      - 349 passed, 0 failed, ``top_ovf_ratio`` a known issue
      - 8 min 38 s
      - about 3,600
+   * - ``make test-times`` (both lists)
+     - commit 160bd65, with the line kinds of the data buffer and the data
+       answers of the snoop engine
+     - 359 passed, 0 failed, ten known issues (``top_ovf_ratio`` and nine
+       of its placements), one unexpected pass (``top_ovf_ratio_p5``)
+     - 7 min
+     - about 3,300
 
 The later commit changes the RTL of the intake (a registered slice index for
 the address check) and of the trackers (the Evict request of a re-install
@@ -1561,7 +1569,10 @@ time. The coverage step of the CI run of section 9, on the RTL of release
 1.1 (commit 267a815, which registered the slice index in the top level and
 changed one input of the trackers' Evict request), gave 98.3 % of lines
 (1,415 of 1,439) and 95.8 % of branches (916 of 956), with the one line and
-two branches of the top level added and every other unit as below. The lines
+two branches of the top level added and every other unit as below. With the
+line kinds of the data buffer and the data answers of the snoop engine
+(commit 18f68cb) the CI run gave 98.3 % of lines (1,417 of 1,441) and 95.8 %
+of branches (916 of 956). The lines
 and branches of each unit of the first run are listed in the table below, in
 percent.
 
@@ -1732,12 +1743,11 @@ steps run one after the other.
      - ``make mutants``
      - 900
 
-The run time was measured by ``bash .ci/run`` on a clean clone pinned to two
-cores (``taskset -c 0,1``) of an eight-core machine. Beside it only a
-``make formal-deep`` run of under three minutes held four other cores at its
-start. The run installed clang 19 itself. The formal step ran beside the
-coverage and mutant steps, so its wall time is part of theirs. The results of
-the run with home-side stashing are listed in the table below.
+The run time was measured by ``bash .ci/run`` on a clean clone of commit
+18f68cb pinned to two cores (``taskset -c 0,1``) of an eight-core machine,
+with nothing else running. The run installed clang 19 itself. The formal
+step ran beside the coverage and mutant steps, so its wall time is part of
+theirs. The results are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1747,45 +1757,49 @@ the run with home-side stashing are listed in the table below.
      - Processor (s)
      - Result
    * - Install
-     - 16
+     - 13
      - (not recorded)
      - clang 19 and its packages
    * - Lint
-     - 18
-     - 26
+     - 14
+     - 19
      - PASS
    * - Elaboration
      - 1
      - 1
      - PASS
    * - Tests
-     - 591
-     - 1,173
-     - 296 passed, 0 failed, ``top_ovf_ratio`` a known issue
+     - 458
+     - 909
+     - 306 passed, 0 failed, ``top_ovf_ratio`` a known issue
    * - Coverage, CI scope
-     - 566
-     - 797 (builds 608, runs 188)
-     - PASS, 98.3 % of lines (1,415 of 1,439) and 95.8 % of branches (916
+     - 466
+     - 652 (builds 487, runs 165)
+     - PASS, 98.3 % of lines (1,417 of 1,441) and 95.8 % of branches (916
        of 956) over the 33 tests of the CI scope, every cover point hit but
        the excluded one
    * - Formal proofs (beside coverage and mutants)
-     - 249
-     - 249
-     - PASS, 16 tasks, the k-induction of ``mhn_dir_inv`` in 212 s
+     - 203
+     - 203
+     - PASS, 16 tasks, the k-induction of ``mhn_dir_inv`` in 171 s
    * - Mutants
-     - 190
-     - 374
+     - 166
+     - 328
      - PASS, 45 killed, 12 equivalent by proof, 2 waived of 59
    * - Whole run
-     - 1,382
-     - 2,641
-     - 301 passed, 0 failed
+     - 1,118
+     - 2,128
+     - 311 passed, 0 failed
 
-The run took 23 minutes of wall time, within the 45 minutes required and the
-half hour aimed at. The machine was quieter than in the runs before
-stashing, which is most of the difference from them, because the processor
-seconds of the unchanged test step vary by about half with the load of the
-machine.
+The run took 19 minutes of wall time, within the 45 minutes required and the
+half hour aimed at. The run before it, on the RTL of release 1.1 as first
+signed off (commit 267a815, 301 steps and tests), took 1,382 s of wall time
+and 2,641 processor seconds (tests 591 s and 1,173, coverage 566 s and 797,
+formal 249 s with the k-induction in 212 s, mutants 190 s and 374) with a
+short ``make formal-deep`` run on four other cores at its start. The machine
+was quieter than in the runs before stashing, which is most of the
+difference from them, because the processor seconds of the unchanged test
+step vary by about half with the load of the machine.
 
 Before stashing, with the register-file line store, the same run took 2,098 s
 of wall time and 3,801 processor seconds (tests 895 s with 275 tests,
